@@ -1,0 +1,12 @@
+// Valid-ready stream of one typed item.
+interface jsl_stream_if #(
+    parameter type T = logic
+);
+  logic valid;
+  logic ready;
+  T     data;
+
+  modport src(output valid, output data, input ready);
+  modport dst(input valid, input data, output ready);
+  modport mon(input valid, input data, input ready);
+endinterface
