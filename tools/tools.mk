@@ -1,0 +1,10 @@
+# Commands of the team's simulator and synthesis tools, included by the Makefile.
+
+SIM2_NAME := poppy
+SIM2_RUN  := poppy sim -f {filelist} --top {top} --seed {seed} --cache {cache} {init} {plusargs}
+SIM2_INIT := --two-state=random:{seed} --two-state-module {module}
+
+ELAB_TOP  ?= jsl_top
+ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl_top.f
+
+TOOLS_REQUIRED := poppy gatesyn
