@@ -1,0 +1,48 @@
+# Jaslo-RDMA build and test targets.
+
+SHELL := /bin/bash
+OUT   ?= build
+JOBS  ?= $(shell nproc)
+ONLY  ?=
+
+include tools/tools.mk
+
+TOP_F  := rtl/jsl_top.f
+BIND_F := dv/bind/binds.f
+LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
+
+.PHONY: all ci lint test elab header model check-tools clean
+
+all: ci
+
+ci: lint test elab
+
+check-tools:
+	@for tool in verilator slang python3 $(TOOLS_REQUIRED); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# LINT
+lint: check-tools header
+	verilator --lint-only -Wall --top-module jsl_top $(addprefix -f ,$(LINT_F))
+	slang --top jsl_top -Wextra $(addprefix -f ,$(LINT_F))
+
+header:
+	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/jsl_regs.h
+
+# SELF-CHECKING TESTS IN BOTH SIMULATORS
+test: check-tools
+	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --only '$(ONLY)' \
+	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
+
+# SYNTHESIS READ OF THE WHOLE DESIGN
+elab: check-tools
+	mkdir -p $(OUT)/elab
+	$(ELAB_RUN) 2>&1 | tee $(OUT)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
+
+# PROTOCOL MODELS, outside CI
+model:
+	$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,32 @@
+# Protocol models, checked with rumur. Each configuration sets constants of a model.
+
+OUT    ?= ../../build/model
+CFLAGS := -O2 -mcx16 -std=c11 -pthread
+THREADS ?= $(shell nproc)
+
+# name  model  constant=value ...
+CONFIGS := \
+  retry_base:jsl_retry \
+  retry_credit:jsl_retry:MWIN=1 \
+  retry_recreate:jsl_retry:MWIN=1:RECREATE=true \
+  retry_fail:jsl_retry:FAIL=true \
+  pipe_base:jsl_pipe
+
+.PHONY: all
+all: $(foreach c,$(CONFIGS),$(OUT)/$(word 1,$(subst :, ,$(c))).ok)
+
+define config_rule
+$(OUT)/$(1).m: $(2).m Makefile
+	mkdir -p $(OUT)
+	cp $$< $$@
+	$(foreach set,$(3),sed -i 's/^  $(word 1,$(subst =, ,$(set))): [^;]*;/  $(word 1,$(subst =, ,$(set))): $(word 2,$(subst =, ,$(set)));/' $$@;)
+
+$(OUT)/$(1).ok: $(OUT)/$(1).m
+	rumur --deadlock-detection stuck --output $(OUT)/$(1).c $$<
+	$(CC) $(CFLAGS) -o $(OUT)/$(1) $(OUT)/$(1).c
+	timeout 300 $(OUT)/$(1) --threads $(THREADS) > $(OUT)/$(1).log 2>&1
+	grep -q "No error found" $(OUT)/$(1).log
+	grep -E "states, .* rules fired" $(OUT)/$(1).log | tee $$@
+endef
+
+$(foreach c,$(CONFIGS),$(eval $(call config_rule,$(word 1,$(subst :, ,$(c))),$(word 2,$(subst :, ,$(c))),$(wordlist 3,9,$(subst :, ,$(c))))))

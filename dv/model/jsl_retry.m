@@ -1,0 +1,518 @@
+-- Retry protocol of two endpoints over a lossy, reordering channel.
+
+const
+  WIN: 2;        -- receive and send window in PSNs
+  PMOD: 8;       -- PSN space, small so that PSNs wrap
+  NMSG: 2;       -- messages an endpoint posts per incarnation
+  MAXPSN: 4;     -- PSNs an endpoint sends per incarnation
+  MWIN: 2;       -- message window of the receiver
+  CHAN: 3;       -- packets in flight
+  LIMIT: 1;      -- timeouts without progress before ERROR
+  GAP: 1;        -- reorder gap of the loss decision
+  WRITE_PKTS: 2; -- packets of a Write message
+  RECREATE: false;  -- destroy and create both QPs once, old packets in flight
+  FAIL: false;      -- the responder fails once after acknowledging a Read
+
+type
+  ep_t: 0..1;
+  psn_t: 0..PMOD-1;
+  abs_t: 0..MAXPSN;
+  slot_t: 0..MAXPSN-1;
+  msn_t: 0..NMSG;
+  msg_t: 0..NMSG-1;
+  cidx_t: scalarset(CHAN);
+  gen_t: 0..1;
+  kind_t: enum {K_WRITE, K_RREQ, K_RRESP, K_ACK, K_ACKREQ};
+  job_t: enum {J_NONE, J_WAIT, J_RUN, J_SENT};
+  state_t: enum {S_RTS, S_ERROR};
+
+  pkt_t: record
+    valid: boolean;
+    src: ep_t;
+    kind: kind_t;
+    gen: gen_t;
+    psn: psn_t;
+    ghost: slot_t;   -- absolute PSN index, never read by the protocol
+    msn: msg_t;
+    last: boolean;
+    cum: psn_t;
+    credit: msn_t;
+    sack: array [0..WIN-1] of boolean;
+  end;
+
+  info_t: record
+    kind: kind_t;
+    msn: msg_t;
+    last: boolean;
+  end;
+
+  ep_rec: record
+    st: state_t;
+    gen: gen_t;
+    -- send side
+    opened: msn_t;
+    segs: array [msg_t] of 0..WRITE_PKTS;
+    nxt: abs_t;
+    una: abs_t;
+    info: array [slot_t] of info_t;
+    sacked: array [slot_t] of boolean;
+    resend: array [slot_t] of boolean;
+    cursor: abs_t;
+    retries: 0..LIMIT;
+    credit: msn_t;
+    resp: array [msg_t] of boolean;
+    done: msn_t;
+    -- responder
+    job: array [msg_t] of job_t;
+    -- receive side
+    c: abs_t;
+    got: array [slot_t] of boolean;
+    parts: array [msg_t] of 0..WRITE_PKTS;
+    head: msn_t;
+    ackp: boolean;
+  end;
+
+var
+  ep: array [ep_t] of ep_rec;
+  chan: array [cidx_t] of pkt_t;
+  recreated: boolean;
+  failed: boolean;
+
+-- Endpoint 0 posts a Write then a Read of the same buffer. Endpoint 1 posts no
+-- message of its own and answers the Read, so both directions carry tracked PSNs.
+function msg_kind(e: ep_t; m: msg_t): kind_t;
+begin
+  if e = 0 & m = 0 then return K_WRITE; endif;
+  return K_RREQ;
+end;
+
+function msg_count(e: ep_t): msn_t;
+begin
+  if e = 0 then return 2; endif;
+  return 0;
+end;
+
+function msg_pkts(e: ep_t; m: msg_t): 0..WRITE_PKTS;
+begin
+  if msg_kind(e, m) = K_WRITE then return WRITE_PKTS; endif;
+  return 1;
+end;
+
+-- first wire PSN of each endpoint, near the top of the space so that PSNs wrap
+function base(e: ep_t): psn_t;
+begin
+  if e = 0 then return 6; endif;
+  return 7;
+end;
+
+function wire(e: ep_t; a: abs_t): psn_t;
+begin
+  return (base(e) + a) % PMOD;
+end;
+
+procedure add_pkt(p: pkt_t);
+var placed: boolean;
+begin
+  placed := false;
+  for i: cidx_t do
+    if !placed & !chan[i].valid then
+      chan[i] := p;
+      chan[i].valid := true;
+      placed := true;
+    endif;
+  endfor;
+  assert placed "channel overflow";
+end;
+
+procedure clear_pkt(i: cidx_t);
+begin
+  undefine chan[i];
+  chan[i].valid := false;
+end;
+
+procedure reset_ep(e: ep_t; g: gen_t);
+begin
+  undefine ep[e];
+  ep[e].st := S_RTS;
+  ep[e].gen := g;
+  ep[e].opened := 0;
+  ep[e].nxt := 0;
+  ep[e].una := 0;
+  ep[e].cursor := 0;
+  ep[e].retries := 0;
+  ep[e].credit := 0;
+  ep[e].done := 0;
+  ep[e].c := 0;
+  ep[e].head := 0;
+  ep[e].ackp := false;
+  for m: msg_t do
+    ep[e].segs[m] := 0;
+    ep[e].resp[m] := false;
+    ep[e].job[m] := J_NONE;
+    ep[e].parts[m] := 0;
+  endfor;
+  for s: slot_t do
+    ep[e].sacked[s] := false;
+    ep[e].resend[s] := false;
+    ep[e].got[s] := false;
+  endfor;
+end;
+
+procedure send_data(e: ep_t; a: slot_t);
+var p: pkt_t;
+begin
+  undefine p;
+  p.src := e;
+  p.kind := ep[e].info[a].kind;
+  p.gen := ep[e].gen;
+  p.psn := wire(e, a);
+  p.ghost := a;
+  p.msn := ep[e].info[a].msn;
+  p.last := ep[e].info[a].last;
+  add_pkt(p);
+end;
+
+procedure to_error(e: ep_t);
+begin
+  ep[e].st := S_ERROR;
+  -- flush: every open message completes once, with error status
+  ep[e].done := msg_count(e);
+  for s: slot_t do
+    ep[e].resend[s] := false;
+  endfor;
+  ep[e].ackp := false;
+end;
+
+function armed_data(e: ep_t): boolean;
+begin
+  return ep[e].st = S_RTS & ep[e].una < ep[e].nxt;
+end;
+
+-- credit recovery, and a Read acknowledged but not answered yet
+function armed_wait(e: ep_t): boolean;
+var blocked: boolean;
+var read_open: boolean;
+begin
+  blocked := ep[e].opened < msg_count(e) & ep[e].opened >= ep[e].credit + MWIN;
+  read_open := ep[e].done < ep[e].opened & msg_kind(e, ep[e].done) = K_RREQ
+               & !ep[e].resp[ep[e].done];
+  return ep[e].st = S_RTS & ep[e].una = ep[e].nxt & (blocked | read_open);
+end;
+
+function in_flight(): 0..CHAN;
+var n: 0..CHAN;
+begin
+  n := 0;
+  for i: cidx_t do
+    if chan[i].valid then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+startstate
+begin
+  reset_ep(0, 0);
+  reset_ep(1, 0);
+  recreated := false;
+  failed := false;
+  for i: cidx_t do
+    clear_pkt(i);
+  endfor;
+end;
+
+ruleset e: ep_t do
+
+  rule "open message"
+    ep[e].st = S_RTS & ep[e].opened < msg_count(e) & ep[e].opened < ep[e].credit + MWIN
+  ==>
+  begin
+    ep[e].opened := ep[e].opened + 1;
+  end;
+
+  -- read responses go ahead of new packets of the endpoint's own messages
+  rule "send read response"
+    ep[e].st = S_RTS & ep[e].nxt < MAXPSN & ep[e].nxt - ep[e].una < WIN & in_flight() < CHAN
+    & exists m: msg_t do ep[e].job[m] = J_RUN endexists
+  ==>
+  var a: slot_t;
+  begin
+    a := ep[e].nxt;
+    for m: msg_t do
+      if ep[e].job[m] = J_RUN & ep[e].nxt = a then
+        -- the data read must see every earlier message of the peer placed
+        for k: msg_t do
+          if k < m then
+            assert ep[e].parts[k] = msg_pkts(1 - e, k) "read job runs ahead of an earlier write";
+          endif;
+        endfor;
+        ep[e].info[a].kind := K_RRESP;
+        ep[e].info[a].msn := m;
+        ep[e].info[a].last := true;
+        ep[e].job[m] := J_SENT;
+        ep[e].nxt := a + 1;
+      endif;
+    endfor;
+    send_data(e, a);
+  end;
+
+  rule "send new packet"
+    ep[e].st = S_RTS & ep[e].nxt < MAXPSN & ep[e].nxt - ep[e].una < WIN & in_flight() < CHAN
+    & !(exists m: msg_t do ep[e].job[m] = J_RUN endexists)
+    & exists m: msg_t do m < ep[e].opened & ep[e].segs[m] < msg_pkts(e, m) endexists
+  ==>
+  var a: slot_t;
+  var sent: boolean;
+  begin
+    a := ep[e].nxt;
+    sent := false;
+    for m: msg_t do
+      if !sent & m < ep[e].opened & ep[e].segs[m] < msg_pkts(e, m) then
+        ep[e].info[a].kind := msg_kind(e, m);
+        ep[e].info[a].msn := m;
+        ep[e].segs[m] := ep[e].segs[m] + 1;
+        ep[e].info[a].last := ep[e].segs[m] = msg_pkts(e, m);
+        sent := true;
+      endif;
+    endfor;
+    ep[e].nxt := a + 1;
+    send_data(e, a);
+  end;
+
+  ruleset s: slot_t do
+    rule "resend"
+      ep[e].st = S_RTS & ep[e].resend[s] & in_flight() < CHAN
+    ==>
+    begin
+      ep[e].resend[s] := false;
+      if s >= ep[e].una & !ep[e].sacked[s] then
+        send_data(e, s);
+      endif;
+    end;
+  endruleset;
+
+  rule "timeout"
+    armed_data(e)
+  ==>
+  begin
+    for s: slot_t do
+      if s >= ep[e].una & s < ep[e].nxt & !ep[e].sacked[s] then
+        ep[e].resend[s] := true;
+      endif;
+    endfor;
+    if ep[e].retries = LIMIT then
+      to_error(e);
+    else
+      ep[e].retries := ep[e].retries + 1;
+    endif;
+  end;
+
+  -- an unanswered ACK_REQ counts as a retry, so a dead peer ends in ERROR
+  rule "timeout without data"
+    armed_wait(e) & in_flight() < CHAN
+  ==>
+  var p: pkt_t;
+  begin
+    undefine p;
+    p.src := e;
+    p.kind := K_ACKREQ;
+    p.gen := ep[e].gen;
+    add_pkt(p);
+    if ep[e].retries = LIMIT then
+      to_error(e);
+    else
+      ep[e].retries := ep[e].retries + 1;
+    endif;
+  end;
+
+  rule "send ACK"
+    ep[e].st = S_RTS & ep[e].ackp & in_flight() < CHAN
+  ==>
+  var p: pkt_t;
+  begin
+    undefine p;
+    p.src := e;
+    p.kind := K_ACK;
+    p.gen := ep[e].gen;
+    p.cum := wire(1 - e, ep[e].c);
+    p.credit := ep[e].head;
+    for i: 0..WIN-1 do
+      p.sack[i] := ep[e].c + i < MAXPSN & ep[e].got[ep[e].c + i];
+    endfor;
+    add_pkt(p);
+    ep[e].ackp := false;
+  end;
+
+  rule "retire receive message"
+    ep[e].st = S_RTS & ep[e].head < msg_count(1 - e)
+    & ep[e].parts[ep[e].head] = msg_pkts(1 - e, ep[e].head)
+    & ep[e].job[ep[e].head] != J_SENT & ep[e].job[ep[e].head] != J_RUN
+  ==>
+  var m: msg_t;
+  begin
+    m := ep[e].head;
+    if msg_kind(1 - e, m) = K_RREQ then
+      ep[e].job[m] := J_RUN;
+    endif;
+    ep[e].head := m + 1;
+    ep[e].ackp := true;
+  end;
+
+  rule "complete send message"
+    ep[e].st = S_RTS & ep[e].done < ep[e].opened
+    & exists s: slot_t do
+        s < ep[e].una & ep[e].info[s].msn = ep[e].done & ep[e].info[s].last
+        & ep[e].info[s].kind != K_RRESP
+      endexists
+    & (msg_kind(e, ep[e].done) = K_WRITE | ep[e].resp[ep[e].done])
+  ==>
+  var m: msg_t;
+  begin
+    m := ep[e].done;
+    -- no completion for data the peer has not placed
+    if !recreated | ep[1 - e].gen = ep[e].gen then
+      assert ep[1 - e].parts[m] = msg_pkts(e, m) | ep[1 - e].head > m
+        "completion before the peer placed the message";
+    endif;
+    ep[e].done := m + 1;
+  end;
+
+  rule "responder fails after acknowledging"
+    FAIL & !failed & e = 1 & ep[e].st = S_RTS
+    & exists m: msg_t do ep[e].job[m] = J_RUN endexists
+  ==>
+  begin
+    failed := true;
+    to_error(e);
+  end;
+
+endruleset;
+
+-- receive one packet
+ruleset i: cidx_t do
+  rule "deliver"
+    chan[i].valid
+  ==>
+  var p: pkt_t;
+  var d: ep_t;
+  var dist: psn_t;
+  var a: abs_t;
+  begin
+    p := chan[i];
+    clear_pkt(i);
+    d := 1 - p.src;
+    if ep[d].st = S_ERROR | p.gen != ep[d].gen then
+      return;
+    endif;
+
+    if p.kind = K_ACKREQ then
+      ep[d].ackp := true;
+      return;
+    endif;
+
+    if p.kind = K_ACK then
+      dist := (p.cum + PMOD - wire(d, ep[d].una)) % PMOD;
+      if ep[d].una + dist > ep[d].nxt then
+        return;
+      endif;
+      a := ep[d].una + dist;
+      if a > ep[d].una then
+        ep[d].retries := 0;
+      endif;
+      ep[d].una := a;
+      if p.credit > ep[d].credit then
+        ep[d].credit := p.credit;
+      endif;
+      for k: 0..WIN-1 do
+        if p.sack[k] & a + k < MAXPSN then
+          ep[d].sacked[a + k] := true;
+        endif;
+      endfor;
+      -- holes at least the gap below a SACKed PSN are queued once
+      for s: slot_t do
+        if s >= ep[d].cursor & s >= ep[d].una & s < ep[d].nxt & !ep[d].sacked[s]
+           & exists q: slot_t do q >= s + GAP & q < ep[d].nxt & ep[d].sacked[q] endexists then
+          ep[d].resend[s] := true;
+          ep[d].cursor := s + 1;
+        endif;
+      endfor;
+      if ep[d].cursor < ep[d].una then
+        ep[d].cursor := ep[d].una;
+      endif;
+      return;
+    endif;
+
+    -- data: classify the PSN before any other check
+    dist := (p.psn + PMOD - wire(p.src, ep[d].c)) % PMOD;
+    if dist >= PMOD - WIN then
+      assert p.ghost < ep[d].c "duplicate class for a new PSN";
+      ep[d].ackp := true;
+      return;
+    endif;
+    if dist >= WIN then
+      assert p.ghost >= ep[d].c + WIN | p.ghost + WIN < ep[d].c "window class wrong";
+      return;
+    endif;
+    assert p.ghost = ep[d].c + dist "PSN maps to the wrong packet";
+    if ep[d].got[p.ghost] then
+      ep[d].ackp := true;
+      return;
+    endif;
+
+    if p.kind = K_RRESP then
+      -- a response must answer an open Read of this incarnation
+      assert p.msn < ep[d].opened & msg_kind(d, p.msn) = K_RREQ & !ep[d].resp[p.msn]
+        "unexpected read response";
+      ep[d].resp[p.msn] := true;
+    else
+      if p.msn >= ep[d].head + MWIN then
+        return;  -- message window, the sender retries
+      endif;
+      assert p.msn >= ep[d].head "packet of a retired message accepted";
+      ep[d].parts[p.msn] := ep[d].parts[p.msn] + 1;
+      if p.kind = K_RREQ then
+        ep[d].job[p.msn] := J_WAIT;
+      endif;
+    endif;
+
+    ep[d].got[p.ghost] := true;
+    while ep[d].c < MAXPSN & ep[d].got[ep[d].c] do
+      ep[d].c := ep[d].c + 1;
+    endwhile;
+    ep[d].ackp := true;
+  end;
+
+  rule "lose"
+    chan[i].valid
+  ==>
+  begin
+    clear_pkt(i);
+  end;
+endruleset;
+
+-- both QPs destroyed and created again under the same numbers, old packets still in flight
+rule "recreate"
+  RECREATE & !recreated
+==>
+begin
+  recreated := true;
+  reset_ep(0, 1);
+  reset_ep(1, 1);
+end;
+
+rule "quiet"
+  forall e: ep_t do ep[e].st = S_ERROR | ep[e].done = msg_count(e) endforall
+  & in_flight() = 0
+==>
+begin
+end;
+
+invariant "cumulative point within the sent PSNs"
+  forall e: ep_t do ep[e].c <= ep[1 - e].nxt | ep[e].gen != ep[1 - e].gen | ep[1 - e].st = S_ERROR endforall;
+
+invariant "una never passes next"
+  forall e: ep_t do ep[e].una <= ep[e].nxt endforall;
+
+invariant "completions in order and once"
+  forall e: ep_t do ep[e].done <= msg_count(e) endforall;

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Builds and runs the self-checking tests of dv/tests.txt in each simulator."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+PASS_LINE = "TEST PASSED"
+
+
+def read_tests(path):
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 2:
+            sys.exit(f"{path}:{number}: expected 'name build [plusargs]'")
+        tests.append({"name": words[0], "build": words[1], "plusargs": words[2:]})
+    return tests
+
+
+def read_known(path):
+    known = {}
+    pattern = re.compile(r"^- test ``([^`]+)``(?: in (\w+))?: (.+)$")
+    for line in open(path):
+        match = pattern.match(line.strip())
+        if match:
+            known[(match.group(1), match.group(2))] = match.group(3)
+    return known
+
+
+def build_paths(build):
+    if build == "tb":
+        return "dv/tb/tb.f", "tb_top"
+    unit = build.split("/", 1)[1]
+    return f"dv/unit/{unit}/files.f", f"tb_{unit}"
+
+
+def run(cmd, log, timeout):
+    start = time.time()
+    with open(log, "w") as out:
+        out.write("$ " + cmd + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+            code = -1
+    return code, time.time() - start
+
+
+def verilator_build(build, outdir, timeout):
+    filelist, top = build_paths(build)
+    mdir = os.path.join(outdir, "verilator", build.replace("/", "_"))
+    os.makedirs(mdir, exist_ok=True)
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 "
+           f"--x-assign unique --x-initial unique -j 4 "
+           f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
+    code, _ = run(cmd, os.path.join(mdir, "build.log"), timeout)
+    return code, os.path.join(mdir, "sim")
+
+
+def result_of(code, log):
+    text = open(log, errors="replace").read()
+    if code == 0 and PASS_LINE in text:
+        return "pass", ""
+    figures = ""
+    for line in text.splitlines()[::-1]:
+        if "Error" in line or "FATAL" in line or "fatal" in line or "limit" in line:
+            figures = line.strip()[:160]
+            break
+    return "fail", figures or f"exit {code}, no '{PASS_LINE}'"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", default="dv/tests.txt")
+    parser.add_argument("--known", default="doc/known_issues.rst")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--sim", action="append", default=[],
+                        help="NAME=TEMPLATE with {filelist} {top} {seed} {init} {plusargs} {cache}")
+    parser.add_argument("--init", default="",
+                        help="options of the second simulators for a random initial state, with {seed} {module}")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
+    parser.add_argument("--timeout", type=int, default=1500)
+    args = parser.parse_args()
+
+    tests = read_tests(os.path.join(ROOT, args.tests))
+    if args.only:
+        tests = [t for t in tests if re.search(args.only, t["name"])]
+    known = read_known(os.path.join(ROOT, args.known))
+    outdir = os.path.join(ROOT, args.out)
+    os.makedirs(outdir, exist_ok=True)
+    if not tests:
+        sys.exit("no test selected")
+
+    # BUILD
+    builds = sorted({t["build"] for t in tests})
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = {pool.submit(verilator_build, b, outdir, args.timeout): b for b in builds}
+        for job in concurrent.futures.as_completed(jobs):
+            binaries[jobs[job]] = job.result()
+
+    # RUN
+    init_template = args.init
+    runs = []
+    for test in tests:
+        seed = "1"
+        init_module = ""
+        plain = []
+        for word in test["plusargs"]:
+            if word.startswith("+SEED="):
+                seed = word.split("=", 1)[1]
+            if word.startswith("@init="):
+                init_module = word.split("=", 1)[1]
+            else:
+                plain.append(word)
+        plusargs = " ".join(shlex.quote(p) for p in plain)
+        random_init = "+verilator+rand+reset+2 " if init_module else ""
+        code, binary = binaries[test["build"]]
+        log = os.path.join(outdir, f"{test['name']}.verilator.log")
+        if code != 0:
+            runs.append((test, "verilator", None, log, binary))
+        else:
+            runs.append((test, "verilator", f"{binary} +verilator+seed+{seed} {random_init}{plusargs}", log, binary))
+        for spec in args.sim:
+            name, template = spec.split("=", 1)
+            filelist, top = build_paths(test["build"])
+            log = os.path.join(outdir, f"{test['name']}.{name}.log")
+            init = ""
+            if init_module:
+                init = init_template.format(seed=seed, module=init_module)
+            cmd = template.format(filelist=filelist, top=top, seed=seed, plusargs=plusargs, init=init,
+                                  log=log, cache=os.path.join(outdir, name, test["build"].replace("/", "_")))
+            runs.append((test, name, cmd, log, None))
+
+    def execute(item):
+        test, sim, cmd, log, binary = item
+        if cmd is None:
+            return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0
+        code, seconds = run(cmd, log, args.timeout)
+        verdict, why = result_of(code, log)
+        return item, verdict, why, seconds
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(execute, runs))
+    for (test, sim, cmd, log, binary), verdict, why, seconds in results:
+        reason = known.get((test["name"], sim)) or known.get((test["name"], None))
+        figures = ""
+        if os.path.exists(log):
+            figures = " ".join(l.strip() for l in open(log, errors="replace") if l.startswith("FIGURE"))
+        if verdict == "pass":
+            passed += 1
+            note = "  (listed as a known issue, now passes)" if reason else ""
+            print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {figures}{note}")
+        elif reason:
+            known_failed += 1
+            print(f"KNOWN {test['name']:<32} {sim:<10} {why}  [{reason}]")
+        else:
+            failed += 1
+            print(f"FAIL  {test['name']:<32} {sim:<10} {why}  log {os.path.relpath(log, ROOT)}")
+    print(f"{known_failed} listed known issues failed as listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
