@@ -1,0 +1,950 @@
+Jaslo-RDMA interface specification
+==================================
+
+Jaslo-RDMA is a reliable RDMA transport for one 400 Gb/s Ethernet port. It is
+the requester and the responder for RDMA Write, Write with immediate, Send and
+Read on 4,096 queue pairs (QPs). Packets carry a proprietary transport header
+over Ethernet, IPv4 or IPv6 and UDP, and each packet can be placed in host
+memory on its own, so the fabric may spray the packets of one QP over up to 32
+paths and deliver them in any order. Loss is repaired by selective repeat,
+driven by NACKs with a selective-acknowledgment (SACK) bitmap and by
+retransmission timeouts.
+
+This note specifies what is seen at the ports of ``jsl_top`` and in its
+registers, and is written so that a testbench and a reference model can be
+built from it alone. The register header ``sw/include/jsl_regs.h`` carries the
+same addresses and encodings for software.
+
+Design overview
+---------------
+
+The block runs on one clock (``clk``, 384 MHz) with one synchronous,
+active-low reset (``rst_n``). There is no clock crossing.
+
+* The receive path parses and validates every frame, keeps the frame in a
+  64 KB receive buffer, runs every check of the packet against the QP context
+  in one pipeline, and places accepted payload into host memory with AXI
+  write bursts. Every dropped packet is counted under one cause.
+* The completion tracker counts the bytes of every message from write
+  responses and posts completion queue entries (CQEs) in message order.
+* The send path fetches work queue entries (WQEs) from host memory, segments
+  messages at the QP's MTU, reads the payload and sends packets. The
+  retransmission tracker processes ACKs, NACKs and SACKs, and resends lost
+  packets.
+* The control unit holds the registers, runs QP and table commands through
+  every unit, forwards doorbells and counts events.
+
+Ports
+-----
+
+Every port is sampled or driven on the rising edge of ``clk``. In the table,
+``mN_`` stands for the two host managers, ``m0_`` and ``m1_``.
+
+=================== ====== ===== ===================================================
+port                dir    width description
+=================== ====== ===== ===================================================
+clk                 in     1     clock, 384 MHz
+rst_n               in     1     synchronous reset, active low
+rx_tdata            in     2048  MAC receive data, byte 0 in bits 7:0
+rx_tkeep            in     256   MAC receive byte enables
+rx_tlast            in     1     last beat of a frame
+rx_tuser            in     1     MAC error, sampled with ``rx_tlast``
+rx_tvalid           in     1     receive beat valid
+rx_tready           out    1     receive beat taken
+tx_tdata            out    2048  MAC transmit data
+tx_tkeep            out    256   MAC transmit byte enables
+tx_tlast            out    1     last beat of a frame
+tx_tvalid           out    1     transmit beat valid
+tx_tready           in     1     transmit beat taken
+mN_awid             out    6     write address ID
+mN_awaddr           out    64    write address
+mN_awlen            out    8     beats minus one, at most 15
+mN_awsize           out    3     always 7 (128 bytes)
+mN_awburst          out    2     always 1 (INCR)
+mN_awvalid          out    1
+mN_awready          in     1
+mN_wdata            out    1024  write data
+mN_wstrb            out    128   write strobes
+mN_wlast            out    1
+mN_wvalid           out    1
+mN_wready           in     1
+mN_bid              in     6     write response ID
+mN_bresp            in     2     OKAY (0) or an error
+mN_bvalid           in     1
+mN_bready           out    1     held high
+mN_arid             out    6     read address ID
+mN_araddr           out    64    read address
+mN_arlen            out    8     beats minus one, at most 31
+mN_arsize           out    3     always 7
+mN_arburst          out    2     always 1
+mN_arvalid          out    1
+mN_arready          in     1
+mN_rid              in     6     read data ID
+mN_rdata            in     1024  read data
+mN_rresp            in     2     OKAY (0) or an error
+mN_rlast            in     1
+mN_rvalid           in     1
+mN_rready           out    1     held high
+psel                in     1     APB select
+penable             in     1     APB enable
+pwrite              in     1     APB write
+paddr               in     16    APB byte address
+pwdata              in     32    APB write data
+pstrb               in     4     APB write strobes
+prdata              out    32    APB read data
+pready              out    1     APB ready
+pslverr             out    1     APB error
+irq                 out    1     interrupt, level, active high
+rate_valid          out    1     rate hook event valid
+rate_ready          in     1     rate hook event taken
+rate_qpn            out    12    QP of the event
+rate_path           out    5     path of the event
+rate_kind           out    2     0 ECN echo, 1 packet lost, 2 timeout
+=================== ====== ===== ===================================================
+
+MAC streams
+-----------
+
+Both MAC streams are AXI4-Stream with 256-byte beats and a transfer on every
+cycle where valid and ready are both high.
+
+* A frame starts at byte 0 of a beat, and at most one frame starts per beat.
+* ``tkeep`` is contiguous from byte 0. Only the last beat of a frame may be
+  partial. Every other beat has all 256 bytes enabled.
+* ``tdata`` carries the frame from the Ethernet destination address to the
+  CRC-32C. There is no Ethernet FCS, preamble or gap in ``tdata``.
+* ``rx_tuser`` high on the last beat marks a frame with a MAC error, and the
+  frame is dropped with cause ``MAC_ERR``.
+* ``rx_tready`` is high whenever the block is out of reset and out of its
+  init sweep. A frame that finds no receive buffer room is dropped with cause
+  ``NO_BUF`` rather than held back.
+* The transmit side never starts a frame that it cannot finish without a gap,
+  and holds ``tx_tvalid`` and the beat while ``tx_tready`` is low.
+
+Wire format
+-----------
+
+A frame is built as follows, all multi-byte fields big-endian unless stated
+otherwise.
+
+* Ethernet: destination MAC (the peer's), source MAC (``MAC_LO``/``MAC_HI``),
+  an optional 802.1Q tag (TPID 0x8100 and the peer's TCI), then EtherType
+  0x0800 or 0x86DD. A frame with two tags is dropped (``VLAN``).
+* IPv4: version 4, IHL 5, DSCP 0, ECN ECT(0) (binary 10), total length,
+  identification 0, DF set, fragment offset 0, TTL from ``IP_TTL``, protocol
+  17 and a header checksum. Received frames with options, fragments or a bad
+  checksum are dropped.
+* IPv6: traffic class with ECN ECT(0), flow label 0, payload length, next
+  header 17 and hop limit from ``IP_TTL``. Extension headers are not accepted.
+* UDP: source port from the path (below), destination port from
+  ``UDP_DPORT``, length, and checksum 0. The receiver does not check the UDP
+  checksum, because the CRC-32C covers the transport header and payload.
+* The transport header, the payload and a 4-byte CRC-32C.
+
+The received frame must carry the local MAC and the local IPv4 or IPv6
+address as destination, and its IP and UDP lengths must agree with the frame
+length. An ECN-CE mark on a received packet is echoed to the sender.
+
+The UDP source port is ``{2'b11, qpn[8:0], path[4:0]}``. The fabric steers on
+bits 4:0, so each of the 32 paths is one source port value.
+
+Transport header
+~~~~~~~~~~~~~~~~
+
+Every packet starts with a 24-byte base header. Opcode-specific fields follow
+at fixed offsets. Reserved bytes are sent as zero and ignored on receipt.
+
+====== ===== ============ ==========================================================
+offset bytes field        notes
+====== ===== ============ ==========================================================
+0      1     version      1
+1      1     opcode       see the opcode table
+2      1     flags        bit 0 last packet of message, bit 1 ACK request,
+                          bit 2 ECN echo, bit 3 retransmission
+3      1     path         bits 4:0, path index of the packet
+4      3     dqpn         receiver's QPN (values below 4,096 are valid)
+7      1     dgen         receiver QP's generation
+8      3     psn          packet sequence number
+11     1     reserved
+12     3     msn          message sequence number
+15     1     reserved
+16     4     moff         offset of the payload in the message
+20     4     mlen         message length in bytes
+====== ===== ============ ==========================================================
+
+========= ====== ============ ========================================= ============
+opcode    code   header bytes fields after the base header              payload
+========= ====== ============ ========================================= ============
+WRITE     0      36           24 va (8), 32 rkey (4)                    up to MTU
+WRITE_IMM 1      40           24 va (8), 32 rkey (4), 36 immediate (4)  up to MTU
+SEND      2      28           25 receive index (3)                      up to MTU
+READ_REQ  3      40           24 va (8), 32 rkey (4), 37 read tag (3)   none
+READ_RESP 4      28           25 read tag (3)                           up to MTU
+ACK       5      36 or 68     25 cumulative PSN (3), 29 MSN credit (3), none
+                              32 NACK code (1), 33 ECN path (1),
+                              34 flags (1, bit 0 SACK present),
+                              36 SACK bitmap (32, when present)
+PROBE     6      24           none                                      none
+PROBE_RPL 7      24           none                                      none
+ACK_REQ   8      24           none                                      none
+========= ====== ============ ========================================= ============
+
+The read tag is ``{msn[11:0], counter[11:0]}``, the Read's MSN and the
+requester's send counter index, and is echoed in every READ_RESP. In an ACK,
+the cumulative PSN is the next PSN the receiver expects, and the MSN credit is
+the oldest receive message not yet retired, so the peer may start message
+``m`` while ``m < credit + 8`` (modulo 2^24).
+
+SACK bitmap
+~~~~~~~~~~~
+
+The bitmap covers the 256 PSNs from the cumulative PSN on. Bit ``i`` (value
+``1 << i``) of byte ``k`` at offset ``36 + k`` stands for PSN
+``cumulative + 8k + i``, and is set when that PSN was received. Bit 0 of byte
+0 is therefore always clear.
+
+CRC-32C
+~~~~~~~
+
+The CRC is CRC-32C (Castagnoli, polynomial 0x1EDC6F41 reflected, initial
+value 0xFFFFFFFF, final XOR 0xFFFFFFFF) over the transport header and the
+payload. It is sent least significant byte first, directly after the payload.
+
+Host ports
+----------
+
+Two AXI4 managers (``m0_`` and ``m1_``) share the host traffic. A request goes
+to manager ``address[STEER_BIT]``, and a burst never crosses a 4 KB boundary,
+so every burst goes whole to one manager.
+
+* Only INCR bursts of 128-byte beats are issued. Write bursts have at most
+  16 beats and read bursts at most 32.
+* Each manager uses 64 write IDs and 32 read IDs, one per outstanding burst.
+  Eight write IDs of each manager are kept for CQE writes.
+* Responses may return in any order across IDs, and the read data of
+  different bursts may interleave. ``bready`` and ``rready`` are held high.
+* W beats follow the order of their AW requests. A CQE write goes ahead of
+  payload writes, and a manager never has more than one payload burst's W
+  beats committed ahead of a waiting CQE.
+* Write clients are payload placement and CQE writes. Read clients are WQE
+  fetch and payload reads (for sends, retransmissions and read responses).
+* An error response on a payload write completes its message with status
+  ``LOCAL_HOST`` and moves the QP to ERROR. An error response on a read fails
+  the WQE or the read response that it fed.
+
+Host memory formats
+-------------------
+
+Host memory structures are little-endian. Byte offsets are from the start of
+the entry.
+
+WQE (64 bytes)
+~~~~~~~~~~~~~~
+
+====== ===== ========= ====================================================
+offset bytes field     notes
+====== ===== ========= ====================================================
+0      1     opcode    WRITE (0), WRITE_IMM (1), SEND (2), READ_REQ (3)
+1      1     flags     reserved, zero
+2      2     reserved
+4      4     length    message length in bytes
+8      8     wr_id     returned in the send CQE
+16     8     local_va  source of a Write or Send, target of a Read
+24     4     lkey      key of ``local_va``
+28     4     imm       immediate of WRITE_IMM
+32     8     remote_va target of a Write, source of a Read
+40     4     rkey      key of ``remote_va`` at the peer
+44     20    reserved
+====== ===== ========= ====================================================
+
+CQE (32 bytes)
+~~~~~~~~~~~~~~
+
+====== ===== ========= ====================================================
+offset bytes field     notes
+====== ===== ========= ====================================================
+0      8     wr_id     send side, zero on the receive side
+8      4     byte_len  message length
+12     4     imm       immediate of a WRITE_IMM
+16     4     qpn       local QP
+20     4     msn       message number
+24     4     recv_idx  receive index of a SEND
+28     1     opcode    message opcode
+29     1     status    completion status (table below)
+30     1     flags     bit 0 phase, bit 1 immediate present, bit 2 receive side
+31     1     gen       QP generation
+====== ===== ========= ====================================================
+
+====== ============= ==========================================
+status name          meaning
+====== ============= ==========================================
+0      OK
+1      FLUSH         flushed when the QP entered ERROR
+2      RETRY         retry limit reached
+3      REMOTE_PROT   fatal protection NACK from the peer
+4      REMOTE_INV    fatal invalid-request NACK from the peer
+5      REMOTE_ERR    remote failure
+6      LOCAL_HOST    AXI error response
+7      LOCAL_PROT    READ_RESP refused at the requester
+====== ============= ==========================================
+
+Rings
+~~~~~
+
+* The send queue of a QP is a ring of ``2^sq_log2`` WQEs at ``sq_base``. WQE
+  ``i`` sits at ``sq_base + (i mod 2^sq_log2) * 64``. Software writes WQEs and
+  then the 16-bit producer index to ``SQ_DB``. The block fetches every WQE
+  below the producer index in order.
+* The receive ring of a QP has ``2^rq_log2`` slots of ``2^rq_slot_log2``
+  bytes at ``rq_base``, under the key ``rq_lkey``. A SEND with receive index
+  ``r`` is placed at ``rq_base + (r mod 2^rq_log2) * slot + moff``. The slot
+  is posted when ``(r - ci) mod 2^16 < (pi - ci) mod 2^16``, where ``pi`` is
+  the last producer index written to ``RQ_DB`` and ``ci`` counts the SENDs
+  retired on the QP. A SEND to a slot that is not posted is dropped
+  (``RQ_EMPTY``). A SEND whose ``moff`` plus payload, or whose ``mlen``,
+  exceeds the slot is dropped (``RQ_OVERRUN``).
+* A CQ is a ring of ``2^log2`` CQEs at its base. The block writes CQE ``n``
+  at ``base + (n mod 2^log2) * 32`` with the phase bit equal to the inverse of
+  bit ``log2`` of ``n``, so the first pass writes phase 1, the second phase
+  0, and so on. Software finds new entries by the phase bit and returns them by
+  writing its 16-bit consumer index to ``CQ_DB``. The ring is full when
+  ``n - ci`` equals the ring size.
+
+Registers
+---------
+
+The control port is APB4 with 16-bit byte addresses and 32-bit registers.
+Accesses take no wait states except the doorbell case below, ``pready`` is low
+while ``rst_n`` is low, and an access is answered from the first cycle after
+reset.
+
+* An address that is not in the table, or that is not a multiple of 4, reads
+  0 and answers with ``pslverr``. A write to it has no effect.
+* A write to a read-only register and a read of a write-only register are
+  answered without error. The write has no effect and the read returns 0.
+* ``pstrb`` masks the bytes of a write to an RW register. For write-only and
+  write-one-to-clear registers, a byte with its strobe low is taken as zero.
+* Bits not listed read 0 and are ignored on write.
+
+============ ============== ====== =========================================================
+address      name           access fields and reset
+============ ============== ====== =========================================================
+0x0000       ID             RO     0x4A534C31
+0x0004       VERSION        RO     0x00010000
+0x0008       CTRL           RW     [0] enable, reset 0
+0x000C       STATUS         RO     [0] init sweep done
+0x0010       UDP_DPORT      RW     [15:0] UDP destination port, reset 4791
+0x0014       MAC_LO         RW     local MAC [31:0], reset 0
+0x0018       MAC_HI         RW     [15:0] local MAC [47:32], reset 0
+0x001C       IP4            RW     local IPv4 address, reset 0
+0x0020       IP6_0          RW     local IPv6 address [31:0], reset 0
+0x0024       IP6_1          RW     local IPv6 address [63:32], reset 0
+0x0028       IP6_2          RW     local IPv6 address [95:64], reset 0
+0x002C       IP6_3          RW     local IPv6 address [127:96], reset 0
+0x0030       IP_TTL         RW     [7:0] TTL and hop limit, reset 64
+0x0034       STEER_BIT      RW     [5:0] address bit that picks the host manager, reset 12
+0x0038       ACK_COUNT      RW     [7:0] accepted packets per coalesced ACK, reset 8
+0x003C       ACK_DELAY      RW     [15:0] cycles before a timer ACK, reset 768
+0x0040       US_CYCLES      RW     [9:0] cycles per microsecond, reset 384
+0x0044       RX_RESERVE     RW     [9:0] counter chunks kept for receive, reset 128
+0x0048       STRIKE_LIMIT   RW     [3:0] strikes that exclude a path, reset 4
+0x004C       PROBE_US       RW     [15:0] probe interval in microseconds, reset 100
+0x0050       IRQ_STATUS     W1C    [0] CQ event, [1] QP error, reset 0
+0x0054       IRQ_ENABLE     RW     [1:0] enables for IRQ_STATUS, reset 0
+0x0058       QP_ERR         RC     [11:0] QPN, [23:16] status, [31] valid, reset 0
+0x0100+4*n   CMD_ARGn       RW     command argument n (0 to 31), reset 0
+0x0180       CMD            WO     [3:0] op, [29:16] QPN or table index
+0x0184       CMD_STATUS     RO     [0] busy, [7:4] result, [15:8] generation, reset 0
+0x0200       SQ_DB          WO     [15:0] SQ producer index, [27:16] QPN
+0x0204       RQ_DB          WO     [15:0] receive ring producer index, [27:16] QPN
+0x0208       CQ_DB          WO     [15:0] CQ consumer index, [23:16] CQ, [31] arm
+0x0210       QP_QUERY       WO     [11:0] QPN to query
+0x0214       QP_INFO        RO     [2:0] QP state, [15:8] generation, reset 0
+0x03FC       CNT_CLEAR      WO     [0] write 1 to clear every counter
+0x0400+4*id  CNT[id]        RO     32-bit wrapping counter, id 0 to 63, reset 0
+============ ============== ====== =========================================================
+
+Notes on single registers:
+
+* ``CTRL.enable`` is passed to the units as the global enable.
+* ``STATUS[0]`` rises when the QP table sweep after reset is done. Until then
+  no port accepts a transfer and ``CMD_STATUS.busy`` is set.
+* ``QP_ERR`` holds the last QP moved to ERROR by the hardware. A read clears
+  the valid bit (RC) and leaves the other fields. A new record in the cycle of
+  the clearing read wins.
+* ``QP_INFO`` is loaded from the QP table in the cycle after the
+  ``QP_QUERY`` write, so the next APB access reads it. A QPN beyond the table
+  reads state NONE and generation 0. It shows the state that the command
+  engine keeps. A move to ERROR by the hardware shows once that error command
+  has run.
+* Counters wrap at 2^32. ``CNT_CLEAR`` with bit 0 set clears all 64 counters.
+  Events seen by the block in the cycle before the clearing write completes
+  are lost, and later events are counted.
+
+Counter ids
+~~~~~~~~~~~
+
+Ids 1 to 35 count drops by cause (table below). The others are:
+
+== ============== ====================================================
+id name           counts
+== ============== ====================================================
+48 RETX_NACK      packets resent after loss detection
+49 RETX_TIMEOUT   packets resent after a timeout
+50 TIMEOUTS       retransmission timeouts
+51 ACK_REQ        ACK_REQ packets sent
+52 RX_PKTS        packets accepted by the context pipeline
+53 TX_PKTS        packets sent
+54 QP_ERRORS      QPs moved to ERROR by the hardware
+55 CQ_FULL        retirements held by a full CQ
+== ============== ====================================================
+
+Ids 0, 36 to 47 and 56 to 63 have no source and read 0 unless a unit sends
+them. Several events on one counter in one cycle are all counted.
+
+Commands
+--------
+
+Software writes the arguments to ``CMD_ARG0`` and up, then the op and index
+to ``CMD``. ``CMD_STATUS.busy`` is set from that write until the command is
+reported done. The arguments are sampled when the command starts, so they may
+be rewritten while it runs.
+
+=== ============ ======================================================
+op  name         effect
+=== ============ ======================================================
+0   NOP          finishes at once with result 0, reaches no unit
+1   QP_CREATE    QP from NONE to RESET with the full configuration
+2   QP_MODIFY    state transition to ``arg0[2:0]``
+3   QP_DESTROY   QP to NONE
+4   QP_ATTR      reorder gap, timeout and path mask of a live QP
+6   MR_WRITE     memory region entry
+7   PEER_WRITE   peer table entry
+8   CQ_WRITE     completion queue entry
+=== ============ ======================================================
+
+Op 5 (QP_ERROR) is used by the hardware only. Software writing op 5 or 9 to
+15 gets result 1.
+
+=================== ===================================================================
+argument            fields of QP_CREATE, QP_MODIFY and QP_ATTR
+=================== ===================================================================
+0                   [2:0] target state (MODIFY), [6:4] max_rd, [11:8] mtu_log2,
+                    [15:12] sq_log2, [19:16] rq_log2, [24:20] rq_slot_log2
+1                   [9:0] peer, [23:16] send_cq
+2                   [23:0] rqpn (peer QPN), [31:24] rgen (peer QP generation)
+3                   [15:0] pd, [23:16] reorder_gap, [31:24] recv_cq
+4                   [9:0] timeout_us
+5                   path_mask
+6                   [23:0] send_psn (first PSN sent)
+7                   [23:0] recv_psn (first PSN expected)
+8, 9                sq_base low, high
+10, 11              rq_base low, high
+12                  rq_lkey
+=================== ===================================================================
+
+QP_ATTR uses arguments 3 (reorder gap only), 4 and 5. QP_DESTROY uses none.
+``mtu_log2`` is 8 to 12 and ``max_rd`` at most 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - op
+     - argument
+     - fields
+   * - MR_WRITE
+     - 0
+     - [0] valid, [6:4] rights (bit 0 local write, bit 1 remote write, bit 2 remote read)
+   * -
+     - 1
+     - [17:0] tag
+   * -
+     - 2
+     - [15:0] pd
+   * -
+     - 3, 4
+     - base low, high
+   * -
+     - 5, 6
+     - length low, high [15:0]
+   * - PEER_WRITE
+     - 0
+     - [0] valid, [1] vlan_en, [2] ipv6
+   * -
+     - 1
+     - MAC [31:0]
+   * -
+     - 2
+     - MAC [47:32] in [15:0]
+   * -
+     - 3
+     - [15:0] VLAN TCI
+   * -
+     - 4 to 7
+     - IP address, argument 4 holds bits 31:0 and an IPv4 address
+   * - CQ_WRITE
+     - 0
+     - [0] valid, [1] irq_en, [12:8] log2 of the entry count
+   * -
+     - 1, 2
+     - base low, high
+
+An rkey or lkey is ``{tag[17:0], MR index[13:0]}``.
+
+QP states and transitions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The states are NONE (0), RESET (1), RTR (2), RTS (3) and ERROR (4). The
+legal software transitions are:
+
+* QP_CREATE from NONE, to RESET.
+* QP_MODIFY from RESET to RTR, from RTR to RTS, from any state but NONE to
+  ERROR (ERROR to ERROR included), and from ERROR to RESET.
+* QP_DESTROY from any state but NONE, to NONE.
+* QP_ATTR in RTR or RTS, state kept.
+
+Every other request gives result 1 and changes nothing.
+
+Generation rule
+~~~~~~~~~~~~~~~
+
+Every QP has an 8-bit generation, 0 after reset. QP_CREATE, QP_MODIFY and
+QP_DESTROY increment it by one (modulo 256), and ``CMD_STATUS`` returns the
+new value, so software can tell the peer the generation the QP will have in
+RTS. QP_ATTR and a hardware move to ERROR keep it. Every packet carries the
+receiver's generation in ``dgen``, and a packet with another generation is
+dropped (``GEN``).
+
+Results
+~~~~~~~
+
+====== ==================================================================
+result meaning
+====== ==================================================================
+0      done, ``CMD_STATUS[15:8]`` holds the generation after the command
+       (0 for table commands)
+1      illegal transition or op, nothing sent, the generation field holds the
+       unchanged generation
+2      ``CMD`` written while busy, the write is ignored
+3      QPN at or beyond the QP count, or table index out of range (peer 1,024,
+       CQ 256, MR 16,384), nothing sent
+====== ==================================================================
+
+Result 2 is written when the refused write lands and replaces the result of
+the running command if that command finishes in the same cycle. Software
+should poll ``busy`` low before it writes ``CMD``. During the init sweep
+``busy`` is set, so a command written then gets result 2.
+
+Execution
+~~~~~~~~~
+
+A legal command is written into the engine's own QP table and presented to
+all eight units at once (context pipeline, placement, completion tracker,
+ACK generator, scheduler, retransmission tracker, path selector and egress
+builder). Each unit takes it when it can and reports it done when every effect
+of it in that unit is finished. The command is done when all eight have
+reported, and only then does ``busy`` clear.
+
+* QP_CREATE and QP_MODIFY load the configuration from the arguments and
+  the new state into every unit that keeps per-QP state, so software writes
+  the full set of QP arguments with both. A move to RESET restarts the QP's
+  sequence state at ``send_psn`` and ``recv_psn`` with empty windows.
+* QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR flush the QP: open send WQEs
+  post CQEs with status FLUSH in MSN order, open receive messages and read
+  jobs are abandoned, and pool chunks, bitmaps and records return to their
+  pools. Packets to the QP are dropped from then on (``QP_STATE`` or
+  ``GEN``).
+* MR_WRITE, QP_DESTROY and QP_ERROR are reported done only after every
+  placement write accepted before them has its write response, so no write
+  under an old key or to a destroyed QP is outstanding when ``busy`` clears.
+* MR_WRITE passes through the receive pipeline as an operation, so packets
+  ahead of it are checked against the old entry and packets behind it
+  against the new one.
+* PEER_WRITE and CQ_WRITE replace the entry. A CQ_WRITE resets the CQ's
+  producer and consumer indices and disarms it.
+
+Hardware errors
+~~~~~~~~~~~~~~~
+
+A unit that moves a QP to ERROR (fatal NACK sent or received, retry limit,
+host write error, read failure) sends an error event with the QP, its
+generation and a status. The engine queues these events, up to 16 per
+source, and runs each as a QP_ERROR command when the QP's generation still
+matches and its state is neither ERROR nor NONE. Other events are discarded.
+A run records ``QP_ERR``, counts ``QP_ERRORS`` and sets ``IRQ_STATUS[1]``
+once it is done. Software commands and hardware errors take turns when both
+wait.
+
+Doorbells
+---------
+
+* ``SQ_DB`` passes the QPN and the send queue producer index to the
+  scheduler.
+* ``RQ_DB`` passes the producer index of the receive ring to the context
+  pipeline as an operation, with the QP's generation from the engine's table.
+  A post for another generation is ignored there.
+* ``CQ_DB`` passes the CQ consumer index and the arm bit to the completion
+  tracker.
+
+Each doorbell register has its own queue of four entries. A write to a full
+queue stretches the APB access (``pready`` low) until an entry leaves, so no
+doorbell is lost. Doorbells of one register are delivered in write order.
+
+Doorbells and commands are kept in APB order. A doorbell written before a
+``CMD`` write is delivered before the command is presented, and the command
+waits for it. A doorbell written while a command is busy is held until the
+command is done, and an RQ doorbell then carries the new generation. A
+doorbell waiting in its queue at reset is lost.
+
+Interrupts
+----------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Bit 0 is set
+when a CQE is written to a CQ whose ``irq_en`` is set and which was armed by
+a ``CQ_DB`` write with bit 31 set. That CQE disarms the CQ. Bit 1 is set when
+a hardware error has been run. Writing 1 to a bit clears it, and a new event
+in the same cycle wins.
+
+Rate hook
+---------
+
+The rate hook reports events for a congestion-control engine outside the
+block: ECN echo received (kind 0, with the path the ECN mark was seen on),
+packet declared lost (kind 1) and timeout (kind 2), each with its QP and
+path. It is a valid-ready stream with one output register. An event that
+finds the register still full is discarded, so a slow consumer never stalls
+the transport.
+
+Drop causes
+-----------
+
+Each dropped packet is counted once, under the first check that failed, in
+the counter with the id of its cause. Parser checks run on every frame.
+Pipeline checks run in the order of the table for the frames that passed the
+parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 16 56 22
+
+   * - code
+     - cause
+     - check
+     - reply
+   * - 1
+     - MAC_ERR
+     - ``rx_tuser`` on the last beat
+     - none
+   * - 2
+     - RUNT
+     - frame too short for its headers, or truncated
+     - none
+   * - 3
+     - ETHERTYPE
+     - not IPv4 or IPv6
+     - none
+   * - 4
+     - VLAN
+     - more than one 802.1Q tag
+     - none
+   * - 5
+     - DST_ADDR
+     - destination MAC or IP not local
+     - none
+   * - 6
+     - IP4_CSUM
+     - IPv4 header checksum
+     - none
+   * - 7
+     - IP_HDR
+     - IP version, IPv4 options or fragment
+     - none
+   * - 8
+     - IP_LEN
+     - IP length against the frame
+     - none
+   * - 9
+     - UDP_LEN
+     - UDP length against the IP length
+     - none
+   * - 10
+     - UDP_PORT
+     - destination port not ``UDP_DPORT``
+     - none
+   * - 11
+     - TH_HDR
+     - transport version, opcode or header length
+     - none
+   * - 12
+     - CRC
+     - CRC-32C
+     - none
+   * - 13
+     - NO_BUF
+     - no receive buffer or descriptor room
+     - none
+   * - 14
+     - QPN_RANGE
+     - dqpn at or beyond the QP count
+     - none
+   * - 15
+     - QP_STATE
+     - data and READ_REQ outside RTR and RTS, or ACK, ACK_REQ, PROBE and PROBE_REPLY outside RTS
+     - none
+   * - 16
+     - GEN
+     - dgen differs from the QP's generation
+     - none
+   * - 17
+     - SRC
+     - source IP not the QP's peer
+     - none
+   * - 18
+     - PSN_WINDOW
+     - PSN neither new nor a recent duplicate
+     - none
+   * - 19
+     - DUPLICATE
+     - PSN 1 to 256 behind the cumulative point, or already received
+     - ACK
+   * - 34
+     - OPCODE_ROLE
+     - opcode not valid for the QP or the message
+     - NACK INVALID, fatal
+   * - 35
+     - MSG_RANGE
+     - ``moff`` plus payload beyond ``mlen``
+     - NACK INVALID, fatal
+   * - 23
+     - PAY_MTU
+     - payload over the QP's MTU
+     - NACK INVALID, fatal
+   * - 24
+     - KEY
+     - key index or tag invalid
+     - NACK PROT, fatal
+   * - 25
+     - PD
+     - protection domain differs
+     - NACK PROT, fatal
+   * - 26
+     - ACCESS
+     - region lacks the right
+     - NACK PROT, fatal
+   * - 27
+     - BOUNDS
+     - access outside the region
+     - NACK PROT, fatal
+   * - 30
+     - READ_TAG
+     - READ_RESP tag not a live Read of the QP
+     - NACK PROT, fatal
+   * - 31
+     - READ_LEN
+     - READ_RESP beyond the Read's length, or ``mlen`` not equal to it
+     - NACK PROT, fatal
+   * - 28
+     - RQ_EMPTY
+     - SEND to a slot that is not posted
+     - NACK RNR
+   * - 29
+     - RQ_OVERRUN
+     - SEND beyond its slot
+     - NACK INVALID, fatal
+   * - 20
+     - BMP_POOL
+     - no bitmap for a packet that opens a gap
+     - NACK RESOURCE
+   * - 21
+     - MSG_WINDOW
+     - MSN outside the message window, or no chunk
+     - NACK RESOURCE
+   * - 22
+     - MSG_LEN
+     - ``mlen`` differs from the message's first packet
+     - NACK INVALID, fatal
+   * - 32
+     - READ_JOBS
+     - no read job record for a READ_REQ
+     - NACK RESOURCE
+   * - 33
+     - ACK_WINDOW
+     - ACK outside the sender's ``[una, next]``
+     - none
+
+A fatal NACK moves the responder QP to ERROR and names the refused PSN. The
+protection checks (24 to 27, 30, 31) are done by the placement unit before the
+pipeline commits, and the receive ring checks follow them, so a refused
+packet never changes the QP's receive state and is never acknowledged.
+
+Reliability
+-----------
+
+PSN arithmetic is modulo 2^24. Each QP receives into a window of 256 PSNs
+from its cumulative point ``c``, the next PSN expected.
+
+* A packet with ``0 <= p - c < 256`` is new unless it was already received.
+  When ``p == c``, ``c`` moves past every contiguous received PSN.
+* A packet 1 to 256 behind ``c``, or a new-window PSN already received, is a
+  duplicate. It is dropped without placement and answered with an ACK that
+  carries the current state.
+* Anything else is out of window and dropped without reply.
+* The PSN class is decided before every later check, protection included. A
+  late duplicate is therefore dropped as DUPLICATE even if its region has
+  been invalidated since, and an out-of-window packet never reaches the
+  protection check.
+
+An ACK carries ``c``, the MSN credit and, while the QP has out-of-order
+packets, the SACK bitmap. ACKs are sent after ``ACK_COUNT`` accepted packets,
+for a packet with the ACK request flag, for ACK_REQ, when ``ACK_DELAY``
+cycles have passed since an unacknowledged packet, and whenever the credit
+moves. A NACK is sent at once with one of these codes, and the requester
+acts as follows.
+
+====== ============= ===================================== ==========================================
+code   name          sent when                             requester action
+====== ============= ===================================== ==========================================
+1      GAP           a new hole is at least the QP's        resends every hole at least the reorder gap
+                     reorder gap below the highest          below a SACKed PSN, once each
+                     received PSN (once per hole)
+2      RESOURCE      bitmap pool, message window, chunk     resends the PSN at the next timeout,
+                     or read job record exhausted           retry count unchanged
+3      RNR           receive slot not posted                as RESOURCE
+4      PROT          protection failure, fatal              completes the WQE with REMOTE_PROT, ERROR
+5      INVALID       invalid request, fatal                 completes the WQE with REMOTE_INV, ERROR
+6      REMOTE        remote failure, fatal                  completes the WQE with REMOTE_ERR, ERROR
+====== ============= ===================================== ==========================================
+
+``nack_psn`` (sent in the PSN field of the ACK) names the refused packet, or
+the lowest hole for GAP. The reorder gap must be at most 7 for QPs whose
+messages are one packet long, because a sender can run at most 8 messages
+past a hole. With a larger gap such losses are repaired by the timeout.
+
+Timeouts
+~~~~~~~~
+
+Each QP's initial timeout is ``timeout_us`` microseconds (4 to 1,000), on a
+wheel of 1 us slots derived from ``US_CYCLES``. A timeout resends every PSN
+in ``[una, next)`` that is not SACKed, doubles the timeout up to 1 ms and
+increments the retry count. Any forward move of ``una`` resets both. The
+eighth consecutive timeout without progress moves the QP to ERROR, and the
+open WQEs complete with status RETRY and then FLUSH.
+
+When a QP has work but no message credit and nothing unacknowledged, its
+timer stays armed, and on expiry the sender sends ACK_REQ. The peer answers
+with an ACK carrying its current credit. This does not count as a retry and
+repairs a lost credit-update ACK.
+
+Responder failure after acknowledgment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A responder may acknowledge a READ_REQ and then fail (its QP goes to ERROR,
+or it is destroyed) before every READ_RESP has arrived. The requester follows
+these rules:
+
+* A Read is done only when its READ_REQ PSN is acknowledged and its
+  READ_RESP bytes all have write responses.
+* The requester's timer stays armed while any Read of the QP is incomplete,
+  even when every PSN it sent is acknowledged. Each expiry sends ACK_REQ and
+  counts a retry.
+* A live responder resends missing READ_RESP packets on its own timeout,
+  because they belong to its send sequence. A failed responder sends
+  nothing, so after seven retries the requester QP moves to ERROR and the
+  Read completes with status RETRY.
+* READ_RESP packets for a Read that has completed or been flushed fail the
+  read tag check and are dropped (``READ_TAG``).
+
+Completion rules
+----------------
+
+* Completions post in MSN order per QP and direction. A message retires only
+  when it and every earlier message of the same QP and direction are done.
+* Receive side: SEND and WRITE_IMM post a receive CQE. A plain WRITE and a
+  READ_REQ retire without one. A message is done when its written bytes
+  equal ``mlen``, each counted from the write response of its placement
+  write, or at acceptance for a zero-length message and a READ_REQ.
+* Send side: every WQE posts a send CQE. WRITE, WRITE_IMM and SEND are done
+  when their last PSN is acknowledged. A Read is done as stated above.
+* The CQE's W beat is accepted within 48 cycles of the last write response
+  of its message. Where an earlier message of the same QP and direction is
+  still open, the count starts at that earlier message's CQE.
+* A full CQ holds the retirement, and every later one of that QP and
+  direction, until the consumer index moves. Each held retirement counts
+  ``CQ_FULL`` once. Nothing is dropped.
+
+QP lifecycle and flush
+----------------------
+
+A QP is created in RESET, moved to RTR (it receives) and to RTS (it also
+sends). Software exchanges QPN, generation and first PSNs with the peer out of
+band. A QP reaches ERROR by QP_MODIFY or by the hardware, flushes as described
+under Execution, and returns to RESET by QP_MODIFY or to NONE by QP_DESTROY.
+Because each of those commands bumps the generation, packets and write
+responses of the old incarnation are recognised and ignored. A QP recreated
+under the same number while old packets are in the fabric drops them with
+cause ``GEN``.
+
+Reset behaviour
+---------------
+
+A reset returns every control register and every unit's control state to its
+reset value. It does not clear RAM contents. After reset, the command engine
+sweeps its QP table to NONE with generation 0, and every unit with a table
+sweeps it in the same way. While ``rst_n`` is low and until the sweeps are
+done, no port accepts a transfer: ``rx_tready`` is low, no AXI request is
+issued and commands report busy. ``STATUS[0]`` rises when the engine's sweep
+is done. The APB port answers from the first cycle after reset, so registers
+can be read and written during the sweep. A command, a doorbell or a packet in
+flight at reset is lost, and the host memory models must drop any response to
+a request issued before it.
+
+Ordering
+--------
+
+Where requests meet on one address or resource, the outcome is as follows.
+
+* Two packets of one QP: the context pipeline runs one operation per cycle
+  and forwards the state, so the outcome is that of the two packets run one
+  after the other in arrival order. Which of two copies of one PSN is
+  accepted depends only on arrival order, and the other is a duplicate.
+* A command against traffic: a command passes through the receive pipeline
+  as an operation. Packets ahead of it see the old entry and packets behind
+  it the new one. This holds for QP commands and for MR_WRITE.
+* A doorbell against the scheduler: an SQ doorbell only raises the producer
+  index, so the WQEs it covers are fetched after the doorbell is taken, in
+  ring order. The scheduler's choice among ready QPs is free.
+* A doorbell against a command: delivered in APB order (see Doorbells).
+* Two writes to one host address: placement order between different
+  messages, and between packets of one message, is free. A copy of a placed
+  packet is never written again, because duplicates are dropped before
+  placement. Software must not let two messages in flight target the same
+  bytes.
+* A CQE against a full CQ: the retirement waits (Completion rules), so a CQE
+  never overwrites an entry that software has not returned.
+* A key invalidation against writes in flight: MR_WRITE is done only after
+  every placement write accepted before it has its response. Writes of
+  packets behind it are checked against the new entry. After ``busy``
+  clears, no write under the old entry is outstanding.
+* A READ_REQ against an earlier Write to the same region: the read job
+  starts only when the READ_REQ retires, behind every earlier message of the
+  QP, so the Read returns the written data.
+* A late duplicate against protection: the PSN class is decided first (see
+  Reliability).
+* A write response against a freed counter: it names the counter's QP and
+  generation, does not match the new owner and is ignored.
+
+Limitations
+-----------
+
+* No top-level test of two instances exists yet, so every rule above that
+  involves more than one unit is specified but not yet shown in simulation.
+* The hardware error queues hold 16 events per source. A source that moves
+  more QPs to ERROR in a burst than the engine can run in that time overflows
+  its queue. An assertion flags it in simulation and the silicon would lose
+  the excess events, so those QPs stay in ERROR in their own unit without a
+  ``QP_ERR`` record.
+* The requester rule for a Read whose responder fails after acknowledging it
+  is not built yet. Until it is, such a Read stays open and holds every later
+  send completion of its QP until software moves the QP to ERROR or destroys
+  it.

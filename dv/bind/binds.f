@@ -1,0 +1,14 @@
+rtl/csr/jsl_csr_chk.sv
+dv/bind/jsl_csr_bind.sv
+rtl/place/jsl_place_chk.sv
+dv/bind/jsl_place_bind.sv
+rtl/axi_port/jsl_axi_port_chk.sv
+dv/bind/jsl_axi_port_bind.sv
+rtl/cmpl/jsl_cmpl_chk.sv
+dv/bind/jsl_cmpl_bind.sv
+rtl/ack_gen/jsl_ack_gen_chk.sv
+dv/bind/jsl_ack_gen_bind.sv
+rtl/rx_psn/jsl_rx_psn_chk.sv
+dv/bind/jsl_rx_psn_bind.sv
+rtl/qp_ctx/jsl_qp_ctx_chk.sv
+dv/bind/jsl_qp_ctx_bind.sv

@@ -1,0 +1,19 @@
+bind jsl_csr jsl_csr_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .port_valid  (port_valid),
+    .port_ready  (port_ready),
+    .port_done   (port_done),
+    .port_waiting(port_waiting),
+    .port_cmd    (port_cmd),
+    .err_valid   (err_valid),
+    .err_room    (err_room)
+);

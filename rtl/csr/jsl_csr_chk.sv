@@ -1,0 +1,64 @@
+// Checker for the APB port, command ports and error queues of jsl_csr.
+module jsl_csr_chk
+  import jsl_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic [     APB_AW-1:0] paddr,
+    input logic [     APB_DW-1:0] pwdata,
+    input logic [            3:0] pstrb,
+    input logic                   pready,
+    input logic                   pslverr,
+    input logic [  CMD_UNITS-1:0] port_valid,
+    input logic [  CMD_UNITS-1:0] port_ready,
+    input logic [  CMD_UNITS-1:0] port_done,
+    input logic [  CMD_UNITS-1:0] port_waiting,
+    input cmd_t                   port_cmd,
+    input logic [ERR_SOURCES-1:0] err_valid,
+    input logic [ERR_SOURCES-1:0] err_room
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // APB MANAGER
+  a_apb_setup_to_access :
+  assert property ((psel && !penable) |=> (psel && penable));
+  a_apb_hold :
+  assert property ((psel && penable && !pready) |=> (psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  )));
+
+  // APB SUBORDINATE
+  a_apb_err_in_access :
+  assert property (pslverr |-> (psel && penable && pready));
+  a_apb_wait_only_write :
+  assert property ((psel && penable && !pready) |-> pwrite);
+
+  // COMMAND PORTS
+  for (genvar u = 0; u < CMD_UNITS; u++) begin : g_port
+    a_cmd_hold :
+    assert property ((port_valid[u] && !port_ready[u]) |=> (port_valid[u] && $stable(port_cmd)));
+    a_cmd_done_expected :
+    assert property (port_done[u] |-> port_waiting[u]);
+    a_cmd_valid_waits :
+    assert property (port_valid[u] |-> port_waiting[u]);
+  end
+
+  // ERROR QUEUES
+  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
+    a_err_no_overflow :
+    assert property (err_valid[s] |-> err_room[s]);
+  end
+
+endmodule
