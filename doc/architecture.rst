@@ -1,0 +1,271 @@
+Architecture
+============
+
+Jaslo-RDMA is one clock domain (``clk``, 384 MHz, 2.604 ns) with one synchronous
+active-low reset. There is no clock crossing. The block is split into eleven
+units that talk through SystemVerilog interfaces. The top, ``jsl_top``, has flat
+ports and only wires units together.
+
+The design expects disorder. Packets of one queue pair (QP) are sprayed over up
+to 32 paths, so they arrive in any order, and every packet carries enough to be
+placed on its own (PSN, message number, offset, length and the QP generation).
+Loss is repaired by selective repeat driven by SACK bitmaps, with a timeout as
+the fallback.
+
+Units
+-----
+
+==================  ==================  ===============================================  ==========================================
+Unit                Module              Owns                                             Job
+==================  ==================  ===============================================  ==========================================
+parser              ``jsl_rx_parse``    RX buffer, 256 rows of 2,048 bits                frame checks, drop causes, descriptors
+context pipeline    ``jsl_qp_ctx``      context RAM, 4,096 entries                       per-packet read-modify-write, every check
+PSN tracker         ``jsl_rx_psn``      512 bitmaps of 256 bits and their free list      window, duplicates, cumulative point
+placement           ``jsl_place``       MR table (16,384), read placement table (4,096)  protection check, AXI write bursts
+completion          ``jsl_cmpl``        4,096 counters in 512 chunks, 256 CQs            byte accounting, in-order CQEs
+ACK generator       ``jsl_ack_gen``     per-QP coalescing state, ACK timer FIFO          ACK, NACK, SACK, ECN echo
+scheduler           ``jsl_tx_sched``    ready queue, SMT (4,096), read jobs (512),       WQE fetch, segmentation, payload reads,
+                                        TX buffer (64 slots of 4 KB)                     read responses, retransmissions
+retransmission      ``jsl_retx``        send windows, 512 scoreboards, timer wheel       ACK processing, loss decision, timeouts
+path selector       ``jsl_path_sel``    path masks, exclusions, strike counts            path per PSN, probes, rate hook
+egress builder      ``jsl_tx_build``    peer table (1,024)                               arbitration, headers, CRC-32C
+control             ``jsl_csr``         registers, QP state table, counters              APB, command engine, doorbells, interrupt
+host port (x2)      ``jsl_axi_port``    64 write IDs, 32 read IDs                        AXI4 manager shared by four clients
+==================  ==================  ===============================================  ==========================================
+
+Shared definitions sit in ``rtl/common``: the package ``jsl_pkg`` (widths,
+opcodes, drop causes, descriptor structs, host memory formats), the interfaces,
+RAM wrappers (``jsl_ram_1rw``, ``jsl_ram_1r1w``), a flop FIFO, a register
+slice and the CRC-32C engine. Every table size is a parameter of ``jsl_top``
+with the full size as its default, so formal runs and layout can use reduced
+sizes from one configuration.
+
+Interfaces between units
+------------------------
+
+We use five interface shapes for all unit-to-unit traffic.
+
+* ``jsl_stream_if``: valid and ready, for streams that can be held.
+* ``jsl_event_if``: valid only. The sink takes an item every cycle.
+* ``jsl_bcast_if``: the verdict broadcast of the context pipeline, one instance
+  per sink. A sink raises ``hold`` while it has room for fewer than 16 more
+  verdicts, and the pipeline stops issuing within 16 cycles.
+* ``jsl_lookup_if``: fixed-latency request and response. The check port answers
+  in 4 cycles, the path lookup in 2, the RX and TX buffer reads in 2.
+* ``jsl_cmd_if``: a command from the command engine. Every unit takes every
+  command and pulses ``done`` once all its effects are complete.
+
+The host ports have their own client interfaces (``jsl_axi_wr_if``,
+``jsl_axi_rd_if``). A client sends each request to port ``addr[STEER_BIT]``.
+
+Receive path
+------------
+
+1. The parser takes one packet start per cycle, writes every frame into the RX
+   buffer and checks it beat by beat. At the end of the frame it either drops
+   it with exactly one cause or emits a descriptor. The CRC-32C result may come
+   a few cycles after ``tlast``.
+2. The context pipeline merges descriptors with internal operations (commands,
+   ACK probes, message retires, read job returns, receive ring posts) and runs
+   one operation per cycle through read, check, forward-merge, modify and
+   write-back.
+3. The modify stage decides every check of a packet before it commits anything.
+   The order is fixed: QP number, state, generation, source address, then the
+   PSN class. A duplicate is re-acknowledged and an out-of-window PSN dropped,
+   and neither goes through another check. Only a new PSN continues through
+   opcode and message range, the protection verdict, the receive ring, the
+   bitmap pool, the message window and its counter chunk, and the read job
+   records. The first failing check gives the drop cause.
+4. Each operation leaves one verdict, which is broadcast to placement,
+   completion, the ACK generator, retransmission, the path selector, the
+   scheduler and the counters.
+5. Placement reads the payload from the RX buffer, rotates it to the host
+   alignment and writes bursts split at 4 KB and at 16 beats. Every burst
+   carries its counter, QP and generation, and its write response returns the
+   byte count to completion.
+
+The RX buffer holds a frame until its verdict has passed and its last W beat has
+been read. Placement releases rows in verdict order.
+
+Transmit path
+-------------
+
+1. Software posts WQEs in a per-QP send ring and writes a doorbell.
+2. The scheduler keeps a FIFO of ready QPs with one in-queue bit per QP, so no
+   RAM is searched. A QP is ready when it has runnable read jobs, or WQEs and
+   room: a free SMT record, window room (``next - una < 256``) and message
+   credit (``msn < credit + 8``).
+3. A popped QP emits one packet with its PSN, path and TX buffer slot. The
+   payload is read over AXI into the slot, and the packet is offered to the
+   builder only when the slot holds all of it, so a frame never underruns.
+4. The builder arbitrates per packet (ACK and NACK, probes, ACK_REQ, then the
+   scheduler's own order of retransmissions, read responses and new data),
+   builds the headers, the IPv4 checksum and the CRC-32C, and streams the frame.
+5. Retransmissions arrive as PSN ranges from the retransmission tracker. The
+   scheduler finds the record that covers each PSN by comparing the QP's eight
+   SMT records and its read jobs in parallel, reads the payload again and
+   rebuilds the packet with its original PSN, MSN and offset.
+6. Read responses use the responder's send PSN sequence but are outside its
+   message window. A READ_REQ takes a read job record (pool of 512, at most 4
+   per QP) before commit. The job becomes runnable when the READ_REQ retires in
+   MSN order, so a Read never overtakes an earlier Write's data.
+
+Reliability
+-----------
+
+The receiver keeps a cumulative point ``c`` per QP and, once a gap opens, a
+256-bit bitmap from the pool. PSNs are compared modulo 2^24. A packet with
+``0 <= p - c < 256`` is new unless its bit is set. A packet behind ``c`` by 1 to
+256 is a duplicate. Anything else is out of window. With the pool empty, a
+packet that would open a gap is dropped with a resource NACK, and the QP takes
+only ``p == c`` until a bitmap is free.
+
+The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
+current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A hole
+is lost when a PSN at least the reorder gap above it is SACKed, and each lost
+PSN is queued once. A timeout resends every PSN in ``[una, next)`` that is not
+SACKed, doubles the timeout up to 1 ms and counts a retry. The eighth
+consecutive timeout without progress moves the QP to ERROR.
+
+The timer wheel has 1,024 slots of 1 us. Each QP has at most one entry, kept in
+doubly linked slot lists, so a deadline that moves earlier or later is
+re-linked in one step.
+
+The path of a PSN is a fixed function of the PSN, a hash of the QPN and the QP's
+usable path mask, so consecutive PSNs of a QP spread evenly over its paths and
+no per-PSN path memory is needed. A retransmission uses the next usable path.
+Losses and ECN echoes strike the path, and a path at the strike limit is
+excluded until a probe on it is answered.
+
+Message completion
+------------------
+
+Each QP has a receive and a send message window of at most 8 messages, each
+backed by one chunk of 8 counters while messages are open. Message ``m`` uses
+counter ``chunk * 8 + m mod 8``. A send allocation may not take the free list
+below the receive reserve (register ``RX_RESERVE``).
+
+* Receive side: the first accepted packet of a message opens its counter, and
+  write responses add bytes. A message is done when its bytes equal its length,
+  or at acceptance for zero length and READ_REQ.
+* Send side: WRITE, WRITE_IMM and SEND are done when their last PSN is
+  acknowledged. A Read is done when its READ_RESP bytes equal its length and
+  its READ_REQ PSN is acknowledged.
+* Completions post in MSN order per QP and direction. A retire advances the
+  window head, moves the MSN credit and, for a READ_REQ, makes its read job
+  runnable.
+* A CQE is a 32-byte write to the CQ ring. Each host port keeps write IDs for
+  CQEs, and never has more than one payload burst of at most 16 beats committed
+  ahead of a waiting CQE.
+
+State ownership
+---------------
+
+Every per-QP field has one writer. Other units learn it from events.
+
+=======================================================  ======================  ==========================================
+State                                                    Writer                  Readers, by event
+=======================================================  ======================  ==========================================
+QP state, generation, configuration                      command engine          every unit, by command
+``c``, bitmap handle, window head copy, credit, read     context pipeline        ACK generator, by verdict
+job count
+counters, window heads                                   completion              context pipeline (retire), scheduler
+``una``, cursor, retries, timeout, scoreboard, credit    retransmission          scheduler (``ackinfo``, retransmit queue)
+``next``, send MSN, SMT, read job records                scheduler               retransmission (sent events)
+path masks, exclusions, strikes                          path selector           scheduler (lookup)
+=======================================================  ======================  ==========================================
+
+Pools
+-----
+
+========================  ========================  ==============================================
+Pool                      Size                      When empty
+========================  ========================  ==============================================
+receive bitmaps           512 x 256 bits            gap-opening packet dropped, resource NACK
+counter chunks            512 x 8, receive reserve  receive: resource NACK; send: the QP waits
+sender scoreboards        512 x 256 bits            recovery falls to the timeout, counted
+read job records          512, at most 4 per QP     READ_REQ dropped with a resource NACK
+TX buffer slots           64 x 4 KB                 the scheduler waits
+AXI IDs                   32 reads, 64 writes       the client waits
+========================  ========================  ==============================================
+
+Budgets
+-------
+
+======================  ============================================
+Quantity                Figure
+======================  ============================================
+clock period            2.604 ns
+MAC stream              256 bytes per beat, 786 Gb/s
+400 Gb/s line           130 bytes per cycle, a 4 KB packet per 32.5 cycles
+4 KB frame (IPv6)       17 beats, 96.7 % payload on the wire
+AXI manager             128 bytes per beat, 393 Gb/s
+host latency            1 us, 384 cycles, 50 KB in flight at 400 Gb/s
+CQE latency             48 cycles
+timeouts                4 us to 1 ms at 1 us, 7 retries
+receive window          256 PSNs
+======================  ============================================
+
+Protocol models
+---------------
+
+Two Murphi models sit in ``dv/model`` and run with ``make model`` (rumur, C
+compiled with ``-O2 -mcx16``). Each configuration must finish within five
+minutes, so the models are kept at the smallest sizes at which requests
+collide.
+
+``jsl_retry.m`` has two endpoints over a channel that loses and reorders up to
+three packets, with a PSN space of 8 so that PSNs wrap. Endpoint 0 posts a
+two-packet Write and then a Read of the same buffer. Endpoint 1 answers the Read
+from its own send sequence. Timeouts may fire at any time while armed, so
+premature timeouts and late duplicates are covered. It checks that no PSN is
+accepted twice, that the PSN class from the wire matches the true packet, that
+a read job never runs ahead of an earlier Write, that no completion is posted
+for data the peer has not placed, and that no state is stuck (rumur's deadlock
+check, with an idle rule only when every message has completed or its QP is in
+ERROR).
+
+================  ===============================================  ==========
+Configuration     What it adds                                     States
+================  ===============================================  ==========
+retry_base        message window 2                                 1,315,709
+retry_credit      message window 1, so credit recovery is needed   518,864
+retry_recreate    both QPs destroyed and created with old          3,474,316
+                  packets in flight
+retry_fail        the responder fails after accepting a Read       1,352,214
+================  ===============================================  ==========
+
+``jsl_pipe.m`` runs the receive context pipeline cycle by cycle (read, data,
+check, modify, write-back) for two QPs, a window of 2 in a PSN space of 4, one
+bitmap in the pool and four operations (packets, retires and a generation
+command), and checks at the modify stage that the forwarded context and bitmap
+equal those of serial execution. It found 1,817,663 states.
+
+Left out of the models:
+
+* Reads in both directions at once, and more than one message per direction
+  at endpoint 1. With both endpoints posting, the state count passed 65
+  million without finishing.
+* Per-path behaviour. The channel reorders freely, which covers any path mix.
+* Counter chunks, CQ rings and the receive ring.
+* Real time. A timeout can fire whenever its timer is armed.
+
+Rules that the models settled:
+
+* The PSN class is decided before the protection and receive-ring checks. With
+  the order reversed, a late duplicate READ_RESP after the Read completed is
+  refused as unexpected (counterexample kept as a top-level test).
+* A requester whose Read is acknowledged but not answered keeps its timer
+  armed and sends ACK_REQ, and an unanswered ACK_REQ counts as a retry. Without
+  this, a responder that fails after accepting the Read leaves the requester
+  stuck forever (counterexample in ``retry_fail``).
+* Credit recovery: with work, no credit and nothing unacknowledged, the timer
+  stays armed and its expiry sends ACK_REQ. Without it the model deadlocks.
+* A read job becomes runnable only when its READ_REQ retires in MSN order.
+  Making it runnable at acceptance lets the Read run ahead of the Write when the
+  message window is 2.
+* In the pipeline, the modify stage forwards its result to every younger
+  operation of the same QP, and the operation in write-back is forwarded into
+  a read issued in the same cycle, because the RAM returns the old word then.
+  Without the second bypass the model finds a context that differs from serial
+  execution.
