@@ -1,0 +1,12 @@
+bind jsl_place jsl_place_chk u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cmd      (cmd),
+    .chk      (chk),
+    .verdict  (verdict),
+    .wr       (wr),
+    .bytes    (bytes),
+    .job_push (job_push),
+    .job_ready(job_ready),
+    .cmd_wait (cmd_wait)
+);
