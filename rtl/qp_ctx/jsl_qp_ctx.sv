@@ -1,13 +1,17 @@
 // Queue-pair context pipeline of the receive path.
 module jsl_qp_ctx
   import jsl_pkg::*;
+  import jsl_qp_ctx_pkg::*;
 #(
     parameter int QPS = QP_NUM,
-    parameter int BITMAPS = BMP_NUM
+    parameter int BITMAPS = BMP_NUM,
+    parameter int PEERS = PEER_NUM
 ) (
     input logic                clk,
     input logic                rst_n,
-    input cfg_t                cfg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                cfg,            // no global setting applies here
+    /* verilator lint_on UNUSEDSIGNAL */
           jsl_stream_if.dst    desc,           // rx_desc_t
           jsl_cmd_if.unit      cmd,
           jsl_stream_if.dst    op_probe,       // ctx_op_t
@@ -27,4 +31,742 @@ module jsl_qp_ctx
           jsl_bcast_if.src     v_csr,
           jsl_event_if.src     qp_err          // qp_err_t
 );
+
+  localparam int QA_W = (QPS > 1) ? $clog2(QPS) : 1;
+  localparam int PA_W = (PEERS > 1) ? $clog2(PEERS) : 1;
+  localparam int BI_W = (BITMAPS > 1) ? $clog2(BITMAPS) : 1;
+  localparam int SWEEP = (QPS > PEERS) ? QPS : PEERS;
+  localparam int SW_W = $clog2(SWEEP) + 1;
+  localparam int SOURCES = 5;
+  localparam int SRC_CMD = 0;
+  localparam int SRC_RETIRE = 1;
+  localparam int SRC_JOB = 2;
+  localparam int SRC_RQ = 3;
+  localparam int SRC_PROBE = 4;
+  localparam int DYN_W = $bits(ctx_dyn_t);
+  localparam int MSG_W = $bits(ctx_msg_t);
+
+  // Stages: 0 arbitration and context read, 1 check request, 2 peer and
+  // bitmap data, 3 and 4 wait for the check answer, 5 and 6 modify, 7
+  // write-back, 8 verdict.
+  localparam int ST_M1 = 5;
+  localparam int ST_M2 = 6;
+  localparam int ST_WB = 7;
+  localparam int ST_V = 8;
+
+  function automatic logic qp_in_range(logic [WIRE_QPN_W-1:0] qpn);
+    return qpn < WIRE_QPN_W'(QPS);
+  endfunction
+
+  function automatic logic [QA_W-1:0] addr_of(logic [QPN_W-1:0] qpn);
+    return qpn[QA_W-1:0];
+  endfunction
+
+  // INIT SWEEP
+  logic sweeping;
+  logic [SW_W-1:0] sweep_index;
+  logic psn_ready;
+  logic init_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping    <= 1'b1;
+      sweep_index <= '0;
+    end else if (sweeping) begin
+      sweep_index <= sweep_index + SW_W'(1);
+      if (sweep_index == SW_W'(SWEEP - 1)) begin
+        sweeping <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !sweeping && psn_ready;
+
+  // VERDICT HOLD
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= v_place.hold || v_cmpl.hold || v_ack.hold || v_retx.hold ||
+                v_path.hold || v_sched.hold || v_csr.hold;
+    end
+  end
+
+  // PIPELINE REGISTERS
+  ctx_pipe_t pipe[1:ST_V];
+  ctx_pipe_t a_pipe;
+  logic [QA_W-1:0] a_addr;
+
+  // write-back stage
+  logic w_write;
+  ctx_dyn_t w_dyn;
+  logic w_msg_we;
+  ctx_msg_t w_msg;
+  logic [WIN-1:0] w_bitmap;
+
+  // COMMANDS
+  cmd_op_e cmd_q_op;
+  logic [GEN_W-1:0] cmd_q_gen;
+  qp_state_e cmd_q_state;
+  logic [PSN_W-1:0] cmd_q_recv_psn;
+  logic cmd_busy;
+  logic cmd_free_done;
+  logic cmd_is_qp;
+  logic cmd_take;
+
+  assign cmd_is_qp = cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY,
+                                        CMD_QP_ATTR, CMD_QP_ERROR};
+
+  // ARBITRATION
+  logic desc_grant;
+  logic [SOURCES-1:0] op_valid;
+  logic [SOURCES-1:0] op_free;
+  logic [SOURCES-1:0] op_grant;
+  logic [QA_W-1:0] op_addr[SOURCES];
+
+  assign op_valid[SRC_CMD] = cmd.valid && !cmd_busy && !cmd_free_done;
+  assign op_valid[SRC_RETIRE] = op_retire.valid;
+  assign op_valid[SRC_JOB] = op_job.valid;
+  assign op_valid[SRC_RQ] = op_rq.valid;
+  assign op_valid[SRC_PROBE] = op_probe.valid;
+  assign op_free = {{(SOURCES - 1) {1'b0}}, !cmd_is_qp};
+  assign op_addr[SRC_CMD] = cmd.cmd.qpn[QA_W-1:0];
+  assign op_addr[SRC_RETIRE] = op_retire.data.qpn[QA_W-1:0];
+  assign op_addr[SRC_JOB] = op_job.data.qpn[QA_W-1:0];
+  assign op_addr[SRC_RQ] = op_rq.data.qpn[QA_W-1:0];
+  assign op_addr[SRC_PROBE] = op_probe.data.qpn[QA_W-1:0];
+
+  jsl_qp_ctx_arb #(
+      .SOURCES(SOURCES),
+      .AW     (QA_W)
+  ) u_arb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (init_done && !hold_q),
+      .desc_valid(desc.valid),
+      .desc_addr (desc.data.th.dqpn[QA_W-1:0]),
+      .op_valid  (op_valid),
+      .op_addr   (op_addr),
+      .op_free   (op_free),
+      .last_valid(pipe[1].valid),
+      .last_addr (addr_of(pipe[1].qpn)),
+      .desc_grant(desc_grant),
+      .op_grant  (op_grant)
+  );
+
+  assign desc.ready = desc_grant;
+  assign cmd.ready = op_grant[SRC_CMD];
+  assign op_retire.ready = op_grant[SRC_RETIRE];
+  assign op_job.ready = op_grant[SRC_JOB];
+  assign op_rq.ready = op_grant[SRC_RQ];
+  assign op_probe.ready = op_grant[SRC_PROBE];
+  assign cmd_take = op_grant[SRC_CMD];
+
+  always_comb begin
+    ctx_op_t op;
+    a_pipe = '0;
+    op = '0;
+    if (desc_grant) begin
+      a_pipe.valid = 1'b1;
+      a_pipe.kind = CTX_PKT;
+      a_pipe.qpn = desc.data.th.dqpn[QPN_W-1:0];
+      a_pipe.in_range = qp_in_range(desc.data.th.dqpn);
+      a_pipe.desc = desc.data;
+    end else if (cmd_take) begin
+      a_pipe.valid = cmd_is_qp;
+      a_pipe.kind = CTX_CMD;
+      a_pipe.qpn = cmd.cmd.qpn;
+      a_pipe.in_range = qp_in_range(WIRE_QPN_W'(cmd.cmd.qpn));
+    end else if (|op_grant) begin
+      a_pipe.valid = 1'b1;
+      if (op_grant[SRC_RETIRE]) begin
+        a_pipe.kind = CTX_RETIRE;
+        op = op_retire.data;
+      end else if (op_grant[SRC_JOB]) begin
+        a_pipe.kind = CTX_JOB_FREE;
+        op = op_job.data;
+      end else if (op_grant[SRC_RQ]) begin
+        a_pipe.kind = CTX_RQ_POST;
+        op = op_rq.data;
+      end else begin
+        a_pipe.kind = CTX_PROBE;
+        op = op_probe.data;
+      end
+      a_pipe.qpn = op.qpn;
+      a_pipe.in_range = qp_in_range(WIRE_QPN_W'(op.qpn));
+      a_pipe.op = op;
+    end
+  end
+
+  assign a_addr = addr_of(a_pipe.qpn);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_busy      <= 1'b0;
+      cmd_free_done <= 1'b0;
+    end else begin
+      cmd_free_done <= cmd_take && !cmd_is_qp;
+      if (cmd_take && cmd_is_qp) begin
+        cmd_busy <= 1'b1;
+      end else if (pipe[ST_WB].valid && (pipe[ST_WB].kind == CTX_CMD)) begin
+        cmd_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_q_op       <= cmd.cmd.op;
+      cmd_q_gen      <= cmd.cmd.gen;
+      cmd_q_state    <= cmd.cmd.cfg.state;
+      cmd_q_recv_psn <= cmd.cmd.cfg.recv_psn;
+    end
+  end
+
+  assign cmd.done = cmd_free_done || (pipe[ST_WB].valid && (pipe[ST_WB].kind == CTX_CMD));
+
+  // CONFIGURATION TABLES
+  ctx_cfg_t cmd_cfg;
+  ctx_peer_t cmd_peer;
+  ctx_cfg_t cfg_s1;
+  logic [7:0] gap_rdata;
+  ctx_peer_t peer_rdata;
+
+  always_comb begin
+    cmd_cfg = '0;
+    cmd_cfg.peer = cmd.cmd.cfg.peer;
+    cmd_cfg.rqpn = cmd.cmd.cfg.rqpn;
+    cmd_cfg.rgen = cmd.cmd.cfg.rgen;
+    cmd_cfg.pd = cmd.cmd.cfg.pd;
+    cmd_cfg.mtu_log2 = cmd.cmd.cfg.mtu_log2;
+    cmd_cfg.rq_base = cmd.cmd.cfg.rq_base;
+    cmd_cfg.rq_log2 = cmd.cmd.cfg.rq_log2;
+    cmd_cfg.rq_slot_log2 = cmd.cmd.cfg.rq_slot_log2;
+    cmd_cfg.rq_lkey = cmd.cmd.cfg.rq_lkey;
+    cmd_cfg.recv_cq = cmd.cmd.cfg.recv_cq;
+    cmd_cfg.max_rd = cmd.cmd.cfg.max_rd;
+    cmd_peer.valid = cmd.cmd.peer.valid;
+    cmd_peer.ipv6 = cmd.cmd.peer.ipv6;
+    cmd_peer.ip = cmd.cmd.peer.ip;
+  end
+
+  jsl_qp_ctx_cfg #(
+      .QPS  (QPS),
+      .PEERS(PEERS),
+      .QA_W (QA_W),
+      .PA_W (PA_W),
+      .SW_W (SW_W)
+  ) u_cfg (
+      .clk         (clk),
+      .sweeping    (sweeping),
+      .sweep_index (sweep_index),
+      .cmd_take    (cmd_take),
+      .cmd_op      (cmd.cmd.op),
+      .cmd_addr    (cmd.cmd.qpn[QA_W-1:0]),
+      .cmd_in_range(qp_in_range(WIRE_QPN_W'(cmd.cmd.qpn))),
+      .cmd_index   (cmd.cmd.index),
+      .cmd_cfg     (cmd_cfg),
+      .cmd_gap     (cmd.cmd.cfg.reorder_gap),
+      .cmd_peer    (cmd_peer),
+      .cfg_re      (a_pipe.valid),
+      .cfg_raddr   (a_addr),
+      .stage1_cmd  (pipe[1].kind == CTX_CMD),
+      .cfg_rdata   (cfg_s1),
+      .gap_rdata   (gap_rdata),
+      .peer_re     (pipe[1].valid),
+      .peer_rdata  (peer_rdata)
+  );
+
+  // RECEIVE STATE AND MESSAGE TABLES
+  ctx_dyn_t dyn_rdata;
+  ctx_msg_t msg_rdata;
+  logic dyn_we;
+  logic [QA_W-1:0] dyn_waddr;
+  logic [QA_W+2:0] msg_raddr;
+  logic [QA_W+2:0] w_msg_addr;
+
+  assign dyn_we = (sweeping && (sweep_index < SW_W'(QPS))) || w_write;
+  assign dyn_waddr = sweeping ? sweep_index[QA_W-1:0] : addr_of(pipe[ST_WB].qpn);
+  assign msg_raddr = {a_addr, a_pipe.desc.th.msn[2:0]};
+  assign w_msg_addr = {addr_of(pipe[ST_WB].qpn), pipe[ST_WB].desc.th.msn[2:0]};
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(DYN_W)
+  ) u_dyn_ram (
+      .clk  (clk),
+      .re   (a_pipe.valid),
+      .raddr(a_addr),
+      .rdata(dyn_rdata),
+      .we   (dyn_we),
+      .waddr(dyn_waddr),
+      .wdata(sweeping ? '0 : w_dyn)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS * MSG_WIN),
+      .WIDTH(MSG_W)
+  ) u_msg_ram (
+      .clk  (clk),
+      .re   (a_pipe.valid),
+      .raddr(msg_raddr),
+      .rdata(msg_rdata),
+      .we   (w_msg_we),
+      .waddr(w_msg_addr),
+      .wdata(w_msg)
+  );
+
+  // FORWARDING
+  // Every stage before the modify stage takes the write-back value of its
+  // own QP, and the read stages also take it when the RAM write lands in
+  // the cycle of their read, because the RAM then returns the old word.
+  logic [ST_M1:1] hit;
+  logic [ST_M1:1] msg_hit;
+  logic read_fwd;
+  ctx_dyn_t read_fwd_dyn;
+  logic read_msg_fwd;
+  ctx_msg_t read_msg_fwd_val;
+  logic bm_fwd;
+  logic [WIN-1:0] bm_fwd_val;
+
+  ctx_dyn_t dyn_q[2:ST_M1];
+  ctx_dyn_t dyn_e[1:ST_M1];
+  ctx_msg_t msg_q[2:ST_M1];
+  ctx_msg_t msg_e[1:ST_M1];
+  logic [WIN-1:0] bm_q[3:ST_M1];
+  logic [WIN-1:0] bm_e[2:ST_M1];
+  logic [WIN-1:0] psn_rd_bitmap;
+
+  always_comb begin
+    for (int k = 1; k <= ST_M1; k++) begin
+      hit[k] = w_write && (addr_of(pipe[ST_WB].qpn) == addr_of(pipe[k].qpn));
+      msg_hit[k] = w_msg_we && (w_msg_addr == {addr_of(pipe[k].qpn), pipe[k].desc.th.msn[2:0]});
+    end
+  end
+
+  always_comb begin
+    dyn_e[1] = hit[1] ? w_dyn : (read_fwd ? read_fwd_dyn : dyn_rdata);
+    msg_e[1] = msg_hit[1] ? w_msg : (read_msg_fwd ? read_msg_fwd_val : msg_rdata);
+    for (int k = 2; k <= ST_M1; k++) begin
+      dyn_e[k] = hit[k] ? w_dyn : dyn_q[k];
+      msg_e[k] = msg_hit[k] ? w_msg : msg_q[k];
+    end
+    bm_e[2] = hit[2] ? w_bitmap : (bm_fwd ? bm_fwd_val : psn_rd_bitmap);
+    for (int k = 3; k <= ST_M1; k++) begin
+      bm_e[k] = hit[k] ? w_bitmap : bm_q[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_fwd         <= w_write && (addr_of(pipe[ST_WB].qpn) == a_addr);
+    read_fwd_dyn     <= w_dyn;
+    read_msg_fwd     <= w_msg_we && (w_msg_addr == msg_raddr);
+    read_msg_fwd_val <= w_msg;
+    bm_fwd           <= hit[1];
+    bm_fwd_val       <= w_bitmap;
+    for (int k = 2; k <= ST_M1; k++) begin
+      dyn_q[k] <= dyn_e[k-1];
+      msg_q[k] <= msg_e[k-1];
+    end
+    for (int k = 3; k <= ST_M1; k++) begin
+      bm_q[k] <= bm_e[k-1];
+    end
+  end
+
+  // OPERATION SHIFT
+  ctx_cfg_t cfg_q[2:ST_V];
+  logic [7:0] gap_q[2:ST_M1];
+
+  always_ff @(posedge clk) begin
+    pipe[1] <= a_pipe;
+    for (int k = 2; k <= ST_V; k++) begin
+      pipe[k] <= pipe[k-1];
+    end
+    if (!rst_n) begin
+      for (int k = 1; k <= ST_V; k++) begin
+        pipe[k].valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg_q[2] <= cfg_s1;
+    for (int k = 3; k <= ST_V; k++) begin
+      cfg_q[k] <= cfg_q[k-1];
+    end
+    gap_q[2] <= gap_rdata;
+    for (int k = 3; k <= ST_M1; k++) begin
+      gap_q[k] <= gap_q[k-1];
+    end
+  end
+
+  // PROTECTION CHECK REQUEST
+  chk_req_t chk_req;
+  logic chk_req_valid;
+
+  always_comb begin
+    logic [23:0] ring_mask;
+    logic [63:0] slot_offset;
+    ring_mask = ~(24'hFF_FFFF << cfg_s1.rq_log2);
+    slot_offset = 64'(pipe[1].desc.th.recv_idx & ring_mask) << cfg_s1.rq_slot_log2;
+    chk_req = '0;
+    chk_req.qpn = pipe[1].qpn;
+    chk_req.gen = pipe[1].desc.th.dgen;
+    chk_req.pd = cfg_s1.pd;
+    chk_req.rd_tag = pipe[1].desc.th.rd_tag;
+    chk_req.mlen = pipe[1].desc.th.mlen;
+    chk_req.len = 32'(pipe[1].desc.pay_len);
+    case (pipe[1].desc.th.opcode)
+      OP_SEND: begin
+        chk_req.kind = CHK_SEND;
+        chk_req.key  = cfg_s1.rq_lkey;
+        chk_req.addr = cfg_s1.rq_base + slot_offset + 64'(pipe[1].desc.th.moff);
+      end
+      OP_READ_REQ: begin
+        chk_req.kind = CHK_READ_REQ;
+        chk_req.key  = pipe[1].desc.th.rkey;
+        chk_req.addr = pipe[1].desc.th.va;
+        chk_req.len  = pipe[1].desc.th.mlen;
+      end
+      OP_READ_RESP: begin
+        chk_req.kind = CHK_READ_RESP;
+        chk_req.addr = 64'(pipe[1].desc.th.moff);
+      end
+      default: begin
+        chk_req.kind = CHK_WRITE;
+        chk_req.key  = pipe[1].desc.th.rkey;
+        chk_req.addr = pipe[1].desc.th.va + 64'(pipe[1].desc.th.moff);
+      end
+    endcase
+    chk_req_valid = pipe[1].valid && (pipe[1].kind == CTX_PKT) && pipe[1].in_range &&
+        is_tracked(pipe[1].desc.th.opcode);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk.req_valid <= 1'b0;
+    end else begin
+      chk.req_valid <= chk_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    chk.req <= chk_req;
+  end
+
+  // SOURCE AND STATIC CHECKS
+  logic peer_ok_q[3:ST_M1];
+  logic opcode_static_q[3:ST_M1];
+  logic range_bad_q[3:ST_M1];
+  logic mtu_bad_q[3:ST_M1];
+  logic overrun_q[3:ST_M1];
+
+  always_ff @(posedge clk) begin
+    logic [32:0] msg_end;
+    logic [32:0] slot_size;
+    msg_end   = {1'b0, pipe[2].desc.th.moff} + 33'(pipe[2].desc.pay_len);
+    slot_size = 33'd1 << cfg_q[2].rq_slot_log2;
+    peer_ok_q[3] <= peer_rdata.valid && (peer_rdata.ipv6 == pipe[2].desc.ipv6) &&
+                    (pipe[2].desc.ipv6 ? (peer_rdata.ip == pipe[2].desc.src_ip) : (peer_rdata.ip[31:0] == pipe[2].desc.src_ip[31:0]));
+    opcode_static_q[3] <= (pipe[2].desc.th.opcode == OP_READ_REQ) && (pipe[2].desc.pay_len != '0);
+    range_bad_q[3] <= msg_end > {1'b0, pipe[2].desc.th.mlen};
+    mtu_bad_q[3] <= 14'(pipe[2].desc.pay_len) > (14'd1 << cfg_q[2].mtu_log2);
+    overrun_q[3] <= (msg_end > slot_size) || ({1'b0, pipe[2].desc.th.mlen} > slot_size);
+    for (int k = 4; k <= ST_M1; k++) begin
+      peer_ok_q[k] <= peer_ok_q[k-1];
+      opcode_static_q[k] <= opcode_static_q[k-1];
+      range_bad_q[k] <= range_bad_q[k-1];
+      mtu_bad_q[k] <= mtu_bad_q[k-1];
+      overrun_q[k] <= overrun_q[k-1];
+    end
+  end
+
+  // PSN TRACKER
+  logic psn_new;
+  logic psn_dup;
+  logic psn_pool_empty;
+  logic [PSN_W-1:0] psn_cum;
+  logic [PSN_W-1:0] psn_high;
+  logic psn_bmp_valid;
+  logic [BI_W-1:0] psn_bmp;
+  logic psn_nacked;
+  logic [PSN_W-1:0] psn_nack_psn;
+  logic psn_gap_nack;
+  logic psn_commit;
+  logic psn_release;
+  logic sack_present;
+  logic [WIN-1:0] sack;
+  ctx_dyn_t m1_dyn;
+
+  assign m1_dyn = dyn_e[ST_M1];
+
+  jsl_rx_psn #(
+      .WINDOW (WIN),
+      .BITMAPS(BITMAPS)
+  ) u_rx_psn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(psn_ready),
+      .rd_en(pipe[1].valid),
+      .rd_index(dyn_e[1].bmp[BI_W-1:0]),
+      .rd_bitmap(psn_rd_bitmap),
+      .upd_valid(pipe[ST_M1].valid),
+      .upd_track     (pipe[ST_M1].valid && (pipe[ST_M1].kind == CTX_PKT) && pipe[ST_M1].in_range &&
+                      is_tracked(
+          pipe[ST_M1].desc.th.opcode
+      )),
+      .upd_psn(pipe[ST_M1].desc.th.psn),
+      .upd_cum(m1_dyn.cum),
+      .upd_high(m1_dyn.high),
+      .upd_bmp_valid(m1_dyn.bmp_valid),
+      .upd_bmp(m1_dyn.bmp[BI_W-1:0]),
+      .upd_bitmap(bm_e[ST_M1]),
+      .upd_nacked(m1_dyn.gap_nacked),
+      .upd_nack_psn(m1_dyn.gap_psn),
+      .upd_gap(gap_q[ST_M1]),
+      .res_new(psn_new),
+      .res_dup(psn_dup),
+      .res_pool_empty(psn_pool_empty),
+      .res_cum(psn_cum),
+      .res_high(psn_high),
+      .res_bmp_valid(psn_bmp_valid),
+      .res_bmp(psn_bmp),
+      .res_nacked(psn_nacked),
+      .res_nack_psn(psn_nack_psn),
+      .res_gap_nack(psn_gap_nack),
+      .res_commit(psn_commit),
+      .res_release(psn_release),
+      .wb_bitmap(w_bitmap),
+      .sack_present(sack_present),
+      .sack(sack)
+  );
+
+  // MODIFY, FIRST CYCLE
+  ctx_flags_t m1_flags;
+  ctx_flags_t m2_flags;
+  ctx_dyn_t   m2_dyn;
+
+  always_comb begin
+    opcode_e opcode;
+    logic [MSN_W-1:0] msn_dist;
+    logic [2:0] slot;
+    opcode = pipe[ST_M1].desc.th.opcode;
+    msn_dist = pipe[ST_M1].desc.th.msn - m1_dyn.head;
+    slot = pipe[ST_M1].desc.th.msn[2:0];
+    m1_flags = '0;
+    m1_flags.peer_ok = peer_ok_q[ST_M1];
+    m1_flags.tracked = is_tracked(opcode);
+    m1_flags.control = is_control(opcode);
+    m1_flags.window_op = is_window_op(opcode);
+    m1_flags.state_ok = is_control(opcode) ?
+        (m1_dyn.state == QPS_RTS) : (m1_dyn.state inside {QPS_RTR, QPS_RTS});
+    m1_flags.gen_ok = pipe[ST_M1].desc.th.dgen == m1_dyn.gen;
+    m1_flags.msn_out = msn_dist >= MSN_W'(MSG_WIN);
+    m1_flags.slot_open = !m1_flags.msn_out && m1_dyn.open[slot];
+    m1_flags.opcode_bad = opcode_static_q[ST_M1] ||
+                          ((opcode == OP_READ_RESP) && (m1_dyn.state == QPS_RTR)) ||
+                          (is_window_op(opcode) && m1_flags.slot_open &&
+        (msg_e[ST_M1].opcode != opcode));
+    m1_flags.range_bad = range_bad_q[ST_M1];
+    m1_flags.mtu_bad = mtu_bad_q[ST_M1];
+    m1_flags.overrun = overrun_q[ST_M1];
+    m1_flags.rq_empty = (pipe[ST_M1].desc.th.recv_idx[15:0] - m1_dyn.rq_ci) >= (m1_dyn.rq_pi - m1_dyn.rq_ci);
+    m1_flags.len_bad = msg_e[ST_M1].mlen != pipe[ST_M1].desc.th.mlen;
+    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd;
+    case (pipe[ST_M1].kind)
+      CTX_RETIRE:
+      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state inside {QPS_RTR, QPS_RTS});
+      CTX_JOB_FREE:
+      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
+                         (m1_dyn.rd_count != '0);
+      default: m1_flags.op_live = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    m2_flags <= m1_flags;
+    m2_dyn   <= m1_dyn;
+  end
+
+  // MODIFY, SECOND CYCLE
+  decision_e m2_decision;
+  drop_e m2_cause;
+  nack_e m2_nack;
+  logic [PSN_W-1:0] m2_nack_psn;
+  logic chunk_pop;
+  logic rdjob_pop;
+  ctx_dyn_t m2_dyn_new;
+  logic m2_msg_write;
+  logic m2_msg_open;
+  logic [CNT_IDX_W-1:0] m2_cnt_idx;
+  logic [63:0] m2_haddr;
+  logic m2_credit_moved;
+  rdjob_t m2_rdjob;
+  logic [GEN_W-1:0] m2_gen;
+  logic m2_chunk_free;
+  chunk_t m2_chunk_freed;
+  logic m2_fatal;
+  status_e m2_err_status;
+
+  jsl_qp_ctx_mod u_mod (
+      .op            (pipe[ST_M2]),
+      .dyn           (m2_dyn),
+      .flags         (m2_flags),
+      .cmd_op        (cmd_q_op),
+      .cmd_gen       (cmd_q_gen),
+      .cmd_state     (cmd_q_state),
+      .cmd_recv_psn  (cmd_q_recv_psn),
+      .chk_valid     (chk.rsp_valid),
+      .chk_rsp       (chk.rsp),
+      .psn_new       (psn_new),
+      .psn_dup       (psn_dup),
+      .psn_pool_empty(psn_pool_empty),
+      .psn_cum       (psn_cum),
+      .psn_high      (psn_high),
+      .psn_bmp_valid (psn_bmp_valid),
+      .psn_bmp       (BMP_IDX_W'(psn_bmp)),
+      .psn_nacked    (psn_nacked),
+      .psn_nack_psn  (psn_nack_psn),
+      .psn_gap_nack  (psn_gap_nack),
+      .chunk_valid   (rx_chunk.valid),
+      .chunk_data    (rx_chunk.data),
+      .rdjob_valid   (rdjob.valid),
+      .rdjob_data    (rdjob.data),
+      .decision      (m2_decision),
+      .cause         (m2_cause),
+      .nack          (m2_nack),
+      .nack_psn      (m2_nack_psn),
+      .psn_commit    (psn_commit),
+      .psn_release   (psn_release),
+      .chunk_pop     (chunk_pop),
+      .rdjob_pop     (rdjob_pop),
+      .dyn_new       (m2_dyn_new),
+      .msg_write     (m2_msg_write),
+      .msg_open      (m2_msg_open),
+      .cnt_idx       (m2_cnt_idx),
+      .haddr         (m2_haddr),
+      .credit_moved  (m2_credit_moved),
+      .rdjob         (m2_rdjob),
+      .gen           (m2_gen),
+      .chunk_free    (m2_chunk_free),
+      .chunk_freed   (m2_chunk_freed),
+      .fatal         (m2_fatal),
+      .err_status    (m2_err_status)
+  );
+
+  assign rx_chunk.ready = pipe[ST_M2].valid && chunk_pop;
+  assign rdjob.ready = pipe[ST_M2].valid && rdjob_pop;
+
+  // WRITE-BACK
+  decision_e w_decision;
+  drop_e w_cause;
+  nack_e w_nack;
+  logic [PSN_W-1:0] w_nack_psn;
+  logic w_msg_open;
+  logic [CNT_IDX_W-1:0] w_cnt_idx;
+  logic [63:0] w_haddr;
+  logic w_credit_moved;
+  rdjob_t w_rdjob;
+  logic [GEN_W-1:0] w_gen;
+  logic w_chunk_free;
+  chunk_t w_chunk_freed;
+  logic w_fatal;
+  status_e w_err_status;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_write      <= 1'b0;
+      w_msg_we     <= 1'b0;
+      w_chunk_free <= 1'b0;
+      w_fatal      <= 1'b0;
+    end else begin
+      w_write      <= pipe[ST_M2].valid && pipe[ST_M2].in_range;
+      w_msg_we     <= pipe[ST_M2].valid && m2_msg_write;
+      w_chunk_free <= pipe[ST_M2].valid && m2_chunk_free;
+      w_fatal      <= pipe[ST_M2].valid && m2_fatal;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w_dyn          <= m2_dyn_new;
+    w_msg.mlen     <= pipe[ST_M2].desc.th.mlen;
+    w_msg.opcode   <= pipe[ST_M2].desc.th.opcode;
+    w_decision     <= m2_decision;
+    w_cause        <= m2_cause;
+    w_nack         <= m2_nack;
+    w_nack_psn     <= m2_nack_psn;
+    w_msg_open     <= m2_msg_open;
+    w_cnt_idx      <= m2_cnt_idx;
+    w_haddr        <= m2_haddr;
+    w_credit_moved <= m2_credit_moved;
+    w_rdjob        <= m2_rdjob;
+    w_gen          <= m2_gen;
+    w_chunk_freed  <= m2_chunk_freed;
+    w_err_status   <= m2_err_status;
+  end
+
+  assign rx_chunk_free.valid = w_chunk_free;
+  assign rx_chunk_free.data  = w_chunk_freed;
+
+  qp_err_t err;
+  assign err.qpn = pipe[ST_WB].qpn;
+  assign err.gen = w_dyn.gen;
+  assign err.status = w_err_status;
+  assign qp_err.valid = w_fatal;
+  assign qp_err.data = err;
+
+  // VERDICT
+  verdict_t v_q;
+  verdict_t verdict;
+
+  always_ff @(posedge clk) begin
+    v_q <= '0;
+    v_q.kind <= pipe[ST_WB].kind;
+    v_q.decision <= w_decision;
+    v_q.cause <= w_cause;
+    v_q.desc <= (pipe[ST_WB].kind == CTX_PKT) ? pipe[ST_WB].desc : '0;
+    v_q.qpn <= pipe[ST_WB].qpn;
+    v_q.gen <= w_gen;
+    v_q.peer <= cfg_q[ST_WB].peer;
+    v_q.rqpn <= cfg_q[ST_WB].rqpn;
+    v_q.rgen <= cfg_q[ST_WB].rgen;
+    v_q.recv_cq <= cfg_q[ST_WB].recv_cq;
+    v_q.haddr <= w_haddr;
+    v_q.cnt_idx <= w_cnt_idx;
+    v_q.msg_open <= w_msg_open;
+    v_q.cum_psn <= w_dyn.cum;
+    v_q.credit <= w_dyn.head;
+    v_q.credit_moved <= w_credit_moved;
+    v_q.nack <= w_nack;
+    v_q.nack_psn <= w_nack_psn;
+    v_q.rdjob <= w_rdjob;
+    if (pipe[ST_WB].kind == CTX_RETIRE) begin
+      v_q.retire_msn <= pipe[ST_WB].op.msn;
+      v_q.retire_opcode <= pipe[ST_WB].op.opcode;
+    end
+  end
+
+  always_comb begin
+    verdict = v_q;
+    verdict.sack_present = sack_present;
+    verdict.sack = sack_present ? sack : '0;
+  end
+
+  assign v_place.valid = pipe[ST_V].valid;
+  assign v_cmpl.valid = pipe[ST_V].valid;
+  assign v_ack.valid = pipe[ST_V].valid;
+  assign v_retx.valid = pipe[ST_V].valid;
+  assign v_path.valid = pipe[ST_V].valid;
+  assign v_sched.valid = pipe[ST_V].valid;
+  assign v_csr.valid = pipe[ST_V].valid;
+  assign v_place.data = verdict;
+  assign v_cmpl.data = verdict;
+  assign v_ack.data = verdict;
+  assign v_retx.data = verdict;
+  assign v_path.data = verdict;
+  assign v_sched.data = verdict;
+  assign v_csr.data = verdict;
+
 endmodule

@@ -1,0 +1,19 @@
+rtl/common/jsl_pkg.sv
+rtl/common/jsl_stream_if.sv
+rtl/common/jsl_event_if.sv
+rtl/common/jsl_bcast_if.sv
+rtl/common/jsl_lookup_if.sv
+rtl/common/jsl_cmd_if.sv
+rtl/common/jsl_ram_1r1w.sv
+rtl/qp_ctx/jsl_qp_ctx_pkg.sv
+rtl/rx_psn/jsl_rx_psn_free.sv
+rtl/rx_psn/jsl_rx_psn.sv
+rtl/qp_ctx/jsl_qp_ctx_arb.sv
+rtl/qp_ctx/jsl_qp_ctx_cfg.sv
+rtl/qp_ctx/jsl_qp_ctx_mod.sv
+rtl/qp_ctx/jsl_qp_ctx.sv
+rtl/rx_psn/jsl_rx_psn_chk.sv
+rtl/qp_ctx/jsl_qp_ctx_chk.sv
+dv/bind/jsl_rx_psn_bind.sv
+dv/bind/jsl_qp_ctx_bind.sv
+dv/unit/qp_ctx/tb_qp_ctx.sv

@@ -1,0 +1,143 @@
+// Assertions on the queue-pair context pipeline ports and stage spacing.
+module jsl_qp_ctx_chk
+  import jsl_pkg::*;
+#(
+    parameter int AW = 12
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              init_done,
+    input logic              desc_valid,
+    input logic              desc_ready,
+    input rx_desc_t          desc_data,
+    input logic     [   4:0] op_valid,
+    input logic     [   4:0] op_ready,
+    input logic              cmd_valid,
+    input logic              cmd_ready,
+    input logic              cmd_done,
+    input logic              chk_req_valid,
+    input logic              chk_rsp_valid,
+    input logic              chunk_valid,
+    input logic              chunk_ready,
+    input logic              rdjob_valid,
+    input logic              rdjob_ready,
+    input logic     [   6:0] v_valid,
+    input logic     [   6:0] v_hold,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input verdict_t          verdict,        // decision fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic              qp_err_valid,
+    input logic              stage1_valid,
+    input logic     [AW-1:0] stage1_addr,
+    input logic              stage2_valid,
+    input logic     [AW-1:0] stage2_addr
+);
+
+  // NOTHING TAKEN BEFORE THE SWEEP ENDS
+  a_desc_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_ready |-> init_done && desc_valid);
+
+  a_ops_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) (op_ready != '0) |-> init_done);
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({desc_ready, op_ready}));
+
+  // SOURCE HANDSHAKES
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_data
+  ));
+
+  // internal streams, the command source is gated by its own busy flag
+  for (genvar i = 1; i < 5; i++) begin : g_op_held
+    a_op_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        op_valid[i] && !op_ready[i] |=> op_valid[i]);
+  end
+
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid[0] && !op_ready[0] |=> cmd_valid);
+
+  a_chunk_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_ready |-> chunk_valid);
+
+  a_rdjob_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) rdjob_ready |-> rdjob_valid);
+
+  // CHECK PORT LATENCY
+  logic [CHK_LAT-1:0] chk_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chk_shift <= '0;
+    end else begin
+      chk_shift <= {chk_shift[CHK_LAT-2:0], chk_req_valid};
+    end
+  end
+
+  a_chk_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_shift[CHK_LAT-1] |-> chk_rsp_valid);
+
+  // TWO OPERATIONS OF ONE QP NEVER ENTER IN CONSECUTIVE CYCLES
+  a_qp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage1_valid && stage2_valid |-> stage1_addr != stage2_addr);
+
+  // VERDICTS
+  a_verdict_same :
+  assert property (@(posedge clk) disable iff (!rst_n) (v_valid == '0) || (v_valid == '1));
+
+  a_dup_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v_valid[0] && (verdict.decision == VD_DUP) |-> verdict.cause == DROP_DUPLICATE);
+
+  a_accept_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v_valid[0] && (verdict.decision == VD_ACCEPT) |-> verdict.cause == DROP_NONE);
+
+  a_drop_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v_valid[0] && (verdict.decision == VD_DROP) |-> verdict.cause != DROP_NONE);
+
+  a_fatal_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qp_err_valid |=> v_valid[0] && (verdict.nack inside {NACK_PROT, NACK_INVALID}));
+
+  // HOLD SLACK
+  logic [7:0] since_hold;
+  logic hold_any;
+
+  assign hold_any = |v_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !hold_any) begin
+      since_hold <= '0;
+    end else if (v_valid[0] && (since_hold != 8'hFF)) begin
+      since_hold <= since_hold + 8'd1;
+    end
+  end
+
+  a_hold_slack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_any |-> (32'(since_hold) + 32'(v_valid[0]) <= VERDICT_SLACK));
+
+  // COMMANDS
+  logic [1:0] cmd_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_open <= '0;
+    end else begin
+      cmd_open <= cmd_open + 2'(cmd_valid && cmd_ready) - 2'(cmd_done);
+    end
+  end
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_open != '0);
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_open <= 2'd1);
+
+endmodule

@@ -1,0 +1,288 @@
+// Commit decision and new receive state of one operation.
+module jsl_qp_ctx_mod
+  import jsl_pkg::*;
+  import jsl_qp_ctx_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_pipe_t                  op,              // the caller addresses the QP
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ctx_dyn_t                   dyn,
+    input  ctx_flags_t                 flags,
+    input  cmd_op_e                    cmd_op,
+    input  logic       [    GEN_W-1:0] cmd_gen,
+    input  qp_state_e                  cmd_state,
+    input  logic       [    PSN_W-1:0] cmd_recv_psn,
+    input  logic                       chk_valid,
+    input  chk_rsp_t                   chk_rsp,
+    input  logic                       psn_new,
+    input  logic                       psn_dup,
+    input  logic                       psn_pool_empty,
+    input  logic       [    PSN_W-1:0] psn_cum,
+    input  logic       [    PSN_W-1:0] psn_high,
+    input  logic                       psn_bmp_valid,
+    input  logic       [BMP_IDX_W-1:0] psn_bmp,
+    input  logic                       psn_nacked,
+    input  logic       [    PSN_W-1:0] psn_nack_psn,
+    input  logic                       psn_gap_nack,
+    input  logic                       chunk_valid,
+    input  chunk_t                     chunk_data,
+    input  logic                       rdjob_valid,
+    input  rdjob_t                     rdjob_data,
+    output decision_e                  decision,
+    output drop_e                      cause,
+    output nack_e                      nack,
+    output logic       [    PSN_W-1:0] nack_psn,
+    output logic                       psn_commit,
+    output logic                       psn_release,
+    output logic                       chunk_pop,
+    output logic                       rdjob_pop,
+    output ctx_dyn_t                   dyn_new,
+    output logic                       msg_write,
+    output logic                       msg_open,
+    output logic       [CNT_IDX_W-1:0] cnt_idx,
+    output logic       [         63:0] haddr,
+    output logic                       credit_moved,
+    output rdjob_t                     rdjob,
+    output logic       [    GEN_W-1:0] gen,
+    output logic                       chunk_free,
+    output chunk_t                     chunk_freed,
+    output logic                       fatal,
+    output status_e                    err_status
+);
+
+  opcode_e opcode;
+  logic [2:0] slot;
+  logic is_pkt;
+  logic prot_fail;
+  logic accept_tracked;
+  logic abandon;
+  logic [MSG_WIN-1:0] open_left;
+
+  assign opcode = op.desc.th.opcode;
+  assign is_pkt = op.valid && (op.kind == CTX_PKT);
+  assign slot   = (op.kind == CTX_RETIRE) ? op.op.msn[2:0] : op.desc.th.msn[2:0];
+
+  // CHECKS IN COMMIT ORDER
+  always_comb begin
+    decision  = VD_ACCEPT;
+    cause     = DROP_NONE;
+    prot_fail = 1'b0;
+    if (is_pkt) begin
+      if (!op.in_range) begin
+        cause = DROP_QPN_RANGE;
+      end else if (!flags.state_ok) begin
+        cause = DROP_QP_STATE;
+      end else if (!flags.gen_ok) begin
+        cause = DROP_GEN;
+      end else if (!flags.peer_ok) begin
+        cause = DROP_SRC;
+      end else if (flags.control) begin
+        cause = DROP_NONE;
+      end else if (!flags.tracked) begin
+        cause = DROP_OPCODE_ROLE;
+      end else if (psn_dup) begin
+        cause = DROP_DUPLICATE;
+      end else if (!psn_new) begin
+        cause = DROP_PSN_WINDOW;
+      end else if (flags.opcode_bad) begin
+        cause = DROP_OPCODE_ROLE;
+      end else if (flags.range_bad) begin
+        cause = DROP_MSG_RANGE;
+      end else if (flags.mtu_bad) begin
+        cause = DROP_PAY_MTU;
+      end else if (!chk_valid || !chk_rsp.ok) begin
+        prot_fail = 1'b1;
+        cause = (chk_valid && (chk_rsp.cause != DROP_NONE)) ? chk_rsp.cause : DROP_KEY;
+      end else if ((opcode == OP_SEND) && flags.rq_empty) begin
+        cause = DROP_RQ_EMPTY;
+      end else if ((opcode == OP_SEND) && flags.overrun) begin
+        cause = DROP_RQ_OVERRUN;
+      end else if (psn_pool_empty) begin
+        cause = DROP_BMP_POOL;
+      end else if (flags.window_op && (flags.msn_out ||
+                   (!flags.slot_open && !dyn.chunk_valid && !chunk_valid))) begin
+        cause = DROP_MSG_WINDOW;
+      end else if (flags.window_op && flags.slot_open && flags.len_bad) begin
+        cause = DROP_MSG_LEN;
+      end else if ((opcode == OP_READ_REQ) && (flags.jobs_full || !rdjob_valid)) begin
+        cause = DROP_READ_JOBS;
+      end
+      if (cause == DROP_DUPLICATE) begin
+        decision = VD_DUP;
+      end else if (cause != DROP_NONE) begin
+        decision = VD_DROP;
+      end
+    end
+  end
+
+  assign accept_tracked = is_pkt && (cause == DROP_NONE) && flags.tracked && !flags.control;
+
+  // NACK CODE
+  always_comb begin
+    nack = NACK_NONE;
+    if (prot_fail) begin
+      nack = NACK_PROT;
+    end else begin
+      case (cause)
+        DROP_OPCODE_ROLE, DROP_MSG_RANGE, DROP_PAY_MTU, DROP_MSG_LEN, DROP_RQ_OVERRUN:
+        nack = NACK_INVALID;
+        DROP_BMP_POOL, DROP_MSG_WINDOW, DROP_READ_JOBS: nack = NACK_RESOURCE;
+        DROP_RQ_EMPTY: nack = NACK_RNR;
+        default: nack = NACK_NONE;
+      endcase
+    end
+    if (accept_tracked && psn_gap_nack) begin
+      nack = NACK_GAP;
+    end
+  end
+
+  assign nack_psn = (accept_tracked && psn_gap_nack) ? psn_cum : op.desc.th.psn;
+  assign fatal = is_pkt && ((nack == NACK_PROT) || (nack == NACK_INVALID));
+  assign err_status = (nack == NACK_INVALID) ? ST_REMOTE_INV :
+                      (opcode == OP_READ_RESP) ? ST_LOCAL_PROT : ST_REMOTE_PROT;
+
+  // NEW STATE
+  always_comb begin
+    dyn_new      = dyn;
+    psn_commit   = 1'b0;
+    chunk_pop    = 1'b0;
+    rdjob_pop    = 1'b0;
+    msg_write    = 1'b0;
+    msg_open     = 1'b0;
+    cnt_idx      = '0;
+    haddr        = '0;
+    credit_moved = 1'b0;
+    rdjob        = op.op.rdjob;
+    abandon      = 1'b0;
+    open_left    = dyn.open & ~(MSG_WIN'(1) << slot);
+
+    if (accept_tracked) begin
+      psn_commit         = 1'b1;
+      dyn_new.cum        = psn_cum;
+      dyn_new.high       = psn_high;
+      dyn_new.bmp_valid  = psn_bmp_valid;
+      dyn_new.bmp        = psn_bmp;
+      dyn_new.gap_nacked = psn_nacked;
+      dyn_new.gap_psn    = psn_nack_psn;
+      haddr              = chk_rsp.haddr;
+      if (flags.window_op) begin
+        if (!flags.slot_open) begin
+          dyn_new.open[slot] = 1'b1;
+          msg_write = 1'b1;
+          msg_open = 1'b1;
+          if (!dyn.chunk_valid) begin
+            chunk_pop           = 1'b1;
+            dyn_new.chunk_valid = 1'b1;
+            dyn_new.chunk       = chunk_data;
+          end
+        end
+        cnt_idx = {dyn_new.chunk, slot};
+      end
+      if (opcode == OP_READ_REQ) begin
+        rdjob_pop        = 1'b1;
+        rdjob            = rdjob_data;
+        dyn_new.rd_count = dyn.rd_count + 3'd1;
+      end
+      if (opcode == OP_READ_RESP) begin
+        cnt_idx = chk_rsp.cnt_idx;
+      end
+    end
+
+    if (fatal) begin
+      dyn_new.state = QPS_ERROR;
+      abandon = 1'b1;
+    end
+
+    if (op.valid && op.in_range) begin
+      case (op.kind)
+        CTX_RETIRE: begin
+          if (flags.op_live) begin
+            dyn_new.head = op.op.msn + MSN_W'(1);
+            dyn_new.open = open_left;
+            credit_moved = 1'b1;
+            if (op.op.opcode == OP_SEND) begin
+              dyn_new.rq_ci = dyn.rq_ci + 16'd1;
+            end
+          end
+        end
+        CTX_JOB_FREE: begin
+          if (flags.op_live) begin
+            dyn_new.rd_count = dyn.rd_count - 3'd1;
+          end
+        end
+        CTX_RQ_POST: begin
+          if (dyn.state != QPS_NONE) begin
+            dyn_new.rq_pi = op.op.index[15:0];
+          end
+        end
+        CTX_CMD: begin
+          case (cmd_op)
+            CMD_QP_CREATE: begin
+              dyn_new.state    = QPS_RESET;
+              dyn_new.gen      = cmd_gen;
+              dyn_new.cum      = cmd_recv_psn;
+              dyn_new.head     = '0;
+              dyn_new.rq_pi    = '0;
+              dyn_new.rq_ci    = '0;
+              dyn_new.rd_count = '0;
+              abandon          = 1'b1;
+            end
+            CMD_QP_MODIFY: begin
+              dyn_new.state    = cmd_state;
+              dyn_new.gen      = cmd_gen;
+              dyn_new.rd_count = '0;
+              if (((cmd_state == QPS_RTR) && (dyn.state != QPS_RTR)) ||
+                  (cmd_state == QPS_RESET)) begin
+                dyn_new.cum  = cmd_recv_psn;
+                dyn_new.head = '0;
+                abandon      = 1'b1;
+              end
+              if (cmd_state == QPS_RESET) begin
+                dyn_new.rq_pi = '0;
+                dyn_new.rq_ci = '0;
+              end
+              if (cmd_state == QPS_ERROR) begin
+                abandon = 1'b1;
+              end
+            end
+            CMD_QP_DESTROY: begin
+              dyn_new.state    = QPS_NONE;
+              dyn_new.gen      = cmd_gen;
+              dyn_new.head     = '0;
+              dyn_new.rq_pi    = '0;
+              dyn_new.rq_ci    = '0;
+              dyn_new.rd_count = '0;
+              abandon          = 1'b1;
+            end
+            CMD_QP_ERROR: begin
+              if (dyn.state != QPS_NONE) begin
+                dyn_new.state = QPS_ERROR;
+                abandon       = 1'b1;
+              end
+            end
+            default: ;
+          endcase
+        end
+        default: ;
+      endcase
+    end
+
+    // RETURN POOL ENTRIES
+    chunk_free  = 1'b0;
+    chunk_freed = dyn.chunk;
+    psn_release = abandon && dyn.bmp_valid;
+    if (abandon) begin
+      dyn_new.bmp_valid   = 1'b0;
+      dyn_new.gap_nacked  = 1'b0;
+      dyn_new.open        = '0;
+      dyn_new.chunk_valid = 1'b0;
+      chunk_free          = dyn.chunk_valid;
+    end else if (credit_moved && (open_left == '0) && dyn.chunk_valid) begin
+      dyn_new.chunk_valid = 1'b0;
+      chunk_free          = 1'b1;
+    end
+  end
+
+  assign gen = (op.kind inside {CTX_PROBE, CTX_RETIRE, CTX_JOB_FREE}) ? op.op.gen : dyn_new.gen;
+
+endmodule

@@ -1,0 +1,363 @@
+// Receive PSN tracker with a pool of out-of-order bitmaps.
+module jsl_rx_psn
+  import jsl_pkg::*;
+#(
+    parameter  int WINDOW  = WIN,
+    parameter  int BITMAPS = BMP_NUM,
+    localparam int IDX_W   = (BITMAPS > 1) ? $clog2(BITMAPS) : 1,
+    localparam int POS_W   = $clog2(WINDOW),
+    localparam int OFF_W   = POS_W + 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    output logic              ready,           // free list filled
+    // bitmap read, data in the next cycle
+    input  logic              rd_en,
+    input  logic [ IDX_W-1:0] rd_index,
+    output logic [WINDOW-1:0] rd_bitmap,
+    // first update cycle
+    input  logic              upd_valid,
+    input  logic              upd_track,       // packet with a tracked PSN
+    input  logic [ PSN_W-1:0] upd_psn,
+    input  logic [ PSN_W-1:0] upd_cum,
+    input  logic [ PSN_W-1:0] upd_high,
+    input  logic              upd_bmp_valid,
+    input  logic [ IDX_W-1:0] upd_bmp,
+    input  logic [WINDOW-1:0] upd_bitmap,
+    input  logic              upd_nacked,
+    input  logic [ PSN_W-1:0] upd_nack_psn,
+    input  logic [       7:0] upd_gap,
+    // second update cycle
+    output logic              res_new,
+    output logic              res_dup,
+    output logic              res_pool_empty,
+    output logic [ PSN_W-1:0] res_cum,
+    output logic [ PSN_W-1:0] res_high,
+    output logic              res_bmp_valid,
+    output logic [ IDX_W-1:0] res_bmp,
+    output logic              res_nacked,
+    output logic [ PSN_W-1:0] res_nack_psn,
+    output logic              res_gap_nack,
+    input  logic              res_commit,
+    input  logic              res_release,
+    // write-back cycle
+    output logic [WINDOW-1:0] wb_bitmap,
+    // one cycle after write-back
+    output logic              sack_present,
+    output logic [WINDOW-1:0] sack
+);
+
+  localparam int GROUP = (WINDOW >= 16) ? 16 : WINDOW;
+  localparam int GROUPS = WINDOW / GROUP;
+  localparam int GP_W = (GROUP > 1) ? $clog2(GROUP) : 1;
+  localparam int GS_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+
+  // FIRST UPDATE CYCLE
+  logic [PSN_W-1:0] ahead;
+  logic [PSN_W-1:0] behind;
+  logic in_window;
+  logic is_behind;
+  logic [WINDOW-1:0] bitmap;
+  logic [POS_W-1:0] start;
+  logic [WINDOW-1:0] above;
+  logic bit_set;
+  logic [GROUPS-1:0] full_above;
+  logic [GROUPS-1:0] full_raw;
+  logic [GP_W-1:0] first_above[GROUPS];
+  logic [GP_W-1:0] first_raw[GROUPS];
+  logic [OFF_W-1:0] high_dist;
+  logic [PSN_W-1:0] nack_dist;
+
+  function automatic logic [GP_W-1:0] first_zero(logic [GROUP-1:0] bits);
+    logic [GP_W-1:0] index;
+    index = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
+      if (!bits[i]) begin
+        index = GP_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [WINDOW-1:0] below(logic [OFF_W-1:0] pos);
+    logic [WINDOW-1:0] mask;
+    for (int i = 0; i < WINDOW; i++) begin
+      mask[i] = (OFF_W'(i) < pos);
+    end
+    return mask;
+  endfunction
+
+  assign ahead = upd_psn - upd_cum;
+  assign behind = upd_cum - upd_psn;
+  assign in_window = (ahead < PSN_W'(WINDOW));
+  assign is_behind = (behind != '0) && (behind <= PSN_W'(WINDOW));
+  assign bitmap = upd_bmp_valid ? upd_bitmap : '0;
+  assign bit_set = bitmap[upd_psn[POS_W-1:0]];
+  assign start = upd_cum[POS_W-1:0] + POS_W'(1);
+  assign above = bitmap | below({1'b0, start});
+  assign high_dist = OFF_W'(upd_high - upd_cum);
+  assign nack_dist = upd_nack_psn - upd_cum;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      full_above[g]  = &above[g*GROUP+:GROUP];
+      full_raw[g]    = &bitmap[g*GROUP+:GROUP];
+      first_above[g] = first_zero(above[g*GROUP+:GROUP]);
+      first_raw[g]   = first_zero(bitmap[g*GROUP+:GROUP]);
+    end
+  end
+
+  // M2 REGISTERS
+  logic m2_valid;
+  logic m2_new;
+  logic m2_dup;
+  logic m2_at_cum;
+  logic m2_need_bitmap;
+  logic [PSN_W-1:0] m2_psn;
+  logic [PSN_W-1:0] m2_cum;
+  logic [PSN_W-1:0] m2_high;
+  logic m2_bmp_valid;
+  logic [IDX_W-1:0] m2_bmp;
+  logic [WINDOW-1:0] m2_bitmap;
+  logic m2_nacked;
+  logic [PSN_W-1:0] m2_nack_psn;
+  logic m2_nack_near;
+  logic [OFF_W-1:0] m2_nack_off;
+  logic [OFF_W-1:0] m2_high_off;
+  logic [OFF_W-1:0] m2_ahead_off;
+  logic [7:0] m2_gap;
+  logic [GROUPS-1:0] m2_full_above;
+  logic [GROUPS-1:0] m2_full_raw;
+  logic [GP_W-1:0] m2_first_above[GROUPS];
+  logic [GP_W-1:0] m2_first_raw[GROUPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m2_valid <= 1'b0;
+    end else begin
+      m2_valid <= upd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    m2_new         <= upd_track && in_window && !bit_set;
+    m2_dup         <= upd_track && (is_behind || (in_window && bit_set));
+    m2_at_cum      <= (ahead == '0);
+    m2_need_bitmap <= upd_track && in_window && !bit_set && (ahead != '0) && !upd_bmp_valid;
+    m2_psn         <= upd_psn;
+    m2_cum         <= upd_cum;
+    m2_high        <= upd_high;
+    m2_bmp_valid   <= upd_bmp_valid;
+    m2_bmp         <= upd_bmp;
+    m2_bitmap      <= bitmap;
+    m2_nacked      <= upd_nacked;
+    m2_nack_psn    <= upd_nack_psn;
+    m2_nack_near   <= upd_nacked && (nack_dist <= PSN_W'(WINDOW));
+    m2_nack_off    <= nack_dist[OFF_W-1:0];
+    m2_high_off    <= upd_bmp_valid ? high_dist : '0;
+    m2_ahead_off   <= ahead[OFF_W-1:0];
+    m2_gap         <= upd_gap;
+    m2_full_above  <= full_above;
+    m2_full_raw    <= full_raw;
+    m2_first_above <= first_above;
+    m2_first_raw   <= first_raw;
+  end
+
+  // SECOND UPDATE CYCLE
+  logic found_above;
+  logic found_raw;
+  logic [GS_W-1:0] group_above;
+  logic [GS_W-1:0] group_raw;
+  logic [POS_W-1:0] zero_pos;
+  logic [POS_W-1:0] cum_pos;
+  logic [OFF_W-1:0] step;
+  logic [PSN_W-1:0] cum_adv;
+  logic passed;
+  logic [WINDOW-1:0] cleared;
+  logic [WINDOW-1:0] bitmap_new;
+  logic [OFF_W-1:0] dist_new;
+  logic [OFF_W-1:0] gap_min;
+  logic nack_same;
+  logic free_valid;
+  logic [IDX_W-1:0] free_index;
+  logic alloc;
+
+  always_comb begin
+    found_above = 1'b0;
+    found_raw   = 1'b0;
+    group_above = '0;
+    group_raw   = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (!m2_full_above[g]) begin
+        found_above = 1'b1;
+        group_above = GS_W'(g);
+      end
+      if (!m2_full_raw[g]) begin
+        found_raw = 1'b1;
+        group_raw = GS_W'(g);
+      end
+    end
+  end
+
+  assign cum_pos = m2_cum[POS_W-1:0];
+
+  // The cumulative point itself is never set, so the raw search always
+  // finds a zero; the fallback only guards a corrupted bitmap.
+  always_comb begin
+    if (found_above) begin
+      zero_pos = POS_W'({group_above, m2_first_above[group_above]});
+    end else if (found_raw) begin
+      zero_pos = POS_W'({group_raw, m2_first_raw[group_raw]});
+    end else begin
+      zero_pos = cum_pos;
+    end
+  end
+
+  assign step = (zero_pos == cum_pos) ? OFF_W'(WINDOW) : {1'b0, zero_pos - cum_pos};
+  assign cum_adv = m2_cum + PSN_W'(step);
+  assign passed = m2_bmp_valid && (step > m2_high_off);
+
+  always_comb begin
+    logic [WINDOW-1:0] from_cum;
+    logic [WINDOW-1:0] to_zero;
+    from_cum = ~below({1'b0, cum_pos});
+    to_zero  = below({1'b0, zero_pos});
+    cleared  = (cum_pos < zero_pos) ? (from_cum & to_zero) : (from_cum | to_zero);
+  end
+
+  assign gap_min = (m2_gap == '0) ? OFF_W'(1) : OFF_W'(m2_gap);
+  assign alloc   = m2_need_bitmap && free_valid;
+
+  always_comb begin
+    res_cum       = m2_cum;
+    res_high      = m2_high;
+    res_bmp_valid = m2_bmp_valid;
+    res_bmp       = m2_bmp;
+    bitmap_new    = m2_bitmap;
+    dist_new      = m2_high_off;
+    if (m2_at_cum) begin
+      res_cum       = cum_adv;
+      res_bmp_valid = m2_bmp_valid && !passed;
+      bitmap_new    = passed ? '0 : (m2_bitmap & ~cleared);
+      dist_new      = m2_high_off - step;
+    end else begin
+      bitmap_new[m2_psn[POS_W-1:0]] = 1'b1;
+      res_bmp_valid = 1'b1;
+      if (!m2_bmp_valid || (m2_ahead_off > m2_high_off)) begin
+        res_high = m2_psn;
+        dist_new = m2_ahead_off;
+      end
+      if (!m2_bmp_valid) begin
+        res_bmp = free_index;
+      end
+    end
+  end
+
+  assign nack_same = m2_nack_near && (m2_nack_off == (m2_at_cum ? step : '0));
+  assign res_new = m2_new;
+  assign res_dup = m2_dup;
+  assign res_pool_empty = m2_need_bitmap && !free_valid;
+  assign res_gap_nack = m2_new && res_bmp_valid && (dist_new >= gap_min) && !nack_same;
+  assign res_nacked = res_bmp_valid && (res_gap_nack || m2_nacked);
+  assign res_nack_psn = res_gap_nack ? res_cum : m2_nack_psn;
+
+  // WRITE-BACK CYCLE
+  logic commit;
+  logic wb_valid;
+  logic wb_write;
+  logic [IDX_W-1:0] wb_index;
+  logic wb_free;
+  logic [IDX_W-1:0] wb_free_index;
+  logic [POS_W-1:0] wb_cum;
+  logic wb_bmp_valid;
+
+  assign commit = m2_valid && res_commit && m2_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid <= 1'b0;
+      wb_write <= 1'b0;
+      wb_free  <= 1'b0;
+    end else begin
+      wb_valid <= m2_valid;
+      wb_write <= commit && res_bmp_valid && !res_release;
+      wb_free  <= m2_valid && m2_bmp_valid && (res_release || (commit && m2_at_cum && passed));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_index      <= res_bmp;
+    wb_free_index <= m2_bmp;
+    if (res_release) begin
+      wb_bitmap    <= '0;
+      wb_bmp_valid <= 1'b0;
+      wb_cum       <= cum_pos;
+    end else if (commit) begin
+      wb_bitmap    <= res_bmp_valid ? bitmap_new : '0;
+      wb_bmp_valid <= res_bmp_valid;
+      wb_cum       <= res_cum[POS_W-1:0];
+    end else begin
+      wb_bitmap    <= m2_bitmap;
+      wb_bmp_valid <= m2_bmp_valid;
+      wb_cum       <= cum_pos;
+    end
+  end
+
+  // SACK RELATIVE TO THE CUMULATIVE POINT
+  always_ff @(posedge clk) begin
+    sack_present <= wb_valid && wb_bmp_valid;
+    sack         <= WINDOW'({wb_bitmap, wb_bitmap} >> wb_cum);
+  end
+
+  // BITMAP POOL
+  logic sweeping;
+  logic [IDX_W-1:0] sweep_index;
+  logic push_valid;
+  logic [IDX_W-1:0] push_index;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(BITMAPS+1)-1:0] free_count;  // read by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping    <= 1'b1;
+      sweep_index <= '0;
+    end else if (sweeping) begin
+      sweep_index <= sweep_index + IDX_W'(1);
+      if (sweep_index == IDX_W'(BITMAPS - 1)) begin
+        sweeping <= 1'b0;
+      end
+    end
+  end
+
+  assign ready = !sweeping;
+  assign push_valid = sweeping || wb_free;
+  assign push_index = sweeping ? sweep_index : wb_free_index;
+
+  jsl_rx_psn_free #(
+      .DEPTH(BITMAPS)
+  ) u_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_data (push_index),
+      .pop_valid (free_valid),
+      .pop_ready (commit && alloc),
+      .pop_data  (free_index),
+      .count     (free_count)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(BITMAPS),
+      .WIDTH(WINDOW)
+  ) u_bitmaps (
+      .clk  (clk),
+      .re   (rd_en),
+      .raddr(rd_index),
+      .rdata(rd_bitmap),
+      .we   (wb_write),
+      .waddr(wb_index),
+      .wdata(wb_bitmap)
+  );
+
+endmodule
