@@ -1,13 +1,18 @@
 // Message completion tracker and CQE writer.
 module jsl_cmpl
   import jsl_pkg::*;
+  import jsl_cmpl_pkg::*;
 #(
     parameter int CNTS = CNT_NUM,
-    parameter int CQS  = CQ_NUM
+    parameter int CQS  = CQ_NUM,
+    parameter int QPS  = QP_NUM
 ) (
     input logic                clk,
     input logic                rst_n,
+    // Only the steering bit and the receive reserve are used.
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit      cmd,
           jsl_bcast_if.dst     verdict,                    // verdict_t
           jsl_stream_if.dst    bytes,                      // bytes_t
@@ -25,4 +30,428 @@ module jsl_cmpl
           jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
           jsl_event_if.src     qp_err                      // qp_err_t
 );
+
+  localparam int CHUNKS = CNTS / MSG_WIN;
+  localparam int KAW = $clog2(CHUNKS);
+  localparam int KCW = $clog2(CHUNKS + 5);
+
+  logic init_cnt;
+  logic init_win;
+  logic init_pool;
+  logic go;
+
+  assign go = init_cnt && init_win && init_pool;
+
+  // CHUNK POOL
+  logic [KAW:0] pool_sweep;
+  logic list_a_push;
+  chunk_t list_a_in;
+  logic list_a_valid;
+  logic list_a_pop;
+  chunk_t list_a_head;
+  logic [KCW-1:0] list_a_count;
+  logic list_b_valid;
+  logic list_b_pop;
+  chunk_t list_b_head;
+  logic [KCW-1:0] list_b_count;
+  logic rx_out_valid;
+  chunk_t rx_out;
+  logic tx_out_valid;
+  chunk_t tx_out;
+  logic rx_take;
+  logic tx_take;
+  logic rx_from_a;
+  logic rx_from_b;
+  logic tx_from_a;
+  logic tx_from_b;
+  logic [KCW:0] free_total;
+
+  assign init_pool = (pool_sweep == (KAW + 1)'(CHUNKS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_sweep <= '0;
+    end else if (!init_pool) begin
+      pool_sweep <= pool_sweep + 1'b1;
+    end
+  end
+
+  // Receive frees and the sweep share list A, send frees go to list B, so
+  // both free events can arrive in one cycle.
+  assign list_a_push = !init_pool || rx_chunk_free.valid;
+  assign list_a_in   = init_pool ? rx_chunk_free.data : chunk_t'(pool_sweep);
+
+  jsl_ram_fifo #(
+      .T    (chunk_t),
+      .DEPTH(CHUNKS)
+  ) u_list_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(list_a_push),
+      .push_data (list_a_in),
+      .pop_valid (list_a_valid),
+      .pop_ready (list_a_pop),
+      .pop_data  (list_a_head),
+      .count     (list_a_count)
+  );
+
+  jsl_ram_fifo #(
+      .T    (chunk_t),
+      .DEPTH(CHUNKS)
+  ) u_list_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tx_chunk_free.valid),
+      .push_data (tx_chunk_free.data),
+      .pop_valid (list_b_valid),
+      .pop_ready (list_b_pop),
+      .pop_data  (list_b_head),
+      .count     (list_b_count)
+  );
+
+  assign free_total = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) +
+      (KCW + 1)'(rx_out_valid);
+  assign rx_take = go && (!rx_out_valid || rx_chunk.ready);
+  assign tx_take = go && (!tx_out_valid || tx_chunk.ready) &&
+      (free_total > (KCW + 1)'(cfg.rx_reserve));
+  assign rx_from_a = rx_take && list_a_valid;
+  assign rx_from_b = rx_take && !list_a_valid && list_b_valid;
+  assign tx_from_b = tx_take && list_b_valid && !rx_from_b;
+  assign tx_from_a = tx_take && !tx_from_b && list_a_valid && !rx_from_a;
+  assign list_a_pop = rx_from_a || tx_from_a;
+  assign list_b_pop = rx_from_b || tx_from_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_out_valid <= 1'b0;
+      tx_out_valid <= 1'b0;
+    end else begin
+      if (rx_take) begin
+        rx_out_valid <= rx_from_a || rx_from_b;
+      end
+      if (go && (!tx_out_valid || tx_chunk.ready)) begin
+        tx_out_valid <= tx_from_a || tx_from_b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_from_a || rx_from_b) begin
+      rx_out <= rx_from_a ? list_a_head : list_b_head;
+    end
+    if (tx_from_a || tx_from_b) begin
+      tx_out <= tx_from_b ? list_b_head : list_a_head;
+    end
+  end
+
+  assign rx_chunk.valid = rx_out_valid;
+  assign rx_chunk.data  = rx_out;
+  assign tx_chunk.valid = tx_out_valid;
+  assign tx_chunk.data  = tx_out;
+
+  // COMMANDS
+  typedef enum logic [2:0] {
+    C_IDLE,
+    C_EVENTS,
+    C_SETTLE,
+    C_FLUSH,
+    C_DRAIN_RET,
+    C_DRAIN_Q,
+    C_DRAIN_W,
+    C_DONE
+  } cmd_state_e;
+
+  cmd_state_e cmd_state;
+  cmd_op_e hold_op;
+  qp_state_e hold_state;
+  logic [QPN_W-1:0] hold_qpn;
+  logic [GEN_W-1:0] hold_gen;
+  logic [CQ_W-1:0] hold_send_cq;
+  logic [CQ_W-1:0] hold_recv_cq;
+  logic cmd_flush;
+  win_cmd_e cmd_kind;
+  logic cmd_dir;
+  logic [1:0] settle;
+  logic cev_valid;
+  logic cev_ready;
+  win_ev_t cev;
+  logic flush_empty;
+  logic [QPN_W-1:0] flush_qpn;
+  logic [15:0] ret_pushed;
+  logic [15:0] ret_popped;
+  logic [15:0] ev_pushed;
+  logic [15:0] ev_popped;
+  logic [15:0] ev_target;
+  logic [15:0] cqe_pushed;
+  logic [15:0] cqe_popped;
+  logic [15:0] cqe_target;
+  logic queues_drained;
+  logic [15:0] ret_target;
+  logic [HOST_PORTS-1:0][15:0] w_pushed;
+  logic [HOST_PORTS-1:0][15:0] w_popped;
+  logic [HOST_PORTS-1:0][15:0] w_target;
+  logic [15:0] ret_left;
+  logic w_drained;
+  logic cq_write;
+
+  assign cmd.ready = go && (cmd_state == C_IDLE);
+  assign cmd.done  = (cmd_state == C_DONE);
+
+  always_comb begin
+    cmd_kind  = WCMD_MODIFY;
+    cmd_flush = 1'b0;
+    case (hold_op)
+      CMD_QP_CREATE: cmd_kind = WCMD_CREATE;
+      CMD_QP_DESTROY: cmd_kind = WCMD_DESTROY;
+      CMD_QP_ERROR: begin
+        cmd_kind  = WCMD_ERROR;
+        cmd_flush = 1'b1;
+      end
+      CMD_QP_MODIFY: begin
+        if (hold_state == QPS_ERROR) begin
+          cmd_kind  = WCMD_ERROR;
+          cmd_flush = 1'b1;
+        end else if (hold_state == QPS_RESET) begin
+          cmd_kind = WCMD_RESET;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    cev      = '0;
+    cev.kind = WEV_CMD;
+    cev.cmd  = cmd_kind;
+    cev.dir  = cmd_dir;
+    cev.qpn  = hold_qpn;
+    cev.gen  = hold_gen;
+    cev.cq   = (cmd_dir == DIR_SEND) ? hold_send_cq : hold_recv_cq;
+  end
+  assign cev_valid = (cmd_state == C_EVENTS);
+  assign cq_write = (cmd_state == C_IDLE) && cmd.valid && cmd.ready && (cmd.cmd.op == CMD_CQ_WRITE);
+
+  assign ret_left = ret_target - ret_popped;
+  assign queues_drained = ((ev_popped - ev_target) < 16'h8000) &&
+      ((cqe_popped - cqe_target) < 16'h8000);
+  always_comb begin
+    w_drained = 1'b1;
+    for (int p = 0; p < HOST_PORTS; p++) begin
+      if (!((w_popped[p] - w_target[p]) < 16'h8000)) begin
+        w_drained = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_state  <= C_IDLE;
+      cmd_dir    <= DIR_RECV;
+      settle     <= '0;
+      ret_target <= '0;
+      ev_target  <= '0;
+      cqe_target <= '0;
+      w_target   <= '0;
+    end else begin
+      case (cmd_state)
+        C_IDLE: begin
+          if (cmd.valid && cmd.ready) begin
+            cmd_dir   <= DIR_RECV;
+            cmd_state <= C_DONE;
+            if (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ERROR}) begin
+              cmd_state <= C_EVENTS;
+            end
+          end
+        end
+        C_EVENTS: begin
+          if (cev_ready) begin
+            cmd_dir <= DIR_SEND;
+            if (cmd_dir == DIR_SEND) begin
+              settle    <= 2'd3;
+              cmd_state <= cmd_flush ? C_FLUSH : C_SETTLE;
+            end
+          end
+        end
+        C_SETTLE: begin
+          settle <= settle - 1'b1;
+          if (settle == 2'd0) begin
+            cmd_state <= C_DONE;
+          end
+        end
+        C_FLUSH: begin
+          if (flush_empty && (flush_qpn == hold_qpn)) begin
+            ret_target <= ret_pushed;
+            cmd_state  <= C_DRAIN_RET;
+          end
+        end
+        C_DRAIN_RET: begin
+          if ((ret_left == '0) || ret_left[15]) begin
+            ev_target  <= ev_pushed;
+            cqe_target <= cqe_pushed;
+            cmd_state  <= C_DRAIN_Q;
+          end
+        end
+        C_DRAIN_Q: begin
+          if (queues_drained) begin
+            w_target  <= w_pushed;
+            cmd_state <= C_DRAIN_W;
+          end
+        end
+        C_DRAIN_W: begin
+          if (w_drained) begin
+            cmd_state <= C_DONE;
+          end
+        end
+        default: cmd_state <= C_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd.valid && cmd.ready) begin
+      hold_op      <= cmd.cmd.op;
+      hold_state   <= cmd.cmd.cfg.state;
+      hold_qpn     <= cmd.cmd.qpn;
+      hold_gen     <= cmd.cmd.gen;
+      hold_send_cq <= cmd.cmd.cfg.send_cq;
+      hold_recv_cq <= cmd.cmd.cfg.recv_cq;
+    end
+  end
+
+  // COUNTER PIPELINE
+  logic cw_valid;
+  logic cw_ready;
+  win_ev_t cw_data;
+  logic info_we;
+  logic [CNT_IDX_W-1:0] info_waddr;
+  cnt_info_t info_wdata;
+
+  jsl_cmpl_cnt #(
+      .CNTS(CNTS)
+  ) u_cnt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_cnt),
+      .go           (go),
+      .verdict_valid(verdict.valid),
+      .verdict_data (verdict.data),
+      .verdict_hold (verdict.hold),
+      .msgopen_valid(msgopen.valid),
+      .msgopen_ready(msgopen.ready),
+      .msgopen_data (msgopen.data),
+      .bytes_valid  (bytes.valid),
+      .bytes_ready  (bytes.ready),
+      .bytes_data   (bytes.data),
+      .info_we      (info_we),
+      .info_waddr   (info_waddr),
+      .info_wdata   (info_wdata),
+      .win_valid    (cw_valid),
+      .win_ready    (cw_ready),
+      .win_data     (cw_data),
+      .err_valid    (qp_err.valid),
+      .err_data     (qp_err.data)
+  );
+
+  // WINDOW PIPELINE
+  logic ret_valid;
+  logic ret_ready;
+  ret_item_t ret_data;
+
+  assign cq_db.ready = go;
+
+  jsl_cmpl_win #(
+      .QPS(QPS),
+      .CQS(CQS)
+  ) u_win (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_win),
+      .go            (go),
+      .cmd_valid     (cev_valid),
+      .cmd_ready     (cev_ready),
+      .cmd_data      (cev),
+      .cnt_valid     (cw_valid),
+      .cnt_ready     (cw_ready),
+      .cnt_data      (cw_data),
+      .ack_valid     (msgack.valid),
+      .ack_ready     (msgack.ready),
+      .ack_data      (msgack.data),
+      .cq_write      (cq_write),
+      .cq_write_idx  (CQ_W'(cmd.cmd.index)),
+      .cq_write_valid(cmd.cmd.cq.valid),
+      .cq_write_log2 (cmd.cmd.cq.log2),
+      .db_valid      (cq_db.valid && cq_db.ready),
+      .db_cq         (cq_db.data.cq),
+      .db_ci         (cq_db.data.ci),
+      .ret_valid     (ret_valid),
+      .ret_ready     (ret_ready),
+      .ret_data      (ret_data),
+      .ret_pushed    (ret_pushed),
+      .flush_empty   (flush_empty),
+      .flush_qpn     (flush_qpn)
+  );
+
+  // RETIREMENT OUTPUT
+  logic [HOST_PORTS-1:0] aw_valid;
+  logic [HOST_PORTS-1:0] aw_ready;
+  axi_req_t aw_data;
+  logic [HOST_PORTS-1:0] w_valid;
+  logic [HOST_PORTS-1:0] w_ready;
+  axi_w_t [HOST_PORTS-1:0] w_data;
+
+  jsl_cmpl_ret #(
+      .CNTS(CNTS),
+      .CQS (CQS)
+  ) u_ret (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .steer_bit      (cfg.steer_bit),
+      .ret_valid      (ret_valid),
+      .ret_ready      (ret_ready),
+      .ret_data       (ret_data),
+      .info_we        (info_we),
+      .info_waddr     (info_waddr),
+      .info_wdata     (info_wdata),
+      .cq_write       (cq_write),
+      .cq_write_idx   (CQ_W'(cmd.cmd.index)),
+      .cq_write_base  (cmd.cmd.cq.base),
+      .cq_write_irq_en(cmd.cmd.cq.irq_en),
+      .db_valid       (cq_db.valid && cq_db.ready),
+      .db_cq          (cq_db.data.cq),
+      .db_arm         (cq_db.data.arm),
+      .op_retire_valid(op_retire.valid),
+      .op_retire_ready(op_retire.ready),
+      .op_retire_data (op_retire.data),
+      .tx_retire_valid(tx_retire.valid),
+      .tx_retire_ready(tx_retire.ready),
+      .tx_retire_data (tx_retire.data),
+      .rdtab_clr_valid(rdtab_clr.valid),
+      .rdtab_clr_data (rdtab_clr.data),
+      .irq_valid      (cq_irq.valid),
+      .irq_data       (cq_irq.data),
+      .aw_valid       (aw_valid),
+      .aw_ready       (aw_ready),
+      .aw_data        (aw_data),
+      .w_valid        (w_valid),
+      .w_ready        (w_ready),
+      .w_data         (w_data),
+      .ret_popped     (ret_popped),
+      .ev_pushed      (ev_pushed),
+      .ev_popped      (ev_popped),
+      .cqe_pushed     (cqe_pushed),
+      .cqe_popped     (cqe_popped),
+      .w_pushed       (w_pushed),
+      .w_popped       (w_popped)
+  );
+
+  // HOST PORTS
+  for (genvar p = 0; p < HOST_PORTS; p++) begin : g_port
+    assign cqe_wr[p].aw_valid = aw_valid[p];
+    assign cqe_wr[p].aw       = aw_data;
+    assign aw_ready[p]        = cqe_wr[p].aw_ready;
+    assign cqe_wr[p].w_valid  = w_valid[p];
+    assign cqe_wr[p].w        = w_data[p];
+    assign w_ready[p]         = cqe_wr[p].w_ready;
+  end
+
 endmodule

@@ -1,0 +1,519 @@
+// Unit testbench of the ACK and NACK generator.
+module tb_ack_gen;
+  import jsl_pkg::*;
+
+  localparam int QPS = 16;
+  localparam int NQP = 6;
+  localparam int ACK_COUNT = 4;
+  localparam int ACK_DELAY = 100;
+  localparam int WATCHDOG = 200000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  cfg_t cfg;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+  end
+
+  // INTERFACES
+  jsl_cmd_if cmd ();
+  jsl_bcast_if #(.T(verdict_t)) verdict ();
+  jsl_stream_if #(.T(ctx_op_t)) probe ();
+  jsl_stream_if #(.T(tx_pkt_t)) ack_pkt ();
+
+  jsl_ack_gen #(
+      .QPS(QPS)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .cmd    (cmd),
+      .verdict(verdict),
+      .probe  (probe),
+      .ack_pkt(ack_pkt)
+  );
+
+  // MODEL
+  typedef struct {
+    int count;
+    bit armed;
+    bit ecn;
+    int ecn_path;
+    int last_path;
+    int arm_time;
+    // receive state carried by every verdict of the QP
+    int cum_psn;
+    int credit;
+    bit sack_present;
+    logic [WIN-1:0] sack;
+    int gen;
+    int old_gen;
+  } qp_t;
+
+  typedef struct {
+    int qpn;
+    int gen;
+    int due;
+  } probe_t;
+
+  qp_t     qp            [NQP];
+  tx_pkt_t expect_q      [  $];  // exact model, no backpressure
+  tx_pkt_t nack_q        [  $];  // NACKs that must all appear, in order
+  probe_t  probe_q       [  $];
+  int      last_ack_psn  [NQP];
+  bit      exact;
+  bit      traffic;
+  int      acks;
+  int      nacks;
+  int      probes;
+  int      coalesced;
+  int      ecn_echoes;
+  int      ack_ready_pct;
+  int      stall_until;
+  bit      cmd_quiet;
+
+  function automatic void fail(string text);
+    $fatal(1, "[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic void clear_model();
+    for (int q = 0; q < NQP; q++) begin
+      qp[q].count = 0;
+      qp[q].armed = 0;
+      qp[q].ecn = 0;
+      qp[q].ecn_path = 0;
+      qp[q].last_path = 0;
+      qp[q].arm_time = 0;
+      last_ack_psn[q] = -1;
+    end
+    expect_q.delete();
+    nack_q.delete();
+    probe_q.delete();
+  endfunction
+
+  function automatic bit is_data(opcode_e opcode);
+    return opcode inside {OP_WRITE, OP_WRITE_IMM, OP_SEND, OP_READ_REQ, OP_READ_RESP};
+  endfunction
+
+  function automatic bit relevant(verdict_t v);
+    case (v.kind)
+      CTX_PKT:
+      return (v.decision == VD_DUP) || (v.nack != NACK_NONE) ||
+          ((v.decision == VD_ACCEPT) && (is_data(
+          v.desc.th.opcode
+      ) || v.desc.th.opcode == OP_ACK_REQ));
+      CTX_PROBE: return 1;
+      CTX_RETIRE: return v.credit_moved;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic tx_pkt_t ack_of(verdict_t v, int path, bit ecn, int ecn_path);
+    tx_pkt_t p;
+    p = '0;
+    p.th.opcode = OP_ACK;
+    p.th.flags[FLAG_ECN_ECHO] = ecn;
+    p.th.path = PATH_W'(path);
+    p.th.dqpn = v.rqpn;
+    p.th.dgen = v.rgen;
+    p.th.psn = v.nack_psn;
+    p.th.ack_psn = v.cum_psn;
+    p.th.ack_credit = v.credit;
+    p.th.nack = v.nack;
+    p.th.ecn_path = ecn ? PATH_W'(ecn_path) : '0;
+    p.th.sack_present = v.sack_present;
+    p.th.sack = v.sack;
+    p.peer = v.peer;
+    p.udp_sport = sport_of(PATH_W'(path), v.qpn);
+    return p;
+  endfunction
+
+  // Coalescing rules applied to one verdict in the order of the stream.
+  function automatic void model(verdict_t v);
+    int q;
+    bit trigger;
+    int path;
+    if (!relevant(v)) return;
+    q = int'(v.qpn);
+    trigger = 0;
+    path = qp[q].last_path;
+    case (v.kind)
+      CTX_PKT: begin
+        qp[q].last_path = int'(v.desc.th.path);
+        path = int'(v.desc.th.path);
+        if (v.decision == VD_ACCEPT && is_data(v.desc.th.opcode)) begin
+          if (qp[q].count < 255) qp[q].count++;
+          if (v.desc.ecn_ce) begin
+            qp[q].ecn = 1;
+            qp[q].ecn_path = int'(v.desc.th.path);
+          end
+          trigger = (qp[q].count >= ACK_COUNT) || v.desc.th.flags[FLAG_ACKREQ] || (v.nack != NACK_NONE);
+        end else begin
+          trigger = 1;
+        end
+      end
+      CTX_PROBE: begin
+        qp[q].armed = 0;
+        trigger = (v.decision == VD_ACCEPT) && (qp[q].count != 0);
+      end
+      default: trigger = 1;
+    endcase
+    if (trigger) begin
+      tx_pkt_t p;
+      p = ack_of(v, path, qp[q].ecn, qp[q].ecn_path);
+      if (exact) expect_q.push_back(p);
+      if (v.nack != NACK_NONE) nack_q.push_back(p);
+      qp[q].count = 0;
+      qp[q].ecn   = 0;
+    end
+    if (qp[q].count != 0 && !qp[q].armed) begin
+      qp[q].armed = 1;
+      qp[q].arm_time = cycle;
+    end
+  endfunction
+
+  function automatic verdict_t base_verdict(int q);
+    verdict_t v;
+    v = '0;
+    v.qpn = QPN_W'(q);
+    v.gen = GEN_W'(qp[q].gen);
+    v.peer = PEER_W'(100 + q);
+    v.rqpn = WIRE_QPN_W'(24'h100 + q * 7);
+    v.rgen = GEN_W'(q + 40);
+    v.cum_psn = PSN_W'(qp[q].cum_psn);
+    v.credit = MSN_W'(qp[q].credit);
+    v.sack_present = qp[q].sack_present;
+    v.sack = qp[q].sack;
+    v.desc.th.path = PATH_W'($urandom_range(0, PATH_NUM - 1));
+    return v;
+  endfunction
+
+  function automatic verdict_t random_verdict();
+    verdict_t v;
+    int q;
+    int r;
+    q = $urandom_range(0, NQP - 1);
+    r = $urandom_range(0, 99);
+    // only accepted data packets move the receive state
+    if (r < 60) begin
+      if ($urandom_range(0, 1) == 0)
+        qp[q].cum_psn = (qp[q].cum_psn + $urandom_range(1, 3)) & 32'hFFFFFF;
+      if ($urandom_range(0, 9) == 0) begin
+        qp[q].sack_present = !qp[q].sack_present;
+        qp[q].sack = {
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        };
+      end
+    end
+    v = base_verdict(q);
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    if (r < 60) begin
+      v.desc.th.opcode = opcode_e'($urandom_range(0, 4));
+      v.desc.th.flags[FLAG_ACKREQ] = ($urandom_range(0, 19) == 0);
+      v.desc.ecn_ce = ($urandom_range(0, 9) == 0);
+      if ($urandom_range(0, 24) == 0) begin
+        v.nack = NACK_GAP;
+        v.nack_psn = PSN_W'(qp[q].cum_psn);
+      end
+    end else if (r < 66) begin
+      v.desc.th.opcode = OP_WRITE;
+      v.decision = VD_DUP;
+      v.cause = DROP_DUPLICATE;
+    end else if (r < 70) begin
+      v.desc.th.opcode = OP_WRITE;
+      v.decision = VD_DROP;
+      v.cause = DROP_BMP_POOL;
+      v.nack = ($urandom_range(0, 1) == 0) ? NACK_RESOURCE : NACK_PROT;
+      v.nack_psn = PSN_W'($urandom);
+    end else if (r < 76) begin
+      v.desc.th.opcode = OP_SEND;
+      v.decision = VD_DROP;
+      v.cause = DROP_PSN_WINDOW;
+    end else if (r < 79) begin
+      v.desc.th.opcode = OP_ACK_REQ;
+    end else if (r < 85) begin
+      v.desc.th.opcode = ($urandom_range(0, 1) == 0) ? OP_ACK : OP_PROBE;
+    end else if (r < 92) begin
+      v.kind = CTX_RETIRE;
+      v.credit_moved = ($urandom_range(0, 1) == 0);
+      if (v.credit_moved) begin
+        qp[q].credit++;
+        v.credit = MSN_W'(qp[q].credit);
+      end
+    end else begin
+      v.kind = CTX_JOB_FREE;
+    end
+    return v;
+  endfunction
+
+  // DRIVER AND MONITOR
+  int hold_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verdict.valid <= 1'b0;
+      probe.ready   <= 1'b0;
+      ack_pkt.ready <= 1'b0;
+    end else begin
+      // handshakes of the cycle that ends now
+      if (dut.s1_valid && dut.trigger && !dut.send) coalesced++;
+      if (probe.valid && probe.ready) begin
+        int q;
+        probe_t p;
+        q = int'(probe.data.qpn);
+        if (q >= NQP) fail("probe for an unknown QP");
+        // under backpressure the generator may hold an ACK back, so the
+        // timer is only timed against the model when the port is ready
+        if (exact) begin
+          if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK", q));
+          if (cycle < qp[q].arm_time + ACK_DELAY) fail("probe before the ACK delay");
+          if (cycle > qp[q].arm_time + ACK_DELAY + 40) fail("probe late");
+        end
+        // a probe armed before a command carries the old generation
+        if (int'(probe.data.gen) != qp[q].gen && int'(probe.data.gen) != qp[q].old_gen)
+          fail("probe generation");
+        p.qpn = q;
+        p.gen = int'(probe.data.gen);
+        p.due = cycle + $urandom_range(2, 10);
+        probe_q.push_back(p);
+        probes++;
+      end
+      if (ack_pkt.valid && ack_pkt.ready) begin
+        tx_pkt_t got;
+        int q;
+        got = ack_pkt.data;
+        q   = int'(got.th.dqpn) - 32'h100;
+        q   = q / 7;
+        acks++;
+        if (got.th.flags[FLAG_ECN_ECHO]) ecn_echoes++;
+        if (exact) begin
+          if (expect_q.size() == 0) fail("ACK that the model does not expect");
+          if (got != expect_q[0]) begin
+            $display("got      %p", got.th);
+            $display("expected %p", expect_q[0].th);
+            fail("ACK content differs from the model");
+          end
+          void'(expect_q.pop_front());
+        end
+        if (got.th.nack != NACK_NONE) begin
+          // the ECN echo of a NACK depends on ACKs held back, so it is left out
+          if (nack_q.size() == 0 || got.th.nack != nack_q[0].th.nack || got.th.psn != nack_q[0].th.psn ||
+              got.th.ack_psn != nack_q[0].th.ack_psn || got.th.dqpn != nack_q[0].th.dqpn ||
+              got.th.path != nack_q[0].th.path || got.peer != nack_q[0].peer) begin
+            fail("NACK lost or out of order");
+          end
+          void'(nack_q.pop_front());
+          nacks++;
+        end
+        if (got.th.opcode != OP_ACK || got.has_payload) fail("ACK packet fields");
+        if (q >= 0 && q < NQP) last_ack_psn[q] = int'(got.th.ack_psn);
+      end
+
+      // next cycle
+      verdict.valid <= 1'b0;
+      if (verdict.hold) hold_seen = cycle;
+      if (!verdict.hold) begin
+        verdict_t v;
+        bit send;
+        send = 0;
+        if (!cmd_quiet && probe_q.size() > 0 && probe_q[0].due <= cycle) begin
+          probe_t p;
+          p = probe_q.pop_front();
+          v = base_verdict(p.qpn);
+          v.kind = CTX_PROBE;
+          v.gen = GEN_W'(p.gen);
+          v.decision = ($urandom_range(0, 9) == 0 || p.gen != qp[p.qpn].gen) ? VD_DROP : VD_ACCEPT;
+          v.desc.th.path = '0;
+          send = 1;
+        end else if (traffic && $urandom_range(0, 2) != 0) begin
+          v = random_verdict();
+          send = 1;
+        end
+        if (send) begin
+          verdict.valid <= 1'b1;
+          verdict.data  <= v;
+          model(v);
+        end
+      end
+      probe.ready <= ($urandom_range(0, 9) < 7);
+      if (cycle < stall_until) ack_pkt.ready <= 1'b0;
+      else ack_pkt.ready <= ($urandom_range(0, 99) < ack_ready_pct);
+    end
+  end
+
+  // SEQUENCE
+  task automatic run_cmd(cmd_op_e op, int q);
+    cmd_t x;
+    int   start;
+    // Commands and verdicts have no fixed order inside the generator, so the
+    // verdicts already sent are let through first.
+    cmd_quiet = 1;
+    @(posedge clk);
+    while (dut.vq_count != 0 || dut.s1_valid) @(posedge clk);
+    x = '0;
+    x.op = op;
+    x.qpn = QPN_W'(q);
+    if (op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY}) begin
+      qp[q].old_gen = qp[q].gen;
+      qp[q].gen = (qp[q].gen + 1) & 32'hFF;
+    end
+    x.gen = GEN_W'(qp[q].gen);
+    cmd.cmd   <= x;
+    cmd.valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd.ready) @(posedge clk);
+    cmd.valid <= 1'b0;
+    // the command clears the coalescing state of its QP
+    if (op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ERROR}) begin
+      qp[q].count = 0;
+      qp[q].ecn = 0;
+      qp[q].ecn_path = 0;
+      qp[q].last_path = 0;
+    end
+    start = cycle;
+    while (!cmd.done) begin
+      @(posedge clk);
+      if (cycle - start > 20) fail("command not done");
+    end
+    cmd_quiet = 0;
+  endtask
+
+  task automatic drain(int limit);
+    int start;
+    int quiet;
+    bit busy;
+    start   = cycle;
+    traffic = 0;
+    quiet   = 0;
+    do begin
+      @(posedge clk);
+      busy = (probe_q.size() > 0) || (exact && expect_q.size() > 0) || (nack_q.size() > 0);
+      if (exact) begin
+        for (int q = 0; q < NQP; q++) if (qp[q].armed) busy = 1;
+      end else begin
+        // nothing may come out for three ACK delays
+        if (probe.valid || ack_pkt.valid) quiet = 0;
+        else quiet++;
+        if (quiet < 3 * ACK_DELAY) busy = 1;
+      end
+      if (cycle - start > limit) fail("ACKs did not drain");
+    end while (busy);
+    repeat (30) @(posedge clk);
+    if (exact && expect_q.size() != 0) fail("expected ACKs missing");
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.ack_count = 8'(ACK_COUNT);
+    cfg.ack_delay = 16'(ACK_DELAY);
+    cmd.valid = 1'b0;
+    cmd.cmd = '0;
+    traffic = 0;
+    exact = 1;
+    ack_ready_pct = 100;
+    stall_until = 0;
+    cmd_quiet = 0;
+    for (int q = 0; q < NQP; q++) begin
+      qp[q].gen = q;
+      qp[q].old_gen = q;
+      qp[q].cum_psn = q * 1000;
+      qp[q].credit = 0;
+      qp[q].sack_present = 0;
+      qp[q].sack = '0;
+    end
+    clear_model();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // a verdict in the first cycle after reset waits out the sweep
+    begin
+      verdict_t v;
+      v = base_verdict(1);
+      v.kind = CTX_PKT;
+      v.decision = VD_DUP;
+      v.desc.th.opcode = OP_SEND;
+      @(negedge clk);
+      force verdict.valid = 1'b1;
+      force verdict.data = v;
+      @(negedge clk);
+      release verdict.valid;
+      release verdict.data;
+      verdict.valid = 1'b0;
+      model(v);
+      if (!verdict.hold) fail("hold low during the sweep");
+    end
+    drain(QPS + 100);
+    if (acks != 1) fail("verdict from the first cycle after reset was lost");
+    $display("[%0d] first verdict after reset acknowledged", cycle);
+
+    // exact model, ACK port always ready
+    traffic = 1;
+    repeat (6000) @(posedge clk);
+    drain(2000);
+    $display("[%0d] exact phase: %0d ACKs, %0d NACKs, %0d probes", cycle, acks, nacks, probes);
+
+    // commands clear the state of their QP
+    traffic = 1;
+    repeat (500) @(posedge clk);
+    traffic = 0;
+    repeat (20) @(posedge clk);
+    run_cmd(CMD_QP_MODIFY, 2);
+    run_cmd(CMD_MR_WRITE, 0);
+    traffic = 1;
+    repeat (1000) @(posedge clk);
+    drain(2000);
+    $display("[%0d] commands done", cycle);
+
+    // backpressure: ACKs coalesce, NACKs are all sent, the last ACK of each
+    // QP carries its latest state
+    exact = 0;
+    ack_ready_pct = 30;
+    traffic = 1;
+    for (int i = 0; i < 10; i++) begin
+      stall_until = cycle + 150;
+      repeat (400) @(posedge clk);
+    end
+    ack_ready_pct = 100;
+    drain(5000);
+    for (int q = 0; q < NQP; q++) begin
+      if (last_ack_psn[q] != qp[q].cum_psn) begin
+        fail($sformatf("QP %0d last ACK %0d, latest state %0d", q, last_ack_psn[q], qp[q].cum_psn));
+      end
+    end
+    if (hold_seen == 0) fail("hold was never raised under backpressure");
+    if (coalesced == 0) fail("no ACK was held back under backpressure");
+    $display("[%0d] backpressure: %0d ACKs, %0d held back, every QP ends with its latest state",
+             cycle, acks, coalesced);
+
+    // reset in mid-traffic, then the exact model again
+    exact = 1;
+    ack_ready_pct = 80;
+    traffic = 1;
+    repeat (700) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_model();
+    traffic = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (!verdict.hold || cmd.ready) fail("ports open during the sweep");
+    repeat (QPS + 10) @(posedge clk);
+    traffic = 1;
+    repeat (4000) @(posedge clk);
+    drain(3000);
+
+    if (acks < 500 || nacks < 20 || probes < 20 || ecn_echoes < 10) fail("too little was covered");
+    $display("ACKs %0d, NACKs %0d, probes %0d, ECN echoes %0d", acks, nacks, probes, ecn_echoes);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

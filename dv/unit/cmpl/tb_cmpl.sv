@@ -1,0 +1,1259 @@
+// Unit testbench of the message completion tracker.
+module tb_cmpl;
+  import jsl_pkg::*;
+
+  localparam int CNTS = 256;
+  localparam int CQS = 8;
+  localparam int QPS = 16;
+  localparam int CHUNKS = CNTS / 8;
+  localparam int NQP = 8;
+  localparam int RESERVE = 4;
+  localparam int LAT_LIMIT = 48;
+  localparam int FULL_CQ = 7;
+  localparam int FULL_QP = 7;
+  localparam int STEER = 12;
+  localparam int WATCHDOG = 400000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  cfg_t cfg;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // INTERFACES
+  jsl_cmd_if cmd ();
+  jsl_bcast_if #(.T(verdict_t)) verdict ();
+  jsl_stream_if #(.T(bytes_t)) bytes ();
+  jsl_stream_if #(.T(msgack_t)) msgack ();
+  jsl_stream_if #(.T(msgopen_t)) msgopen ();
+  jsl_stream_if #(.T(ctx_op_t)) op_retire ();
+  jsl_stream_if #(.T(retire_t)) tx_retire ();
+  jsl_stream_if #(.T(chunk_t)) rx_chunk ();
+  jsl_event_if #(.T(chunk_t)) rx_chunk_free ();
+  jsl_stream_if #(.T(chunk_t)) tx_chunk ();
+  jsl_event_if #(.T(chunk_t)) tx_chunk_free ();
+  jsl_event_if #(.T(logic [CNT_IDX_W-1:0])) rdtab_clr ();
+  jsl_stream_if #(.T(cq_db_t)) cq_db ();
+  jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
+  jsl_axi_wr_if cqe_wr[HOST_PORTS] ();
+  jsl_event_if #(.T(qp_err_t)) qp_err ();
+
+  jsl_cmpl #(
+      .CNTS(CNTS),
+      .CQS (CQS),
+      .QPS (QPS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .cmd          (cmd),
+      .verdict      (verdict),
+      .bytes        (bytes),
+      .msgack       (msgack),
+      .msgopen      (msgopen),
+      .op_retire    (op_retire),
+      .tx_retire    (tx_retire),
+      .rx_chunk     (rx_chunk),
+      .rx_chunk_free(rx_chunk_free),
+      .tx_chunk     (tx_chunk),
+      .tx_chunk_free(tx_chunk_free),
+      .rdtab_clr    (rdtab_clr),
+      .cq_db        (cq_db),
+      .cq_irq       (cq_irq),
+      .cqe_wr       (cqe_wr),
+      .qp_err       (qp_err)
+  );
+
+  // MODEL STATE
+  typedef struct {
+    bit      valid;
+    int      qpn;
+    bit      dir;           // 1 send
+    int      msn;
+    int      gen;
+    opcode_e opcode;
+    int      mlen;
+    int      imm;
+    int      recv_idx;
+    int      rdjob;
+    longint  wr_id;
+    int      cnt_idx;
+    int      pending;       // bytes not yet handed to the DUT
+    int      received;
+    bit      acked;
+    bit      done;
+    int      done_time;
+    bit      need_cqe;
+    status_e status;
+    bit      lat_check;
+    bit      retired;
+    int      ready_time;
+    int      release_time;
+    bit      released;
+    bit      abandoned;
+    bit      hold_data;     // Read whose data never comes
+    int      open_time;     // msgopen handshake
+  } msg_t;
+
+  typedef struct {
+    int cnt_idx;
+    int qpn;
+    int gen;
+    int amount;
+    bit err;
+    bit send_side;
+    int key;
+    int not_before;
+  } piece_t;
+
+  msg_t msgs[int];
+  piece_t pieces[$];
+  int gen[NQP];
+  bit live[NQP];
+  int head[2][NQP];  // next MSN to retire
+  int next_open[2][NQP];  // send: next MSN to open
+  int rx_opened[NQP][$];  // receive MSNs opened and not retired
+  int rx_top[NQP];  // receive MSNs below this have been opened
+  int chunk[2][NQP];
+  int open_count[2][NQP];
+  int ack_next[NQP];
+  int cqe_last[2][NQP];
+  int total_msgs;
+  int retired_total[2];
+  int retired_other;  // retirements of QPs other than FULL_QP
+  chunk_t stash[2][$];  // chunks fetched from the pool and not yet used
+  chunk_t free_q[2][$];  // chunks to return
+  msgopen_t dq_open[$];  // directed items, sent ahead of random traffic
+  msgack_t dq_ack[$];
+  verdict_t dq_verdict[$];
+  bytes_t dq_bytes[$];
+
+  longint cq_base[CQS];
+  int cq_log2[CQS];
+  bit cq_on[CQS];
+  bit cq_stall[CQS];
+  int sw_ci[CQS];
+  int issued[CQS];
+  cqe_t cq_mem[longint];
+  bit db_pending[CQS];
+  bit cq_armed[CQS];
+  bit cq_irq_on[CQS];
+  int dut_ci[CQS];
+  int full_time[CQS];
+  int db_rr;
+  int rd_pending[int];
+  int cqe_count;
+  int irq_count;
+
+  axi_req_t aw_queue[HOST_PORTS][$];
+
+  bit traffic;
+  bit err_request;
+  int err_seen;
+  int pool_mode;
+  int msg_limit;
+  int lat_max;
+  int lat_checked;
+  int stale_sent;
+  int noise_sent;
+
+  function automatic int key_of(bit dir, int qpn, int msn);
+    return (int'(dir) << 30) | (qpn << 24) | (msn & 32'hFFFFFF);
+  endfunction
+
+  function automatic int send_cq(int q);
+    return (q == FULL_QP) ? FULL_CQ : q % 3;
+  endfunction
+
+  function automatic int recv_cq(int q);
+    return (q == FULL_QP) ? FULL_CQ : 3 + q % 3;
+  endfunction
+
+  function automatic int cq_of(int q, bit dir);
+    return dir ? send_cq(q) : recv_cq(q);
+  endfunction
+
+  function automatic void fail(string text);
+    $fatal(1, "[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic void clear_model();
+    msgs.delete();
+    pieces.delete();
+    for (int q = 0; q < NQP; q++) begin
+      live[q] = 0;
+      rx_opened[q].delete();
+      rx_top[q]   = 0;
+      ack_next[q] = 0;
+      for (int d = 0; d < 2; d++) begin
+        head[d][q] = 0;
+        next_open[d][q] = 0;
+        chunk[d][q] = -1;
+        open_count[d][q] = 0;
+        cqe_last[d][q] = -1;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      stash[d].delete();
+      free_q[d].delete();
+    end
+    dq_open.delete();
+    dq_ack.delete();
+    dq_verdict.delete();
+    dq_bytes.delete();
+    for (int c = 0; c < CQS; c++) begin
+      cq_on[c] = 0;
+      cq_stall[c] = 0;
+      cq_armed[c] = 0;
+      cq_irq_on[c] = 0;
+      sw_ci[c] = 0;
+      issued[c] = 0;
+      dut_ci[c] = 0;
+      db_pending[c] = 0;
+      full_time[c] = -1000;
+    end
+    cq_mem.delete();
+    rd_pending.delete();
+    for (int p = 0; p < HOST_PORTS; p++) begin
+      aw_queue[p].delete();
+    end
+  endfunction
+
+  // Release point of the message before msn: the W beat of the nearest
+  // earlier CQE, or the done time of later messages without one; -1 when
+  // that W beat has not been seen yet.
+  function automatic int release_before(bit dir, int q, int msn);
+    int t;
+    t = 0;
+    for (int m = msn - 1; m >= 0; m--) begin
+      int k;
+      k = key_of(dir, q, m);
+      if (!msgs.exists(k)) break;
+      if (msgs[k].need_cqe) begin
+        if (!msgs[k].released) return -1;
+        return (msgs[k].release_time > t) ? msgs[k].release_time : t;
+      end
+      if (msgs[k].done_time > t) t = msgs[k].done_time;
+    end
+    return t;
+  endfunction
+
+  function automatic void mark_done(int k);
+    if (!msgs[k].done) begin
+      msgs[k].done = 1;
+      msgs[k].done_time = cycle;
+    end
+  endfunction
+
+  // COMMANDS
+  int done_seen;
+
+  always @(posedge clk) begin
+    if (cmd.done) begin
+      done_seen <= done_seen + 1;
+    end
+  end
+
+  task automatic run_cmd(cmd_t c);
+    int count_then;
+    cmd.cmd   <= c;
+    cmd.valid <= 1'b1;
+    @(posedge clk);
+    while (!cmd.ready) @(posedge clk);
+    count_then = done_seen;
+    cmd.valid <= 1'b0;
+    while (done_seen == count_then) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (done_seen != count_then + 1) fail("command done pulsed more than once");
+  endtask
+
+  task automatic cq_write(int c, int log2, bit irq_en);
+    cmd_t x;
+    x = '0;
+    x.op = CMD_CQ_WRITE;
+    x.index = MR_IDX_W'(c);
+    x.cq.valid = 1'b1;
+    x.cq.base = 64'h1000_0000 + 64'(c) * 64'h1000;
+    x.cq.log2 = 5'(log2);
+    x.cq.irq_en = irq_en;
+    run_cmd(x);
+    cq_base[c] = x.cq.base;
+    cq_log2[c] = log2;
+    cq_on[c] = 1;
+    cq_irq_on[c] = irq_en;
+    cq_armed[c] = 0;
+    sw_ci[c] = 0;
+    issued[c] = 0;
+    dut_ci[c] = 0;
+    full_time[c] = -1000;
+  endtask
+
+  task automatic qp_cmd(cmd_op_e op, int q, qp_state_e state);
+    cmd_t x;
+    x = '0;
+    x.op = op;
+    x.qpn = QPN_W'(q);
+    if (op != CMD_QP_ERROR) gen[q] = (gen[q] + 1) & 32'h7F;
+    x.gen = GEN_W'(gen[q]);
+    x.cfg.state = state;
+    x.cfg.send_cq = CQ_W'(send_cq(q));
+    x.cfg.recv_cq = CQ_W'(recv_cq(q));
+    run_cmd(x);
+  endtask
+
+  task automatic bring_up();
+    for (int c = 0; c < 6; c++) cq_write(c, 4, 1'b1);
+    cq_write(FULL_CQ, 2, 1'b0);
+    for (int q = 0; q < NQP; q++) begin
+      qp_cmd(CMD_QP_CREATE, q, QPS_RESET);
+      qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+      qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+      live[q] = 1;
+    end
+  endtask
+
+  // DRIVERS AND MONITORS
+  bytes_t bytes_hold;
+  int bytes_key;
+  bit bytes_busy;
+  bit bytes_stale;
+  msgopen_t open_hold;
+  bit open_busy;
+  msgack_t ack_hold;
+  bit ack_busy;
+  int verdict_quiet;
+
+  task automatic count_retire(bit dir, int q, int msn, opcode_e opcode, status_e status);
+    int k;
+    k = key_of(dir, q, msn);
+    if (q >= NQP || !msgs.exists(k))
+      fail($sformatf("retire of unknown message q%0d d%0d m%0d", q, dir, msn));
+    if (msn != head[dir][q])
+      fail($sformatf("retire out of order q%0d d%0d m%0d head %0d", q, dir, msn, head[dir][q]));
+    if (!msgs[k].done && msgs[k].status != ST_FLUSH)
+      fail($sformatf("retire before done q%0d d%0d m%0d", q, dir, msn));
+    if (msgs[k].abandoned) fail("retire of an abandoned message");
+    if (opcode != msgs[k].opcode) fail("retire opcode");
+    if (dir && status != msgs[k].status)
+      fail($sformatf("retire status %0d, expected %0d", status, msgs[k].status));
+    msgs[k].retired = 1;
+    head[dir][q]++;
+    retired_total[dir]++;
+    if (q != FULL_QP) retired_other++;
+    open_count[dir][q]--;
+    if (!dir) begin
+      for (int i = 0; i < rx_opened[q].size(); i++) begin
+        if (rx_opened[q][i] == msn) begin
+          rx_opened[q].delete(i);
+          break;
+        end
+      end
+    end
+  endtask
+
+  function automatic void check_cqe(int c, cqe_t e);
+    bit dir;
+    int q;
+    int m;
+    int k;
+    dir = !e.flags[CQE_FLAG_RECV];
+    q   = int'(e.qpn);
+    if (q >= NQP) fail("CQE of unknown QP");
+    if (cq_of(q, dir) != c) fail("CQE on the wrong CQ");
+    m = cqe_last[dir][q] + 1;
+    while (msgs.exists(key_of(dir, q, m)) && !msgs[key_of(dir, q, m)].need_cqe) m++;
+    k = key_of(dir, q, m);
+    if (!msgs.exists(k)) fail($sformatf("CQE with no expected message q%0d d%0d", q, dir));
+    if (int'(e.msn) != m)
+      fail($sformatf("CQE order q%0d d%0d msn %0d expected %0d", q, dir, e.msn, m));
+    if (int'(e.gen) != msgs[k].gen) fail("CQE gen");
+    if (e.opcode != 8'(msgs[k].opcode)) fail("CQE opcode");
+    if (int'(e.byte_len) != msgs[k].mlen) fail("CQE byte_len");
+    if (e.status != 8'(msgs[k].status))
+      fail($sformatf("CQE status %0d expected %0d", e.status, msgs[k].status));
+    if (dir) begin
+      if (e.wr_id != 64'(msgs[k].wr_id)) fail("CQE wr_id");
+      if (e.flags[CQE_FLAG_IMM] || e.imm != 0 || e.recv_idx != 0) fail("send CQE fields");
+    end else begin
+      if (e.wr_id != 0) fail("receive CQE wr_id");
+      if (msgs[k].opcode == OP_WRITE_IMM) begin
+        if (!e.flags[CQE_FLAG_IMM] || int'(e.imm) != msgs[k].imm) fail("CQE immediate");
+      end else if (e.flags[CQE_FLAG_IMM]) fail("CQE IMM flag");
+      if (msgs[k].opcode == OP_SEND && int'(e.recv_idx) != msgs[k].recv_idx) fail("CQE recv_idx");
+    end
+    if (!msgs[k].done && msgs[k].status != ST_FLUSH) fail("CQE before the message was done");
+    cqe_last[dir][q] = m;
+    cqe_count++;
+  endfunction
+
+  // CQE write sink and host memory
+  logic [HOST_PORTS-1:0] aw_rdy;
+  logic [HOST_PORTS-1:0] w_rdy;
+  int axi_ready_pct;
+
+  logic [HOST_PORTS-1:0] aw_vld;
+  logic [HOST_PORTS-1:0] w_vld;
+  axi_req_t aw_req[HOST_PORTS];
+  axi_w_t w_beat[HOST_PORTS];
+
+  for (genvar p = 0; p < HOST_PORTS; p++) begin : g_sink
+    assign aw_vld[p]          = cqe_wr[p].aw_valid;
+    assign w_vld[p]           = cqe_wr[p].w_valid;
+    assign aw_req[p]          = cqe_wr[p].aw;
+    assign w_beat[p]          = cqe_wr[p].w;
+    assign cqe_wr[p].aw_ready = aw_rdy[p];
+    assign cqe_wr[p].w_ready  = w_rdy[p];
+    assign cqe_wr[p].b_valid  = 1'b0;
+    assign cqe_wr[p].b        = '0;
+  end
+
+  function automatic int cq_of_addr(longint addr);
+    for (int c = 0; c < CQS; c++) begin
+      if (cq_on[c] && addr >= cq_base[c] && addr < cq_base[c] + (longint'(32) << cq_log2[c]))
+        return c;
+    end
+    return -1;
+  endfunction
+
+  task automatic sink_port(int p, logic aw_hs, axi_req_t aw, logic w_hs, axi_w_t w);
+    if (aw_hs) begin
+      int c;
+      if (aw.len != 0) fail("CQE burst longer than one beat");
+      if (aw.addr[STEER] != p[0]) fail("CQE on the wrong host port");
+      if (aw.addr[4:0] != 0) fail("CQE not aligned");
+      c = cq_of_addr(aw.addr);
+      if (c < 0) fail("CQE outside every CQ");
+      issued[c]++;
+      if (issued[c] - sw_ci[c] > (1 << cq_log2[c])) fail($sformatf("CQ %0d overflow", c));
+      aw_queue[p].push_back(aw);
+    end
+    if (w_hs) begin
+      axi_req_t a;
+      int lane;
+      cqe_t e;
+      int k;
+      bit dir;
+      if (aw_queue[p].size() == 0) fail("W beat before its AW");
+      a = aw_queue[p].pop_front();
+      lane = int'(a.addr[6:5]);
+      if (!w.last) fail("CQE W without last");
+      if (w.strb != (AXI_SW'(32'hFFFF_FFFF) << (lane * 32))) fail("CQE strobes");
+      e = cqe_t'(w.data >> (lane * 256));
+      cq_mem[a.addr] = e;
+      dir = !e.flags[CQE_FLAG_RECV];
+      k = key_of(dir, int'(e.qpn), int'(e.msn));
+      if (msgs.exists(k)) begin
+        int rel;
+        msgs[k].release_time = cycle;
+        msgs[k].released = 1;
+        rel = release_before(dir, int'(e.qpn), int'(e.msn));
+        if (msgs[k].lat_check && rel >= 0 && msgs[k].done) begin
+          int start;
+          start = (rel > msgs[k].done_time) ? rel : msgs[k].done_time;
+          if (full_time[cq_of(int'(e.qpn), dir)] >= start - LAT_LIMIT) start = cycle;
+          if (cycle - start > LAT_LIMIT) begin
+            fail($sformatf(
+                 "CQE latency %0d for q%0d d%0d msn %0d done %0d rel %0d",
+                 cycle - start,
+                 e.qpn,
+                 dir,
+                 e.msn,
+                 msgs[k].done_time,
+                 rel
+                 ));
+          end
+          if (cycle - start > lat_max) lat_max = cycle - start;
+          lat_checked++;
+        end
+      end
+    end
+  endtask
+
+  // software consumer of the CQ rings
+
+  task automatic consume_cycle();
+    for (int c = 0; c < CQS; c++) begin
+      longint addr;
+      int size;
+      int slot;
+      if (!cq_on[c]) continue;
+      size = 1 << cq_log2[c];
+      // the tracker may hold a CQE while its ring looks full
+      if (issued[c] - dut_ci[c] >= size - 2) full_time[c] = cycle;
+      if (cq_stall[c]) continue;
+      slot = sw_ci[c] & (size - 1);
+      addr = cq_base[c] + 64'(slot * 32);
+      if (cq_mem.exists(addr) && cq_mem[addr].flags[CQE_FLAG_PHASE] == !sw_ci[c][cq_log2[c]]) begin
+        check_cqe(c, cq_mem[addr]);
+        sw_ci[c]++;
+        db_pending[c] = 1;
+      end
+    end
+  endtask
+
+  function automatic bit pick_doorbell(output cq_db_t db);
+    db = '0;
+    for (int i = 0; i < CQS; i++) begin
+      int c;
+      c = (db_rr + i) % CQS;
+      if (db_pending[c]) begin
+        db.cq = CQ_W'(c);
+        db.ci = 16'(sw_ci[c]);
+        db.arm = ($urandom_range(0, 3) == 0);
+        db_pending[c] = 0;
+        db_rr = c + 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // RANDOM MESSAGES
+  function automatic opcode_e pick_opcode();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return OP_WRITE;
+      1: return OP_WRITE_IMM;
+      2: return OP_SEND;
+      default: return OP_READ_REQ;
+    endcase
+  endfunction
+
+  function automatic int pick_len();
+    case ($urandom_range(
+        0, 5
+    ))
+      0: return 0;
+      1: return $urandom_range(1, 64);
+      2: return $urandom_range(65, 4096);
+      default: return $urandom_range(4097, 12000);
+    endcase
+  endfunction
+
+  function automatic void add_pieces(int k, bit send_side);
+    int left;
+    int gap;
+    left = msgs[k].mlen;
+    gap  = 4;
+    while (left > 0) begin
+      piece_t pc;
+      pc.amount = (left > 4096) ? $urandom_range(1, 4096) : left;
+      left -= pc.amount;
+      pc.cnt_idx = msgs[k].cnt_idx;
+      pc.qpn = msgs[k].qpn;
+      pc.gen = msgs[k].gen;
+      pc.err = 0;
+      pc.send_side = send_side;
+      pc.key = k;
+      gap += $urandom_range(0, 20);
+      pc.not_before = cycle + gap;
+      pieces.push_back(pc);
+    end
+  endfunction
+
+  function automatic msg_t new_msg(int q, bit dir, int m, opcode_e opcode, int mlen);
+    msg_t x;
+    x = '{default: 0, opcode: OP_WRITE, status: ST_OK};
+    x.valid = 1;
+    x.qpn = q;
+    x.dir = dir;
+    x.msn = m;
+    x.gen = gen[q];
+    x.opcode = opcode;
+    x.mlen = mlen;
+    x.imm = $urandom;
+    x.recv_idx = $urandom_range(0, 32'hFFFFFF);
+    x.rdjob = $urandom_range(0, RDJOB_NUM - 1);
+    x.wr_id = {$urandom, $urandom};
+    x.cnt_idx = chunk[dir][q] * 8 + m % 8;
+    x.need_cqe = dir || (opcode == OP_SEND) || (opcode == OP_WRITE_IMM);
+    x.status = ST_OK;
+    x.lat_check = (q != FULL_QP);
+    return x;
+  endfunction
+
+  function automatic verdict_t open_verdict(int k);
+    verdict_t v;
+    v = '0;
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.qpn = QPN_W'(msgs[k].qpn);
+    v.gen = GEN_W'(msgs[k].gen);
+    v.cnt_idx = CNT_IDX_W'(msgs[k].cnt_idx);
+    v.msg_open = 1'b1;
+    v.rdjob = RDJOB_W'(msgs[k].rdjob);
+    v.desc.th.opcode = msgs[k].opcode;
+    v.desc.th.msn = MSN_W'(msgs[k].msn);
+    v.desc.th.mlen = 32'(msgs[k].mlen);
+    v.desc.th.imm = 32'(msgs[k].imm);
+    v.desc.th.recv_idx = 24'(msgs[k].recv_idx);
+    return v;
+  endfunction
+
+  function automatic msgopen_t open_item(int k);
+    msgopen_t o;
+    o = '0;
+    o.qpn = QPN_W'(msgs[k].qpn);
+    o.gen = GEN_W'(msgs[k].gen);
+    o.msn = MSN_W'(msgs[k].msn);
+    o.cnt_idx = CNT_IDX_W'(msgs[k].cnt_idx);
+    o.opcode = msgs[k].opcode;
+    o.len = 32'(msgs[k].mlen);
+    o.wr_id = 64'(msgs[k].wr_id);
+    o.wqe_idx = 16'(msgs[k].msn);
+    return o;
+  endfunction
+
+  // receive side: a message whose MSN lies in the window opens in any order
+  function automatic bit try_rx_open(output verdict_t v);
+    int q;
+    int m;
+    int k;
+    q = $urandom_range(0, NQP - 1);
+    v = '0;
+    if (!live[q]) return 0;
+    m = head[0][q] + $urandom_range(0, 7);
+    // without traffic only the holes below the highest opened MSN are filled
+    if (!traffic && m >= rx_top[q]) return 0;
+    k = key_of(0, q, m);
+    if (msgs.exists(k)) return 0;
+    if (chunk[0][q] < 0) begin
+      if (stash[0].size() == 0) return 0;
+      chunk[0][q] = int'(stash[0].pop_front());
+    end
+    msgs[k] = new_msg(q, 0, m, pick_opcode(), pick_len());
+    open_count[0][q]++;
+    rx_opened[q].push_back(m);
+    if (m >= rx_top[q]) rx_top[q] = m + 1;
+    if (msgs[k].mlen == 0 || msgs[k].opcode == OP_READ_REQ) begin
+      mark_done(k);
+    end else begin
+      add_pieces(k, 0);
+    end
+    v = open_verdict(k);
+    total_msgs++;
+    return 1;
+  endfunction
+
+  function automatic verdict_t noise_verdict();
+    verdict_t v;
+    v = '0;
+    v.kind = ($urandom_range(0, 1) == 0) ? CTX_PKT : CTX_RETIRE;
+    v.decision = ($urandom_range(0, 1) == 0) ? VD_ACCEPT : VD_DROP;
+    v.msg_open = (v.decision == VD_DROP);
+    v.qpn = QPN_W'($urandom_range(0, NQP - 1));
+    v.cnt_idx = CNT_IDX_W'($urandom_range(0, CNTS - 1));
+    v.desc.th.mlen = 32'd5;
+    return v;
+  endfunction
+
+  function automatic bit try_tx_open(output msgopen_t o);
+    int q;
+    int m;
+    int k;
+    q = $urandom_range(0, NQP - 1);
+    o = '0;
+    if (!live[q]) return 0;
+    m = next_open[1][q];
+    if (m >= msg_limit || m >= head[1][q] + 8) return 0;
+    if (chunk[1][q] < 0) begin
+      if (stash[1].size() == 0) return 0;
+      chunk[1][q] = int'(stash[1].pop_front());
+    end
+    k = key_of(1, q, m);
+    msgs[k] = new_msg(q, 1, m, pick_opcode(), pick_len());
+    next_open[1][q]++;
+    open_count[1][q]++;
+    o = open_item(k);
+    total_msgs++;
+    return 1;
+  endfunction
+
+  function automatic bit try_ack(output msgack_t a);
+    int q;
+    q = $urandom_range(0, NQP - 1);
+    a = '0;
+    if (!live[q] || ack_next[q] >= next_open[1][q]) return 0;
+    if ($urandom_range(0, 3) != 0) return 0;
+    // an acknowledgment follows the open by at least a packet round trip
+    if (msgs[key_of(
+            1, q, ack_next[q]
+        )].open_time == 0 || cycle < msgs[key_of(
+            1, q, ack_next[q]
+        )].open_time + 20)
+      return 0;
+    a.qpn = QPN_W'(q);
+    a.gen = GEN_W'(gen[q]);
+    a.msn = MSN_W'(ack_next[q]);
+    a.status = ($urandom_range(0, 19) == 0) ? ST_REMOTE_INV : ST_OK;
+    ack_next[q]++;
+    return 1;
+  endfunction
+
+  // CYCLE DRIVER
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verdict.valid <= 1'b0;
+      bytes.valid <= 1'b0;
+      msgopen.valid <= 1'b0;
+      msgack.valid <= 1'b0;
+      cq_db.valid <= 1'b0;
+      op_retire.ready <= 1'b0;
+      tx_retire.ready <= 1'b0;
+      rx_chunk.ready <= 1'b0;
+      tx_chunk.ready <= 1'b0;
+      rx_chunk_free.valid <= 1'b0;
+      tx_chunk_free.valid <= 1'b0;
+      aw_rdy <= '0;
+      w_rdy <= '0;
+      bytes_busy = 0;
+      open_busy = 0;
+      ack_busy = 0;
+      verdict_quiet = 0;
+    end else begin
+      // handshakes of the cycle that ends now
+      for (int p = 0; p < HOST_PORTS; p++) begin
+        sink_port(p, aw_vld[p] && aw_rdy[p], aw_req[p], w_vld[p] && w_rdy[p], w_beat[p]);
+      end
+      if (cq_irq.valid) begin
+        int c;
+        c = int'(cq_irq.data);
+        if (c >= CQS || !cq_irq_on[c] || !cq_armed[c])
+          fail("interrupt from a CQ that was not armed");
+        cq_armed[c] = 0;
+        irq_count++;
+      end
+      if (rx_chunk.valid && rx_chunk.ready) stash[0].push_back(rx_chunk.data);
+      if (tx_chunk.valid && tx_chunk.ready) stash[1].push_back(tx_chunk.data);
+      if (bytes.valid && bytes.ready) begin
+        int k;
+        bytes_busy = 0;
+        k = bytes_key;
+        if (!bytes_stale && msgs.exists(k)) begin
+          msgs[k].received += int'(bytes_hold.bytes);
+          if (bytes_hold.err) begin
+            // The QP would now go to ERROR, so the other write responses of
+            // the message must not land on a counter reused by its QP.
+            piece_t left[$];
+            foreach (pieces[i]) if (pieces[i].key != k) left.push_back(pieces[i]);
+            pieces = left;
+            err_seen++;
+            msgs[k].status = ST_LOCAL_HOST;
+            msgs[k].acked  = 1;
+            mark_done(k);
+          end else if (msgs[k].received == msgs[k].mlen) begin
+            if (!msgs[k].dir || msgs[k].acked) mark_done(k);
+          end
+        end
+      end
+      if (msgopen.valid && msgopen.ready) begin
+        int k;
+        open_busy = 0;
+        k = key_of(1, int'(open_hold.qpn), int'(open_hold.msn));
+        if (msgs.exists(k)) msgs[k].open_time = cycle;
+        if (msgs.exists(k) && msgs[k].opcode == OP_READ_REQ && !msgs[k].hold_data) add_pieces(k, 1);
+      end
+      if (msgack.valid && msgack.ready) begin
+        int k;
+        ack_busy = 0;
+        k = key_of(1, int'(ack_hold.qpn), int'(ack_hold.msn));
+        if (msgs.exists(k)) begin
+          msgs[k].acked = 1;
+          if (ack_hold.status != ST_OK && msgs[k].status == ST_OK) msgs[k].status = ack_hold.status;
+          if (msgs[k].opcode != OP_READ_REQ || msgs[k].received == msgs[k].mlen) mark_done(k);
+        end
+      end
+      if (cq_db.valid && cq_db.ready) begin
+        dut_ci[int'(cq_db.data.cq)] = int'(cq_db.data.ci);
+        if (cq_db.data.arm) cq_armed[int'(cq_db.data.cq)] = 1;
+      end
+      if (op_retire.valid && op_retire.ready) begin
+        ctx_op_t r;
+        int q;
+        int k;
+        r = op_retire.data;
+        q = int'(r.qpn);
+        if (r.kind != CTX_RETIRE) fail("op_retire kind");
+        count_retire(0, q, int'(r.msn), r.opcode, ST_OK);
+        k = key_of(0, q, int'(r.msn));
+        if (int'(r.gen) != msgs[k].gen) fail("op_retire gen");
+        if (r.opcode == OP_READ_REQ && int'(r.rdjob) != msgs[k].rdjob) fail("op_retire rdjob");
+        if (open_count[0][q] == 0) begin
+          free_q[0].push_back(chunk_t'(chunk[0][q]));
+          chunk[0][q] = -1;
+        end
+      end
+      if (tx_retire.valid && tx_retire.ready) begin
+        retire_t r;
+        int q;
+        int k;
+        r = tx_retire.data;
+        q = int'(r.qpn);
+        count_retire(1, q, int'(r.msn), r.opcode, r.status);
+        k = key_of(1, q, int'(r.msn));
+        if (int'(r.cnt_idx) != msgs[k].cnt_idx) fail("tx_retire cnt_idx");
+        if (int'(r.gen) != msgs[k].gen) fail("tx_retire gen");
+        if (r.opcode == OP_READ_REQ) begin
+          if (!rd_pending.exists(int'(r.cnt_idx))) rd_pending[int'(r.cnt_idx)] = 0;
+          rd_pending[int'(r.cnt_idx)]++;
+        end
+        if (open_count[1][q] == 0) begin
+          free_q[1].push_back(chunk_t'(chunk[1][q]));
+          chunk[1][q] = -1;
+        end
+      end
+      if (rdtab_clr.valid) begin
+        if (!rd_pending.exists(int'(rdtab_clr.data)) || rd_pending[int'(rdtab_clr.data)] == 0) begin
+          fail("rdtab_clr without its Read retirement");
+        end
+        rd_pending[int'(rdtab_clr.data)]--;
+      end
+      if (qp_err.valid) begin
+        if (qp_err.data.status != ST_LOCAL_HOST) fail("qp_err status");
+        if (!(bytes.valid && bytes.ready && bytes_hold.err) && err_seen == 0)
+          fail("unexpected qp_err");
+      end
+      consume_cycle();
+
+      // next cycle
+      rx_chunk_free.valid <= (free_q[0].size() > 0);
+      if (free_q[0].size() > 0) rx_chunk_free.data <= free_q[0].pop_front();
+      tx_chunk_free.valid <= (free_q[1].size() > 0);
+      if (free_q[1].size() > 0) tx_chunk_free.data <= free_q[1].pop_front();
+
+      verdict.valid <= 1'b0;
+      if (verdict.hold) verdict_quiet = 0;
+      else verdict_quiet++;
+      if (verdict_quiet > 0) begin
+        verdict_t v;
+        if (dq_verdict.size() > 0) begin
+          verdict.valid <= 1'b1;
+          verdict.data  <= dq_verdict.pop_front();
+        end else if ($urandom_range(0, 3) == 0) begin
+          if (traffic && $urandom_range(0, 4) == 0) begin
+            verdict.valid <= 1'b1;
+            verdict.data  <= noise_verdict();
+            noise_sent++;
+          end else if (try_rx_open(v)) begin
+            verdict.valid <= 1'b1;
+            verdict.data  <= v;
+          end
+        end
+      end
+
+      if (!bytes_busy && dq_bytes.size() > 0) begin
+        bytes_hold  = dq_bytes.pop_front();
+        bytes_stale = 1;
+        bytes_busy  = 1;
+      end else if (!bytes_busy && pieces.size() > 0 && $urandom_range(0, 2) == 0) begin
+        int i;
+        i = $urandom_range(0, pieces.size() - 1);
+        if (pieces[i].not_before <= cycle) begin
+          bytes_hold.cnt_idx = CNT_IDX_W'(pieces[i].cnt_idx);
+          bytes_hold.qpn = QPN_W'(pieces[i].qpn);
+          bytes_hold.gen = GEN_W'(pieces[i].gen);
+          bytes_hold.bytes = 13'(pieces[i].amount);
+          bytes_hold.err = 1'b0;
+          bytes_hold.send_side = pieces[i].send_side;
+          if (err_request && !pieces[i].send_side && pieces[i].qpn != FULL_QP &&
+              msgs[pieces[i].key].received + pieces[i].amount < msgs[pieces[i].key].mlen) begin
+            bytes_hold.err = 1'b1;
+            err_request = 0;
+            msgs[pieces[i].key].lat_check = 0;
+          end
+          bytes_key   = pieces[i].key;
+          bytes_stale = 0;
+          pieces.delete(i);
+          bytes_busy = 1;
+        end
+      end else if (!bytes_busy && traffic && $urandom_range(0, 30) == 0) begin
+        // byte event of another generation, to be ignored
+        bytes_hold.cnt_idx = CNT_IDX_W'($urandom_range(0, CNTS - 1));
+        bytes_hold.qpn = QPN_W'($urandom_range(0, NQP - 1));
+        bytes_hold.gen = GEN_W'(8'h80 | $urandom_range(0, 127));
+        bytes_hold.bytes = 13'($urandom_range(1, 4096));
+        bytes_hold.err = 1'b0;
+        bytes_hold.send_side = 1'($urandom_range(0, 1));
+        bytes_stale = 1;
+        bytes_busy = 1;
+        stale_sent++;
+      end
+      bytes.valid <= bytes_busy;
+      bytes.data  <= bytes_hold;
+
+      if (!open_busy && dq_open.size() > 0) begin
+        open_hold = dq_open.pop_front();
+        open_busy = 1;
+      end else if (!open_busy && traffic && $urandom_range(0, 4) == 0) begin
+        if (try_tx_open(open_hold)) open_busy = 1;
+      end
+      msgopen.valid <= open_busy;
+      msgopen.data  <= open_hold;
+
+      if (!ack_busy && dq_ack.size() > 0) begin
+        ack_hold = dq_ack.pop_front();
+        ack_busy = 1;
+      end else if (!ack_busy) begin
+        if (try_ack(ack_hold)) ack_busy = 1;
+      end
+      msgack.valid <= ack_busy;
+      msgack.data  <= ack_hold;
+
+      if (!cq_db.valid || cq_db.ready) begin
+        cq_db_t db;
+        cq_db.valid <= pick_doorbell(db);
+        cq_db.data  <= db;
+      end
+
+      op_retire.ready <= ($urandom_range(0, 9) < 8);
+      tx_retire.ready <= ($urandom_range(0, 9) < 8);
+      case (pool_mode)
+        1: begin
+          rx_chunk.ready <= 1'b0;
+          tx_chunk.ready <= 1'b1;
+        end
+        2: begin
+          rx_chunk.ready <= 1'b1;
+          tx_chunk.ready <= 1'b0;
+        end
+        default: begin
+          rx_chunk.ready <= (stash[0].size() < 3);
+          tx_chunk.ready <= (stash[1].size() < 3);
+        end
+      endcase
+      for (int p = 0; p < HOST_PORTS; p++) begin
+        aw_rdy[p] <= ($urandom_range(0, 99) < axi_ready_pct);
+        w_rdy[p]  <= ($urandom_range(0, 99) < axi_ready_pct);
+      end
+    end
+  end
+
+  // TEST SEQUENCE
+  function automatic bit all_retired();
+    foreach (msgs[k]) begin
+      if (!msgs[k].retired && !msgs[k].abandoned) return 0;
+    end
+    return pieces.size() == 0;
+  endfunction
+
+  function automatic bit all_consumed();
+    for (int q = 0; q < NQP; q++) begin
+      for (int d = 0; d < 2; d++) begin
+        int m;
+        m = cqe_last[d][q] + 1;
+        while (msgs.exists(
+            key_of(1'(d), q, m)
+        )) begin
+          if (msgs[key_of(1'(d), q, m)].need_cqe && !msgs[key_of(1'(d), q, m)].abandoned) return 0;
+          m++;
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_idle(int limit);
+    int start;
+    start = cycle;
+    while (!(all_retired() && all_consumed() && !open_busy && !ack_busy && !bytes_busy)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        foreach (msgs[k]) begin
+          if (!msgs[k].retired && !msgs[k].abandoned) begin
+            $display(
+                "open q%0d d%0d m%0d op %0d len %0d got %0d acked %0d done %0d status %0d head %0d",
+                msgs[k].qpn, msgs[k].dir, msgs[k].msn, msgs[k].opcode, msgs[k].mlen,
+                msgs[k].received, msgs[k].acked, msgs[k].done, msgs[k].status,
+                head[msgs[k].dir][msgs[k].qpn]);
+          end
+        end
+        $display("pieces %0d busy %0d %0d %0d", pieces.size(), open_busy, ack_busy, bytes_busy);
+        fail("traffic did not drain");
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic drop_qp_messages(int q);
+    msg_t   keep[int];
+    piece_t left[$];
+    foreach (msgs[kk]) if (msgs[kk].qpn != q) keep[kk] = msgs[kk];
+    msgs = keep;
+    foreach (pieces[i]) if (pieces[i].qpn != q) left.push_back(pieces[i]);
+    pieces = left;
+    head[0][q] = 0;
+    head[1][q] = 0;
+    next_open[1][q] = 0;
+    rx_top[q] = 0;
+    rx_opened[q].delete();
+    open_count[0][q] = 0;
+    open_count[1][q] = 0;
+    ack_next[q] = 0;
+    cqe_last[0][q] = -1;
+    cqe_last[1][q] = -1;
+  endtask
+
+  task automatic return_chunks(int q);
+    for (int d = 0; d < 2; d++) begin
+      if (chunk[d][q] >= 0) begin
+        free_q[d].push_back(chunk_t'(chunk[d][q]));
+        chunk[d][q] = -1;
+      end
+    end
+  endtask
+
+  task automatic take_chunk(bit dir, int q);
+    while (chunk[dir][q] < 0 && stash[dir].size() == 0) @(posedge clk);
+    if (chunk[dir][q] < 0) chunk[dir][q] = int'(stash[dir].pop_front());
+  endtask
+
+  // The pool is swept full, send takes it down to the reserve, receive takes the rest.
+  task automatic pool_test();
+    bit seen[CHUNKS];
+    repeat (CHUNKS * 4 + 50) @(posedge clk);
+    if (stash[1].size() != CHUNKS - RESERVE) begin
+      fail($sformatf("send took %0d chunks, expected %0d", stash[1].size(), CHUNKS - RESERVE));
+    end
+    pool_mode = 2;
+    repeat (CHUNKS + 20) @(posedge clk);
+    if (stash[0].size() != RESERVE)
+      fail($sformatf("receive took %0d chunks, expected %0d", stash[0].size(), RESERVE));
+    pool_mode = 3;
+    for (int d = 0; d < 2; d++) begin
+      for (int i = 0; i < stash[d].size(); i++) begin
+        if (seen[int'(stash[d][i])]) fail("chunk handed out twice");
+        seen[int'(stash[d][i])] = 1;
+      end
+    end
+    // return every chunk, half through each free port
+    for (int i = 0; i < CHUNKS; i++) free_q[i%2].push_back(chunk_t'(i));
+    stash[0].delete();
+    stash[1].delete();
+    repeat (CHUNKS + 10) @(posedge clk);
+    pool_mode = 0;
+  endtask
+
+  // Flush: open send messages post FLUSH CQEs in order, receive messages are abandoned.
+  task automatic flush_test(int q);
+    int k;
+    int base_msn;
+    traffic = 0;
+    wait_idle(20000);
+    live[q]  = 0;
+    base_msn = next_open[1][q];
+    take_chunk(1, q);
+    // a Read acknowledged without its data, a Write acknowledged, then two
+    // messages that are not acknowledged
+    for (int i = 0; i < 4; i++) begin
+      k = key_of(1, q, base_msn + i);
+      msgs[k] = new_msg(q, 1, base_msn + i, (i == 0) ? OP_READ_REQ : OP_WRITE, 100 + i);
+      msgs[k].hold_data = 1;
+      msgs[k].status = (i == 1) ? ST_OK : ST_FLUSH;
+      msgs[k].lat_check = 0;
+      next_open[1][q]++;
+      open_count[1][q]++;
+      dq_open.push_back(open_item(k));
+    end
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      msgack_t a;
+      a = '0;
+      a.qpn = QPN_W'(q);
+      a.gen = GEN_W'(gen[q]);
+      a.msn = MSN_W'(base_msn + i);
+      a.status = ST_OK;
+      dq_ack.push_back(a);
+    end
+    ack_next[q] = base_msn + 4;
+    // two receive messages without their bytes
+    take_chunk(0, q);
+    for (int i = 0; i < 2; i++) begin
+      int m;
+      m = head[0][q] + i;
+      k = key_of(0, q, m);
+      msgs[k] = new_msg(q, 0, m, OP_SEND, 500);
+      msgs[k].abandoned = 1;
+      dq_verdict.push_back(open_verdict(k));
+    end
+    repeat (200) @(posedge clk);
+    if (head[1][q] != base_msn) fail("send messages retired before the flush");
+    if (!msgs[key_of(1, q, base_msn+1)].done) fail("acknowledged Write not done");
+    begin
+      cmd_t x;
+      x = '0;
+      x.op = CMD_QP_ERROR;
+      x.qpn = QPN_W'(q);
+      x.gen = GEN_W'(gen[q]);
+      run_cmd(x);
+    end
+    if (head[1][q] != base_msn + 4) fail("flush did not retire every send message");
+    for (int i = 0; i < 4; i++) begin
+      if (!msgs[key_of(1, q, base_msn+i)].released) fail("flush done before its CQEs were written");
+    end
+    // late bytes for the abandoned receive counters are ignored
+    for (int i = 0; i < 2; i++) begin
+      bytes_t b;
+      k = key_of(0, q, head[0][q] + i);
+      b = '0;
+      b.cnt_idx = CNT_IDX_W'(msgs[k].cnt_idx);
+      b.qpn = QPN_W'(q);
+      b.gen = GEN_W'(gen[q]);
+      b.bytes = 13'd500;
+      dq_bytes.push_back(b);
+    end
+    wait_idle(20000);
+    repeat (200) @(posedge clk);
+    // the pipeline and the scheduler return their chunks
+    return_chunks(q);
+    drop_qp_messages(q);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RESET);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    live[q] = 1;
+  endtask
+
+  // Destroy drops every open message without a CQE.
+  task automatic destroy_test(int q);
+    traffic = 1;
+    repeat (300) @(posedge clk);
+    live[q] = 0;
+    traffic = 0;
+    repeat (300) @(posedge clk);
+    qp_cmd(CMD_QP_DESTROY, q, QPS_NONE);
+    foreach (msgs[kk]) begin
+      if (msgs[kk].qpn == q && !msgs[kk].retired) msgs[kk].abandoned = 1;
+    end
+    begin
+      piece_t left[$];
+      foreach (pieces[i]) if (pieces[i].qpn != q) left.push_back(pieces[i]);
+      pieces = left;
+    end
+    traffic = 1;
+    repeat (500) @(posedge clk);
+    traffic = 0;
+    wait_idle(20000);
+    return_chunks(q);
+    drop_qp_messages(q);
+    qp_cmd(CMD_QP_CREATE, q, QPS_RESET);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    live[q] = 1;
+  endtask
+
+  initial begin
+    int other_before;
+    cfg = '0;
+    cfg.steer_bit = 6'(STEER);
+    cfg.rx_reserve = 10'(RESERVE);
+    cmd.valid = 1'b0;
+    cmd.cmd = '0;
+    for (int q = 0; q < NQP; q++) gen[q] = q * 3;
+    traffic = 0;
+    err_request = 0;
+    err_seen = 0;
+    pool_mode = 1;
+    msg_limit = 1 << 20;
+    axi_ready_pct = 75;
+    clear_model();
+    done_seen = 0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+
+    // command in the first cycle after reset, held through the sweep
+    rst_n <= 1'b1;
+    begin
+      cmd_t x;
+      x = '0;
+      x.op = CMD_MR_WRITE;
+      cmd.cmd   <= x;
+      cmd.valid <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      if (cmd.ready || msgopen.ready || bytes.ready || cq_db.ready || rx_chunk.valid) begin
+        fail("a port accepts during the sweep");
+      end
+      while (!cmd.ready) @(posedge clk);
+      cmd.valid <= 1'b0;
+      @(posedge clk);
+      while (done_seen == 0) @(posedge clk);
+    end
+    $display("[%0d] sweep finished, first command done", cycle);
+
+    pool_test();
+    $display("[%0d] chunk pool: reserve held, every chunk handed out once", cycle);
+
+    bring_up();
+    traffic = 1;
+    repeat (6000) @(posedge clk);
+    $display("[%0d] random traffic: %0d messages, %0d CQEs checked", cycle, total_msgs, cqe_count);
+
+    // full CQ: its QP stops, every other QP goes on
+    cq_stall[FULL_CQ] = 1;
+    repeat (800) @(posedge clk);
+    other_before = retired_other;
+    repeat (3000) @(posedge clk);
+    if (retired_other - other_before < 50) fail("other QPs stalled behind a full CQ");
+    if (issued[FULL_CQ] - sw_ci[FULL_CQ] != (1 << cq_log2[FULL_CQ])) begin
+      fail("full CQ was not filled while its software was stalled");
+    end
+    cq_stall[FULL_CQ] = 0;
+    $display("[%0d] full CQ held only its own QP", cycle);
+    repeat (2000) @(posedge clk);
+
+    // write error completes its message at once
+    err_request = 1;
+    while (err_request) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    traffic = 0;
+    wait_idle(30000);
+    if (err_seen != 1) fail("write error was not sent");
+    $display("[%0d] write error completed its message", cycle);
+
+    flush_test(2);
+    $display("[%0d] flush posted its CQEs in order", cycle);
+    destroy_test(4);
+    $display("[%0d] destroy dropped open messages", cycle);
+
+    // reset in mid-traffic
+    traffic = 1;
+    repeat (1500) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_model();
+    traffic = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (msgopen.ready || bytes.ready || cq_db.ready || cmd.ready)
+      fail("a port accepts during the sweep");
+    while (!cmd.ready) @(posedge clk);
+    for (int q = 0; q < NQP; q++) gen[q] = gen[q] + 5;
+    bring_up();
+    traffic = 1;
+    axi_ready_pct = 60;
+    repeat (5000) @(posedge clk);
+    traffic = 0;
+    wait_idle(40000);
+    $display("[%0d] traffic after reset drained", cycle);
+
+    foreach (rd_pending[i]) if (rd_pending[i] != 0) fail("Read retired without rdtab_clr");
+    if (lat_checked < 100) fail("too few CQE latencies measured");
+    if (stale_sent == 0 || noise_sent == 0) fail("no stale events were sent");
+    if (irq_count == 0) fail("no CQ interrupt was seen");
+    $display("messages %0d, CQEs %0d, latencies checked %0d, worst %0d cycles, interrupts %0d",
+             total_msgs, cqe_count, lat_checked, lat_max, irq_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

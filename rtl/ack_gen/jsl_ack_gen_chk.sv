@@ -1,0 +1,62 @@
+// Assertions on the ACK generator handshakes and queues.
+module jsl_ack_gen_chk
+  import jsl_pkg::*;
+#(
+    parameter int QPS = QP_NUM,
+    parameter int TCW = 13
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sweeping,
+    input logic              verdict_hold,
+    input logic              verdict_push,
+    input logic              verdict_queue_ready,
+    input logic              ack_valid,
+    input logic              ack_ready,
+    input tx_pkt_t           ack_data,
+    input logic              ack_push,
+    input logic              ack_push_ready,
+    input logic              probe_valid,
+    input logic              probe_ready,
+    input ctx_op_t           probe_data,
+    input logic    [TCW-1:0] timer_count,
+    input logic              cmd_valid,
+    input logic              cmd_ready,
+    input logic              cmd_done
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_ack_hold :
+  assert property (ack_valid && !ack_ready |=> ack_valid && $stable(ack_data));
+  a_probe_hold :
+  assert property (probe_valid && !probe_ready |=> probe_valid && $stable(probe_data));
+  a_probe_kind :
+  assert property (probe_valid |-> probe_data.kind == CTX_PROBE);
+  a_ack_opcode :
+  assert property (ack_valid |-> ack_data.th.opcode == OP_ACK && !ack_data.has_payload);
+  a_verdict_room :
+  assert property (verdict_push |-> verdict_queue_ready);
+  a_ack_room :
+  assert property (ack_push |-> ack_push_ready);
+  a_timer_bound :
+  assert property (timer_count <= TCW'(QPS));
+  a_sweep_hold :
+  assert property (sweeping |-> verdict_hold && !cmd_ready);
+  // COMMANDS
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      outstanding <= 1'b1;
+    end else if (cmd_done) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  a_done_once :
+  assert property (cmd_done |-> outstanding);
+
+endmodule

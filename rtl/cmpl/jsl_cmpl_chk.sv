@@ -1,0 +1,90 @@
+// Assertions on the completion tracker handshakes and pools.
+module jsl_cmpl_chk
+  import jsl_pkg::*;
+#(
+    parameter int CHUNKS = CHUNK_NUM,
+    parameter int KCW = 10
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      go,
+    input logic                      rx_chunk_valid,
+    input logic                      rx_chunk_ready,
+    input chunk_t                    rx_chunk_data,
+    input logic                      tx_chunk_valid,
+    input logic                      tx_chunk_ready,
+    input chunk_t                    tx_chunk_data,
+    input logic     [       KCW-1:0] list_a_count,
+    input logic     [       KCW-1:0] list_b_count,
+    input logic                      op_retire_valid,
+    input logic                      op_retire_ready,
+    input ctx_op_t                   op_retire_data,
+    input logic                      tx_retire_valid,
+    input logic                      tx_retire_ready,
+    input retire_t                   tx_retire_data,
+    input logic     [HOST_PORTS-1:0] aw_valid,
+    input logic     [HOST_PORTS-1:0] aw_ready,
+    input axi_req_t                  aw_data,
+    input logic     [HOST_PORTS-1:0] w_valid,
+    input logic     [HOST_PORTS-1:0] w_ready,
+    input logic                      cmd_ready,
+    input logic                      cmd_done,
+    input logic                      cq_db_ready,
+    input logic                      msgopen_ready,
+    input logic                      bytes_ready,
+    input logic                      msgack_ready,
+    input logic                      verdict_queue_full,
+    input logic                      verdict_push,
+    input logic                      window_queue_full,
+    input logic                      window_push,
+    input logic                      retire_queue_full,
+    input logic                      retire_push
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // STREAM HOLD
+  a_rx_chunk_hold :
+  assert property (rx_chunk_valid && !rx_chunk_ready |=> rx_chunk_valid && $stable(rx_chunk_data));
+  a_tx_chunk_hold :
+  assert property (tx_chunk_valid && !tx_chunk_ready |=> tx_chunk_valid && $stable(tx_chunk_data));
+  a_op_retire_hold :
+  assert property (op_retire_valid && !op_retire_ready |=> op_retire_valid && $stable(
+      op_retire_data
+  ));
+  a_tx_retire_hold :
+  assert property (tx_retire_valid && !tx_retire_ready |=> tx_retire_valid && $stable(
+      tx_retire_data
+  ));
+  a_one_retire :
+  assert property (!(op_retire_valid && tx_retire_valid));
+
+  for (genvar p = 0; p < HOST_PORTS; p++) begin : g_port
+    a_aw_hold :
+    assert property (aw_valid[p] && !aw_ready[p] |=> aw_valid[p] && $stable(aw_data));
+    a_w_hold :
+    assert property (w_valid[p] && !w_ready[p] |=> w_valid[p]);
+  end
+  a_aw_one_port :
+  assert property ($onehot0(aw_valid));
+
+  // SWEEP
+  a_quiet_in_sweep :
+  assert property (!go |-> !rx_chunk_valid && !tx_chunk_valid && !cmd_ready && !cq_db_ready &&
+      !msgopen_ready && !bytes_ready && !msgack_ready);
+
+  // POOLS AND QUEUES
+  a_pool_bound :
+  assert property ((KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) <= (KCW + 1)'(CHUNKS));
+  a_verdict_queue :
+  assert property (verdict_push |-> !verdict_queue_full);
+  a_window_queue :
+  assert property (window_push |-> !window_queue_full);
+  a_retire_queue :
+  assert property (retire_push |-> !retire_queue_full);
+  a_done_idle :
+  assert property (cmd_done |-> !cmd_ready);
+
+endmodule

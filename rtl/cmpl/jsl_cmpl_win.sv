@@ -1,0 +1,458 @@
+// Window pipeline of the completion tracker: in-order retirement per QP and direction.
+module jsl_cmpl_win
+  import jsl_pkg::*;
+  import jsl_cmpl_pkg::*;
+#(
+    parameter int QPS = QP_NUM,
+    parameter int CQS = CQ_NUM
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic                  init_done,
+    input  logic                  go,
+    // command events
+    input  logic                  cmd_valid,
+    output logic                  cmd_ready,
+    input  win_ev_t               cmd_data,
+    // events from the counter pipeline
+    input  logic                  cnt_valid,
+    output logic                  cnt_ready,
+    input  win_ev_t               cnt_data,
+    // send message acknowledgments
+    input  logic                  ack_valid,
+    output logic                  ack_ready,
+    input  msgack_t               ack_data,
+    // CQ table
+    input  logic                  cq_write,
+    input  logic      [ CQ_W-1:0] cq_write_idx,
+    input  logic                  cq_write_valid,
+    input  logic      [      4:0] cq_write_log2,
+    input  logic                  db_valid,
+    input  logic      [ CQ_W-1:0] db_cq,
+    input  logic      [     15:0] db_ci,
+    // retirements
+    output logic                  ret_valid,
+    input  logic                  ret_ready,
+    output ret_item_t             ret_data,
+    output logic      [     15:0] ret_pushed,
+    // flush progress
+    output logic                  flush_empty,
+    output logic      [QPN_W-1:0] flush_qpn
+);
+
+  localparam int WAW = $clog2(2 * QPS);
+  localparam int QAW = $clog2(QPS);
+  localparam int CQW = (CQS > 1) ? $clog2(CQS) : 1;
+  localparam int RQ_DEPTH = 8;
+  localparam int RQ_CW = $clog2(RQ_DEPTH + 1);
+  localparam int CK_DEPTH = 4;
+  localparam int CK_CW = $clog2(CK_DEPTH + 1);
+  localparam int WT_DEPTH = 2 * QPS;
+  localparam int WT_CW = $clog2(WT_DEPTH + 5);
+
+  // INIT SWEEP
+  logic [WAW:0] sweep_addr;
+  logic sweeping;
+
+  assign sweeping  = (sweep_addr != (WAW + 1)'(2 * QPS));
+  assign init_done = !sweeping;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_addr <= '0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+    end
+  end
+
+  // CQ STATE
+  logic [CQS-1:0] cq_valid;
+  logic [CQS-1:0][4:0] cq_log2;
+  logic [CQS-1:0][15:0] cq_pi;  // producer index including reserved entries
+  logic [CQS-1:0][15:0] cq_ci;
+
+  // RECHECK AND WAIT QUEUES
+  logic ck_push;
+  win_ev_t ck_in;
+  // Only the checker reads this, because the issue credit keeps the queue from filling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ck_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic ck_valid;
+  logic ck_pop;
+  win_ev_t ck_head;
+  logic [CK_CW-1:0] ck_count;
+
+  jsl_fifo #(
+      .T    (win_ev_t),
+      .DEPTH(CK_DEPTH)
+  ) u_recheck (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ck_push),
+      .push_ready(ck_push_ready),
+      .push_data (ck_in),
+      .pop_valid (ck_valid),
+      .pop_ready (ck_pop),
+      .pop_data  (ck_head),
+      .count     (ck_count)
+  );
+
+  logic wt_push;
+  wait_t wt_in;
+  logic wt_valid;
+  logic wt_pop;
+  wait_t wt_head;
+  logic [WT_CW-1:0] wt_count;
+  logic [WT_CW-1:0] replay_budget;
+  logic replay_turn;
+
+  jsl_ram_fifo #(
+      .T    (wait_t),
+      .DEPTH(WT_DEPTH)
+  ) u_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wt_push),
+      .push_data (wt_in),
+      .pop_valid (wt_valid),
+      .pop_ready (wt_pop),
+      .pop_data  (wt_head),
+      .count     (wt_count)
+  );
+
+  // RETIREMENT QUEUE
+  logic s1_valid;
+  win_ev_t s1_ev;
+  logic rq_push;
+  ret_item_t rq_in;
+  // Only the checker reads this, because the issue credit keeps the queue from filling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rq_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RQ_CW-1:0] rq_count;
+
+  jsl_fifo #(
+      .T    (ret_item_t),
+      .DEPTH(RQ_DEPTH)
+  ) u_retq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rq_push),
+      .push_ready(rq_push_ready),
+      .push_data (rq_in),
+      .pop_valid (ret_valid),
+      .pop_ready (ret_ready),
+      .pop_data  (ret_data),
+      .count     (rq_count)
+  );
+
+  // ARBITRATION
+  logic room;
+  logic other_ok;
+  logic replay_pick;
+  logic issue;
+  win_ev_t issue_ev;
+  win_ev_t ack_ev;
+  win_ev_t wait_ev;
+
+  // Rechecks stay near the head of the line, so they are served right
+  // after commands and the recheck queue never fills.
+  assign room = go && (RQ_CW'(rq_count) + RQ_CW'(s1_valid) < RQ_CW'(RQ_DEPTH));
+  assign other_ok = room && !cmd_valid && !ck_valid && (ck_count < CK_CW'(2));
+  assign replay_pick = other_ok && wt_valid && (replay_budget != '0) &&
+      (replay_turn || !(cnt_valid || ack_valid));
+  assign cmd_ready = room && (ck_count < CK_CW'(2));
+  assign ck_pop = room && !cmd_valid && ck_valid;
+  assign wt_pop = replay_pick;
+  assign cnt_ready = other_ok && !replay_pick;
+  assign ack_ready = other_ok && !replay_pick && !cnt_valid;
+  assign issue = (cmd_valid && cmd_ready) || ck_pop || wt_pop ||
+      (cnt_valid && cnt_ready) || (ack_valid && ack_ready);
+
+  always_comb begin
+    ack_ev            = '0;
+    ack_ev.kind       = WEV_ACK;
+    ack_ev.dir        = DIR_SEND;
+    ack_ev.qpn        = ack_data.qpn;
+    ack_ev.gen        = ack_data.gen;
+    ack_ev.slot       = ack_data.msn[2:0];
+    ack_ev.status     = ack_data.status;
+    wait_ev           = '0;
+    wait_ev.kind      = WEV_CHECK;
+    wait_ev.dir       = wt_head.dir;
+    wait_ev.qpn       = wt_head.qpn;
+    wait_ev.from_wait = 1'b1;
+    if (cmd_valid) begin
+      issue_ev = cmd_data;
+    end else if (ck_valid) begin
+      issue_ev = ck_head;
+    end else if (replay_pick) begin
+      issue_ev = wait_ev;
+    end else if (cnt_valid) begin
+      issue_ev = cnt_data;
+    end else begin
+      issue_ev = ack_ev;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_budget <= '0;
+      replay_turn   <= 1'b0;
+    end else begin
+      replay_turn <= !replay_turn;
+      // Entries in the two pipeline stages are not in the count yet and may
+      // have seen the old consumer index, so they are replayed as well.
+      if (db_valid || cq_write) begin
+        replay_budget <= wt_count + WT_CW'(2);
+      end else if (wt_pop) begin
+        replay_budget <= replay_budget - 1'b1;
+      end
+    end
+  end
+
+  // WINDOW RAM
+  logic win_we;
+  logic [WAW-1:0] win_waddr;
+  win_t win_wdata;
+  win_t win_rdata;
+  logic last_we;
+  logic [WAW-1:0] last_waddr;
+  win_t last_wdata;
+  logic [WAW-1:0] issue_addr;
+
+  assign issue_addr = {issue_ev.dir, QAW'(issue_ev.qpn)};
+
+  jsl_ram_1r1w #(
+      .DEPTH(2 * QPS),
+      .WIDTH($bits(win_t))
+  ) u_win (
+      .clk  (clk),
+      .re   (issue),
+      .raddr(issue_addr),
+      .rdata(win_rdata),
+      .we   (win_we),
+      .waddr(win_waddr),
+      .wdata(win_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      last_we  <= 1'b0;
+    end else begin
+      s1_valid <= issue;
+      last_we  <= win_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      s1_ev <= issue_ev;
+    end
+    last_waddr <= win_waddr;
+    last_wdata <= win_wdata;
+  end
+
+  // MODIFY STAGE
+  logic [WAW-1:0] s1_addr;
+  win_t cur;
+  win_t upd;
+  win_t ev_applied;
+  logic live;
+  logic gen_ok;
+  logic [2:0] head_slot;
+  logic head_done;
+  logic can_retire;
+  logic need_cqe;
+  logic [CQW-1:0] cq_sel;
+  logic [15:0] cq_used;
+  logic cq_room;
+  logic retire;
+  logic blocked;
+  status_e head_status;
+
+  assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
+  assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
+  assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
+  assign gen_ok = cur.gen == s1_ev.gen;
+
+  // event
+  always_comb begin
+    ev_applied = cur;
+    case (s1_ev.kind)
+      WEV_CMD: begin
+        case (s1_ev.cmd)
+          WCMD_CREATE, WCMD_RESET: begin
+            ev_applied         = '0;
+            ev_applied.state   = WS_LIVE;
+            ev_applied.gen     = s1_ev.gen;
+            ev_applied.cq      = s1_ev.cq;
+            ev_applied.waiting = cur.waiting;
+          end
+          WCMD_MODIFY: begin
+            ev_applied.gen = s1_ev.gen;
+            ev_applied.cq  = s1_ev.cq;
+          end
+          WCMD_ERROR: begin
+            ev_applied.gen = s1_ev.gen;
+            if (cur.state != WS_IDLE) begin
+              ev_applied.state = (s1_ev.dir == DIR_SEND) ? WS_FLUSH : WS_DEAD;
+            end
+            if (s1_ev.dir == DIR_RECV) begin
+              ev_applied.open = '0;
+            end
+          end
+          default: begin
+            ev_applied.state = WS_IDLE;
+            ev_applied.gen   = s1_ev.gen;
+            ev_applied.open  = '0;
+          end
+        endcase
+      end
+      WEV_OPEN: begin
+        if (live && gen_ok) begin
+          ev_applied.open[s1_ev.slot]   = 1'b1;
+          ev_applied.ack[s1_ev.slot]    = (s1_ev.dir == DIR_RECV);
+          ev_applied.data[s1_ev.slot]   = s1_ev.data;
+          ev_applied.cqe[s1_ev.slot]    = s1_ev.cqe;
+          ev_applied.status[s1_ev.slot] = 3'(ST_OK);
+          ev_applied.chunk              = s1_ev.chunk;
+        end
+      end
+      WEV_DONE: begin
+        if (gen_ok && cur.open[s1_ev.slot]) begin
+          ev_applied.data[s1_ev.slot] = 1'b1;
+          if (s1_ev.err) begin
+            ev_applied.ack[s1_ev.slot]    = 1'b1;
+            ev_applied.status[s1_ev.slot] = 3'(ST_LOCAL_HOST);
+          end
+        end
+      end
+      WEV_ACK: begin
+        if (gen_ok && cur.open[s1_ev.slot]) begin
+          ev_applied.ack[s1_ev.slot] = 1'b1;
+          if ((s1_ev.status != ST_OK) && (cur.status[s1_ev.slot] == 3'(ST_OK))) begin
+            ev_applied.status[s1_ev.slot] = 3'(s1_ev.status);
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // retirement of the head
+  assign head_slot = ev_applied.head[2:0];
+  assign head_done = ev_applied.open[head_slot] && ev_applied.ack[head_slot] &&
+      ev_applied.data[head_slot];
+  assign can_retire = ((ev_applied.state == WS_LIVE) || (ev_applied.state == WS_FLUSH)) &&
+      ev_applied.open[head_slot] && (head_done || (ev_applied.state == WS_FLUSH));
+  assign cq_sel = CQW'(ev_applied.cq);
+  assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
+  assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
+  assign cq_room = 17'(cq_used) < (17'd1 << cq_log2[cq_sel]);
+  assign retire = s1_valid && can_retire && (!need_cqe || cq_room);
+  assign blocked = s1_valid && can_retire && need_cqe && !cq_room;
+  assign head_status = head_done ? status_e'(ev_applied.status[head_slot]) : ST_FLUSH;
+
+  always_comb begin
+    upd = ev_applied;
+    if (retire) begin
+      upd.head              = ev_applied.head + 1'b1;
+      upd.open[head_slot]   = 1'b0;
+      upd.ack[head_slot]    = 1'b0;
+      upd.data[head_slot]   = 1'b0;
+      upd.status[head_slot] = 3'(ST_OK);
+    end
+    if (blocked) begin
+      upd.waiting = 1'b1;
+    end else if (s1_ev.from_wait) begin
+      upd.waiting = 1'b0;
+    end
+  end
+
+  always_comb begin
+    rq_in         = '0;
+    rq_in.dir     = s1_ev.dir;
+    rq_in.qpn     = s1_ev.qpn;
+    rq_in.gen     = ev_applied.gen;
+    rq_in.msn     = ev_applied.head;
+    rq_in.cnt_idx = CNT_IDX_W'({ev_applied.chunk, head_slot});
+    rq_in.status  = head_status;
+    rq_in.cqe     = need_cqe;
+    rq_in.cq      = ev_applied.cq;
+    rq_in.cq_slot = cq_pi[cq_sel] & ((16'd1 << cq_log2[cq_sel]) - 16'd1);
+    rq_in.phase   = !cq_pi[cq_sel][cq_log2[cq_sel][3:0]];
+  end
+
+  // Only a retirement whose successor can go at once needs another pass. A
+  // flush always takes one more, which reports the empty window.
+  logic [2:0] next_slot;
+  logic next_ready;
+
+  assign next_slot = head_slot + 3'd1;
+  assign next_ready = (upd.open[next_slot] && upd.ack[next_slot] && upd.data[next_slot]) ||
+      (upd.state == WS_FLUSH);
+  assign rq_push = retire;
+  assign ck_push = retire && next_ready;
+  always_comb begin
+    ck_in      = '0;
+    ck_in.kind = WEV_CHECK;
+    ck_in.dir  = s1_ev.dir;
+    ck_in.qpn  = s1_ev.qpn;
+  end
+  assign wt_push = blocked && (!cur.waiting || s1_ev.from_wait);
+  assign wt_in.qpn = s1_ev.qpn;
+  assign wt_in.dir = s1_ev.dir;
+
+  // A command on a QP that has nothing to flush reports at once.
+  assign flush_empty = s1_valid && !retire && (s1_ev.dir == DIR_SEND) &&
+      (((ev_applied.state == WS_FLUSH) && (ev_applied.open == '0)) ||
+       ((s1_ev.kind == WEV_CMD) && (ev_applied.state != WS_FLUSH)));
+  assign flush_qpn = s1_ev.qpn;
+
+  always_comb begin
+    if (sweeping) begin
+      win_we    = 1'b1;
+      win_waddr = WAW'(sweep_addr);
+      win_wdata = '0;
+    end else begin
+      win_we    = s1_valid;
+      win_waddr = s1_addr;
+      win_wdata = upd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_pushed <= '0;
+    end else if (rq_push) begin
+      ret_pushed <= ret_pushed + 1'b1;
+    end
+  end
+
+  // CQ STATE UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cq_valid <= '0;
+      cq_log2  <= '0;
+      cq_pi    <= '0;
+      cq_ci    <= '0;
+    end else begin
+      if (retire && need_cqe) begin
+        cq_pi[cq_sel] <= cq_pi[cq_sel] + 1'b1;
+      end
+      if (db_valid) begin
+        cq_ci[CQW'(db_cq)] <= db_ci;
+      end
+      if (cq_write) begin
+        cq_valid[CQW'(cq_write_idx)] <= cq_write_valid;
+        cq_log2[CQW'(cq_write_idx)]  <= (cq_write_log2 > 5'd15) ? 5'd15 : cq_write_log2;
+        cq_pi[CQW'(cq_write_idx)]    <= '0;
+        cq_ci[CQW'(cq_write_idx)]    <= '0;
+      end
+    end
+  end
+
+endmodule

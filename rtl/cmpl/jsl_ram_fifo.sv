@@ -1,0 +1,89 @@
+// RAM-backed FIFO with first-word fall-through through a small flop stage.
+module jsl_ram_fifo #(
+    parameter type T = logic,
+    parameter int DEPTH = 512,
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CW = $clog2(DEPTH + 5)
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          push_valid,
+    input  T              push_data,
+    output logic          pop_valid,
+    input  logic          pop_ready,
+    output T              pop_data,
+    output logic [CW-1:0] count
+);
+
+  localparam int OUT_DEPTH = 4;
+  localparam int OCW = $clog2(OUT_DEPTH + 1);
+
+  logic [AW-1:0] wr_ptr;
+  logic [AW-1:0] rd_ptr;
+  logic [CW-1:0] ram_count;
+  logic read_issue;
+  logic read_pending;
+  T ram_rdata;
+  logic [OCW-1:0] out_count;
+  // Only the checker reads this, because the issue credit keeps the queue from filling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic out_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [AW-1:0] next_ptr(logic [AW-1:0] ptr);
+    return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
+  endfunction
+
+  assign read_issue = (ram_count != '0) && (CW'(out_count) + CW'(read_pending) < CW'(OUT_DEPTH - 1));
+  assign count = ram_count + CW'(read_pending) + CW'(out_count);
+
+  // POINTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      ram_count    <= '0;
+      read_pending <= 1'b0;
+    end else begin
+      if (push_valid) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (read_issue) begin
+        rd_ptr <= next_ptr(rd_ptr);
+      end
+      ram_count    <= ram_count + CW'(push_valid) - CW'(read_issue);
+      read_pending <= read_issue;
+    end
+  end
+
+  // STORAGE
+  jsl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(T))
+  ) u_ram (
+      .clk  (clk),
+      .re   (read_issue),
+      .raddr(rd_ptr),
+      .rdata(ram_rdata),
+      .we   (push_valid),
+      .waddr(wr_ptr),
+      .wdata(push_data)
+  );
+
+  // OUTPUT STAGE
+  jsl_fifo #(
+      .T    (T),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_pending),
+      .push_ready(out_push_ready),
+      .push_data (ram_rdata),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (out_count)
+  );
+
+endmodule
