@@ -1,13 +1,17 @@
 // Retransmission tracker with send windows, scoreboards and timer wheel.
 module jsl_retx
   import jsl_pkg::*;
+  import jsl_retx_pkg::*;
 #(
     parameter int QPS    = QP_NUM,
     parameter int BOARDS = BMP_NUM
 ) (
     input logic             clk,
     input logic             rst_n,
+    // only the microsecond prescaler is read from the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t             cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit   cmd,
           jsl_bcast_if.dst  verdict,  // verdict_t
           jsl_stream_if.dst sent,     // sent_t
@@ -19,4 +23,488 @@ module jsl_retx
           jsl_event_if.src  cnt,      // cnt_id_t
           jsl_event_if.src  qp_err    // qp_err_t
 );
+
+  localparam int SLOTS = TIMER_SLOTS;
+  localparam int SWEEP_N = (QPS > SLOTS) ? ((QPS > BOARDS) ? QPS : BOARDS) :
+      ((SLOTS > BOARDS) ? SLOTS : BOARDS);
+  localparam int ACK_DEPTH = 32;
+  localparam int RESEND_DEPTH = 6;
+  localparam int BATCH_DEPTH = 6;
+  localparam int CTL_DEPTH = 4;
+  localparam int EVENT_DEPTH = 4;
+  localparam int LINK_DEPTH = 8;
+  localparam int IN_FLIGHT = 3;  // operations admitted ahead of their pushes
+  localparam int PEND_W = 20;
+
+  // INIT SWEEP
+  logic        sweep;
+  logic [15:0] sweep_index;
+  logic        sweep_last;
+
+  assign sweep_last = sweep && (sweep_index == 16'(SWEEP_N - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep       <= 1'b1;
+      sweep_index <= '0;
+    end else if (sweep) begin
+      sweep_index <= sweep_index + 16'd1;
+      if (sweep_last) begin
+        sweep <= 1'b0;
+      end
+    end
+  end
+
+  // PUSH SIDES
+  // The verdict queue is guarded by hold, and every other queue by the room
+  // check at admission, so no push is ever refused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                ack_push_ready;
+  logic                                link_push_ready;
+  logic                                resend_push_ready;
+  logic                                batch_push_ready;
+  logic                                ctl_push_ready;
+  logic                                event_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACK VERDICTS
+  logic                                ack_push;
+  ack_item_t                           ack_push_data;
+  logic                                ack_valid;
+  logic                                ack_ready;
+  ack_item_t                           ack_data;
+  logic      [$clog2(ACK_DEPTH+1)-1:0] ack_count;
+
+  assign ack_push = rst_n && verdict.valid && (verdict.data.kind == CTX_PKT) &&
+      (verdict.data.decision == VD_ACCEPT) && (verdict.data.desc.th.opcode == OP_ACK);
+  assign ack_push_data = '{
+          qpn: verdict.data.qpn,
+          gen: verdict.data.gen,
+          ack_psn: verdict.data.desc.th.ack_psn,
+          credit: verdict.data.desc.th.ack_credit,
+          nack: verdict.data.desc.th.nack,
+          nack_psn: verdict.data.desc.th.psn,
+          ecn_echo: verdict.data.desc.th.flags[FLAG_ECN_ECHO],
+          ecn_path: verdict.data.desc.th.ecn_path,
+          sack_present: verdict.data.desc.th.sack_present,
+          sack: verdict.data.desc.th.sack
+      };
+  assign verdict.hold = !rst_n || sweep || (32'(ack_count) >= ACK_DEPTH - VERDICT_SLACK - 2);
+
+  jsl_fifo #(
+      .T    (ack_item_t),
+      .DEPTH(ACK_DEPTH)
+  ) u_ack_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ack_push),
+      .push_ready(ack_push_ready),
+      .push_data (ack_push_data),
+      .pop_valid (ack_valid),
+      .pop_ready (ack_ready),
+      .pop_data  (ack_data),
+      .count     (ack_count)
+  );
+
+  // SEND WINDOW
+  cmd_fields_t cmd_fields;
+
+  assign cmd_fields = '{
+          op: cmd.cmd.op,
+          qpn: cmd.cmd.qpn,
+          gen: cmd.cmd.gen,
+          state: cmd.cmd.cfg.state,
+          rqpn: cmd.cmd.cfg.rqpn,
+          rgen: cmd.cmd.cfg.rgen,
+          peer: cmd.cmd.cfg.peer,
+          gap: cmd.cmd.cfg.reorder_gap,
+          timeout: cmd.cmd.cfg.timeout_us,
+          path_mask: cmd.cmd.cfg.path_mask,
+          send_psn: cmd.cmd.cfg.send_psn
+      };
+
+  logic                        room;
+  logic       [SLOT_IDX_W-1:0] now_slot;
+  logic                        exp_valid;
+  logic                        exp_ready;
+  expiry_t                     exp_data;
+  logic                        board_rd_en;
+  logic       [ BMP_IDX_W-1:0] board_rd_handle;
+  logic       [       WIN-1:0] board_rd_data;
+  logic                        board_wr_en;
+  logic       [ BMP_IDX_W-1:0] board_wr_handle;
+  logic       [       WIN-1:0] board_wr_data;
+  logic                        alloc_avail;
+  logic       [ BMP_IDX_W-1:0] alloc_handle;
+  logic                        alloc_take;
+  logic                        free_en;
+  logic       [ BMP_IDX_W-1:0] free_handle;
+  logic                        resend_push;
+  resend_t                     resend_data;
+  logic                        batch_push;
+  ack_batch_t                  batch_data;
+  logic                        ctl_push;
+  tx_pkt_t                     ctl_data;
+  logic                        event_push;
+  loss_t                       event_data;
+  logic                        link_push;
+  relink_t                     link_data;
+  logic                        ackinfo_valid;
+  ackinfo_t                    ackinfo_data;
+  logic                        qp_err_valid;
+  qp_err_t                     qp_err_data;
+  logic                        drop_ack;
+  logic                        timeout_seen;
+  logic                        ack_req_sent;
+
+  jsl_retx_win #(
+      .QPS(QPS)
+  ) u_win (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sweep          (sweep),
+      .sweep_index    (sweep_index),
+      .room           (room),
+      .now_slot       (now_slot),
+      .cmd_valid      (cmd.valid),
+      .cmd_ready      (cmd.ready),
+      .cmd_data       (cmd_fields),
+      .cmd_done       (cmd.done),
+      .ack_valid      (ack_valid),
+      .ack_ready      (ack_ready),
+      .ack_data       (ack_data),
+      .sent_valid     (sent.valid),
+      .sent_ready     (sent.ready),
+      .sent_data      (sent.data),
+      .exp_valid      (exp_valid),
+      .exp_ready      (exp_ready),
+      .exp_data       (exp_data),
+      .board_rd_en    (board_rd_en),
+      .board_rd_handle(board_rd_handle),
+      .board_rd_data  (board_rd_data),
+      .board_wr_en    (board_wr_en),
+      .board_wr_handle(board_wr_handle),
+      .board_wr_data  (board_wr_data),
+      .alloc_avail    (alloc_avail),
+      .alloc_handle   (alloc_handle),
+      .alloc_take     (alloc_take),
+      .free_en        (free_en),
+      .free_handle    (free_handle),
+      .resend_push    (resend_push),
+      .resend_data    (resend_data),
+      .batch_push     (batch_push),
+      .batch_data     (batch_data),
+      .ctl_push       (ctl_push),
+      .ctl_data       (ctl_data),
+      .event_push     (event_push),
+      .event_data     (event_data),
+      .link_push      (link_push),
+      .link_data      (link_data),
+      .ackinfo_valid  (ackinfo_valid),
+      .ackinfo_data   (ackinfo_data),
+      .qp_err_valid   (qp_err_valid),
+      .qp_err_data    (qp_err_data),
+      .drop_ack       (drop_ack),
+      .timeout_seen   (timeout_seen),
+      .ack_req_sent   (ack_req_sent)
+  );
+
+  // SCOREBOARD POOL
+  jsl_retx_pool #(
+      .BOARDS(BOARDS)
+  ) u_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sweep       (sweep),
+      .sweep_index (sweep_index),
+      .sweep_last  (sweep_last),
+      .rd_en       (board_rd_en),
+      .rd_handle   (board_rd_handle),
+      .rd_board    (board_rd_data),
+      .wr_en       (board_wr_en),
+      .wr_handle   (board_wr_handle),
+      .wr_board    (board_wr_data),
+      .alloc_avail (alloc_avail),
+      .alloc_handle(alloc_handle),
+      .alloc_take  (alloc_take),
+      .free_en     (free_en),
+      .free_handle (free_handle)
+  );
+
+  // TIMER WHEEL
+  logic    link_valid;
+  logic    link_ready;
+  relink_t link_head;
+  logic [$clog2(LINK_DEPTH+1)-1:0] link_count;
+
+  jsl_fifo #(
+      .T    (relink_t),
+      .DEPTH(LINK_DEPTH)
+  ) u_link_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(link_push),
+      .push_ready(link_push_ready),
+      .push_data (link_data),
+      .pop_valid (link_valid),
+      .pop_ready (link_ready),
+      .pop_data  (link_head),
+      .count     (link_count)
+  );
+
+  jsl_retx_timer #(
+      .QPS  (QPS),
+      .SLOTS(SLOTS)
+  ) u_timer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .us_cycles  (cfg.us_cycles),
+      .sweep      (sweep),
+      .sweep_index(sweep_index),
+      .link_valid (link_valid),
+      .link_ready (link_ready),
+      .link_data  (link_head),
+      .exp_valid  (exp_valid),
+      .exp_ready  (exp_ready),
+      .exp_data   (exp_data),
+      .now_slot   (now_slot)
+  );
+
+  // RETRANSMIT QUEUE
+  logic    resend_valid;
+  logic    resend_ready;
+  resend_t resend_head;
+  logic [$clog2(RESEND_DEPTH+1)-1:0] resend_count;
+  logic    run_loss_valid;
+  logic    run_loss_ready;
+  loss_t   run_loss_data;
+  logic    add_valid;
+  logic    add_timeout;
+  logic [COUNT_W-1:0] add_count;
+
+  jsl_fifo #(
+      .T    (resend_t),
+      .DEPTH(RESEND_DEPTH)
+  ) u_resend_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(resend_push),
+      .push_ready(resend_push_ready),
+      .push_data (resend_data),
+      .pop_valid (resend_valid),
+      .pop_ready (resend_ready),
+      .pop_data  (resend_head),
+      .count     (resend_count)
+  );
+
+  jsl_retx_rtq u_rtq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (resend_valid),
+      .req_ready  (resend_ready),
+      .req_data   (resend_head),
+      .rtq_valid  (rtq.valid),
+      .rtq_ready  (rtq.ready),
+      .rtq_data   (rtq.data),
+      .loss_valid (run_loss_valid),
+      .loss_ready (run_loss_ready),
+      .loss_data  (run_loss_data),
+      .add_valid  (add_valid),
+      .add_timeout(add_timeout),
+      .add_count  (add_count)
+  );
+
+  // MESSAGE ACKNOWLEDGMENTS
+  logic                                   batch_valid;
+  logic                                   batch_pop;
+  ack_batch_t                             batch_head;
+  logic       [$clog2(BATCH_DEPTH+1)-1:0] batch_count;
+  logic       [                      3:0] batch_sent;
+  logic                                   batch_in_run;
+  logic                                   batch_last;
+
+  jsl_fifo #(
+      .T    (ack_batch_t),
+      .DEPTH(BATCH_DEPTH)
+  ) u_batch_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(batch_push),
+      .push_ready(batch_push_ready),
+      .push_data (batch_data),
+      .pop_valid (batch_valid),
+      .pop_ready (batch_pop),
+      .pop_data  (batch_head),
+      .count     (batch_count)
+  );
+
+  assign batch_in_run = batch_sent < batch_head.count;
+  assign batch_last = batch_in_run ? ((batch_sent + 4'd1 == batch_head.count) && !batch_head.extra) :
+      1'b1;
+  assign msgack.valid = batch_valid;
+  assign msgack.data = batch_in_run ?
+      '{
+          qpn: batch_head.qpn,
+          gen: batch_head.gen,
+          msn: batch_head.msn + MSN_W'(batch_sent),
+          status: batch_head.status
+      } :
+      '{
+          qpn: batch_head.qpn,
+          gen: batch_head.gen,
+          msn: batch_head.extra_msn,
+          status: batch_head.extra_status
+      };
+  assign batch_pop = batch_valid && msgack.ready && batch_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_sent <= '0;
+    end else if (batch_valid && msgack.ready) begin
+      batch_sent <= batch_last ? '0 : batch_sent + 4'd1;
+    end
+  end
+
+  // ACK REQUESTS
+  logic [$clog2(CTL_DEPTH+1)-1:0] ctl_count;
+
+  jsl_fifo #(
+      .T    (tx_pkt_t),
+      .DEPTH(CTL_DEPTH)
+  ) u_ctl_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ctl_push),
+      .push_ready(ctl_push_ready),
+      .push_data (ctl_data),
+      .pop_valid (ctl_pkt.valid),
+      .pop_ready (ctl_pkt.ready),
+      .pop_data  (ctl_pkt.data),
+      .count     (ctl_count)
+  );
+
+  // LOSS EVENTS
+  logic event_valid;
+  logic event_ready;
+  loss_t event_head;
+  logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
+  logic loss_turn;  // window events and lost PSNs take turns
+  logic pick_event;
+
+  jsl_fifo #(
+      .T    (loss_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(event_push),
+      .push_ready(event_push_ready),
+      .push_data (event_data),
+      .pop_valid (event_valid),
+      .pop_ready (event_ready),
+      .pop_data  (event_head),
+      .count     (event_count)
+  );
+
+  assign pick_event = event_valid && (loss_turn || !run_loss_valid);
+  assign loss.valid = event_valid || run_loss_valid;
+  assign loss.data = pick_event ? event_head : run_loss_data;
+  assign event_ready = pick_event && loss.ready;
+  assign run_loss_ready = !pick_event && loss.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loss_turn <= 1'b0;
+    end else if (loss.valid && loss.ready) begin
+      loss_turn <= !pick_event;
+    end
+  end
+
+  // ROOM FOR EVERY RESULT OF THE OPERATIONS IN FLIGHT
+  assign room = (32'(resend_count) <= RESEND_DEPTH - IN_FLIGHT) &&
+      (32'(batch_count) <= BATCH_DEPTH - IN_FLIGHT) &&
+      (32'(ctl_count) <= CTL_DEPTH - IN_FLIGHT) &&
+      (32'(event_count) <= EVENT_DEPTH - IN_FLIGHT) &&
+      (32'(link_count) <= LINK_DEPTH - IN_FLIGHT);
+
+  // EVENTS TO THE SCHEDULER AND THE COMMAND ENGINE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ackinfo.valid <= 1'b0;
+      qp_err.valid  <= 1'b0;
+    end else begin
+      ackinfo.valid <= ackinfo_valid;
+      qp_err.valid  <= qp_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ackinfo.data <= ackinfo_data;
+    qp_err.data  <= qp_err_data;
+  end
+
+  // COUNTER EVENTS
+  // Counts wait in small accumulators, because a run of resent PSNs can
+  // add up to 256 in one cycle while the counter port takes one event.
+  localparam int CNT_KINDS = 5;
+
+  logic [PEND_W-1:0] pend_cnt[CNT_KINDS];
+  logic [PEND_W-1:0] pend_add[CNT_KINDS];
+  logic [CNT_KINDS-1:0] pend_nz;
+  logic [CNT_KINDS-1:0] pend_take;
+  logic [2:0] cnt_turn;
+  cnt_id_t cnt_ids[CNT_KINDS];
+
+  assign cnt_ids[0]  = cnt_id_t'(DROP_ACK_WINDOW);
+  assign cnt_ids[1]  = cnt_id_t'(CNT_TIMEOUTS);
+  assign cnt_ids[2]  = cnt_id_t'(CNT_ACK_REQ);
+  assign cnt_ids[3]  = cnt_id_t'(CNT_RETX_NACK);
+  assign cnt_ids[4]  = cnt_id_t'(CNT_RETX_TIMEOUT);
+
+  assign pend_add[0] = PEND_W'(drop_ack);
+  assign pend_add[1] = PEND_W'(timeout_seen);
+  assign pend_add[2] = PEND_W'(ack_req_sent);
+  assign pend_add[3] = (add_valid && !add_timeout) ? PEND_W'(add_count) : '0;
+  assign pend_add[4] = (add_valid && add_timeout) ? PEND_W'(add_count) : '0;
+
+  logic [2:0] cnt_pick;
+
+  // round robin from the kind after the last one sent
+  always_comb begin
+    pend_take = '0;
+    cnt_pick  = cnt_turn;
+    for (int i = 0; i < CNT_KINDS; i++) begin
+      pend_nz[i] = (pend_cnt[i] != '0);
+    end
+    for (int i = CNT_KINDS - 1; i >= 0; i--) begin
+      logic [2:0] idx;
+      idx = (32'(cnt_turn) + i >= CNT_KINDS) ? 3'(32'(cnt_turn) + i - CNT_KINDS) :
+          3'(32'(cnt_turn) + i);
+      if (pend_nz[idx]) begin
+        cnt_pick = idx;
+      end
+    end
+    pend_take[cnt_pick] = pend_nz[cnt_pick];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CNT_KINDS; i++) begin
+        pend_cnt[i] <= '0;
+      end
+      cnt_turn  <= '0;
+      cnt.valid <= 1'b0;
+      cnt.data  <= '0;
+    end else begin
+      for (int i = 0; i < CNT_KINDS; i++) begin
+        pend_cnt[i] <= pend_cnt[i] + pend_add[i] - PEND_W'(pend_take[i]);
+      end
+      if (pend_take != '0) begin
+        cnt_turn <= (cnt_pick == 3'(CNT_KINDS - 1)) ? '0 : cnt_pick + 3'd1;
+      end
+      cnt.valid <= (pend_take != '0);
+      cnt.data  <= cnt_ids[cnt_pick];
+    end
+  end
+
 endmodule

@@ -1,0 +1,1303 @@
+// Unit testbench of the retransmission tracker.
+module tb_retx;
+  import jsl_pkg::*;
+
+  localparam int QPS = 16;
+  localparam int BOARDS = 4;
+  localparam int US = 8;  // cycles per microsecond
+  localparam int SLACK = 24;  // pipeline cycles around a deadline
+  localparam longint WATCHDOG = 400000;
+  localparam logic [23:0] HALF = 24'h800000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  cfg_t cfg;
+  int errors = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // INTERFACES
+  jsl_cmd_if cmd ();
+  jsl_bcast_if #(.T(verdict_t)) verdict ();
+  jsl_stream_if #(.T(sent_t)) sent ();
+  jsl_event_if #(.T(ackinfo_t)) ackinfo ();
+  jsl_stream_if #(.T(rtq_t)) rtq ();
+  jsl_stream_if #(.T(msgack_t)) msgack ();
+  jsl_stream_if #(.T(loss_t)) loss ();
+  jsl_stream_if #(.T(tx_pkt_t)) ctl_pkt ();
+  jsl_event_if #(.T(cnt_id_t)) cnt ();
+  jsl_event_if #(.T(qp_err_t)) qp_err ();
+
+  jsl_retx #(
+      .QPS   (QPS),
+      .BOARDS(BOARDS)
+  ) dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg),
+      .cmd    (cmd),
+      .verdict(verdict),
+      .sent   (sent),
+      .ackinfo(ackinfo),
+      .rtq    (rtq),
+      .msgack (msgack),
+      .loss   (loss),
+      .ctl_pkt(ctl_pkt),
+      .cnt    (cnt),
+      .qp_err (qp_err)
+  );
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%0t: %s", $time, text);
+  endfunction
+
+  function automatic bit precedes(logic [23:0] a, logic [23:0] b);
+    logic [23:0] d;
+    d = b - a;
+    return (d != 0) && (d < HALF);
+  endfunction
+
+  // MODEL OF THE SEND WINDOWS
+  qp_state_e         m_state      [QPS];
+  logic      [  7:0] m_gen        [QPS];
+  logic      [ 23:0] m_una        [QPS];
+  logic      [ 23:0] m_next       [QPS];
+  logic      [ 23:0] m_cursor     [QPS];
+  int                m_retries    [QPS];
+  int                m_timeout    [QPS];
+  int                m_base       [QPS];
+  logic      [ 23:0] m_credit     [QPS];
+  logic      [ 23:0] m_head       [QPS];
+  logic      [ 23:0] m_top        [QPS];
+  int                m_gap        [QPS];
+  int                m_path       [QPS];
+  bit                m_has_board  [QPS];
+  logic      [255:0] m_board      [QPS];
+  bit                m_pend       [QPS];
+  logic      [ 23:0] m_pend_psn   [QPS];
+  bit                m_known      [QPS] [8];
+  logic      [ 23:0] m_last       [QPS] [8];
+  logic      [ 23:0] m_rqpn       [QPS];
+  logic      [  7:0] m_rgen       [QPS];
+  logic      [  9:0] m_peer       [QPS];
+  bit                m_armed      [QPS];
+  longint            m_arm_cycle  [QPS];
+  int                m_arm_us     [QPS];
+  int                boards_used;
+  bit                timing_check;
+
+  // expected and observed results since the last checkpoint
+  typedef struct packed {
+    logic [11:0] qpn;
+    logic [23:0] psn;
+    logic        timeout;
+  } rtq_item_t;
+
+  rtq_item_t exp_rtq     [ $];
+  rtq_item_t obs_rtq     [ $];
+  msgack_t   exp_msgack  [ $];
+  msgack_t   obs_msgack  [ $];
+  loss_t     exp_loss    [ $];
+  loss_t     obs_loss    [ $];
+  tx_pkt_t   exp_ctl     [ $];
+  tx_pkt_t   obs_ctl     [ $];
+  qp_err_t   exp_err     [ $];
+  qp_err_t   obs_err     [ $];
+  ackinfo_t  exp_info    [ $];
+  ackinfo_t  obs_info    [ $];
+  int        exp_cnt     [64];
+  int        obs_cnt     [64];
+  int        rtq_seen    [logic [35:0]];  // resends per QP and PSN in one phase
+  longint    last_output;
+
+  function automatic int clamp_timeout(int value);
+    if (value == 0) return 1;
+    if (value > 1000) return 1000;
+    return value;
+  endfunction
+
+  function automatic int first_path(logic [31:0] mask);
+    for (int i = 0; i < 32; i++) begin
+      if (mask[i]) return i;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit blocked(int q);
+    logic [23:0] lead;
+    lead = m_top[q] - m_credit[q];
+    return (lead >= 8) && (lead < HALF);
+  endfunction
+
+  function automatic void m_timer(int q, bit restart);
+    bit want;
+    want = (m_state[q] == QPS_RTS) && ((m_next[q] != m_una[q]) || blocked(q));
+    if (!want) begin
+      m_armed[q] = 0;
+    end else if (restart || !m_armed[q]) begin
+      m_armed[q] = 1;
+      m_arm_cycle[q] = cycle;
+      m_arm_us[q] = m_timeout[q];
+    end
+  endfunction
+
+  function automatic void m_release(int q);
+    if (m_has_board[q]) begin
+      boards_used--;
+    end
+    m_has_board[q] = 0;
+    m_board[q] = '0;
+  endfunction
+
+  function automatic void m_init(int q, qp_state_e state, logic [7:0] gen, qp_cfg_t c);
+    m_release(q);
+    m_state[q] = state;
+    m_gen[q] = gen;
+    m_una[q] = c.send_psn;
+    m_next[q] = c.send_psn;
+    m_cursor[q] = c.send_psn;
+    m_retries[q] = 0;
+    m_timeout[q] = clamp_timeout(c.timeout_us);
+    m_base[q] = clamp_timeout(c.timeout_us);
+    m_credit[q] = 0;
+    m_head[q] = 0;
+    m_top[q] = 0;
+    m_gap[q] = c.reorder_gap;
+    m_path[q] = first_path(c.path_mask);
+    m_pend[q] = 0;
+    m_rqpn[q] = c.rqpn;
+    m_rgen[q] = c.rgen;
+    m_peer[q] = c.peer;
+    for (int i = 0; i < 8; i++) begin
+      m_known[q][i] = 0;
+    end
+    m_timer(q, 0);
+  endfunction
+
+  function automatic void m_fail_qp(int q, qp_state_e state);
+    m_state[q] = state;
+    m_release(q);
+    m_timer(q, 0);
+  endfunction
+
+  function automatic void m_cmd(cmd_op_e op, int q, logic [7:0] gen, qp_cfg_t c);
+    case (op)
+      CMD_QP_CREATE: m_init(q, QPS_RESET, gen, c);
+      CMD_QP_MODIFY: begin
+        if (c.state == QPS_ERROR) begin
+          m_gen[q] = gen;
+          m_fail_qp(q, QPS_ERROR);
+        end else begin
+          m_init(q, c.state, gen, c);
+        end
+      end
+      CMD_QP_DESTROY: begin
+        m_gen[q] = gen;
+        m_fail_qp(q, QPS_NONE);
+      end
+      CMD_QP_ATTR: begin
+        if (m_state[q] == QPS_RTR || m_state[q] == QPS_RTS) begin
+          m_gap[q]  = c.reorder_gap;
+          m_base[q] = clamp_timeout(c.timeout_us);
+          m_path[q] = first_path(c.path_mask);
+        end
+      end
+      CMD_QP_ERROR: begin
+        if (m_state[q] != QPS_NONE && m_gen[q] == gen) begin
+          m_fail_qp(q, QPS_ERROR);
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function automatic void m_sent(sent_t s);
+    int q;
+    int slot;
+    bit was_empty;
+    q = s.qpn;
+    if (m_state[q] != QPS_RTS || m_gen[q] != s.gen || s.resend) return;
+    was_empty = (m_next[q] == m_una[q]);
+    if (24'(s.psn - m_una[q]) >= 24'(m_next[q] - m_una[q]) && 24'(s.psn - m_una[q]) < 24'd256) begin
+      m_next[q] = 24'(s.psn + 24'd1);
+    end
+    if (!s.read_resp) begin
+      slot = int'(s.msn[2:0]);
+      if (s.msn == m_top[q] && 24'(m_top[q] - m_head[q]) < 24'd8) begin
+        m_top[q] = 24'(s.msn + 24'd1);
+        m_known[q][slot] = 0;
+      end
+      if (24'(s.msn - m_head[q]) < 24'(m_top[q] - m_head[q]) && (s.last || s.opcode == OP_READ_REQ)) begin
+        m_known[q][slot] = 1;
+        m_last[q][slot]  = s.psn;
+      end
+    end
+    m_timer(q, was_empty);
+  endfunction
+
+  function automatic int highest(logic [255:0] v);
+    int h;
+    h = -1;
+    for (int i = 0; i < 256; i++) begin
+      if (v[i]) h = i;
+    end
+    return h;
+  endfunction
+
+  function automatic void expect_rtq(int q, logic [23:0] psn, bit timeout);
+    exp_rtq.push_back('{qpn: 12'(q), psn: psn, timeout: timeout});
+    exp_cnt[timeout?CNT_RETX_TIMEOUT : CNT_RETX_NACK]++;
+  endfunction
+
+  function automatic void m_ack(
+      logic [11:0] qpn, logic [7:0] gen, logic [23:0] ack_psn, logic [23:0] credit, nack_e nack,
+      logic [23:0] nack_psn, bit sack_present, logic [255:0] sack, bit ecn, logic [4:0] ecn_path);
+    int q;
+    logic [23:0] adv;
+    logic [23:0] old_una;
+    logic [23:0] old_credit;
+    logic [23:0] span;
+    logic [255:0] merged;
+    logic [255:0] len_mask;
+    int done;
+    int hold;
+    int open;
+    int top_sacked;
+    int cursor_off;
+    bit fatal;
+    status_e fatal_status;
+    q = int'(qpn);
+    if (m_state[q] != QPS_RTS || m_gen[q] != gen) return;
+    adv = 24'(ack_psn - m_una[q]);
+    if (adv > 24'(m_next[q] - m_una[q])) begin
+      exp_cnt[DROP_ACK_WINDOW]++;
+      return;
+    end
+    old_una = m_una[q];
+    old_credit = m_credit[q];
+    open = int'(24'(m_top[q] - m_head[q]));
+
+    // messages
+    done = 0;
+    hold = -1;
+    for (int i = 0; i < open; i++) begin
+      int slot;
+      bit is_done;
+      slot = (int'(m_head[q][2:0]) + i) % 8;
+      is_done = m_known[q][slot] && precedes(m_last[q][slot], ack_psn);
+      if (is_done && done == i) done++;
+      if (hold < 0 && !is_done && (!m_known[q][slot] || !precedes(m_last[q][slot], nack_psn))) begin
+        hold = i;
+      end
+    end
+    for (int i = 0; i < done; i++) begin
+      exp_msgack.push_back('{qpn: qpn, gen: gen, msn: 24'(m_head[q] + 24'(i)), status: ST_OK});
+    end
+
+    m_una[q] = ack_psn;
+    if (precedes(m_credit[q], credit)) m_credit[q] = credit;
+    if (precedes(m_cursor[q], ack_psn)) m_cursor[q] = ack_psn;
+    if (adv != 0) begin
+      m_retries[q] = 0;
+      m_timeout[q] = m_base[q];
+      if (m_pend[q] && precedes(m_pend_psn[q], ack_psn)) m_pend[q] = 0;
+    end
+    m_head[q] = 24'(m_head[q] + 24'(done));
+
+    fatal = (nack == NACK_PROT) || (nack == NACK_INVALID) || (nack == NACK_REMOTE);
+    fatal_status = (nack == NACK_PROT) ? ST_REMOTE_PROT :
+        (nack == NACK_INVALID) ? ST_REMOTE_INV : ST_REMOTE_ERR;
+    span = 24'(m_next[q] - ack_psn);
+    if ((nack == NACK_RESOURCE || nack == NACK_RNR) && 24'(nack_psn - ack_psn) < span) begin
+      m_pend[q] = 1;
+      m_pend_psn[q] = nack_psn;
+    end
+
+    if (fatal) begin
+      if (hold >= 0) begin
+        exp_msgack.push_back('{qpn: qpn, gen: gen, msn: 24'(m_head[q] + 24'(hold - done)),
+                             status: fatal_status});
+      end
+      exp_err.push_back('{qpn: qpn, gen: gen, status: fatal_status});
+      m_fail_qp(q, QPS_ERROR);
+    end else begin
+      len_mask = (span >= 24'd256) ? '1 : ~({256{1'b1}} << span);
+      merged = ((m_board[q] >> adv) | (sack_present ? sack : '0)) & len_mask;
+      merged[0] = 1'b0;
+      if (merged != '0) begin
+        if (!m_has_board[q] && boards_used < BOARDS) begin
+          m_has_board[q] = 1;
+          boards_used++;
+        end
+      end else if (m_has_board[q]) begin
+        m_release(q);
+      end
+      top_sacked = highest(merged);
+      cursor_off = precedes(m_cursor[q], ack_psn) ? 0 : int'(24'(m_cursor[q] - ack_psn));
+      if (top_sacked >= 0 && top_sacked >= (m_gap[q] == 0 ? 1 : m_gap[q]) &&
+          cursor_off <= top_sacked - (m_gap[q] == 0 ? 1 : m_gap[q])) begin
+        int high;
+        high = top_sacked - (m_gap[q] == 0 ? 1 : m_gap[q]);
+        for (int i = cursor_off; i <= high; i++) begin
+          if (!merged[i]) begin
+            expect_rtq(q, 24'(ack_psn + 24'(i)), 0);
+            exp_loss.push_back('{qpn: qpn, psn: 24'(ack_psn + 24'(i)), path: '0, kind: RATE_LOSS
+                               });
+          end
+        end
+        m_cursor[q] = 24'(ack_psn + 24'(high + 1));
+      end
+      m_board[q] = m_has_board[q] ? merged : '0;
+      if (ecn) begin
+        exp_loss.push_back('{qpn: qpn, psn: ack_psn, path: ecn_path, kind: RATE_ECN});
+      end
+    end
+    if (m_una[q] != old_una || m_credit[q] != old_credit) begin
+      exp_info.push_back('{qpn: qpn, gen: gen, una: m_una[q], credit: m_credit[q]});
+    end
+    m_timer(q, adv != 0);
+  endfunction
+
+  function automatic void check_deadline(int q, string what);
+    longint elapsed;
+    elapsed = cycle - m_arm_cycle[q];
+    if (timing_check && (elapsed < longint'(m_arm_us[q] - 1) * longint'(US) ||
+                         elapsed > longint'(m_arm_us[q]) * longint'(US) + longint'(SLACK))) begin
+      fail($sformatf("QP %0d %s after %0d cycles, deadline %0d us", q, what, elapsed, m_arm_us[q]));
+    end
+  endfunction
+
+  // timeout seen at the loss port
+  function automatic void m_timeout_seen(loss_t l);
+    int q;
+    q = int'(l.qpn);
+    if (!m_armed[q] || m_state[q] != QPS_RTS || m_next[q] == m_una[q] || m_pend[q]) begin
+      fail($sformatf("unexpected timeout of QP %0d", q));
+      return;
+    end
+    check_deadline(q, "timed out");
+    exp_cnt[CNT_TIMEOUTS]++;
+    exp_loss.push_back('{qpn: l.qpn, psn: m_una[q], path: 5'(m_path[q]), kind: RATE_TIMEOUT});
+    if (m_retries[q] == RETRY_LIMIT) begin
+      exp_err.push_back('{qpn: l.qpn, gen: m_gen[q], status: ST_RETRY});
+      for (logic [23:0] m = m_head[q]; m != m_top[q]; m = 24'(m + 24'd1)) begin
+        exp_msgack.push_back('{qpn: l.qpn, gen: m_gen[q], msn: m, status: ST_RETRY});
+      end
+      m_head[q] = m_top[q];
+      m_fail_qp(q, QPS_ERROR);
+      return;
+    end
+    for (int i = 0; i < int'(24'(m_next[q] - m_una[q])); i++) begin
+      if (!m_board[q][i]) expect_rtq(q, 24'(m_una[q] + 24'(i)), 1);
+    end
+    m_cursor[q] = m_next[q];
+    m_retries[q]++;
+    m_timeout[q] = (2 * m_timeout[q] > 1000) ? 1000 : 2 * m_timeout[q];
+    m_armed[q]   = 0;
+    m_timer(q, 1);
+  endfunction
+
+  // ACK_REQ seen at the control port
+  function automatic void m_ack_req_seen(tx_pkt_t p);
+    int q;
+    tx_pkt_t e;
+    q = -1;
+    for (int i = 0; i < QPS; i++) begin
+      if (m_rqpn[i] == p.th.dqpn && m_state[i] == QPS_RTS) q = i;
+    end
+    if (q < 0) begin
+      fail("ACK_REQ for an unknown peer QP");
+      return;
+    end
+    if (!m_armed[q] || m_next[q] != m_una[q] || !blocked(q)) begin
+      fail($sformatf("unexpected ACK_REQ for QP %0d", q));
+      return;
+    end
+    check_deadline(q, "asked for an ACK");
+    e = '0;
+    e.th.opcode = OP_ACK_REQ;
+    e.th.dqpn = m_rqpn[q];
+    e.th.dgen = m_rgen[q];
+    e.th.path = 5'(m_path[q]);
+    e.peer = m_peer[q];
+    e.udp_sport = sport_of(5'(m_path[q]), 12'(q));
+    exp_ctl.push_back(e);
+    exp_cnt[CNT_ACK_REQ]++;
+    m_armed[q] = 0;
+    m_timer(q, 1);
+  endfunction
+
+  // resend of a NACKed PSN at the expiry
+  function automatic bit m_pend_seen(rtq_t r);
+    int q;
+    q = int'(r.qpn);
+    if (r.timeout || !m_pend[q] || r.psn != m_pend_psn[q] || r.count != 1) return 0;
+    if (!m_armed[q]) fail($sformatf("NACK resend of QP %0d without a timer", q));
+    check_deadline(q, "resent a NACKed PSN");
+    expect_rtq(q, r.psn, 0);
+    m_pend[q]  = 0;
+    m_armed[q] = 0;
+    m_timer(q, 1);
+    return 1;
+  endfunction
+
+  // MONITORS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rtq.valid && rtq.ready) begin
+        last_output = cycle;
+        void'(m_pend_seen(rtq.data));
+        for (int i = 0; i < int'(rtq.data.count); i++) begin
+          obs_rtq.push_back('{qpn: rtq.data.qpn, psn: rtq.data.psn + 24'(i),
+                            timeout: rtq.data.timeout});
+          rtq_seen[{rtq.data.qpn, rtq.data.psn+24'(i)}]++;
+        end
+      end
+      if (msgack.valid && msgack.ready) begin
+        last_output = cycle;
+        obs_msgack.push_back(msgack.data);
+      end
+      if (loss.valid && loss.ready) begin
+        last_output = cycle;
+        obs_loss.push_back(loss.data);
+        if (loss.data.kind == RATE_TIMEOUT) m_timeout_seen(loss.data);
+      end
+      if (ctl_pkt.valid && ctl_pkt.ready) begin
+        last_output = cycle;
+        obs_ctl.push_back(ctl_pkt.data);
+        m_ack_req_seen(ctl_pkt.data);
+      end
+      if (qp_err.valid) begin
+        last_output = cycle;
+        obs_err.push_back(qp_err.data);
+      end
+      if (ackinfo.valid) begin
+        last_output = cycle;
+        obs_info.push_back(ackinfo.data);
+      end
+      if (cnt.valid) begin
+        last_output = cycle;
+        obs_cnt[cnt.data]++;
+      end
+    end
+  end
+
+  // a timer that misses its deadline stops the test at once
+  always @(posedge clk) begin
+    if (rst_n && timing_check) begin
+      for (int q = 0; q < QPS; q++) begin
+        if (m_armed[q] && m_state[q] == QPS_RTS &&
+            cycle > m_arm_cycle[q] + longint'(m_arm_us[q]) * longint'(US) + 2 * longint'(SLACK)) begin
+          $fatal(1, "QP %0d missed its deadline of %0d us", q, m_arm_us[q]);
+        end
+      end
+    end
+  end
+
+  // BACKPRESSURE
+  bit bp;
+
+  always @(negedge clk) begin
+    rtq.ready     <= !bp || ($urandom_range(0, 3) != 0);
+    msgack.ready  <= !bp || ($urandom_range(0, 2) != 0);
+    loss.ready    <= !bp || ($urandom_range(0, 3) != 0);
+    ctl_pkt.ready <= !bp || ($urandom_range(0, 1) != 0);
+  end
+
+  // DRIVERS
+  // A verdict stays on the port for one cycle unless the next one follows.
+  int verdict_seq = 0;
+  int verdict_seen = 0;
+  int hold_cycles = 0;
+  int hold_lag = 0;  // verdicts still sent after hold rises
+
+  always @(negedge clk) begin
+    #2;
+    if (verdict_seq == verdict_seen) verdict.valid = 1'b0;
+    verdict_seen = verdict_seq;
+  end
+
+  bit hold_seen = 0;
+
+  always @(posedge clk) begin
+    hold_cycles <= verdict.hold ? hold_cycles + 1 : 0;
+    if (rst_n && verdict.hold && hold_lag != 0) hold_seen <= 1;
+  end
+
+  // keep stimuli clear of a deadline, where the order against the expiry
+  // would be unknown to the model
+  task automatic clear_of_deadline(int q);
+    while (m_armed[q] && m_state[q] == QPS_RTS &&
+           cycle + 4 >= m_arm_cycle[q] + longint'(m_arm_us[q] - 1) * longint'(US) &&
+           cycle <= m_arm_cycle[q] + longint'(m_arm_us[q]) * longint'(US) + longint'(SLACK)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic do_cmd(cmd_op_e op, int q, logic [7:0] gen, qp_cfg_t c);
+    cmd_t k;
+    k = '0;
+    k.op = op;
+    k.qpn = 12'(q);
+    k.gen = gen;
+    k.cfg = c;
+    @(negedge clk);
+    cmd.valid = 1'b1;
+    cmd.cmd   = k;
+    #1;
+    while (!cmd.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    m_cmd(op, q, gen, c);
+    @(negedge clk);
+    cmd.valid = 1'b0;
+    while (!cmd.done) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic send(int q, logic [23:0] psn, logic [23:0] msn, opcode_e opcode, bit last,
+                      bit resend = 0, bit read_resp = 0);
+    sent_t s;
+    s = '0;
+    s.qpn = 12'(q);
+    s.gen = m_gen[q];
+    s.psn = psn;
+    s.msn = msn;
+    s.opcode = opcode;
+    s.last = last;
+    s.resend = resend;
+    s.read_resp = read_resp;
+    clear_of_deadline(q);
+    @(negedge clk);
+    sent.valid = 1'b1;
+    sent.data  = s;
+    #1;
+    while (!sent.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    m_sent(s);
+    @(negedge clk);
+    sent.valid = 1'b0;
+  endtask
+
+  task automatic ack(int q, logic [23:0] ack_psn, logic [23:0] credit, logic [255:0] sack = '0,
+                     nack_e nack = NACK_NONE, logic [23:0] nack_psn = '0, bit ecn = 0,
+                     logic [4:0] ecn_path = '0, int gen = -1);
+    verdict_t v;
+    v = '0;
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.qpn = 12'(q);
+    v.gen = (gen < 0) ? m_gen[q] : 8'(gen);
+    v.desc.th.opcode = OP_ACK;
+    v.desc.th.ack_psn = ack_psn;
+    v.desc.th.ack_credit = credit;
+    v.desc.th.nack = nack;
+    v.desc.th.psn = nack_psn;
+    v.desc.th.flags[FLAG_ECN_ECHO] = ecn;
+    v.desc.th.ecn_path = ecn_path;
+    v.desc.th.sack_present = (sack != '0);
+    v.desc.th.sack = sack;
+    clear_of_deadline(q);
+    @(negedge clk);
+    #1;
+    while (verdict.hold && hold_cycles >= hold_lag) begin
+      @(negedge clk);
+      #1;
+    end
+    verdict.valid = 1'b1;
+    verdict.data  = v;
+    verdict_seq++;
+    @(posedge clk);
+    m_ack(v.qpn, v.gen, ack_psn, credit, nack, nack_psn, sack != '0, sack, ecn, ecn_path);
+  endtask
+
+  // a verdict the tracker must ignore
+  task automatic other_verdict(int q);
+    verdict_t v;
+    v = '0;
+    v.kind = ($urandom_range(0, 1) != 0) ? CTX_PKT : CTX_RETIRE;
+    v.decision = ($urandom_range(0, 1) != 0) ? VD_DROP : VD_ACCEPT;
+    v.qpn = 12'(q);
+    v.gen = m_gen[q];
+    v.desc.th.opcode = (v.kind == CTX_PKT && v.decision == VD_ACCEPT) ? OP_WRITE : OP_ACK;
+    v.desc.th.ack_psn = m_next[q];
+    @(negedge clk);
+    #1;
+    while (verdict.hold && hold_cycles >= hold_lag) begin
+      @(negedge clk);
+      #1;
+    end
+    verdict.valid = 1'b1;
+    verdict.data  = v;
+    verdict_seq++;
+    @(posedge clk);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // CHECKPOINT
+  function automatic string rtq_text(rtq_item_t r);
+    return $sformatf("qp %0d psn %06h%s", r.qpn, r.psn, r.timeout ? " timeout" : "");
+  endfunction
+
+  task automatic quiet(int cycles);
+    last_output = cycle;
+    while (cycle - last_output < longint'(cycles)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic void compare(string name);
+    // per-QP order of resends, acknowledgments and window updates
+    for (int q = 0; q < QPS; q++) begin
+      rtq_item_t er [$];
+      rtq_item_t orr[$];
+      msgack_t   em [$];
+      msgack_t   om [$];
+      ackinfo_t  ei [$];
+      ackinfo_t  oi [$];
+      er  = exp_rtq.find(x) with (x.qpn == 12'(q));
+      orr = obs_rtq.find(x) with (x.qpn == 12'(q));
+      em  = exp_msgack.find(x) with (x.qpn == 12'(q));
+      om  = obs_msgack.find(x) with (x.qpn == 12'(q));
+      ei  = exp_info.find(x) with (x.qpn == 12'(q));
+      oi  = obs_info.find(x) with (x.qpn == 12'(q));
+      if (er.size() != orr.size()) begin
+        fail($sformatf("%s: QP %0d expected %0d resends, saw %0d", name, q, er.size(), orr.size()));
+        foreach (er[i]) $display("  expected %s", rtq_text(er[i]));
+        foreach (orr[i]) $display("  saw      %s", rtq_text(orr[i]));
+      end else begin
+        foreach (er[i]) begin
+          if (er[i] != orr[i]) begin
+            fail($sformatf(
+                 "%s: resend %0d expected %s saw %s", name, i, rtq_text(er[i]), rtq_text(orr[i])));
+          end
+        end
+      end
+      if (em.size() != om.size()) begin
+        fail($sformatf("%s: QP %0d expected %0d msgacks, saw %0d", name, q, em.size(), om.size()));
+      end else begin
+        foreach (em[i]) begin
+          if (em[i] != om[i]) begin
+            fail($sformatf(
+                 "%s: msgack %0d expected msn %0d status %0d saw msn %0d status %0d",
+                 name,
+                 i,
+                 em[i].msn,
+                 em[i].status,
+                 om[i].msn,
+                 om[i].status
+                 ));
+          end
+        end
+      end
+      if (ei.size() != oi.size()) begin
+        fail($sformatf(
+             "%s: QP %0d expected %0d window updates, saw %0d", name, q, ei.size(), oi.size()));
+      end else begin
+        foreach (ei[i]) begin
+          if (ei[i] != oi[i]) begin
+            fail($sformatf(
+                 "%s: window update %0d of QP %0d expected una %06h credit %0d saw una %06h credit %0d",
+                 name,
+                 i,
+                 q,
+                 ei[i].una,
+                 ei[i].credit,
+                 oi[i].una,
+                 oi[i].credit
+                 ));
+          end
+        end
+      end
+    end
+
+    // loss events in any order
+    if (exp_loss.size() != obs_loss.size()) begin
+      fail($sformatf("%s: expected %0d loss events, saw %0d", name, exp_loss.size(), obs_loss.size()
+           ));
+    end else begin
+      loss_t el[$];
+      loss_t ol[$];
+      el = exp_loss;
+      ol = obs_loss;
+      el.sort(x) with ({x.qpn, x.kind, x.psn, x.path});
+      ol.sort(x) with ({x.qpn, x.kind, x.psn, x.path});
+      foreach (el[i]) begin
+        if (el[i] != ol[i]) begin
+          fail($sformatf(
+               "%s: loss event expected qp %0d kind %0d psn %06h, saw qp %0d kind %0d psn %06h",
+               name,
+               el[i].qpn,
+               el[i].kind,
+               el[i].psn,
+               ol[i].qpn,
+               ol[i].kind,
+               ol[i].psn
+               ));
+        end
+      end
+    end
+
+    if (exp_ctl.size() != obs_ctl.size()) begin
+      fail($sformatf("%s: expected %0d ACK requests, saw %0d", name, exp_ctl.size(), obs_ctl.size()
+           ));
+    end else begin
+      foreach (exp_ctl[i]) begin
+        if (exp_ctl[i] != obs_ctl[i]) fail($sformatf("%s: ACK request %0d differs", name, i));
+      end
+    end
+
+    if (exp_err.size() != obs_err.size()) begin
+      fail($sformatf("%s: expected %0d QP errors, saw %0d", name, exp_err.size(), obs_err.size()));
+    end else begin
+      foreach (exp_err[i]) begin
+        if (exp_err[i] != obs_err[i]) begin
+          fail($sformatf(
+               "%s: QP error expected qp %0d status %0d, saw qp %0d status %0d",
+               name,
+               exp_err[i].qpn,
+               exp_err[i].status,
+               obs_err[i].qpn,
+               obs_err[i].status
+               ));
+        end
+      end
+    end
+
+    for (int i = 0; i < 64; i++) begin
+      if (exp_cnt[i] != obs_cnt[i]) begin
+        fail($sformatf("%s: counter %0d expected %0d, saw %0d", name, i, exp_cnt[i], obs_cnt[i]));
+      end
+    end
+  endfunction
+
+  function automatic void clear_results();
+    exp_rtq.delete();
+    obs_rtq.delete();
+    exp_msgack.delete();
+    obs_msgack.delete();
+    exp_loss.delete();
+    obs_loss.delete();
+    exp_ctl.delete();
+    obs_ctl.delete();
+    exp_err.delete();
+    obs_err.delete();
+    exp_info.delete();
+    obs_info.delete();
+    rtq_seen.delete();
+  endfunction
+
+  task automatic checkpoint(string name);
+    quiet(60);
+    compare(name);
+    clear_results();
+    $display("%0t: %s done", $time, name);
+  endtask
+
+  // SETUP
+  qp_cfg_t base_cfg;
+  logic [7:0] gen_of[QPS];
+
+  task automatic open_qp(int q, logic [23:0] psn, int timeout_us, int gap = 3,
+                         logic [31:0] mask = 32'h0000_0f00);
+    qp_cfg_t c;
+    c = base_cfg;
+    c.send_psn = psn;
+    c.timeout_us = 10'(timeout_us);
+    c.reorder_gap = 8'(gap);
+    c.path_mask = mask;
+    c.rqpn = 24'h100 + 24'(q);
+    c.rgen = 8'(q + 3);
+    c.peer = 10'(q * 5);
+    gen_of[q] = gen_of[q] + 1;
+    do_cmd(CMD_QP_CREATE, q, gen_of[q], c);
+    c.state   = QPS_RTR;
+    gen_of[q] = gen_of[q] + 1;
+    do_cmd(CMD_QP_MODIFY, q, gen_of[q], c);
+    c.state   = QPS_RTS;
+    gen_of[q] = gen_of[q] + 1;
+    do_cmd(CMD_QP_MODIFY, q, gen_of[q], c);
+  endtask
+
+  task automatic close_qp(int q);
+    gen_of[q] = gen_of[q] + 1;
+    do_cmd(CMD_QP_DESTROY, q, gen_of[q], base_cfg);
+  endtask
+
+  // send count single-PSN WRITE packets as one message
+  task automatic send_message(int q, int packets);
+    logic [23:0] msn;
+    msn = m_top[q];
+    for (int i = 0; i < packets; i++) begin
+      send(q, m_next[q], msn, OP_WRITE, i == packets - 1);
+    end
+  endtask
+
+  task automatic model_reset();
+    for (int q = 0; q < QPS; q++) begin
+      m_state[q] = QPS_NONE;
+      m_gen[q] = '0;
+      m_has_board[q] = 0;
+      m_board[q] = '0;
+      m_armed[q] = 0;
+      m_pend[q] = 0;
+      m_una[q] = '0;
+      m_next[q] = '0;
+      m_top[q] = '0;
+      m_head[q] = '0;
+      m_credit[q] = '0;
+      gen_of[q] = '0;
+    end
+    boards_used = 0;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd.valid = 1'b0;
+    sent.valid = 1'b0;
+    verdict.valid = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    clear_results();
+    for (int i = 0; i < 64; i++) begin
+      exp_cnt[i] = 0;
+      obs_cnt[i] = 0;
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // SCENARIOS
+  task automatic test_messages();
+    open_qp(1, 24'd100, 1000);
+    send(1, 100, 0, OP_WRITE, 0);
+    send(1, 101, 0, OP_WRITE, 0);
+    send(1, 102, 0, OP_WRITE, 1);
+    send(1, 103, 1, OP_SEND, 1);
+    send(1, 104, 2, OP_READ_REQ, 0);
+    send(1, 105, 3, OP_WRITE, 0);
+    send(1, 106, 3, OP_WRITE, 1);
+    send(1, 107, 0, OP_READ_RESP, 0, 0, 1);
+    send(1, 108, 4, OP_WRITE_IMM, 1);
+    ack(1, 102, 0);
+    ack(1, 103, 1);
+    other_verdict(1);
+    ack(1, 105, 2);
+    ack(1, 200, 2);  // beyond next
+    ack(1, 99, 2);  // behind una
+    ack(1, 105, 3);
+    ack(1, 109, 3, '0, NACK_NONE, '0, 1, 5'd7);
+    ack(1, 109, 3, '0, NACK_NONE, '0, 0, '0, 9);  // other generation
+    checkpoint("messages and cumulative ACKs");
+  endtask
+
+  task automatic test_sack();
+    logic [255:0] s;
+    open_qp(2, 24'd5000, 1000, 3);
+    for (int m = 0; m < 4; m++) send_message(2, 5);
+    // 5000 and 5001 missing, 5002..5004 received: hole 5000 is lost
+    s = '0;
+    s[2] = 1;
+    s[3] = 1;
+    s[4] = 1;
+    ack(2, 5000, 0, s);
+    // more arrive, 5001 now three below a received PSN
+    s = '0;
+    s[5] = 1;
+    s[6] = 1;
+    s[9] = 1;
+    ack(2, 5000, 0, s);
+    // the resend of 5000 arrived; 5007, 5008 still missing
+    s = '0;
+    s[3] = 1;
+    s[4] = 1;
+    s[7] = 1;
+    s[12] = 1;
+    ack(2, 5002, 0, s);
+    ack(2, 5010, 1);
+    ack(2, 5020, 4);
+    checkpoint("SACK loss decision");
+    if (m_has_board[2]) fail("scoreboard kept after the window emptied");
+  endtask
+
+  task automatic test_pool();
+    logic [255:0] s;
+    for (int q = 3; q < 3 + BOARDS + 1; q++) begin
+      open_qp(q, 24'(q * 1000), 1000, 4);
+      for (int i = 0; i < 12; i++) send(q, m_next[q], 0, OP_WRITE, i == 11);
+    end
+    s = '0;
+    s[2] = 1;
+    for (int q = 3; q < 3 + BOARDS + 1; q++) ack(q, 24'(q * 1000), 0, s);
+    if (boards_used != BOARDS) fail("pool model out of step");
+    // second SACK: boards merge, the QP without a board sees this one only
+    s = '0;
+    s[6] = 1;
+    for (int q = 3; q < 3 + BOARDS + 1; q++) ack(q, 24'(q * 1000), 0, s);
+    checkpoint("scoreboard pool exhaustion");
+    // finish them; boards return to the pool
+    for (int q = 3; q < 3 + BOARDS + 1; q++) ack(q, m_next[q], 1);
+    checkpoint("scoreboard release");
+    if (boards_used != 0) fail("boards not released in the model");
+    for (int q = 3; q < 3 + BOARDS + 1; q++) close_qp(q);
+    // a new SACK after release must find a board again
+    open_qp(3, 24'd77, 1000, 2);
+    for (int i = 0; i < 8; i++) send(3, m_next[3], 0, OP_WRITE, i == 7);
+    s = '0;
+    s[4] = 1;
+    ack(3, 77, 0, s);
+    ack(3, 85, 1);
+    checkpoint("scoreboard reuse");
+    close_qp(3);
+  endtask
+
+  task automatic test_wrap();
+    logic [255:0] s;
+    open_qp(8, 24'hFFFFFA, 1000, 2);
+    send_message(8, 4);
+    send_message(8, 4);
+    send_message(8, 4);
+    s = '0;
+    s[3] = 1;
+    s[8] = 1;
+    s[9] = 1;
+    ack(8, 24'hFFFFFC, 0, s);  // holes at ...FE, ...FF, 0, 1, 2 and 3
+    ack(8, 24'h000002, 1, s);
+    ack(8, 24'h000006, 2);
+    checkpoint("PSN wraparound");
+    close_qp(8);
+  endtask
+
+  task automatic test_timeouts();
+    timing_check = 1;
+    open_qp(9, 24'd300, 2);
+    send_message(9, 2);
+    send_message(9, 1);
+    // four timeouts back the timer off to 32 us
+    while (m_retries[9] < 4) @(posedge clk);
+    // progress resets the timeout, and the far deadline must move earlier
+    ack(9, 301, 0);
+    while (m_retries[9] < 1) @(posedge clk);
+    checkpoint("timer re-linked earlier");
+    // progress again: the deadline moves later
+    idle(US);
+    ack(9, 302, 0);
+    // the retry limit: eight timeouts without progress
+    while (m_state[9] == QPS_RTS) @(posedge clk);
+    checkpoint("retry limit");
+    timing_check = 0;
+  endtask
+
+  task automatic test_credit();
+    timing_check = 1;
+    open_qp(10, 24'd40, 3);
+    for (int m = 0; m < 8; m++) send_message(10, 1);
+    ack(10, 48, 0);  // every PSN acknowledged, credit still at zero
+    while (exp_ctl.size() < 2) @(posedge clk);
+    ack(10, 48, 8);
+    idle(10 * US);
+    checkpoint("credit recovery");
+    timing_check = 0;
+    close_qp(10);
+  endtask
+
+  task automatic test_race();
+    logic [255:0] s;
+    timing_check = 1;
+    open_qp(11, 24'd900, 6, 3);
+    send_message(11, 10);
+    // the SACK that names 900 as lost is lost; the timeout resends everything
+    while (m_retries[11] < 1) @(posedge clk);
+    quiet(20);
+    s = '0;
+    s[4] = 1;
+    s[5] = 1;
+    s[9] = 1;
+    ack(11, 900, 0, s);  // the late SACK queues nothing again
+    ack(11, 900, 0, s, NACK_GAP, 24'd900);
+    quiet(20);
+    foreach (rtq_seen[k]) begin
+      if (rtq_seen[k] > 1) fail($sformatf("PSN %06h queued %0d times", k[23:0], rtq_seen[k]));
+    end
+    ack(11, 910, 1);
+    checkpoint("lost NACK racing the timeout");
+    timing_check = 0;
+    close_qp(11);
+  endtask
+
+  task automatic test_nacks();
+    timing_check = 1;
+    open_qp(12, 24'd60, 3);
+    send_message(12, 3);
+    send_message(12, 3);
+    ack(12, 61, 0, '0, NACK_RNR, 24'd62);
+    while (m_pend[12]) @(posedge clk);
+    if (m_retries[12] != 0) fail("RNR resend counted as a retry");
+    ack(12, 66, 2);
+    checkpoint("receiver not ready");
+    open_qp(13, 24'd70, 1000);
+    send_message(13, 2);
+    send_message(13, 2);
+    send_message(13, 2);
+    ack(13, 72, 0, '0, NACK_PROT, 24'd73);
+    ack(13, 76, 1);  // ignored after the error
+    checkpoint("fatal NACK");
+    open_qp(14, 24'd10, 1000);
+    send_message(14, 1);
+    send_message(14, 2);
+    ack(14, 10, 0, '0, NACK_INVALID, 24'd12, 1, 5'd3);
+    checkpoint("fatal NACK on the first message");
+    gen_of[14] = m_gen[14];
+    do_cmd(CMD_QP_ERROR, 14, m_gen[14], base_cfg);
+    close_qp(12);
+    close_qp(13);
+    close_qp(14);
+    timing_check = 0;
+  endtask
+
+  task automatic test_burst();
+    logic [255:0] s;
+    bp = 1;
+    hold_lag = 10;
+    for (int q = 0; q < 4; q++) begin
+      open_qp(q, 24'(q * 3000 + 7), 1000, 2);
+      for (int i = 0; i < 40; i++) send(q, m_next[q], 24'(i / 4), OP_WRITE, (i % 4) == 3);
+    end
+    // ACK verdicts back to back, interleaved over QPs, with the hold honoured
+    for (int round = 0; round < 10; round++) begin
+      for (int q = 0; q < 4; q++) begin
+        s = '0;
+        for (int i = 1; i < 40; i++) s[i] = ($urandom_range(0, 2) != 0);
+        ack(q, m_una[q] + 24'($urandom_range(0, 2)), 24'(round), s);
+        if ($urandom_range(0, 3) == 0) other_verdict(q);
+      end
+    end
+    for (int q = 0; q < 4; q++) ack(q, m_next[q], 10);
+    // one QP takes an ACK every third cycle, so a run of them fills the queue
+    for (int i = 0; i < 64; i++) send(0, m_next[0], '0, OP_READ_RESP, 0, 0, 1);
+    for (int i = 0; i < 64; i++) ack(0, m_una[0] + 24'd1, 24'(11 + i / 8));
+    checkpoint("ACK burst with backpressure");
+    if (!hold_seen) fail("the ACK burst never raised hold");
+    bp = 0;
+    hold_lag = 0;
+    for (int q = 0; q < 4; q++) close_qp(q);
+  endtask
+
+  // closed loop: a lossy receiver answers with cumulative ACKs and SACKs
+  task automatic test_loop();
+    int q;
+    int msgs;
+    int lost;
+    int rounds;
+    logic [23:0] first;
+    logic [23:0] cum;
+    logic [255:0] s;
+    bit got[logic [23:0]];
+    logic [23:0] msn_of[logic [23:0]];
+    bit last_of[logic [23:0]];
+    rtq_item_t todo[$];
+    q = 15;
+    bp = 1;
+    first = 24'hFFFF80;
+    open_qp(q, first, 50, 3);
+    cum = first;
+    msgs = 0;
+    lost = 0;
+    rounds = 0;
+    while (msgs < 60 || m_una[q] != m_next[q]) begin
+      rounds++;
+      if (rounds > 600) begin
+        fail($sformatf(
+             "closed loop did not drain: una %06h next %06h cum %06h msgs %0d head %0d top %0d credit %0d retries %0d armed %0d",
+             m_una[q],
+             m_next[q],
+             cum,
+             msgs,
+             m_head[q],
+             m_top[q],
+             m_credit[q],
+             m_retries[q],
+             m_armed[q]
+             ));
+        break;
+      end
+
+      // new message when the window and the credit allow
+      if (msgs < 60 && (m_next[q] - m_una[q]) < 200 && (m_top[q] - m_credit[q]) < 8 &&
+          (m_top[q] - m_head[q]) < 8) begin
+        int packets;
+        logic [23:0] msn;
+        packets = $urandom_range(1, 4);
+        msn = m_top[q];
+        for (int i = 0; i < packets; i++) begin
+          msn_of[m_next[q]]  = msn;
+          last_of[m_next[q]] = (i == packets - 1);
+          if ($urandom_range(0, 9) != 0) got[m_next[q]] = 1;
+          else lost++;
+          send(q, m_next[q], msn, OP_WRITE, i == packets - 1);
+        end
+        msgs++;
+      end else if (msgs >= 60) begin
+        // only the timer can find a lost tail
+        longint start;
+        start = cycle;
+        while (obs_rtq.size() == 0 && cycle - start < 4000) @(posedge clk);
+      end
+      quiet(12);
+      compare("closed loop");
+      todo = obs_rtq;
+      clear_results();
+
+      // resends reach the receiver
+      foreach (todo[i]) begin
+        send(q, todo[i].psn, msn_of[todo[i].psn], OP_WRITE, last_of[todo[i].psn], 1);
+        if (msgs >= 60 || $urandom_range(0, 9) != 0) got[todo[i].psn] = 1;
+      end
+
+      // receiver state, and an ACK that may be lost
+      while (got.exists(cum)) cum++;
+      s = '0;
+      for (int i = 1; i < 256; i++) s[i] = got.exists(cum + 24'(i));
+      if (msgs >= 60 || $urandom_range(0, 4) != 0) begin
+        logic [23:0] retired;
+        retired = 0;
+        for (logic [23:0] p = first; p != cum; p++) begin
+          if (last_of[p]) retired++;
+        end
+        ack(q, cum, retired, s);
+      end
+      quiet(12);
+    end
+    compare("closed loop");
+    clear_results();
+    if (m_head[q] != 24'(msgs)) begin
+      fail($sformatf("closed loop acknowledged %0d of %0d messages", m_head[q], msgs));
+    end
+    $display("%0t: closed loop, %0d messages, %0d packets lost", $time, msgs, lost);
+    bp = 0;
+    close_qp(q);
+  endtask
+
+  task automatic test_reset();
+    // traffic, then a reset in the middle of it
+    open_qp(5, 24'd1, 2);
+    for (int i = 0; i < 6; i++) send(5, m_next[5], 0, OP_WRITE, i == 5);
+    idle(3 * US);
+    ack(5, 3, 0, 256'h30);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    model_reset();
+    clear_results();
+    for (int i = 0; i < 64; i++) begin
+      exp_cnt[i] = 0;
+      obs_cnt[i] = 0;
+    end
+    rst_n = 1'b1;
+    // first cycle after reset: a sent event and a command wait for the sweep
+    sent.valid = 1'b1;
+    sent.data = '{
+        qpn: 12'd5,
+        gen: 8'd3,
+        psn: 24'd7,
+        msn: 24'd0,
+        opcode: OP_WRITE,
+        last: 1'b1,
+        resend: 1'b0,
+        read_resp: 1'b0,
+        cnt_idx: '0
+    };
+    cmd.valid = 1'b1;
+    cmd.cmd = '0;
+    cmd.cmd.op = CMD_NOP;
+    #1;
+    if (sent.ready || cmd.ready) fail("transfer accepted in the first cycle after reset");
+    while (!(sent.ready || cmd.ready)) begin
+      if (!verdict.hold) fail("verdict hold low during the sweep");
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    cmd.valid = 1'b0;
+    #1;
+    while (!sent.ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    sent.valid = 1'b0;
+    checkpoint("reset in mid-traffic");
+    // the unit works again from a clean state
+    open_qp(5, 24'd1, 1000);
+    send_message(5, 3);
+    ack(5, 2, 0, 256'h2);
+    ack(5, 4, 1);
+    checkpoint("after reset");
+  endtask
+
+  // MAIN
+  initial begin
+    cfg = '0;
+    cfg.us_cycles = 10'(US);
+    base_cfg = '0;
+    base_cfg.path_mask = 32'h1;
+    base_cfg.timeout_us = 10'd1000;
+    cmd.valid = 1'b0;
+    cmd.cmd = '0;
+    sent.valid = 1'b0;
+    sent.data = '0;
+    verdict.valid = 1'b0;
+    verdict.data = '0;
+    bp = 0;
+    timing_check = 0;
+    for (int i = 0; i < 64; i++) begin
+      exp_cnt[i] = 0;
+      obs_cnt[i] = 0;
+    end
+    model_reset();
+    do_reset();
+
+    test_messages();
+    test_sack();
+    test_pool();
+    test_wrap();
+    test_timeouts();
+    test_credit();
+    test_race();
+    test_nacks();
+    test_burst();
+    test_loop();
+    test_reset();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,114 @@
+// Internal types of the retransmission tracker.
+package jsl_retx_pkg;
+  import jsl_pkg::*;
+
+  localparam int SLOT_IDX_W = 10;  // timer wheel slot index
+  localparam int TIMEOUT_W = 10;  // microseconds
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_MAX = 10'd1000;
+  localparam int OFFSET_W = 8;  // PSN offset inside the send window
+  localparam int COUNT_W = 9;  // PSNs in one run, 1 to 256
+
+  // ACK verdict as kept in the input queue
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    logic [GEN_W-1:0]  gen;
+    logic [PSN_W-1:0]  ack_psn;
+    logic [MSN_W-1:0]  credit;
+    nack_e             nack;
+    logic [PSN_W-1:0]  nack_psn;
+    logic              ecn_echo;
+    logic [PATH_W-1:0] ecn_path;
+    logic              sack_present;
+    logic [WIN-1:0]    sack;
+  } ack_item_t;
+
+  // command fields the window uses
+  typedef struct packed {
+    cmd_op_e               op;
+    logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;
+    qp_state_e             state;
+    logic [WIRE_QPN_W-1:0] rqpn;
+    logic [GEN_W-1:0]      rgen;
+    logic [PEER_W-1:0]     peer;
+    logic [7:0]            gap;
+    logic [TIMEOUT_W-1:0]  timeout;
+    logic [PATH_NUM-1:0]   path_mask;
+    logic [PSN_W-1:0]      send_psn;
+  } cmd_fields_t;
+
+  // resend request from the window to the retransmit queue
+  typedef enum logic [1:0] {
+    RS_LOSS    = 2'd0,  // holes declared lost by SACK
+    RS_TIMEOUT = 2'd1,  // every unacknowledged PSN after a timeout
+    RS_NACK    = 2'd2   // PSN named by a resource or RNR NACK
+  } resend_kind_e;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]    qpn;
+    logic [GEN_W-1:0]    gen;
+    logic [PSN_W-1:0]    base;
+    logic [WIN-1:0]      sacked;  // bit i is PSN base + i
+    logic [OFFSET_W-1:0] low;     // first offset to resend
+    logic [OFFSET_W-1:0] high;    // last offset to resend
+    resend_kind_e        kind;
+  } resend_t;
+
+  // message acknowledgments of one operation: count from msn with status,
+  // then optionally one more message with its own status
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [GEN_W-1:0] gen;
+    logic [MSN_W-1:0] msn;
+    logic [3:0]       count;
+    status_e          status;
+    logic             extra;
+    logic [MSN_W-1:0] extra_msn;
+    status_e          extra_status;
+  } ack_batch_t;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]      qpn;
+    logic                  arm;
+    logic [SLOT_IDX_W-1:0] slot;
+  } relink_t;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]      qpn;
+    logic [SLOT_IDX_W-1:0] slot;
+  } expiry_t;
+
+  // per-QP send window record
+  typedef struct packed {
+    qp_state_e             state;
+    logic [GEN_W-1:0]      gen;
+    logic [PSN_W-1:0]      una;
+    logic [PSN_W-1:0]      next;
+    logic [PSN_W-1:0]      cursor;        // holes below are queued
+    logic [2:0]            retries;
+    logic [TIMEOUT_W-1:0]  timeout;       // current, microseconds
+    logic [TIMEOUT_W-1:0]  base_timeout;
+    logic [MSN_W-1:0]      credit;        // peer MSN credit
+    logic [MSN_W-1:0]      head;          // oldest unacknowledged message
+    logic [MSN_W-1:0]      top;           // highest MSN sent plus one
+    logic [7:0]            gap;           // reorder gap
+    logic [PATH_W-1:0]     path;          // lowest enabled path
+    logic                  board_valid;
+    logic [BMP_IDX_W-1:0]  board;
+    logic                  pend;          // resend pend_psn at the next expiry
+    logic [PSN_W-1:0]      pend_psn;
+    logic                  armed;
+    logic [SLOT_IDX_W-1:0] slot;
+    logic [WIRE_QPN_W-1:0] rqpn;
+    logic [GEN_W-1:0]      rgen;
+    logic [PEER_W-1:0]     peer;
+  } window_t;
+
+  typedef struct packed {
+    logic             known;
+    logic [PSN_W-1:0] last;
+  } msg_last_t;
+
+  typedef msg_last_t [MSG_WIN-1:0] msg_row_t;
+
+endpackage
