@@ -6,7 +6,9 @@ module jsl_path_sel
 ) (
     input logic                clk,
     input logic                rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the probe and strike fields are read
     input cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit      cmd,
           jsl_lookup_if.server path,       // path_req_t, path_rsp_t
           jsl_stream_if.dst    loss,       // loss_t
@@ -14,4 +16,579 @@ module jsl_path_sel
           jsl_stream_if.src    probe_pkt,  // tx_pkt_t
           jsl_stream_if.src    rate        // rate_t
 );
+
+  localparam int QW = $clog2(QPS);
+  localparam int VQ_DEPTH = 32;
+  localparam int PROBE_DEPTH = 8;
+
+  typedef logic [PATH_NUM-1:0][PATH_W-1:0] path_list_t;
+
+  // usable paths in index order, shared by lookups and loss charging
+  typedef struct packed {
+    logic [PATH_W:0] count;
+    path_list_t      list;
+  } spread_t;
+
+  typedef struct packed {
+    qp_state_e                state;
+    logic [GEN_W-1:0]         gen;
+    logic [PEER_W-1:0]        peer;
+    logic [WIRE_QPN_W-1:0]    rqpn;
+    logic [GEN_W-1:0]         rgen;
+    logic [PATH_NUM-1:0]      enabled;
+    logic [PATH_NUM-1:0]      excluded;
+    logic [PATH_NUM-1:0][3:0] strikes;
+    logic [PATH_W-1:0]        probe_ptr;
+    spread_t                  spread;
+  } qp_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_CMD,
+    OP_LOSS,
+    OP_REINSTATE,
+    OP_SCAN,
+    OP_SWEEP
+  } op_e;
+
+  typedef struct packed {
+    op_e               kind;
+    logic [QW-1:0]     qpn;
+    logic [GEN_W-1:0]  gen;
+    logic [PSN_W-1:0]  psn;
+    logic [PATH_W-1:0] path;
+    rate_kind_e        rate_kind;
+  } op_t;
+
+  typedef struct packed {
+    op_e           kind;
+    logic [QW-1:0] qpn;
+    rate_kind_e    rate_kind;
+  } late_op_t;
+
+  typedef struct packed {
+    opcode_e               opcode;
+    logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;
+    logic [PATH_W-1:0]     path;
+    logic [PEER_W-1:0]     peer;
+    logic [WIRE_QPN_W-1:0] rqpn;
+    logic [GEN_W-1:0]      rgen;
+  } vd_t;
+
+  // PATH FUNCTION
+  function automatic logic [PATH_W-1:0] qpn_hash(logic [QPN_W-1:0] qpn);
+    return qpn[4:0] ^ qpn[9:5] ^ {qpn[11:10], qpn[2:0]};
+  endfunction
+
+  function automatic logic [PATH_W-1:0] psn_key(logic [PSN_W-1:0] psn, logic [QPN_W-1:0] qpn);
+    logic [PATH_W-1:0] reversed;
+    for (int i = 0; i < PATH_W; i++) begin
+      reversed[i] = psn[PATH_W-1-i];
+    end
+    return reversed ^ qpn_hash(qpn);
+  endfunction
+
+  // Scales the 5-bit key by the path count, so a full run of 32 PSNs puts
+  // either floor or ceil of 32/count packets on every usable path.
+  function automatic logic [PATH_W-1:0] pick(logic [PATH_W-1:0] key, spread_t spread, logic resend);
+    logic [PATH_W:0] rank;
+    rank = (PATH_W + 1)'(({{(PATH_W + 1) {1'b0}}, key} * {{PATH_W{1'b0}}, spread.count}) >> PATH_W);
+    if (resend) begin
+      rank = (rank + 1'b1 >= spread.count) ? '0 : rank + 1'b1;
+    end
+    return spread.list[rank[PATH_W-1:0]];
+  endfunction
+
+  function automatic logic [PATH_NUM-1:0] usable_of(logic [PATH_NUM-1:0] enabled,
+                                                    logic [PATH_NUM-1:0] excluded);
+    return ((enabled & ~excluded) != '0) ? (enabled & ~excluded) : enabled;
+  endfunction
+
+  // RESET SWEEP
+  logic          sweeping;
+  logic [QW-1:0] sweep_qpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping  <= 1'b1;
+      sweep_qpn <= '0;
+    end else if (sweeping) begin
+      sweep_qpn <= sweep_qpn + 1'b1;
+      if (sweep_qpn == QW'(QPS - 1)) begin
+        sweeping <= 1'b0;
+      end
+    end
+  end
+
+  // VERDICT QUEUE
+  logic                          vq_push;
+  logic                          vq_pop;
+  logic                          vq_valid;
+  logic                          vq_room;
+  vd_t                           vq_in;
+  vd_t                           vq_head;
+  logic [$clog2(VQ_DEPTH+1)-1:0] vq_count;
+
+  assign vq_push = verdict.valid && verdict.data.kind == CTX_PKT &&
+      verdict.data.decision == VD_ACCEPT &&
+      (verdict.data.desc.th.opcode == OP_PROBE || verdict.data.desc.th.opcode == OP_PROBE_REPLY);
+  assign vq_in = '{
+          opcode: verdict.data.desc.th.opcode,
+          qpn: verdict.data.qpn,
+          gen: verdict.data.gen,
+          path: verdict.data.desc.th.path,
+          peer: verdict.data.peer,
+          rqpn: verdict.data.rqpn,
+          rgen: verdict.data.rgen
+      };
+
+  jsl_fifo #(
+      .T    (vd_t),
+      .DEPTH(VQ_DEPTH)
+  ) u_vq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(vq_push && vq_room),
+      .push_ready(vq_room),
+      .push_data (vq_in),
+      .pop_valid (vq_valid),
+      .pop_ready (vq_pop),
+      .pop_data  (vq_head),
+      .count     (vq_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict.hold <= 1'b1;
+    end else begin
+      verdict.hold <= sweeping || (VQ_DEPTH - int'(vq_count) < VERDICT_SLACK + 2);
+    end
+  end
+
+  // PROBE TIMER
+  logic [   9:0] us_count;
+  logic [  15:0] probe_count;
+  logic          scan_active;
+  logic [QW-1:0] scan_qpn;
+  logic          scan_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      us_count    <= '0;
+      probe_count <= '0;
+      scan_active <= 1'b0;
+      scan_qpn    <= '0;
+    end else begin
+      if (us_count + 1'b1 >= cfg.us_cycles) begin
+        us_count <= '0;
+        if (probe_count + 1'b1 >= cfg.probe_us) begin
+          probe_count <= '0;
+          if (!sweeping && cfg.enable) begin
+            scan_active <= 1'b1;
+          end
+        end else begin
+          probe_count <= probe_count + 1'b1;
+        end
+      end else begin
+        us_count <= us_count + 1'b1;
+      end
+      if (scan_issue) begin
+        scan_qpn <= scan_qpn + 1'b1;
+        if (scan_qpn == QW'(QPS - 1)) begin
+          scan_active <= 1'b0;
+          scan_qpn    <= '0;
+        end
+      end
+    end
+  end
+
+  // PIPELINE REGISTERS
+  op_t                                             op_m;
+  late_op_t                                        op_p;
+  late_op_t                                        op_w;
+  qp_t                                             qp_p;
+  qp_t                                             qp_w;
+  logic      [             PATH_NUM-1:0][PATH_W:0] prefix_w;
+  logic      [             PATH_NUM-1:0]           usable_w;
+  logic                                            probe_p;
+  logic                                            probe_w;
+  logic      [               PATH_W-1:0]           probe_path_p;
+  logic      [               PATH_W-1:0]           probe_path_w;
+  logic                                            rate_p;
+  logic                                            rate_w;
+  logic      [               PATH_W-1:0]           rate_path_p;
+  logic      [               PATH_W-1:0]           rate_path_w;
+  logic                                            cmd_busy;
+  cmd_op_e                                         cmd_op_q;
+  logic      [                GEN_W-1:0]           cmd_gen_q;
+  qp_state_e                                       cmd_state_q;
+  logic      [               PEER_W-1:0]           cmd_peer_q;
+  logic      [           WIRE_QPN_W-1:0]           cmd_rqpn_q;
+  logic      [                GEN_W-1:0]           cmd_rgen_q;
+  logic      [             PATH_NUM-1:0]           cmd_mask_q;
+
+  // ISSUE
+  logic                                            busy_qpn;
+  logic      [$clog2(PROBE_DEPTH+1)-1:0]           probe_count_q;
+  logic                                            probe_room;
+  logic                                            reply_now;
+  op_t                                             op_next;
+  logic                                            cmd_take;
+  logic                                            loss_take;
+  logic                                            vq_op_take;
+
+  logic                                            in_flight_m;
+  logic                                            in_flight_p;
+  logic                                            in_flight_w;
+
+  function automatic logic in_flight(logic [QW-1:0] qpn);
+    return (in_flight_m && op_m.qpn == qpn) || (in_flight_p && op_p.qpn == qpn) ||
+        (in_flight_w && op_w.qpn == qpn);
+  endfunction
+
+  assign in_flight_m = op_m.kind != OP_NONE;
+  assign in_flight_p = op_p.kind != OP_NONE;
+  assign in_flight_w = op_w.kind != OP_NONE;
+
+  assign probe_room  = int'(probe_count_q) + 5 <= PROBE_DEPTH;
+
+  always_comb begin
+    op_next    = '0;
+    cmd_take   = 1'b0;
+    loss_take  = 1'b0;
+    vq_op_take = 1'b0;
+    reply_now  = 1'b0;
+    scan_issue = 1'b0;
+    busy_qpn   = 1'b0;
+
+    if (sweeping) begin
+      op_next.kind = OP_SWEEP;
+      op_next.qpn  = sweep_qpn;
+    end else if (cmd.valid && !cmd_busy) begin
+      busy_qpn = in_flight(cmd.cmd.qpn[QW-1:0]);
+      if (!busy_qpn) begin
+        op_next.kind = OP_CMD;
+        op_next.qpn  = cmd.cmd.qpn[QW-1:0];
+        cmd_take     = 1'b1;
+      end
+    end else if (loss.valid) begin
+      busy_qpn = in_flight(loss.data.qpn[QW-1:0]);
+      if (!busy_qpn) begin
+        op_next.kind      = OP_LOSS;
+        op_next.qpn       = loss.data.qpn[QW-1:0];
+        op_next.psn       = loss.data.psn;
+        op_next.path      = loss.data.path;
+        op_next.rate_kind = loss.data.kind;
+        loss_take         = 1'b1;
+      end
+    end else if (vq_valid && vq_head.opcode == OP_PROBE_REPLY) begin
+      busy_qpn = in_flight(vq_head.qpn[QW-1:0]);
+      if (!busy_qpn) begin
+        op_next.kind = OP_REINSTATE;
+        op_next.qpn  = vq_head.qpn[QW-1:0];
+        op_next.gen  = vq_head.gen;
+        op_next.path = vq_head.path;
+        vq_op_take   = 1'b1;
+      end
+    end else if (scan_active && probe_room) begin
+      busy_qpn = in_flight(scan_qpn);
+      if (!busy_qpn) begin
+        op_next.kind = OP_SCAN;
+        op_next.qpn  = scan_qpn;
+        scan_issue   = 1'b1;
+      end
+    end
+
+    // Replies need no state, so they take the probe queue whenever the
+    // write stage leaves it free.
+    if (vq_valid && vq_head.opcode == OP_PROBE && !probe_w && probe_room) begin
+      reply_now = 1'b1;
+    end
+  end
+
+  assign cmd.ready = cmd_take;
+  assign loss.ready = loss_take;
+  assign vq_pop = vq_op_take || reply_now;
+
+  // STATE RAMS
+  qp_t     qp_rdata;
+  spread_t lookup_rdata;
+  logic    qp_we;
+  qp_t     qp_wdata;
+  spread_t spread_wdata;
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(qp_t))
+  ) u_qp_ram (
+      .clk  (clk),
+      .re   (op_next.kind != OP_NONE),
+      .raddr(op_next.qpn),
+      .rdata(qp_rdata),
+      .we   (qp_we),
+      .waddr(op_w.qpn),
+      .wdata(qp_wdata)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(spread_t))
+  ) u_lookup_ram (
+      .clk  (clk),
+      .re   (path.req_valid),
+      .raddr(path.req.qpn[QW-1:0]),
+      .rdata(lookup_rdata),
+      .we   (qp_we),
+      .waddr(op_w.qpn),
+      .wdata(spread_wdata)
+  );
+
+  // LOOKUP
+  logic              look_valid;
+  logic [PATH_W-1:0] look_key;
+  logic              look_resend;
+  logic [ QPN_W-1:0] look_qpn;
+  logic [PATH_W-1:0] look_path;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid     <= 1'b0;
+      path.rsp_valid <= 1'b0;
+    end else begin
+      look_valid     <= path.req_valid;
+      path.rsp_valid <= look_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    look_key    <= psn_key(path.req.psn, path.req.qpn);
+    look_resend <= path.req.resend;
+    look_qpn    <= path.req.qpn;
+  end
+
+  assign look_path = pick(look_key, lookup_rdata, look_resend);
+
+  always_ff @(posedge clk) begin
+    path.rsp.path      <= look_path;
+    path.rsp.udp_sport <= sport_of(look_path, look_qpn);
+  end
+
+  // MODIFY STAGE
+  qp_t                 qp_new;
+  logic [  PATH_W-1:0] charged_path;
+  logic                probe_hit;
+  logic [  PATH_W-1:0] probe_path;
+  logic [PATH_NUM-1:0] rotated;
+  logic [  PATH_W-1:0] rot_index;
+
+  always_comb begin
+    qp_new       = qp_rdata;
+    charged_path = op_m.path;
+    probe_hit    = 1'b0;
+    probe_path   = '0;
+    rotated      = '0;
+    rot_index    = '0;
+
+    case (op_m.kind)
+      OP_SWEEP: begin
+        qp_new = '0;
+      end
+      OP_CMD: begin
+        case (cmd_op_q)
+          CMD_QP_CREATE, CMD_QP_MODIFY: begin
+            qp_new.state    = (cmd_op_q == CMD_QP_CREATE) ? QPS_RESET : cmd_state_q;
+            qp_new.gen      = cmd_gen_q;
+            qp_new.peer     = cmd_peer_q;
+            qp_new.rqpn     = cmd_rqpn_q;
+            qp_new.rgen     = cmd_rgen_q;
+            qp_new.enabled  = cmd_mask_q;
+            qp_new.excluded = '0;
+            qp_new.strikes  = '0;
+          end
+          CMD_QP_ATTR: begin
+            qp_new.enabled = cmd_mask_q;
+          end
+          CMD_QP_ERROR: begin
+            qp_new.state = QPS_ERROR;
+          end
+          CMD_QP_DESTROY: begin
+            qp_new.state = QPS_NONE;
+            qp_new.gen   = cmd_gen_q;
+          end
+          default: ;
+        endcase
+      end
+      OP_LOSS: begin
+        if (op_m.rate_kind != RATE_ECN) begin
+          charged_path = pick(psn_key(op_m.psn, QPN_W'(op_m.qpn)), qp_rdata.spread, 1'b0);
+        end
+        if (qp_rdata.strikes[charged_path] != 4'hf) begin
+          qp_new.strikes[charged_path] = qp_rdata.strikes[charged_path] + 1'b1;
+        end
+        if (qp_new.strikes[charged_path] >= cfg.strike_limit) begin
+          qp_new.excluded[charged_path] = 1'b1;
+        end
+      end
+      OP_REINSTATE: begin
+        if (qp_rdata.gen == op_m.gen) begin
+          qp_new.excluded[op_m.path] = 1'b0;
+          qp_new.strikes[op_m.path]  = '0;
+        end
+      end
+      OP_SCAN: begin
+        // next excluded path after the last one probed
+        rotated = (qp_rdata.excluded >> (qp_rdata.probe_ptr + 1'b1)) |
+            (qp_rdata.excluded << (PATH_NUM - 1 - int'(qp_rdata.probe_ptr)));
+        for (int i = PATH_NUM - 1; i >= 0; i--) begin
+          if (rotated[i]) begin
+            rot_index = PATH_W'(i);
+          end
+        end
+        if (qp_rdata.state == QPS_RTS && qp_rdata.excluded != '0) begin
+          probe_hit        = 1'b1;
+          probe_path       = qp_rdata.probe_ptr + 1'b1 + rot_index;
+          qp_new.probe_ptr = probe_path;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // PREFIX AND WRITE STAGES
+  logic [PATH_NUM-1:0] usable_p;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_m.kind <= OP_NONE;
+      op_p.kind <= OP_NONE;
+      op_w.kind <= OP_NONE;
+      probe_p   <= 1'b0;
+      probe_w   <= 1'b0;
+      rate_p    <= 1'b0;
+      rate_w    <= 1'b0;
+      cmd_busy  <= 1'b0;
+    end else begin
+      op_m    <= op_next;
+      op_p    <= '{kind: op_m.kind, qpn: op_m.qpn, rate_kind: op_m.rate_kind};
+      op_w    <= op_p;
+      probe_p <= probe_hit;
+      probe_w <= probe_p;
+      rate_p  <= op_m.kind == OP_LOSS;
+      rate_w  <= rate_p;
+      if (cmd_take) begin
+        cmd_busy <= 1'b1;
+      end else if (op_w.kind == OP_CMD) begin
+        cmd_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      cmd_op_q <= cmd.cmd.op;
+      cmd_gen_q <= cmd.cmd.gen;
+      cmd_state_q <= cmd.cmd.cfg.state;
+      cmd_peer_q <= cmd.cmd.cfg.peer;
+      cmd_rqpn_q <= cmd.cmd.cfg.rqpn;
+      cmd_rgen_q <= cmd.cmd.cfg.rgen;
+      cmd_mask_q <= cmd.cmd.cfg.path_mask;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qp_p         <= qp_new;
+    probe_path_p <= probe_path;
+    probe_path_w <= probe_path_p;
+    rate_path_p  <= charged_path;
+    rate_path_w  <= rate_path_p;
+    qp_w         <= qp_p;
+    usable_w     <= usable_p;
+    for (int i = 0; i < PATH_NUM; i++) begin
+      prefix_w[i] <= (PATH_W + 1)'($countones(usable_p & ((PATH_NUM'(1) << i) - 1'b1)));
+    end
+  end
+
+  assign usable_p = usable_of(qp_p.enabled, qp_p.excluded);
+
+  // compact the usable mask into an ordered list
+  always_comb begin
+    spread_wdata.count = (usable_w != '0) ? prefix_w[PATH_NUM-1] + (PATH_W + 1)'(usable_w[PATH_NUM-1]) :
+        (PATH_W + 1)'(1);
+    spread_wdata.list = '0;
+    for (int i = 0; i < PATH_NUM; i++) begin
+      if (usable_w[i]) begin
+        spread_wdata.list[prefix_w[i][PATH_W-1:0]] = PATH_W'(i);
+      end
+    end
+    qp_wdata        = qp_w;
+    qp_wdata.spread = spread_wdata;
+  end
+
+  assign qp_we = op_w.kind != OP_NONE && op_w.kind != OP_SCAN || (op_w.kind == OP_SCAN && probe_w);
+  assign cmd.done = op_w.kind == OP_CMD;
+
+  // PROBES
+  tx_pkt_t probe_in;
+  logic    probe_push;
+  logic    probe_space;
+
+  always_comb begin
+    probe_in   = '0;
+    probe_push = 1'b0;
+    if (probe_w) begin
+      probe_push         = 1'b1;
+      probe_in.th.opcode = OP_PROBE;
+      probe_in.th.path   = probe_path_w;
+      probe_in.th.dqpn   = qp_w.rqpn;
+      probe_in.th.dgen   = qp_w.rgen;
+      probe_in.peer      = qp_w.peer;
+      probe_in.udp_sport = sport_of(probe_path_w, QPN_W'(op_w.qpn));
+    end else if (reply_now) begin
+      probe_push         = 1'b1;
+      probe_in.th.opcode = OP_PROBE_REPLY;
+      probe_in.th.path   = vq_head.path;
+      probe_in.th.dqpn   = vq_head.rqpn;
+      probe_in.th.dgen   = vq_head.rgen;
+      probe_in.peer      = vq_head.peer;
+      probe_in.udp_sport = sport_of(vq_head.path, vq_head.qpn);
+    end
+  end
+
+  jsl_fifo #(
+      .T    (tx_pkt_t),
+      .DEPTH(PROBE_DEPTH)
+  ) u_probe_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(probe_push && probe_space),
+      .push_ready(probe_space),
+      .push_data (probe_in),
+      .pop_valid (probe_pkt.valid),
+      .pop_ready (probe_pkt.ready),
+      .pop_data  (probe_pkt.data),
+      .count     (probe_count_q)
+  );
+
+  // RATE HOOK
+  // A loss event is forwarded only when the output register is free, and is
+  // dropped otherwise, so a slow rate hook never stalls the loss stream.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rate.valid <= 1'b0;
+    end else if (rate_w && (!rate.valid || rate.ready)) begin
+      rate.valid <= 1'b1;
+    end else if (rate.ready) begin
+      rate.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rate_w && (!rate.valid || rate.ready)) begin
+      rate.data.qpn  <= QPN_W'(op_w.qpn);
+      rate.data.path <= rate_path_w;
+      rate.data.kind <= op_w.rate_kind;
+    end
+  end
+
 endmodule

@@ -8,7 +8,9 @@ module jsl_tx_sched
 ) (
     input logic                clk,
     input logic                rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the steering bit is read
     input cfg_t                cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit      cmd,
           jsl_stream_if.dst    sq_db,                      // sq_db_t
           jsl_axi_rd_if.client wqe_rd       [HOST_PORTS],
@@ -30,4 +32,183 @@ module jsl_tx_sched
           jsl_stream_if.src    op_job,                     // ctx_op_t
           jsl_event_if.src     qp_err                      // qp_err_t
 );
+
+  import jsl_tx_sched_pkg::*;
+
+  localparam int QW = $clog2(QPS);
+  localparam int CHUNKS = CHUNK_NUM;
+
+  // ENGINE
+  logic                jobs_ready;
+  logic                pkt_ready;
+  logic                pop_valid;
+  logic       [QW-1:0] pop_qpn;
+  logic                pop_ready;
+  logic                requeue;
+  logic       [QW-1:0] requeue_qpn;
+  logic                ack_wake;
+  logic       [QW-1:0] ack_wake_qpn;
+  logic                run_valid;
+  job_run_t            run;
+  logic                run_ready;
+  logic                free_valid;
+  job_free_t           free;
+  logic                free_room;
+  logic                pkt_valid;
+  pkt_job_t            pkt;
+  logic                pkt_room;
+  logic                fetch_valid;
+  fetch_req_t          fetch;
+  logic                fetch_room;
+  logic                done_valid;
+  logic                done_ready;
+  logic       [QW-1:0] done_qpn;
+  logic                wqe_wr_valid;
+  wqe_wr_t             wqe_wr;
+
+  jsl_tx_sched_engine #(
+      .QPS   (QPS),
+      .CHUNKS(CHUNKS)
+  ) u_engine (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd           (cmd),
+      .sq_db         (sq_db),
+      .tx_retire     (tx_retire),
+      .rtq           (rtq),
+      .ackinfo       (ackinfo),
+      .tx_chunk      (tx_chunk),
+      .tx_chunk_free (tx_chunk_free),
+      .units_ready   (jobs_ready && pkt_ready),
+      .pop_valid     (pop_valid),
+      .pop_qpn       (pop_qpn),
+      .pop_ready     (pop_ready),
+      .requeue       (requeue),
+      .requeue_qpn   (requeue_qpn),
+      .ack_wake      (ack_wake),
+      .ack_wake_qpn  (ack_wake_qpn),
+      .run_valid     (run_valid),
+      .run           (run),
+      .run_ready     (run_ready),
+      .free_valid    (free_valid),
+      .free          (free),
+      .free_room     (free_room),
+      .pkt_valid     (pkt_valid),
+      .pkt           (pkt),
+      .pkt_room      (pkt_room),
+      .fetch_valid   (fetch_valid),
+      .fetch         (fetch),
+      .fetch_room    (fetch_room),
+      .fetch_done    (done_valid && done_ready),
+      .fetch_done_qpn(done_qpn),
+      .lane_wr_valid (wqe_wr_valid),
+      .lane_wr_idx   (wqe_wr.cnt_idx),
+      .lane_wr       (wqe_wr.lane)
+  );
+
+  // READY QUEUE
+  jsl_tx_sched_rdyq #(
+      .QPS(QPS)
+  ) u_rdyq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .requeue         (requeue),
+      .requeue_qpn     (requeue_qpn),
+      .ack_wake        (ack_wake),
+      .ack_wake_qpn    (ack_wake_qpn),
+      .fetch_wake      (done_valid),
+      .fetch_wake_ready(done_ready),
+      .fetch_wake_qpn  (done_qpn),
+      .pop_valid       (pop_valid),
+      .pop_ready       (pop_ready),
+      .pop_qpn         (pop_qpn)
+  );
+
+  // WQE FETCH
+  logic    fetch_err_valid;
+  qp_err_t fetch_err;
+
+  jsl_tx_sched_fetch #(
+      .QPS(QPS)
+  ) u_fetch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .steer_bit   (cfg.steer_bit),
+      .req_valid   (fetch_valid),
+      .req         (fetch),
+      .req_room    (fetch_room),
+      .wqe_rd      (wqe_rd),
+      .wqe_wr_valid(wqe_wr_valid),
+      .wqe_wr      (wqe_wr),
+      .msgopen     (msgopen),
+      .rdtab_wr    (rdtab_wr),
+      .done_valid  (done_valid),
+      .done_qpn    (done_qpn),
+      .done_ready  (done_ready),
+      .err_valid   (fetch_err_valid),
+      .err         (fetch_err)
+  );
+
+  // READ JOBS
+  logic                          rec_re;
+  logic     [$clog2(RDJOBS)-1:0] rec_raddr;
+  job_rec_t                      rec_rdata;
+
+  jsl_tx_sched_jobs #(
+      .RDJOBS(RDJOBS)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rdjob     (rdjob),
+      .verdict   (verdict),
+      .op_job    (op_job),
+      .init_done (jobs_ready),
+      .run_valid (run_valid),
+      .run       (run),
+      .run_ready (run_ready),
+      .free_valid(free_valid),
+      .free      (free),
+      .free_room (free_room),
+      .rec_re    (rec_re),
+      .rec_raddr (rec_raddr),
+      .rec_rdata (rec_rdata)
+  );
+
+  // PACKETS
+  logic    pkt_err_valid;
+  qp_err_t pkt_err;
+
+  jsl_tx_sched_pkt #(
+      .SLOTS (SLOTS),
+      .CHUNKS(CHUNKS),
+      .RDJOBS(RDJOBS)
+  ) u_pkt (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .steer_bit   (cfg.steer_bit),
+      .init_done   (pkt_ready),
+      .job_valid   (pkt_valid),
+      .job         (pkt),
+      .job_room    (pkt_room),
+      .path        (path),
+      .wqe_wr_valid(wqe_wr_valid),
+      .wqe_wr_idx  (wqe_wr.cnt_idx),
+      .wqe_wr      (wqe_wr.wqe),
+      .rec_re      (rec_re),
+      .rec_raddr   (rec_raddr),
+      .rec_rdata   (rec_rdata),
+      .pay_rd      (pay_rd),
+      .txbuf_rd    (txbuf_rd),
+      .txbuf_free  (txbuf_free),
+      .tx_pkt      (tx_pkt),
+      .sent        (sent),
+      .err_valid   (pkt_err_valid),
+      .err         (pkt_err),
+      .err_ready   (!fetch_err_valid)
+  );
+
+  // ERROR EVENTS
+  assign qp_err.valid = fetch_err_valid || pkt_err_valid;
+  assign qp_err.data  = fetch_err_valid ? fetch_err : pkt_err;
+
 endmodule

@@ -1,0 +1,436 @@
+// Unit testbench of the path selector.
+module tb_path_sel;
+  import jsl_pkg::*;
+
+  localparam int QPS = 64;
+  localparam int STRIKES = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  int   errors = 0;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  jsl_cmd_if cmd ();
+  jsl_lookup_if #(
+      .REQ_T(path_req_t),
+      .RSP_T(path_rsp_t)
+  ) path ();
+  jsl_stream_if #(.T(loss_t)) loss ();
+  jsl_bcast_if #(.T(verdict_t)) verdict ();
+  jsl_stream_if #(.T(tx_pkt_t)) probe_pkt ();
+  jsl_stream_if #(.T(rate_t)) rate ();
+
+  jsl_path_sel #(
+      .QPS(QPS)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .cmd      (cmd),
+      .path     (path),
+      .loss     (loss),
+      .verdict  (verdict),
+      .probe_pkt(probe_pkt),
+      .rate     (rate)
+  );
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 200000) begin
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  // MODEL
+  logic [PATH_NUM-1:0] model_enabled [QPS];
+  logic [PATH_NUM-1:0] model_excluded[QPS];
+
+  function automatic logic [PATH_NUM-1:0] model_usable(int qpn);
+    logic [PATH_NUM-1:0] usable = model_enabled[qpn] & ~model_excluded[qpn];
+    return (usable != 0) ? usable : model_enabled[qpn];
+  endfunction
+
+  // position of a path among the usable ones
+  function automatic int rank_of(logic [PATH_NUM-1:0] mask, int p);
+    int rank = 0;
+    for (int i = 0; i < p; i++) begin
+      rank += int'(mask[i]);
+    end
+    return rank;
+  endfunction
+
+  function automatic int nth_path(logic [PATH_NUM-1:0] mask, int n);
+    for (int i = 0; i < PATH_NUM; i++) begin
+      if (mask[i]) begin
+        if (n == 0) return i;
+        n--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // LOOKUP CHECKER
+  typedef struct {
+    int qpn;
+    int psn;
+    bit resend;
+    int at;
+  } look_t;
+  look_t pending[$];
+  int    answers[$];
+
+  always @(posedge clk) begin
+    if (rst_n && path.rsp_valid) begin
+      if (pending.size() == 0) begin
+        fail("lookup answer without request");
+      end else begin
+        look_t l;
+        l = pending.pop_front();
+        if (cycle - l.at != PATH_LAT) begin
+          fail($sformatf("lookup latency %0d", cycle - l.at));
+        end
+        if (path.rsp.udp_sport != sport_of(path.rsp.path, QPN_W'(l.qpn))) begin
+          fail("udp_sport is not sport_of(path, qpn)");
+        end
+        answers.push_back(int'(path.rsp.path));
+      end
+    end
+    if (rst_n && path.req_valid) begin
+      pending.push_back('{int'(path.req.qpn), int'(path.req.psn), path.req.resend, cycle});
+    end
+  end
+
+  path_req_t req_q[$];
+
+  always @(posedge clk) begin
+    if (req_q.size() != 0) begin
+      path.req_valid <= 1'b1;
+      path.req <= req_q.pop_front();
+    end else begin
+      path.req_valid <= 1'b0;
+    end
+  end
+
+  task automatic lookup(int qpn, int psn, bit resend);
+    req_q.push_back('{QPN_W'(qpn), PSN_W'(psn), resend});
+    @(posedge clk);
+  endtask
+
+  // Every usable path gets floor or ceil of 32/n over 32 consecutive PSNs.
+  task automatic check_spread(int qpn, int first_psn);
+    logic [PATH_NUM-1:0] usable = model_usable(qpn);
+    int n = $countones(usable);
+    int hits[PATH_NUM];
+    int normal[$];
+    answers.delete();
+    for (int i = 0; i < 32; i++) begin
+      lookup(qpn, first_psn + i, 1'b0);
+    end
+    for (int i = 0; i < 32; i++) begin
+      lookup(qpn, first_psn + i, 1'b1);
+    end
+    repeat (PATH_LAT + 2) @(posedge clk);
+    if (answers.size() != 64) begin
+      fail($sformatf("got %0d lookup answers", answers.size()));
+      return;
+    end
+    foreach (hits[i]) hits[i] = 0;
+    for (int i = 0; i < 32; i++) begin
+      int p = answers[i];
+      normal.push_back(p);
+      if (!usable[p]) begin
+        fail($sformatf("qp %0d psn %0d on unusable path %0d", qpn, first_psn + i, p));
+      end
+      hits[p]++;
+    end
+    for (int p = 0; p < PATH_NUM; p++) begin
+      if (usable[p] && (hits[p] < 32 / n || hits[p] > (32 + n - 1) / n)) begin
+        fail($sformatf("qp %0d path %0d got %0d of 32 with %0d paths", qpn, p, hits[p], n));
+      end
+    end
+    for (int i = 0; i < 32; i++) begin
+      int expect_path = nth_path(usable, (rank_of(usable, normal[i]) + 1) % n);
+      if (answers[32+i] != expect_path) begin
+        fail($sformatf(
+             "resend of psn %0d on %0d, expected %0d", first_psn + i, answers[32+i], expect_path));
+      end
+    end
+  endtask
+
+  // COMMANDS
+  task automatic command(cmd_op_e op, int qpn, int gen, qp_state_e state,
+                         logic [PATH_NUM-1:0] mask);
+    cmd.valid <= 1'b1;
+    cmd.cmd <= '0;
+    cmd.cmd.op <= op;
+    cmd.cmd.qpn <= QPN_W'(qpn);
+    cmd.cmd.gen <= GEN_W'(gen);
+    cmd.cmd.cfg.state <= state;
+    cmd.cmd.cfg.path_mask <= mask;
+    cmd.cmd.cfg.peer <= PEER_W'(qpn + 7);
+    cmd.cmd.cfg.rqpn <= WIRE_QPN_W'(qpn + 1000);
+    cmd.cmd.cfg.rgen <= GEN_W'(gen + 3);
+    do @(posedge clk); while (!cmd.ready);
+    cmd.valid <= 1'b0;
+    while (!cmd.done) @(posedge clk);
+    @(posedge clk);
+    if (op == CMD_QP_CREATE || op == CMD_QP_MODIFY) begin
+      model_enabled[qpn]  = mask;
+      model_excluded[qpn] = '0;
+    end else if (op == CMD_QP_ATTR) begin
+      model_enabled[qpn] = mask;
+    end
+  endtask
+
+  // LOSS AND RATE
+  int rate_seen[$];
+  bit rate_ready_random = 1'b0;
+
+  always @(posedge clk) begin
+    rate.ready <= rate_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    if (rst_n && rate.valid && rate.ready) begin
+      rate_seen.push_back(int'(rate.data.path));
+    end
+  end
+
+  loss_t loss_q[$];
+
+  // stream driver, holds valid and data until ready
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      loss.valid <= 1'b0;
+    end else if (!loss.valid || loss.ready) begin
+      if (loss_q.size() != 0) begin
+        loss.valid <= 1'b1;
+        loss.data  <= loss_q.pop_front();
+      end else begin
+        loss.valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic send_loss(int qpn, int psn, rate_kind_e kind, int ecn_path);
+    loss_q.push_back('{QPN_W'(qpn), PSN_W'(psn), PATH_W'(ecn_path), kind});
+    do @(posedge clk); while (loss_q.size() != 0 || (loss.valid && !loss.ready));
+  endtask
+
+  // PROBES
+  tx_pkt_t probes                    [$];
+  bit      probe_backpressure = 1'b0;
+
+  always @(posedge clk) begin
+    probe_pkt.ready <= probe_backpressure ? 1'($urandom_range(0, 1)) : 1'b1;
+    if (rst_n && probe_pkt.valid && probe_pkt.ready) begin
+      probes.push_back(probe_pkt.data);
+    end
+  end
+
+  verdict_t verdict_q[$];
+
+  always @(posedge clk) begin
+    if (verdict_q.size() != 0 && !verdict.hold) begin
+      verdict.valid <= 1'b1;
+      verdict.data  <= verdict_q.pop_front();
+    end else begin
+      verdict.valid <= 1'b0;
+    end
+  end
+
+  task automatic send_verdict(int qpn, int gen, opcode_e opcode, int path_index);
+    verdict_t v = '0;
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.qpn = QPN_W'(qpn);
+    v.gen = GEN_W'(gen);
+    v.peer = PEER_W'(qpn + 7);
+    v.rqpn = WIRE_QPN_W'(qpn + 1000);
+    v.rgen = GEN_W'(gen + 3);
+    v.desc.th.opcode = opcode;
+    v.desc.th.path = PATH_W'(path_index);
+    verdict_q.push_back(v);
+    @(posedge clk);
+  endtask
+
+  // path of a PSN as the selector answers it now
+  task automatic ask(int qpn, int psn, output int p);
+    answers.delete();
+    lookup(qpn, psn, 1'b0);
+    repeat (PATH_LAT + 1) @(posedge clk);
+    p = answers[0];
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    pending.delete();
+    rst_n <= 1'b1;
+    foreach (model_enabled[i]) begin
+      model_enabled[i]  = '0;
+      model_excluded[i] = '0;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int p;
+    int q;
+    int victim;
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.us_cycles = 10'd4;
+    cfg.probe_us = 16'd50;
+    cfg.strike_limit = 4'(STRIKES);
+    cmd.valid = 1'b0;
+    cmd.cmd = '0;
+    path.req_valid = 1'b0;
+    path.req = '0;
+
+    reset_dut();
+
+    // lookup in the first cycle after reset
+    lookup(0, 0, 1'b0);
+    repeat (PATH_LAT + 1) @(posedge clk);
+    wait (!verdict.hold);
+    @(posedge clk);
+
+    // spread over several masks
+    command(CMD_QP_CREATE, 5, 1, QPS_RESET, 32'h0000_ffff);
+    command(CMD_QP_MODIFY, 5, 2, QPS_RTS, 32'h0000_ffff);
+    check_spread(5, 0);
+    check_spread(5, 123457);
+    command(CMD_QP_CREATE, 9, 1, QPS_RESET, 32'h8421_1248);
+    command(CMD_QP_MODIFY, 9, 2, QPS_RTS, 32'h8421_1248);
+    check_spread(9, 77);
+    command(CMD_QP_ATTR, 9, 2, QPS_RTS, 32'h0000_0007);
+    check_spread(9, 16777200);
+    command(CMD_QP_CREATE, 12, 1, QPS_RESET, 32'hffff_ffff);
+    command(CMD_QP_MODIFY, 12, 2, QPS_RTS, 32'hffff_ffff);
+    check_spread(12, 4096);
+
+    // two QPs at the same PSN should not sit on one path
+    ask(5, 1000, p);
+    ask(12, 1000, q);
+    $display("qp 5 psn 1000 on path %0d, qp 12 on path %0d", p, q);
+
+    // strikes exclude a path, one short of the limit keeps it
+    ask(5, 300, victim);
+    for (int i = 0; i < STRIKES - 1; i++) begin
+      send_loss(5, 300, RATE_LOSS, 0);
+    end
+    repeat (8) @(posedge clk);
+    check_spread(5, 64);
+    send_loss(5, 300, RATE_TIMEOUT, 0);
+    repeat (8) @(posedge clk);
+    model_excluded[5][victim] = 1'b1;
+    check_spread(5, 64);
+    if (rate_seen.size() != STRIKES) begin
+      fail($sformatf("%0d rate events for %0d losses", rate_seen.size(), STRIKES));
+    end
+    foreach (rate_seen[i]) begin
+      if (rate_seen[i] != victim) fail("rate event on the wrong path");
+    end
+
+    // ECN marks charge the named path
+    for (int i = 0; i < STRIKES; i++) begin
+      send_loss(5, 0, RATE_ECN, 3);
+    end
+    repeat (8) @(posedge clk);
+    model_excluded[5][3] = 1'b1;
+    check_spread(5, 500);
+
+    // probes go out on the excluded paths in turn
+    probe_backpressure = 1'b1;
+    probes.delete();
+    repeat (1500) @(posedge clk);
+    probe_backpressure = 1'b0;
+    repeat (10) @(posedge clk);
+    if (probes.size() < 2) begin
+      fail($sformatf("%0d probes sent", probes.size()));
+    end
+    begin
+      bit seen[PATH_NUM];
+      foreach (probes[i]) begin
+        if (probes[i].th.opcode != OP_PROBE || probes[i].th.dqpn != 24'(5 + 1000) ||
+            probes[i].th.dgen != 8'(2 + 3) || probes[i].peer != PEER_W'(5 + 7)) begin
+          fail("probe header fields");
+        end
+        if (!model_excluded[5][probes[i].th.path]) begin
+          fail($sformatf("probe on path %0d, which is not excluded", probes[i].th.path));
+        end
+        seen[probes[i].th.path] = 1'b1;
+      end
+      if (!seen[3] || !seen[victim]) fail("probes did not visit every excluded path");
+    end
+
+    // a PROBE_REPLY of an old generation is ignored, the current one reinstates
+    send_verdict(5, 1, OP_PROBE_REPLY, victim);
+    repeat (8) @(posedge clk);
+    check_spread(5, 900);
+    send_verdict(5, 2, OP_PROBE_REPLY, victim);
+    repeat (8) @(posedge clk);
+    model_excluded[5][victim] = 1'b0;
+    check_spread(5, 900);
+
+    // a PROBE is answered on its own path
+    probes.delete();
+    send_verdict(9, 2, OP_PROBE, 17);
+    repeat (10) @(posedge clk);
+    if (probes.size() != 1 || probes[0].th.opcode != OP_PROBE_REPLY ||
+        probes[0].th.path != 5'd17 || probes[0].th.dqpn != 24'(9 + 1000) ||
+        probes[0].udp_sport != sport_of(
+            5'd17, 12'd9
+        )) begin
+      fail("probe reply");
+    end
+
+    // the rate hook never stalls the loss stream
+    rate_ready_random = 1'b1;
+    rate_seen.delete();
+    for (int i = 0; i < 40; i++) begin
+      send_loss(12, i, RATE_LOSS, 0);
+    end
+    rate_ready_random = 1'b0;
+    repeat (10) @(posedge clk);
+    if (rate_seen.size() == 0 || rate_seen.size() > 40) begin
+      fail($sformatf("%0d rate events after 40 losses", rate_seen.size()));
+    end
+
+    // reset in mid-traffic
+    fork
+      begin
+        for (int i = 0; i < 20; i++) lookup(12, i, 1'b0);
+      end
+      begin
+        repeat (5) send_loss(12, 5, RATE_LOSS, 0);
+      end
+    join_any
+    reset_dut();
+    disable fork;
+    req_q.delete();
+    loss_q.delete();
+    lookup(12, 3, 1'b0);
+    repeat (PATH_LAT + 1) @(posedge clk);
+    wait (!verdict.hold);
+    @(posedge clk);
+    command(CMD_QP_CREATE, 12, 1, QPS_RESET, 32'h00ff_0000);
+    command(CMD_QP_MODIFY, 12, 2, QPS_RTS, 32'h00ff_0000);
+    check_spread(12, 31);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

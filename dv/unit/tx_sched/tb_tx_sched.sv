@@ -1,0 +1,969 @@
+// Unit testbench of the send scheduler and segmenter.
+module tb_tx_sched;
+  import jsl_pkg::*;
+  import tb_tx_sched_pkg::*;
+
+  localparam int QPS = 16;
+  localparam int SLOTS = 64;
+  localparam int RDJOBS = 16;
+  localparam int RING_LOG2 = 4;
+  localparam int CHUNK_POOL = 10;
+  localparam int RQPN_BASE = 'h100;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  int   errors = 0;
+  int   cycle = 0;
+  int   watchdog = 0;
+
+  always #1 clk = ~clk;
+
+  // INTERFACES
+  jsl_cmd_if cmd ();
+  jsl_stream_if #(.T(sq_db_t)) sq_db ();
+  jsl_axi_rd_if wqe_rd[HOST_PORTS] ();
+  jsl_axi_rd_if pay_rd[HOST_PORTS] ();
+  jsl_lookup_if #(
+      .REQ_T(path_req_t),
+      .RSP_T(path_rsp_t)
+  ) path ();
+  jsl_stream_if #(.T(tx_pkt_t)) tx_pkt ();
+  jsl_lookup_if #(
+      .REQ_T(txbuf_req_t),
+      .RSP_T(txbuf_rsp_t)
+  ) txbuf_rd ();
+  jsl_event_if #(.T(logic [SLOT_W-1:0])) txbuf_free ();
+  jsl_stream_if #(.T(sent_t)) sent ();
+  jsl_event_if #(.T(ackinfo_t)) ackinfo ();
+  jsl_stream_if #(.T(rtq_t)) rtq ();
+  jsl_stream_if #(.T(chunk_t)) tx_chunk ();
+  jsl_event_if #(.T(chunk_t)) tx_chunk_free ();
+  jsl_stream_if #(.T(msgopen_t)) msgopen ();
+  jsl_stream_if #(.T(retire_t)) tx_retire ();
+  jsl_event_if #(.T(rdtab_t)) rdtab_wr ();
+  jsl_stream_if #(.T(rdjob_t)) rdjob ();
+  jsl_bcast_if #(.T(verdict_t)) verdict ();
+  jsl_stream_if #(.T(ctx_op_t)) op_job ();
+  jsl_event_if #(.T(qp_err_t)) qp_err ();
+
+  jsl_tx_sched #(
+      .QPS   (QPS),
+      .SLOTS (SLOTS),
+      .RDJOBS(RDJOBS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .cmd          (cmd),
+      .sq_db        (sq_db),
+      .wqe_rd       (wqe_rd),
+      .pay_rd       (pay_rd),
+      .path         (path),
+      .tx_pkt       (tx_pkt),
+      .txbuf_rd     (txbuf_rd),
+      .txbuf_free   (txbuf_free),
+      .sent         (sent),
+      .ackinfo      (ackinfo),
+      .rtq          (rtq),
+      .tx_chunk     (tx_chunk),
+      .tx_chunk_free(tx_chunk_free),
+      .msgopen      (msgopen),
+      .tx_retire    (tx_retire),
+      .rdtab_wr     (rdtab_wr),
+      .rdjob        (rdjob),
+      .verdict      (verdict),
+      .op_job       (op_job),
+      .qp_err       (qp_err)
+  );
+
+  // HOST MEMORY
+  int violations[4];
+
+  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_mem
+    tb_tx_sched_mem u_wqe_mem (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rd        (wqe_rd[port]),
+        .port_index(port),
+        .steer_bit (cfg.steer_bit),
+        .violations(violations[port])
+    );
+    tb_tx_sched_mem u_pay_mem (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .rd        (pay_rd[port]),
+        .port_index(port),
+        .steer_bit (cfg.steer_bit),
+        .violations(violations[2+port])
+    );
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    watchdog <= watchdog + 1;
+    if (watchdog > 60000) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // PATH MODEL
+  function automatic logic [PATH_W-1:0] model_path(int qpn, logic [PSN_W-1:0] psn, bit resend);
+    return PATH_W'(int'(psn[4:0]) ^ qpn ^ (resend ? 7 : 0));
+  endfunction
+
+  logic [PATH_LAT:1] path_valid_q;
+  path_req_t [PATH_LAT:1] path_req_q;
+
+  always @(posedge clk) begin
+    path_valid_q <= {path_valid_q[PATH_LAT-1:1], path.req_valid};
+    path_req_q   <= {path_req_q[PATH_LAT-1:1], path.req};
+  end
+
+  assign path.rsp_valid = path_valid_q[PATH_LAT];
+  assign path.rsp.path = model_path(
+      int'(path_req_q[PATH_LAT].qpn), path_req_q[PATH_LAT].psn, path_req_q[PATH_LAT].resend
+  );
+  assign path.rsp.udp_sport = sport_of(path.rsp.path, path_req_q[PATH_LAT].qpn);
+
+  // SEGMENTATION MODEL
+  typedef struct {
+    opcode_e         opcode;
+    int unsigned     len;
+    longint unsigned local_va;
+    longint unsigned remote_va;
+    int unsigned     rkey;
+    int unsigned     imm;
+    int unsigned     lkey;
+    longint unsigned wr_id;
+  } wqe_m;
+
+  typedef struct {
+    bit              resp;
+    int              msn;
+    opcode_e         opcode;
+    int unsigned     moff;
+    int unsigned     mlen;
+    int              pay_len;
+    bit              last;
+    longint unsigned va;
+    int unsigned     rkey;
+    int unsigned     imm;
+    int              recv_idx;
+    int              rd_tag;
+    longint unsigned haddr;
+    int              job;
+    int              peer;
+  } pkt_m;
+
+  pkt_m pkt_zero;  // every field zero
+
+  typedef struct {
+    int              qpn;
+    int              job;
+    int              msn;
+    int unsigned     mlen;
+    longint unsigned haddr;
+    int              rd_tag;
+    int              sent;
+    int              npkts;
+    int              last_psn;
+    bit              running;
+  } job_m;
+
+  bit qp_live[QPS];
+  int qp_gen[QPS];
+  int qp_mtu_log2[QPS];
+  longint unsigned qp_sq_base[QPS];
+  int qp_posted[QPS];  // WQEs posted, also the next MSN
+  int qp_retired[QPS];
+  int qp_sends[QPS];
+  int qp_next_psn[QPS];
+  int qp_una[QPS];
+  int qp_frozen[QPS];  // retransmissions still expected
+  int qp_chunk[QPS];
+  int qp_open[QPS];
+  wqe_m qp_wqe[QPS][int];
+  int qp_msg_last[QPS][int];  // last PSN of a message, -1 until sent
+  int qp_cnt_idx[QPS][int];
+  pkt_m qp_expect[QPS][$];
+  pkt_m qp_by_psn[QPS][int];
+  int qp_open_msn[QPS];  // next msgopen expected
+  job_m jobs[int];
+  int qp_jobs[QPS][$];  // runnable jobs in send order
+  int jobs_started;
+  int jobs_freed;
+  int packets;
+  int retx_packets;
+  int payload_bytes;
+  int last_packet_cycle;
+
+  function automatic int packets_of(int unsigned len, int mtu_log2);
+    return (len == 0) ? 1 : int'((longint'(len) + (1 << mtu_log2) - 1) >> mtu_log2);
+  endfunction
+
+  function automatic int psn_add(int psn, int n);
+    return (psn + n) & 'hffffff;
+  endfunction
+
+  // COMMANDS
+  task automatic command(cmd_op_e op, int qpn, qp_state_e state, int send_psn, int mtu_log2);
+    cmd_t c;
+    c = '0;
+    c.op = op;
+    c.qpn = QPN_W'(qpn);
+    c.gen = GEN_W'(qp_gen[qpn] + 1);
+    c.cfg.state = state;
+    c.cfg.peer = PEER_W'(qpn + 3);
+    c.cfg.rqpn = WIRE_QPN_W'(RQPN_BASE + qpn);
+    c.cfg.rgen = GEN_W'(qpn + 9);
+    c.cfg.mtu_log2 = 4'(mtu_log2);
+    c.cfg.sq_base = qp_sq_base[qpn];
+    c.cfg.sq_log2 = 4'(RING_LOG2);
+    c.cfg.max_rd = 3'd4;
+    c.cfg.send_psn = PSN_W'(send_psn);
+    cmd.cmd   <= c;
+    cmd.valid <= 1'b1;
+    do @(posedge clk); while (!cmd.ready);
+    cmd.valid <= 1'b0;
+    while (!cmd.done) @(posedge clk);
+    qp_gen[qpn] = (qp_gen[qpn] + 1) & 255;
+  endtask
+
+  task automatic open_qp(int qpn, int send_psn, int mtu_log2);
+    qp_sq_base[qpn] = 64'h1_0000_0000 + 64'(qpn) * 64'h3000 + 64'h40 * 64'($urandom_range(0, 40));
+    command(CMD_QP_CREATE, qpn, QPS_RESET, send_psn, mtu_log2);
+    command(CMD_QP_MODIFY, qpn, QPS_RTR, send_psn, mtu_log2);
+    command(CMD_QP_MODIFY, qpn, QPS_RTS, send_psn, mtu_log2);
+    qp_live[qpn] = 1'b1;
+    qp_mtu_log2[qpn] = mtu_log2;
+    qp_posted[qpn] = 0;
+    qp_retired[qpn] = 0;
+    qp_sends[qpn] = 0;
+    qp_next_psn[qpn] = send_psn;
+    qp_una[qpn] = send_psn;
+    qp_frozen[qpn] = 0;
+    qp_chunk[qpn] = -1;
+    qp_open[qpn] = 0;
+    qp_open_msn[qpn] = 0;
+    qp_wqe[qpn].delete();
+    qp_msg_last[qpn].delete();
+    qp_cnt_idx[qpn].delete();
+    qp_expect[qpn].delete();
+    qp_by_psn[qpn].delete();
+    qp_jobs[qpn].delete();
+  endtask
+
+  // WORK POSTING
+  sq_db_t db_q[$];
+
+  always @(posedge clk) begin
+    if (!sq_db.valid || sq_db.ready) begin
+      if (db_q.size() != 0 && rst_n) begin
+        sq_db.valid <= 1'b1;
+        sq_db.data  <= db_q.pop_front();
+      end else begin
+        sq_db.valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic void write_wqe(int qpn, int index, wqe_m w);
+    wqe_t raw;
+    longint unsigned addr;
+    raw = '0;
+    raw.opcode = 8'(w.opcode);
+    raw.length = w.len;
+    raw.wr_id = w.wr_id;
+    raw.local_va = w.local_va;
+    raw.lkey = w.lkey;
+    raw.imm = w.imm;
+    raw.remote_va = w.remote_va;
+    raw.rkey = w.rkey;
+    addr = qp_sq_base[qpn] + longint'(index % (1 << RING_LOG2)) * 64;
+    for (int k = 0; k < WQE_BYTES; k++) begin
+      wqe_mem[addr+k] = raw[8*k+:8];
+    end
+  endfunction
+
+  task automatic post(int qpn, int count, int max_len, bit allow_read);
+    for (int i = 0; i < count; i++) begin
+      wqe_m w;
+      int   msn = qp_posted[qpn];
+      int   n;
+      int   roll = $urandom_range(0, 9);
+      w.opcode = (roll < 4) ? OP_WRITE : (roll < 6) ? OP_WRITE_IMM : (roll < 8 || !allow_read) ?
+          OP_SEND : OP_READ_REQ;
+      w.len = (max_len == 0) ? 8192 :
+          $urandom_range(0, 3) == 0 ? $urandom_range(0, 300) : $urandom_range(0, max_len);
+      w.local_va = 64'h2_0000_0000 + 64'($urandom_range(0, 1 << 20));
+      w.remote_va = {$urandom, $urandom};
+      w.rkey = $urandom;
+      w.imm = $urandom;
+      w.lkey = $urandom;
+      w.wr_id = {$urandom, $urandom};
+      write_wqe(qpn, msn, w);
+      qp_wqe[qpn][msn] = w;
+      qp_msg_last[qpn][msn] = -1;
+      n = (w.opcode == OP_READ_REQ) ? 1 : packets_of(w.len, qp_mtu_log2[qpn]);
+      for (int k = 0; k < n; k++) begin
+        pkt_m p;
+        int unsigned moff = k << qp_mtu_log2[qpn];
+        p = pkt_zero;
+        p.msn = msn;
+        p.opcode = w.opcode;
+        p.moff = moff;
+        p.mlen = w.len;
+        p.pay_len = (w.opcode == OP_READ_REQ) ? 0 :
+            ((w.len - moff > (1 << qp_mtu_log2[qpn])) ? (1 << qp_mtu_log2[qpn]) : int'(w.len - moff));
+        p.last = k == n - 1;
+        p.va = (w.opcode == OP_SEND) ? 0 : w.remote_va;
+        p.rkey = (w.opcode == OP_SEND) ? 0 : w.rkey;
+        p.imm = (w.opcode == OP_WRITE_IMM) ? w.imm : 0;
+        p.recv_idx = (w.opcode == OP_SEND) ? qp_sends[qpn] : 0;
+        p.haddr = w.local_va + moff;
+        p.peer = qpn + 3;
+        qp_expect[qpn].push_back(p);
+      end
+      if (w.opcode == OP_SEND) qp_sends[qpn]++;
+      qp_posted[qpn]++;
+    end
+    db_q.push_back('{qpn: QPN_W'(qpn), pi: 16'(qp_posted[qpn])});
+  endtask
+
+  // MESSAGE OPENS
+  always @(posedge clk) begin
+    msgopen.ready <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    if (rst_n && msgopen.valid && msgopen.ready) begin
+      int q;
+      int m;
+      q = int'(msgopen.data.qpn);
+      m = int'(msgopen.data.msn);
+      if (!qp_live[q] || m != qp_open_msn[q] || !qp_wqe[q].exists(m)) begin
+        fail($sformatf("msgopen qp %0d msn %0d, expected msn %0d", q, m, qp_open_msn[q]));
+      end else begin
+        wqe_m w;
+        w = qp_wqe[q][m];
+        if (msgopen.data.opcode != w.opcode || msgopen.data.len != w.len ||
+            msgopen.data.wr_id != w.wr_id || msgopen.data.gen != GEN_W'(qp_gen[q]) ||
+            msgopen.data.wqe_idx != 16'(m % (1 << RING_LOG2)) ||
+            msgopen.data.cnt_idx[2:0] != 3'(m)) begin
+          fail($sformatf("msgopen fields of qp %0d msn %0d", q, m));
+        end
+        if (qp_open[q] == 0) begin
+          qp_chunk[q] = int'(msgopen.data.cnt_idx >> 3);
+        end else if (qp_chunk[q] != int'(msgopen.data.cnt_idx >> 3)) begin
+          fail("send chunk changed while messages are open");
+        end
+        qp_cnt_idx[q][m] = int'(msgopen.data.cnt_idx);
+        qp_open[q]++;
+        qp_open_msn[q]++;
+      end
+    end
+    if (rst_n && rdtab_wr.valid) begin
+      int q;
+      int m;
+      q = int'(rdtab_wr.data.qpn);
+      m = int'(rdtab_wr.data.msn);
+      if (!qp_wqe[q].exists(
+              m
+          ) || qp_wqe[q][m].opcode != OP_READ_REQ || rdtab_wr.data.va != qp_wqe[q][m].local_va ||
+              rdtab_wr.data.len != qp_wqe[q][m].len || rdtab_wr.data.lkey != qp_wqe[q][m].lkey ||
+              rdtab_wr.data.cnt_idx[2:0] != 3'(m)) begin
+        fail($sformatf("rdtab_wr of qp %0d msn %0d", q, m));
+      end
+    end
+  end
+
+  // SEND CHUNKS
+  int chunk_pool[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_chunk.valid <= 1'b0;
+    end else begin
+      if (tx_chunk.valid && tx_chunk.ready) begin
+        void'(chunk_pool.pop_front());
+      end
+      if (tx_chunk_free.valid) begin
+        if (qp_open[qp_of_chunk(int'(tx_chunk_free.data))] != 0) begin
+          fail($sformatf("chunk %0d freed with messages open", tx_chunk_free.data));
+        end
+        chunk_pool.push_back(int'(tx_chunk_free.data));
+      end
+      tx_chunk.valid <= chunk_pool.size() != 0;
+      tx_chunk.data  <= chunk_t'(chunk_pool.size() != 0 ? chunk_pool[0] : 0);
+    end
+  end
+
+  function automatic int qp_of_chunk(int chunk);
+    foreach (qp_chunk[q]) begin
+      if (qp_live[q] && qp_chunk[q] == chunk) return q;
+    end
+    return 0;
+  endfunction
+
+  // PACKET CHECKER
+  typedef struct {
+    int              slot;
+    int              pay_len;
+    longint unsigned haddr;
+  } payload_m;
+
+  payload_m pay_q                [$];
+  sent_t    sent_expect          [$];
+  bit       builder_stall = 1'b0;
+
+  always @(posedge clk) begin
+    tx_pkt.ready <= !builder_stall && (ready_random ? ($urandom_range(0, 4) != 0) : 1'b1);
+    if (rst_n && tx_pkt.valid && tx_pkt.ready) begin
+      check_packet(tx_pkt.data);
+    end
+  end
+
+  function automatic void check_packet(tx_pkt_t p);
+    int   q = int'(p.th.dqpn) - RQPN_BASE;
+    int   psn = int'(p.th.psn);
+    bit   retx = p.th.flags[FLAG_RETX];
+    pkt_m e;
+    packets++;
+    watchdog = 0;
+    last_packet_cycle = cycle;
+    if (q < 0 || q >= QPS || !qp_live[q]) begin
+      fail($sformatf("packet to unknown QP %0d", q));
+      return;
+    end
+    if (p.th.path != model_path(
+            q, p.th.psn, retx
+        ) || p.udp_sport != sport_of(
+            p.th.path, QPN_W'(q)
+        )) begin
+      fail($sformatf("qp %0d psn %0d path %0d", q, psn, p.th.path));
+    end
+    if (retx) begin
+      retx_packets++;
+      if (!qp_by_psn[q].exists(psn)) begin
+        fail($sformatf("retransmission of unsent psn %0d on qp %0d", psn, q));
+        return;
+      end
+      e = qp_by_psn[q][psn];
+      if (qp_frozen[q] > 0) qp_frozen[q]--;
+    end else begin
+      if (psn != qp_next_psn[q]) begin
+        fail($sformatf("qp %0d psn %0d, expected %0d", q, psn, qp_next_psn[q]));
+      end
+      if (psn_add(psn, -qp_una[q]) >= WIN) begin
+        fail($sformatf("qp %0d psn %0d outside the window from %0d", q, psn, qp_una[q]));
+      end
+      qp_next_psn[q] = psn_add(psn, 1);
+      if (p.th.opcode == OP_READ_RESP) begin
+        job_m j;
+        if (qp_jobs[q].size() == 0) begin
+          fail($sformatf("READ_RESP on qp %0d without a runnable job", q));
+          return;
+        end
+        j = jobs[qp_jobs[q][0]];
+        e = pkt_zero;
+        e.resp = 1'b1;
+        e.opcode = OP_READ_RESP;
+        e.msn = j.msn;
+        e.mlen = j.mlen;
+        e.moff = j.sent << qp_mtu_log2[q];
+        e.pay_len = (j.mlen - e.moff > (1 << qp_mtu_log2[q])) ? (1 << qp_mtu_log2[q]) :
+            int'(j.mlen - e.moff);
+        e.last = j.sent + 1 == j.npkts;
+        e.rd_tag = j.rd_tag;
+        e.haddr = j.haddr + e.moff;
+        e.job = j.job;
+        e.peer = q + 3;
+        j.sent++;
+        if (e.last) begin
+          j.last_psn = psn;
+          void'(qp_jobs[q].pop_front());
+        end
+        jobs[j.job] = j;
+      end else begin
+        if (qp_expect[q].size() == 0) begin
+          fail($sformatf("unexpected packet on qp %0d", q));
+          return;
+        end
+        e = qp_expect[q].pop_front();
+        if (e.msn - qp_retired[q] >= MSG_WIN) begin
+          fail($sformatf("qp %0d msn %0d beyond credit %0d", q, e.msn, qp_retired[q]));
+        end
+        if (e.last) qp_msg_last[q][e.msn] = psn;
+      end
+      qp_by_psn[q][psn] = e;
+    end
+    if (p.th.opcode != e.opcode || p.th.msn != MSN_W'(e.msn) || p.th.moff != e.moff ||
+        p.th.mlen != e.mlen || p.pay_len != PAYLEN_W'(e.pay_len) ||
+        p.has_payload != (e.pay_len != 0) || p.th.flags[FLAG_LAST] != e.last ||
+        p.th.flags[FLAG_ACKREQ] != e.last || p.th.va != e.va || p.th.rkey != e.rkey ||
+        p.th.imm != e.imm || p.th.recv_idx != 24'(e.recv_idx) || p.peer != PEER_W'(e.peer) ||
+        p.th.dgen != GEN_W'(q + 9)) begin
+      fail($sformatf(
+           "qp %0d psn %0d retx %0b header: opcode %0d/%0d msn %0d/%0d moff %0d/%0d len %0d/%0d last %0b/%0b mlen %0d/%0d recv %0d/%0d",
+           q,
+           psn,
+           retx,
+           p.th.opcode,
+           e.opcode,
+           p.th.msn,
+           e.msn,
+           p.th.moff,
+           e.moff,
+           p.pay_len,
+           e.pay_len,
+           p.th.flags[FLAG_LAST],
+           e.last,
+           p.th.mlen,
+           e.mlen,
+           p.th.recv_idx,
+           e.recv_idx
+           ));
+    end
+    if (e.opcode == OP_READ_REQ && p.th.rd_tag != {p.th.msn[11:0], 12'(qp_cnt_idx[q][e.msn])}) begin
+      fail("READ_REQ tag");
+    end
+    if (e.opcode == OP_READ_RESP && p.th.rd_tag != 24'(e.rd_tag)) begin
+      fail("READ_RESP tag");
+    end
+    pay_q.push_back('{int'(p.slot), e.pay_len, e.haddr});
+    payload_bytes += e.pay_len;
+    sent_expect.push_back('{qpn: QPN_W'(q), gen: GEN_W'(qp_gen[q]), psn: p.th.psn,
+                          msn: p.th.msn, opcode: p.th.opcode, last: e.last, resend: retx,
+                          read_resp: e.resp,
+                          cnt_idx: e.resp ? '0 : CNT_IDX_W'(qp_cnt_idx[q][e.msn])});
+  endfunction
+
+  // SENT REPORTS
+  always @(posedge clk) begin
+    sent.ready <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    if (rst_n && sent.valid && sent.ready) begin
+      if (sent_expect.size() == 0) begin
+        fail("sent report without packet");
+      end else if (sent.data != sent_expect.pop_front()) begin
+        fail($sformatf("sent report of psn %0d", sent.data.psn));
+      end
+    end
+  end
+
+  // PAYLOAD READER
+  typedef struct {
+    int              slot;
+    int              beat;
+    bit              last;
+    int              bytes;
+    longint unsigned haddr;
+  } read_m;
+
+  read_m reads[$];
+  int    free_q[$];
+  int    read_beat = 0;
+
+  always @(posedge clk) begin
+    txbuf_rd.req_valid <= 1'b0;
+    txbuf_free.valid   <= 1'b0;
+    if (rst_n) begin
+      if (free_q.size() != 0) begin
+        txbuf_free.valid <= 1'b1;
+        txbuf_free.data  <= SLOT_W'(free_q.pop_front());
+      end
+      if (pay_q.size() != 0) begin
+        payload_m m;
+        int beats;
+        m = pay_q[0];
+        beats = (m.pay_len + MAC_BEAT_BYTES - 1) / MAC_BEAT_BYTES;
+        if (beats == 0) begin
+          reads.push_back('{m.slot, -1, 1'b1, 0, 0});
+          void'(pay_q.pop_front());
+          read_beat = 0;
+        end else begin
+          txbuf_rd.req_valid <= 1'b1;
+          txbuf_rd.req <= '{slot: SLOT_W'(m.slot), beat: 5'(read_beat)};
+          reads.push_back(
+              '{m.slot, read_beat, read_beat + 1 == beats,
+              (read_beat + 1 == beats) ? m.pay_len - read_beat * MAC_BEAT_BYTES : MAC_BEAT_BYTES,
+              m.haddr + longint'(read_beat * MAC_BEAT_BYTES)});
+          read_beat++;
+          if (read_beat == beats) begin
+            void'(pay_q.pop_front());
+            read_beat = 0;
+          end
+        end
+      end
+    end
+  end
+
+  logic [TXBUF_LAT:1] rd_valid_q;
+
+  always @(posedge clk) begin
+    rd_valid_q <= {rd_valid_q[TXBUF_LAT-1:1], txbuf_rd.req_valid};
+    if (!rst_n) begin
+      reads.delete();
+    end else begin
+      // zero-length packets free their slot at once
+      while (reads.size() != 0 && reads[0].beat < 0) begin
+        free_q.push_back(reads[0].slot);
+        void'(reads.pop_front());
+      end
+      if (txbuf_rd.rsp_valid) begin
+        read_m r;
+        r = reads.pop_front();
+        for (int k = 0; k < r.bytes; k++) begin
+          if (txbuf_rd.rsp[8*k+:8] != mem_byte(r.haddr + longint'(k))) begin
+            fail($sformatf("payload byte %0d of slot %0d beat %0d", k, r.slot, r.beat));
+            break;
+          end
+        end
+        if (r.last) free_q.push_back(r.slot);
+      end
+    end
+  end
+
+  // ACKNOWLEDGMENT AND RETIREMENT
+  retire_t  retire_q       [$];
+  ackinfo_t ack_q          [$];
+  bit       acks_on = 1'b1;
+
+  always @(posedge clk) begin
+    if (!tx_retire.valid || tx_retire.ready) begin
+      if (retire_q.size() != 0 && rst_n) begin
+        tx_retire.valid <= 1'b1;
+        tx_retire.data  <= retire_q.pop_front();
+      end else begin
+        tx_retire.valid <= 1'b0;
+      end
+    end
+    ackinfo.valid <= 1'b0;
+    if (rst_n && ack_q.size() != 0) begin
+      ackinfo.valid <= 1'b1;
+      ackinfo.data  <= ack_q.pop_front();
+    end
+  end
+
+  // acknowledge everything sent on one QP and retire what that covers
+  task automatic ack_qp(int q);
+    int m;
+    if (!qp_live[q] || qp_frozen[q] > 0) return;
+    qp_una[q] = qp_next_psn[q];
+    m = qp_retired[q];
+    while (m < qp_posted[q] && qp_msg_last[q].exists(
+        m
+    ) && qp_msg_last[q][m] >= 0 && psn_add(
+        qp_una[q], -qp_msg_last[q][m] - 1
+    ) < (1 << 23) && qp_cnt_idx[q].exists(
+        m
+    )) begin
+      retire_q.push_back('{qpn: QPN_W'(q), gen: GEN_W'(qp_gen[q]), msn: MSN_W'(m),
+                         cnt_idx: CNT_IDX_W'(qp_cnt_idx[q][m]), opcode: qp_wqe[q][m].opcode,
+                         status: ST_OK});
+      qp_open[q]--;
+      m++;
+    end
+    qp_retired[q] = m;
+    ack_q.push_back('{qpn: QPN_W'(q), gen: GEN_W'(qp_gen[q]), una: PSN_W'(qp_una[q]),
+                    credit: MSN_W'(m)});
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && acks_on && $urandom_range(0, 5) == 0) begin
+      ack_qp($urandom_range(0, QPS - 1));
+    end
+  end
+
+  // READ JOBS
+  verdict_t verdict_q[$];
+  int       job_q    [$];
+
+  always @(posedge clk) begin
+    verdict.valid <= 1'b0;
+    if (rst_n && verdict_q.size() != 0 && !verdict.hold) begin
+      verdict.valid <= 1'b1;
+      verdict.data  <= verdict_q.pop_front();
+    end
+    rdjob.ready <= job_q.size() < 2;
+    if (rst_n && rdjob.valid && rdjob.ready) begin
+      job_q.push_back(int'(rdjob.data));
+    end
+    if (!rst_n) job_q.delete();
+  end
+
+  task automatic start_job(int q, int unsigned mlen);
+    verdict_t v;
+    job_m     j;
+    while (job_q.size() == 0) @(posedge clk);
+    j.qpn = q;
+    j.job = job_q.pop_front();
+    j.msn = 500 + jobs_started;
+    j.mlen = mlen;
+    j.haddr = 64'h3_0000_0000 + 64'($urandom_range(0, 1 << 20));
+    j.rd_tag = $urandom_range(0, (1 << 24) - 1);
+    j.sent = 0;
+    j.npkts = packets_of(mlen, qp_mtu_log2[q]);
+    j.last_psn = -1;
+    j.running = 1'b0;
+    jobs[j.job] = j;
+    jobs_started++;
+    v = '0;
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.qpn = QPN_W'(q);
+    v.gen = GEN_W'(qp_gen[q]);
+    v.peer = PEER_W'(q + 3);
+    v.rqpn = WIRE_QPN_W'(RQPN_BASE + q);
+    v.rgen = GEN_W'(q + 9);
+    v.haddr = j.haddr;
+    v.rdjob = RDJOB_W'(j.job);
+    v.desc.th.opcode = OP_READ_REQ;
+    v.desc.th.msn = MSN_W'(j.msn);
+    v.desc.th.mlen = mlen;
+    v.desc.th.rd_tag = 24'(j.rd_tag);
+    verdict_q.push_back(v);
+    repeat ($urandom_range(1, 30)) @(posedge clk);
+    v = '0;
+    v.kind = CTX_RETIRE;
+    v.qpn = QPN_W'(q);
+    v.gen = GEN_W'(qp_gen[q]);
+    v.rdjob = RDJOB_W'(j.job);
+    v.retire_opcode = OP_READ_REQ;
+    v.retire_msn = MSN_W'(j.msn);
+    verdict_q.push_back(v);
+    qp_jobs[q].push_back(j.job);
+  endtask
+
+  always @(posedge clk) begin
+    op_job.ready <= ready_random ? ($urandom_range(0, 2) != 0) : 1'b1;
+    if (rst_n && op_job.valid && op_job.ready) begin
+      int jb;
+      jb = int'(op_job.data.rdjob);
+      if (op_job.data.kind != CTX_JOB_FREE || !jobs.exists(
+              jb
+          ) || op_job.data.qpn != QPN_W'(jobs[jb].qpn)) begin
+        fail($sformatf("op_job for job %0d", jb));
+      end else if (jobs[jb].last_psn < 0 || psn_add(
+              qp_una[jobs[jb].qpn], -jobs[jb].last_psn - 1
+          ) >= (1 << 23)) begin
+        fail($sformatf("job %0d freed before its PSNs were acknowledged", jb));
+      end else begin
+        jobs.delete(jb);
+        jobs_freed++;
+      end
+    end
+  end
+
+  // RETRANSMIT REQUESTS
+  rtq_t rtq_q[$];
+
+  always @(posedge clk) begin
+    if (!rtq.valid || rtq.ready) begin
+      if (rtq_q.size() != 0 && rst_n) begin
+        rtq.valid <= 1'b1;
+        rtq.data  <= rtq_q.pop_front();
+      end else begin
+        rtq.valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic request_retx(int q);
+    int span = psn_add(qp_next_psn[q], -qp_una[q]);
+    int first;
+    int count;
+    if (!qp_live[q] || span == 0 || qp_frozen[q] > 0) return;
+    first = $urandom_range(0, span - 1);
+    count = $urandom_range(1, (span - first > 3) ? 3 : span - first);
+    qp_frozen[q] = count;
+    rtq_q.push_back('{qpn: QPN_W'(q), gen: GEN_W'(qp_gen[q]),
+                    psn: PSN_W'(psn_add(qp_una[q], first)), count: 9'(count), timeout: 1'b0});
+  endtask
+
+  // QP ERRORS
+  always @(posedge clk) begin
+    if (rst_n && qp_err.valid) begin
+      fail($sformatf("unexpected qp_err for qp %0d", qp_err.data.qpn));
+    end
+  end
+
+  // TRAFFIC PHASES
+  function automatic bit all_done();
+    foreach (qp_live[q]) begin
+      if (qp_live[q] && (qp_expect[q].size() != 0 || qp_jobs[q].size() != 0 ||
+                         qp_retired[q] != qp_posted[q] || qp_frozen[q] != 0)) begin
+        return 1'b0;
+      end
+    end
+    return pay_q.size() == 0 && reads.size() == 0 && sent_expect.size() == 0 &&
+        jobs.size() == 0 && retire_q.size() == 0;
+  endfunction
+
+  task automatic drain();
+    int guard = 0;
+    while (!all_done()) begin
+      @(posedge clk);
+      guard++;
+      if (guard % 50 == 0) begin
+        foreach (qp_live[q]) ack_qp(q);
+      end
+      if (guard > 200000) $fatal(1, "traffic did not drain");
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    db_q.delete();
+    retire_q.delete();
+    ack_q.delete();
+    verdict_q.delete();
+    rtq_q.delete();
+    pay_q.delete();
+    free_q.delete();
+    sent_expect.delete();
+    jobs.delete();
+    chunk_pool.delete();
+    read_beat = 0;
+    for (int c = 0; c < CHUNK_POOL; c++) chunk_pool.push_back(c * 37 % CHUNK_NUM);
+    foreach (qp_live[q]) begin
+      qp_live[q] = 1'b0;
+      qp_expect[q].delete();
+      qp_jobs[q].delete();
+    end
+    jobs_started = 0;
+    jobs_freed   = 0;
+    cmd.valid <= 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic int jobs_of(int q);
+    int n = 0;
+    foreach (jobs[j]) n += int'(jobs[j].qpn == q);
+    return n;
+  endfunction
+
+  task automatic mixed_traffic(int rounds, int max_len);
+    for (int r = 0; r < rounds; r++) begin
+      int q = $urandom_range(0, QPS - 1);
+      if (qp_live[q] && qp_posted[q] - qp_retired[q] < (1 << RING_LOG2) - 4) begin
+        post(q, $urandom_range(1, 4), max_len, 1'b1);
+      end
+      if ($urandom_range(0, 5) == 0) begin
+        request_retx($urandom_range(0, QPS - 1));
+      end
+      if ($urandom_range(
+              0, 7
+          ) == 0 && qp_live[q] && jobs.size() < RDJOBS - 4 && jobs_of(
+              q
+          ) < 3) begin
+        fork
+          start_job(q, $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 9000));
+        join_none
+      end
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int start_cycle;
+    int start_packets;
+    int start_bytes;
+    cfg = '0;
+    cfg.steer_bit = 6'd12;
+    cmd.valid = 1'b0;
+    cmd.cmd = '0;
+    sq_db.valid = 1'b0;
+    rtq.valid = 1'b0;
+    tx_retire.valid = 1'b0;
+    verdict.valid = 1'b0;
+    ackinfo.valid = 1'b0;
+    txbuf_rd.req_valid = 1'b0;
+    txbuf_free.valid = 1'b0;
+    foreach (qp_gen[q]) qp_gen[q] = 0;
+
+    reset_dut();
+
+    // a command in the first cycle after reset waits for the sweep
+    open_qp(0, 100, 8);
+    for (int q = 1; q < 8; q++) begin
+      open_qp(q, (q == 3) ? 'hffff00 : $urandom_range(0, 1 << 20), 8 + q % 5);
+    end
+
+    // mixed traffic with backpressure, retransmissions and read jobs
+    mixed_traffic(400, 9000);
+    drain();
+    $display("mixed traffic: %0d packets, %0d retransmitted, %0d read jobs", packets, retx_packets,
+             jobs_started);
+    if (jobs_freed != jobs_started) begin
+      fail($sformatf("%0d of %0d read jobs freed", jobs_freed, jobs_started));
+    end
+    if (chunk_pool.size() != CHUNK_POOL) begin
+      fail($sformatf("%0d of %0d send chunks returned", chunk_pool.size(), CHUNK_POOL));
+    end
+
+    // the builder stalls for a while with work queued
+    builder_stall = 1'b1;
+    for (int q = 0; q < 8; q++) post(q, 3, 2000, 1'b0);
+    repeat (300) @(posedge clk);
+    builder_stall = 1'b0;
+    drain();
+
+    // reset in mid-traffic
+    for (int q = 0; q < 8; q++) post(q, 4, 6000, 1'b0);
+    repeat ($urandom_range(50, 150)) @(posedge clk);
+    reset_dut();
+    open_qp(2, 77, 10);
+    open_qp(5, 'hfffff0, 8);
+    mixed_traffic(60, 5000);
+    drain();
+
+    // packet rate with short packets and no backpressure
+    ready_random = 1'b0;
+    max_latency  = 20;
+    for (int q = 8; q < QPS; q++) open_qp(q, q * 1000, 8);
+    start_packets = packets;
+    for (int q = 0; q < QPS; q++) begin
+      if (qp_live[q]) post(q, 8, 4096, 1'b0);
+    end
+    while (packets == start_packets) @(posedge clk);
+    start_cycle   = cycle;
+    start_packets = packets;
+    start_bytes   = payload_bytes;
+    drain();
+    $display("packet rate: %0d packets in %0d cycles, %0.3f per cycle, %0.1f bytes per cycle",
+             packets - start_packets, last_packet_cycle - start_cycle,
+             real'(packets - start_packets) / real'(last_packet_cycle - start_cycle),
+             real'(payload_bytes - start_bytes) / real'(last_packet_cycle - start_cycle));
+
+    // one QP alone keeps at least one packet every 8 cycles
+    start_packets = packets;
+    post(8, 2, 0, 1'b0);
+    while (packets == start_packets) @(posedge clk);
+    start_cycle   = cycle;
+    start_packets = packets;
+    drain();
+    $display("single QP: %0d packets in %0d cycles", packets - start_packets,
+             last_packet_cycle - start_cycle);
+    if ((last_packet_cycle - start_cycle) > 8 * (packets - start_packets)) begin
+      fail("one QP sends less than one packet every 8 cycles");
+    end
+
+    foreach (violations[i]) begin
+      if (violations[i] != 0) fail("host read rule broken");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+endmodule

@@ -1,0 +1,870 @@
+// Per-QP send state and the decision of the next packet or fetch.
+module jsl_tx_sched_engine
+  import jsl_pkg::*;
+  import jsl_tx_sched_pkg::*;
+#(
+    parameter int QPS = QP_NUM,
+    parameter int CHUNKS = CHUNK_NUM,
+    localparam int QW = $clog2(QPS),
+    localparam int CW = $clog2(CHUNKS)
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+           jsl_cmd_if.unit                   cmd,
+           jsl_stream_if.dst                 sq_db,           // sq_db_t
+           jsl_stream_if.dst                 tx_retire,       // retire_t
+           jsl_stream_if.dst                 rtq,             // rtq_t
+           jsl_event_if.dst                  ackinfo,         // ackinfo_t
+           jsl_stream_if.dst                 tx_chunk,        // chunk_t
+           jsl_event_if.src                  tx_chunk_free,   // chunk_t
+    input  logic                             units_ready,
+    // ready queue
+    input  logic                             pop_valid,
+    input  logic             [       QW-1:0] pop_qpn,
+    output logic                             pop_ready,
+    output logic                             requeue,
+    output logic             [       QW-1:0] requeue_qpn,
+    output logic                             ack_wake,
+    output logic             [       QW-1:0] ack_wake_qpn,
+    // read jobs
+    input  logic                             run_valid,
+    input  job_run_t                         run,
+    output logic                             run_ready,
+    output logic                             free_valid,
+    output job_free_t                        free,
+    input  logic                             free_room,
+    // packets and fetches
+    output logic                             pkt_valid,
+    output pkt_job_t                         pkt,
+    input  logic                             pkt_room,
+    output logic                             fetch_valid,
+    output fetch_req_t                       fetch,
+    input  logic                             fetch_room,
+    input  logic                             fetch_done,
+    input  logic             [       QW-1:0] fetch_done_qpn,
+    input  logic                             lane_wr_valid,
+    input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
+    input  smt_lane_t                        lane_wr
+);
+
+  typedef struct packed {
+    logic [PSN_W-1:0]   first_psn;
+    logic [PSN_W-1:0]   npkts;
+    logic [31:0]        mlen;
+    logic [RDJOB_W-1:0] job;
+  } job_slot_t;
+
+  typedef struct packed {
+    qp_state_e              state;
+    logic [GEN_W-1:0]       gen;
+    logic [PEER_W-1:0]      peer;
+    logic [WIRE_QPN_W-1:0]  rqpn;
+    logic [GEN_W-1:0]       rgen;
+    logic [3:0]             mtu_log2;
+    logic [63:0]            sq_base;
+    logic [3:0]             sq_log2;
+    logic [15:0]            pi;
+    logic [15:0]            ci;
+    logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
+    logic [MSN_W-1:0]       msn_send;     // message being segmented
+    logic [MSN_W-1:0]       msn_retire;   // oldest open message
+    logic [PSN_W-1:0]       pkt_idx;      // packets sent of msn_send
+    logic [PSN_W-1:0]       next_psn;
+    logic [PSN_W-1:0]       psn0;
+    logic [CHUNK_W-1:0]     chunk;
+    logic                   chunk_valid;
+    logic [23:0]            send_count;
+    logic [1:0]             jhead;
+    logic [2:0]             jcount;
+    logic [2:0]             jdone;        // jobs from the head fully sent
+    logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
+    job_slot_t [MAX_RD-1:0] jobs;
+  } qp_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [GEN_W-1:0] gen;
+    logic [PSN_W-1:0] una;
+    logic [MSN_W-1:0] credit;
+  } ack_t;
+
+  typedef struct packed {
+    logic [PSN_W-1:0] first_psn;
+    logic [23:0]      recv_idx;
+  } lane_psn_t;
+
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_SWEEP,
+    OP_CMD,
+    OP_RETIRE,
+    OP_RUN,
+    OP_DB,
+    OP_RETX,
+    OP_POP
+  } op_e;
+
+  typedef struct packed {
+    op_e                  kind;
+    logic [QW-1:0]        qpn;
+    logic [GEN_W-1:0]     gen;
+    logic [PSN_W-1:0]     psn;
+    logic [MSN_W-1:0]     msn;
+    logic [CNT_IDX_W-1:0] cnt_idx;
+    logic [15:0]          pi;
+    logic [RDJOB_W-1:0]   job;
+    logic [31:0]          mlen;
+  } op_t;
+
+  // PIPELINE
+  op_t  op_s0;
+  op_t  op_s1;
+  op_t  op_s2;
+  qp_t  qp_s2;
+  ack_t ack_s2;
+  qp_t  qp_rdata;
+  ack_t ack_rdata;
+  logic init_pipe;
+
+  assign init_pipe = op_s1.kind == OP_SWEEP || op_s2.kind == OP_SWEEP;
+
+  // RESET SWEEP
+  logic          init_done;
+  logic          sweeping;
+  logic [QW-1:0] sweep_qpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweeping  <= 1'b1;
+      sweep_qpn <= '0;
+      init_done <= 1'b0;
+    end else begin
+      if (sweeping) begin
+        sweep_qpn <= sweep_qpn + 1'b1;
+        if (sweep_qpn == QW'(QPS - 1)) begin
+          sweeping <= 1'b0;
+        end
+      end
+      init_done <= !sweeping && !init_pipe;
+    end
+  end
+
+  // COMMAND LATCH
+  logic cmd_busy;
+  logic cmd_issue;
+  logic cmd_inflight;
+  logic cmd_repeat;
+  typedef struct packed {
+    cmd_op_e               op;
+    logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;
+    qp_state_e             state;
+    logic [PEER_W-1:0]     peer;
+    logic [WIRE_QPN_W-1:0] rqpn;
+    logic [GEN_W-1:0]      rgen;
+    logic [3:0]            mtu_log2;
+    logic [63:0]           sq_base;
+    logic [3:0]            sq_log2;
+    logic [PSN_W-1:0]      send_psn;
+  } cmd_latch_t;
+
+  cmd_latch_t    cmd_q;
+  logic [QW-1:0] cmd_qpn;
+
+  assign cmd_qpn = cmd_busy ? cmd_q.qpn[QW-1:0] : cmd.cmd.qpn[QW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (cmd.valid && cmd.ready) begin
+      cmd_q <= '{
+          op: cmd.cmd.op,
+          qpn: cmd.cmd.qpn,
+          gen: cmd.cmd.gen,
+          state: cmd.cmd.cfg.state,
+          peer: cmd.cmd.cfg.peer,
+          rqpn: cmd.cmd.cfg.rqpn,
+          rgen: cmd.cmd.cfg.rgen,
+          mtu_log2: cmd.cmd.cfg.mtu_log2,
+          sq_base: cmd.cmd.cfg.sq_base,
+          sq_log2: cmd.cmd.cfg.sq_log2,
+          send_psn: cmd.cmd.cfg.send_psn
+      };
+    end
+  end
+
+  // RETRANSMIT EXPANSION
+  logic [   8:0] rtq_step;
+  logic          rtq_take;
+
+  logic          s1_live;
+  logic          s2_live;
+  logic [QW-1:0] s1_qpn;
+  logic [QW-1:0] s2_qpn;
+
+  assign s1_live = op_s1.kind != OP_NONE;
+  assign s2_live = op_s2.kind != OP_NONE;
+  assign s1_qpn  = op_s1.qpn;
+  assign s2_qpn  = op_s2.qpn;
+
+  function automatic logic busy_qpn(logic [QW-1:0] qpn);
+    return (s1_live && s1_qpn == qpn) || (s2_live && s2_qpn == qpn);
+  endfunction
+
+  // ISSUE
+  always_comb begin
+    op_s0           = '0;
+    cmd_issue       = 1'b0;
+    sq_db.ready     = 1'b0;
+    tx_retire.ready = 1'b0;
+    run_ready       = 1'b0;
+    pop_ready       = 1'b0;
+    rtq_take        = 1'b0;
+
+    if (sweeping) begin
+      op_s0.kind = OP_SWEEP;
+      op_s0.qpn  = sweep_qpn;
+    end else if (init_pipe || !init_done || !units_ready) begin
+      op_s0.kind = OP_NONE;
+    end else if ((cmd.valid && !cmd_busy || cmd_repeat && !cmd_inflight) && free_room) begin
+      if (!busy_qpn(cmd_qpn)) begin
+        op_s0.kind = OP_CMD;
+        op_s0.qpn  = cmd_qpn;
+        cmd_issue  = 1'b1;
+      end
+    end else if (tx_retire.valid) begin
+      if (!busy_qpn(tx_retire.data.qpn[QW-1:0])) begin
+        op_s0.kind      = OP_RETIRE;
+        op_s0.qpn       = tx_retire.data.qpn[QW-1:0];
+        op_s0.gen       = tx_retire.data.gen;
+        op_s0.msn       = tx_retire.data.msn;
+        op_s0.cnt_idx   = tx_retire.data.cnt_idx;
+        tx_retire.ready = 1'b1;
+      end
+    end else if (run_valid && free_room) begin
+      if (!busy_qpn(run.qpn[QW-1:0])) begin
+        op_s0.kind = OP_RUN;
+        op_s0.qpn  = run.qpn[QW-1:0];
+        op_s0.gen  = run.gen;
+        op_s0.job  = run.job;
+        op_s0.mlen = run.mlen;
+        run_ready  = 1'b1;
+      end
+    end else if (sq_db.valid) begin
+      if (!busy_qpn(sq_db.data.qpn[QW-1:0])) begin
+        op_s0.kind  = OP_DB;
+        op_s0.qpn   = sq_db.data.qpn[QW-1:0];
+        op_s0.pi    = sq_db.data.pi;
+        sq_db.ready = 1'b1;
+      end
+    end else if (rtq.valid && pkt_room) begin
+      if (!busy_qpn(rtq.data.qpn[QW-1:0])) begin
+        rtq_take = 1'b1;
+        if (rtq.data.count != '0) begin
+          op_s0.kind = OP_RETX;
+          op_s0.qpn  = rtq.data.qpn[QW-1:0];
+          op_s0.gen  = rtq.data.gen;
+          op_s0.psn  = rtq.data.psn + PSN_W'(rtq_step);
+        end
+      end
+    end else if (pop_valid && pkt_room && fetch_room && free_room) begin
+      if (!busy_qpn(pop_qpn)) begin
+        op_s0.kind = OP_POP;
+        op_s0.qpn  = pop_qpn;
+        pop_ready  = 1'b1;
+      end
+    end
+  end
+
+  assign cmd.ready = cmd_issue && !cmd_busy;
+  assign rtq.ready = rtq_take && (rtq.data.count == '0 || 9'(rtq_step + 1'b1) >= rtq.data.count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rtq_step <= '0;
+    end else if (rtq_take) begin
+      rtq_step <= rtq.ready ? '0 : rtq_step + 1'b1;
+    end
+  end
+
+  // STATE RAMS
+  logic qp_we;
+  qp_t qp_wdata;
+  logic ack_we;
+  logic [QW-1:0] ack_waddr;
+  ack_t ack_wdata;
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(qp_t))
+  ) u_qp_ram (
+      .clk  (clk),
+      .re   (op_s0.kind != OP_NONE),
+      .raddr(op_s0.qpn),
+      .rdata(qp_rdata),
+      .we   (qp_we),
+      .waddr(op_s2.qpn),
+      .wdata(qp_wdata)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(ack_t))
+  ) u_ack_ram (
+      .clk  (clk),
+      .re   (op_s0.kind != OP_NONE),
+      .raddr(op_s0.qpn),
+      .rdata(ack_rdata),
+      .we   (ack_we),
+      .waddr(ack_waddr),
+      .wdata(ack_wdata)
+  );
+
+  // SEND RECORD LANES
+  // One RAM per MSN lane, indexed by chunk, so the eight records of a QP
+  // are compared in one cycle and each record is written alone.
+  smt_lane_t [MSN_LANES-1:0] lane_wqe;
+  lane_psn_t [MSN_LANES-1:0] lane_psn;
+  logic                      lane_psn_we;
+  logic      [   LANE_W-1:0] lane_psn_sel;
+  lane_psn_t                 lane_psn_wdata;
+
+  for (genvar lane = 0; lane < MSN_LANES; lane++) begin : g_lane
+    jsl_ram_1r1w #(
+        .DEPTH(CHUNKS),
+        .WIDTH($bits(smt_lane_t))
+    ) u_wqe (
+        .clk  (clk),
+        .re   (op_s1.kind != OP_NONE),
+        .raddr(qp_rdata.chunk[CW-1:0]),
+        .rdata(lane_wqe[lane]),
+        .we   (lane_wr_valid && lane_wr_idx[LANE_W-1:0] == LANE_W'(lane)),
+        .waddr(lane_wr_idx[LANE_W+CW-1:LANE_W]),
+        .wdata(lane_wr)
+    );
+
+    jsl_ram_1r1w #(
+        .DEPTH(CHUNKS),
+        .WIDTH($bits(lane_psn_t))
+    ) u_psn (
+        .clk  (clk),
+        .re   (op_s1.kind != OP_NONE),
+        .raddr(qp_rdata.chunk[CW-1:0]),
+        .rdata(lane_psn[lane]),
+        .we   (lane_psn_we && lane_psn_sel == LANE_W'(lane)),
+        .waddr(qp_s2.chunk[CW-1:0]),
+        .wdata(lane_psn_wdata)
+    );
+  end
+
+  // RECORD FLAGS
+  // A record counts as loaded one cycle after its lane write, so that a
+  // lane read which sees the flag also sees the data.
+  logic [CHUNKS*MSN_LANES-1:0] loaded;
+  logic [             QPS-1:0] fetching;
+  logic                        loaded_set;
+  logic [       CNT_IDX_W-1:0] loaded_idx;
+  logic                        loaded_clr;
+  logic [       CNT_IDX_W-1:0] loaded_clr_idx;
+  logic                        fetch_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loaded_set <= 1'b0;
+      loaded     <= '0;
+      fetching   <= '0;
+    end else begin
+      loaded_set <= lane_wr_valid;
+      if (loaded_set) begin
+        loaded[loaded_idx[LANE_W+CW-1:0]] <= 1'b1;
+      end
+      if (loaded_clr) begin
+        loaded[loaded_clr_idx[LANE_W+CW-1:0]] <= 1'b0;
+      end
+      if (fetch_done) begin
+        fetching[fetch_done_qpn] <= 1'b0;
+      end
+      if (fetch_set) begin
+        fetching[op_s2.qpn] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    loaded_idx <= lane_wr_idx;
+  end
+
+  // STAGE REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_s1.kind <= OP_NONE;
+      op_s2.kind <= OP_NONE;
+    end else begin
+      op_s1 <= op_s0;
+      op_s2 <= op_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qp_s2  <= qp_rdata;
+    ack_s2 <= ack_rdata;
+  end
+
+  // DECISION
+  qp_t                  qp_new;
+  logic     [PSN_W-1:0] una;
+  logic     [MSN_W-1:0] credit;
+  logic                 window_room;
+  logic                 credit_ok;
+  logic     [     12:0] mtu;
+  logic                 emit;
+  pkt_job_t             pkt_new;
+  logic                 progress;
+  logic                 want_requeue;
+  logic                 need_ack_init;
+  logic                 cmd_finish;
+  logic                 cmd_again;
+  logic                 chunk_take;
+  logic                 chunk_release;
+
+  // bytes left after an offset, capped at the MTU
+  function automatic logic [PAYLEN_W-1:0] pay_of(logic [31:0] len, logic [31:0] moff,
+                                                 logic [12:0] mtu_bytes);
+    logic [31:0] left;
+    left = len - moff;
+    return (left > 32'(mtu_bytes)) ? PAYLEN_W'(mtu_bytes) : PAYLEN_W'(left);
+  endfunction
+
+  function automatic logic psn_covered(logic [PSN_W-1:0] psn, logic [PSN_W-1:0] first,
+                                       logic [PSN_W-1:0] count);
+    return PSN_W'(psn - first) < count;
+  endfunction
+
+  // PSN at or past the end of a range of count PSNs from first
+  function automatic logic psn_passed(logic [PSN_W-1:0] una_psn, logic [PSN_W-1:0] first,
+                                      logic [PSN_W-1:0] count);
+    logic [PSN_W-1:0] gap;
+    gap = una_psn - first;
+    return gap >= count && !gap[PSN_W-1];
+  endfunction
+
+  always_comb begin
+    logic [LANE_W-1:0] lane;
+    logic [       3:0] used;
+    logic [       3:0] free_records;
+    logic [      15:0] pending;
+    logic [      15:0] ring_mask;
+    logic [      15:0] ring_idx;
+    logic [      16:0] ring_left;
+    logic [      63:0] sq_addr;
+    logic [       6:0] page_left;
+    logic [      16:0] batch;
+    logic              can_fetch;
+    logic              job_pending;
+    logic [       1:0] job_slot;
+    logic              msg_pending;
+    logic              found;
+    logic [ MSN_W-1:0] sent_span;
+    logic [ MSN_W-1:0] credit_gap;
+    logic [       2:0] depth;
+    logic              started;
+    logic [       1:0] head_slot;
+    logic              head_free;
+
+    sent_span      = '0;
+    qp_new         = qp_s2;
+    una            = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.una : qp_s2.psn0;
+    credit         = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.credit : '0;
+    window_room    = PSN_W'(qp_s2.next_psn - una) < PSN_W'(WIN);
+    credit_gap     = qp_s2.msn_send - credit;
+    credit_ok      = credit_gap[MSN_W-1] || credit_gap < MSN_W'(MSG_WIN);
+    mtu            = 13'd1 << qp_s2.mtu_log2;
+    emit           = 1'b0;
+    pkt_new        = '0;
+    progress       = 1'b0;
+    want_requeue   = 1'b0;
+    need_ack_init  = 1'b0;
+    cmd_finish     = 1'b0;
+    cmd_again      = 1'b0;
+    chunk_take     = 1'b0;
+    chunk_release  = 1'b0;
+    fetch_valid    = 1'b0;
+    fetch          = '0;
+    fetch_set      = 1'b0;
+    free_valid     = 1'b0;
+    free           = '0;
+    lane_psn_we    = 1'b0;
+    lane_psn_sel   = '0;
+    lane_psn_wdata = '0;
+    loaded_clr     = 1'b0;
+    loaded_clr_idx = '0;
+    lane           = qp_s2.msn_send[LANE_W-1:0];
+    head_slot      = qp_s2.jhead;
+    head_free      = 1'b0;
+    found          = 1'b0;
+    started        = 1'b0;
+    depth          = '0;
+    job_slot       = '0;
+
+    // common packet fields
+    pkt_new.qpn    = QPN_W'(op_s2.qpn);
+    pkt_new.gen    = qp_s2.gen;
+    pkt_new.psn    = qp_s2.next_psn;
+    pkt_new.peer   = qp_s2.peer;
+    pkt_new.rqpn   = qp_s2.rqpn;
+    pkt_new.rgen   = qp_s2.rgen;
+
+    // fetch window
+    used           = 4'(qp_s2.msn_fetch - qp_s2.msn_retire);
+    free_records   = 4'(MSN_LANES) - used;
+    pending        = qp_s2.pi - qp_s2.ci;
+    ring_mask      = 16'((17'd1 << qp_s2.sq_log2) - 17'd1);
+    ring_idx       = qp_s2.ci & ring_mask;
+    ring_left      = (17'd1 << qp_s2.sq_log2) - {1'b0, ring_idx};
+    sq_addr        = qp_s2.sq_base + {42'd0, ring_idx, 6'd0};
+    page_left      = 7'd64 - {1'b0, sq_addr[11:6]};
+    batch          = {13'd0, free_records};
+    if ({1'b0, pending} < batch) batch = {1'b0, pending};
+    if (ring_left < batch) batch = ring_left;
+    if ({10'd0, page_left} < batch) batch = {10'd0, page_left};
+    can_fetch = qp_s2.state == QPS_RTS && !fetching[op_s2.qpn] && pending != '0 &&
+        free_records != '0;
+
+    job_pending = qp_s2.jcount > qp_s2.jdone;
+    job_slot = qp_s2.jhead + qp_s2.jdone[1:0];
+    msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
+        loaded[{qp_s2.chunk[CW-1:0], lane}];
+
+    // read job at the head whose PSNs are all acknowledged
+    if (qp_s2.jcount != '0 && qp_s2.jdone != '0 && psn_passed(
+            una, qp_s2.jobs[head_slot].first_psn, qp_s2.jobs[head_slot].npkts
+        )) begin
+      head_free = 1'b1;
+    end
+
+    case (op_s2.kind)
+      OP_SWEEP: begin
+        qp_new = '0;
+      end
+
+      OP_CMD: begin
+        case (cmd_q.op)
+          CMD_QP_CREATE, CMD_QP_MODIFY: begin
+            qp_new.state = (cmd_q.op == CMD_QP_CREATE) ? QPS_RESET : cmd_q.state;
+            qp_new.gen = cmd_q.gen;
+            qp_new.peer = cmd_q.peer;
+            qp_new.rqpn = cmd_q.rqpn;
+            qp_new.rgen = cmd_q.rgen;
+            qp_new.mtu_log2 = (cmd_q.mtu_log2 < 4'd8) ? 4'd8 :
+                (cmd_q.mtu_log2 > 4'd12) ? 4'd12 : cmd_q.mtu_log2;
+            qp_new.sq_base = cmd_q.sq_base;
+            qp_new.sq_log2 = cmd_q.sq_log2;
+            if (cmd_q.op == CMD_QP_CREATE || cmd_q.state == QPS_RESET ||
+                cmd_q.state == QPS_RTR) begin
+              qp_new.pi          = '0;
+              qp_new.ci          = '0;
+              qp_new.msn_fetch   = '0;
+              qp_new.msn_send    = '0;
+              qp_new.msn_retire  = '0;
+              qp_new.pkt_idx     = '0;
+              qp_new.chunk_valid = 1'b0;
+              qp_new.send_count  = '0;
+              qp_new.jhead       = '0;
+              qp_new.jcount      = '0;
+              qp_new.jdone       = '0;
+              qp_new.jpkt        = '0;
+            end
+            if (cmd_q.state != QPS_ERROR) begin
+              qp_new.next_psn = cmd_q.send_psn;
+              qp_new.psn0     = cmd_q.send_psn;
+              need_ack_init   = 1'b1;
+            end
+          end
+          CMD_QP_ERROR: begin
+            qp_new.state = QPS_ERROR;
+          end
+          CMD_QP_DESTROY: begin
+            qp_new.state = QPS_NONE;
+            qp_new.gen   = cmd_q.gen;
+          end
+          default: ;
+        endcase
+
+        // read jobs return to the pool one per pass
+        if ((qp_new.state == QPS_ERROR || qp_new.state == QPS_NONE) && qp_s2.jcount != '0) begin
+          free_valid    = 1'b1;
+          free.qpn      = QPN_W'(op_s2.qpn);
+          free.gen      = qp_s2.gen;
+          free.job      = qp_s2.jobs[head_slot].job;
+          qp_new.jhead  = qp_s2.jhead + 1'b1;
+          qp_new.jcount = qp_s2.jcount - 1'b1;
+          qp_new.jdone  = (qp_s2.jdone != '0) ? qp_s2.jdone - 1'b1 : '0;
+          qp_new.jpkt   = (qp_s2.jdone != '0) ? qp_s2.jpkt : '0;
+          cmd_again     = qp_s2.jcount != 3'd1;
+        end
+        cmd_finish   = !cmd_again;
+        want_requeue = qp_new.state == QPS_RTS;
+      end
+
+      OP_RETIRE: begin
+        if (op_s2.msn == qp_s2.msn_retire) begin
+          qp_new.msn_retire = qp_s2.msn_retire + 1'b1;
+          loaded_clr        = 1'b1;
+          loaded_clr_idx    = op_s2.cnt_idx;
+          if (qp_s2.msn_retire + 1'b1 == qp_s2.msn_fetch && qp_s2.chunk_valid) begin
+            chunk_release      = 1'b1;
+            qp_new.chunk_valid = 1'b0;
+          end
+        end
+        want_requeue = qp_s2.state == QPS_RTS;
+      end
+
+      OP_RUN: begin
+        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < 3'(MAX_RD)) begin
+          job_slot                        = qp_s2.jhead + qp_s2.jcount[1:0];
+          qp_new.jobs[job_slot].job       = op_s2.job;
+          qp_new.jobs[job_slot].mlen      = op_s2.mlen;
+          qp_new.jobs[job_slot].npkts     = packets_of(op_s2.mlen, qp_s2.mtu_log2);
+          qp_new.jobs[job_slot].first_psn = '0;
+          qp_new.jcount                   = qp_s2.jcount + 1'b1;
+          want_requeue                    = 1'b1;
+        end else begin
+          free_valid = 1'b1;
+          free.qpn   = QPN_W'(op_s2.qpn);
+          free.gen   = op_s2.gen;
+          free.job   = op_s2.job;
+        end
+      end
+
+      OP_DB: begin
+        qp_new.pi    = op_s2.pi;
+        want_requeue = qp_s2.state == QPS_RTS;
+      end
+
+      OP_RETX: begin
+        // the send record or read job that holds the PSN
+        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen &&
+            PSN_W'(op_s2.psn - una) < PSN_W'(qp_s2.next_psn - una)) begin
+          sent_span = qp_s2.msn_send - qp_s2.msn_retire;
+          for (int l = 0; l < MSN_LANES; l++) begin
+            depth = 3'(LANE_W'(l) - qp_s2.msn_retire[LANE_W-1:0]);
+            started = MSN_W'(depth) < sent_span || (MSN_W'(depth) == sent_span && qp_s2.pkt_idx != '0);
+            if (!found && qp_s2.chunk_valid && started && psn_covered(
+                    op_s2.psn, lane_psn[l].first_psn, lane_wqe[l].npkts
+                )) begin
+              found = 1'b1;
+              pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], LANE_W'(l)};
+              pkt_new.msn = qp_s2.msn_retire + MSN_W'(depth);
+              pkt_new.moff = 32'(PSN_W'(op_s2.psn - lane_psn[l].first_psn)) << qp_s2.mtu_log2;
+              pkt_new.pay_len = (lane_wqe[l].opcode == OP_READ_REQ) ? '0 :
+                  pay_of(lane_wqe[l].len, pkt_new.moff, mtu);
+              pkt_new.last = PSN_W'(op_s2.psn - lane_psn[l].first_psn) == lane_wqe[l].npkts - 1'b1;
+              pkt_new.recv_idx = lane_psn[l].recv_idx;
+            end
+          end
+          for (int s = 0; s < MAX_RD; s++) begin
+            depth   = {1'b0, 2'(2'(s) - qp_s2.jhead)};
+            started = depth < qp_s2.jdone || (depth == qp_s2.jdone && qp_s2.jpkt != '0);
+            if (!found && depth < qp_s2.jcount && started && psn_covered(
+                    op_s2.psn, qp_s2.jobs[s].first_psn, qp_s2.jobs[s].npkts
+                )) begin
+              found = 1'b1;
+              pkt_new.resp = 1'b1;
+              pkt_new.job = qp_s2.jobs[s].job;
+              pkt_new.moff = 32'(PSN_W'(op_s2.psn - qp_s2.jobs[s].first_psn)) << qp_s2.mtu_log2;
+              pkt_new.pay_len = pay_of(qp_s2.jobs[s].mlen, pkt_new.moff, mtu);
+              pkt_new.last    = PSN_W'(op_s2.psn - qp_s2.jobs[s].first_psn) ==
+                  qp_s2.jobs[s].npkts - 1'b1;
+            end
+          end
+        end
+        if (found) begin
+          emit         = 1'b1;
+          pkt_new.psn  = op_s2.psn;
+          pkt_new.retx = 1'b1;
+        end
+      end
+
+      OP_POP: begin
+        if (qp_s2.state != QPS_RTS) begin
+          // jobs of a QP that left RTS
+          if (qp_s2.jcount != '0) begin
+            head_free = 1'b1;
+          end
+        end else if (job_pending && window_room && qp_s2.pkt_idx == '0) begin
+          // A job waits for the message in progress, so every record keeps
+          // consecutive PSNs for the retransmit lookup.
+          emit            = 1'b1;
+          pkt_new.resp    = 1'b1;
+          pkt_new.job     = qp_s2.jobs[job_slot].job;
+          pkt_new.moff    = 32'(qp_s2.jpkt) << qp_s2.mtu_log2;
+          pkt_new.pay_len = pay_of(qp_s2.jobs[job_slot].mlen, pkt_new.moff, mtu);
+          pkt_new.last    = qp_s2.jpkt == qp_s2.jobs[job_slot].npkts - 1'b1;
+          qp_new.next_psn = qp_s2.next_psn + 1'b1;
+          if (qp_s2.jpkt == '0) begin
+            qp_new.jobs[job_slot].first_psn = qp_s2.next_psn;
+          end
+          if (pkt_new.last) begin
+            qp_new.jpkt  = '0;
+            qp_new.jdone = qp_s2.jdone + 1'b1;
+          end else begin
+            qp_new.jpkt = qp_s2.jpkt + 1'b1;
+          end
+        end else if (msg_pending && window_room && credit_ok) begin
+          emit = 1'b1;
+          pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], lane};
+          pkt_new.msn = qp_s2.msn_send;
+          pkt_new.moff = 32'(qp_s2.pkt_idx) << qp_s2.mtu_log2;
+          pkt_new.pay_len = (lane_wqe[lane].opcode == OP_READ_REQ) ? '0 :
+              pay_of(lane_wqe[lane].len, pkt_new.moff, mtu);
+          pkt_new.last = qp_s2.pkt_idx == lane_wqe[lane].npkts - 1'b1;
+          pkt_new.recv_idx = (qp_s2.pkt_idx == '0) ? qp_s2.send_count : lane_psn[lane].recv_idx;
+          qp_new.next_psn = qp_s2.next_psn + 1'b1;
+          if (qp_s2.pkt_idx == '0) begin
+            lane_psn_we              = 1'b1;
+            lane_psn_sel             = lane;
+            lane_psn_wdata.first_psn = qp_s2.next_psn;
+            lane_psn_wdata.recv_idx  = qp_s2.send_count;
+            if (lane_wqe[lane].opcode == OP_SEND) begin
+              qp_new.send_count = qp_s2.send_count + 1'b1;
+            end
+          end
+          if (pkt_new.last) begin
+            qp_new.pkt_idx  = '0;
+            qp_new.msn_send = qp_s2.msn_send + 1'b1;
+          end else begin
+            qp_new.pkt_idx = qp_s2.pkt_idx + 1'b1;
+          end
+        end
+
+        if (qp_s2.state == QPS_RTS && can_fetch && (qp_s2.chunk_valid || tx_chunk.valid)) begin
+          fetch_valid        = 1'b1;
+          fetch_set          = 1'b1;
+          fetch.qpn          = QPN_W'(op_s2.qpn);
+          fetch.gen          = qp_s2.gen;
+          fetch.chunk        = qp_s2.chunk_valid ? qp_s2.chunk : tx_chunk.data;
+          fetch.msn          = qp_s2.msn_fetch;
+          fetch.wqe_idx      = ring_idx;
+          fetch.addr         = sq_addr;
+          fetch.count        = 4'(batch);
+          fetch.mtu_log2     = qp_s2.mtu_log2;
+          chunk_take         = !qp_s2.chunk_valid;
+          qp_new.chunk       = fetch.chunk;
+          qp_new.chunk_valid = 1'b1;
+          qp_new.ci          = qp_s2.ci + 16'(batch);
+          qp_new.msn_fetch   = qp_s2.msn_fetch + MSN_W'(batch);
+        end else if (qp_s2.state == QPS_RTS && can_fetch && !emit) begin
+          // waiting for a send chunk, so poll again
+          want_requeue = 1'b1;
+        end
+
+        if (head_free) begin
+          free_valid    = 1'b1;
+          free.qpn      = QPN_W'(op_s2.qpn);
+          free.gen      = qp_s2.gen;
+          free.job      = qp_s2.jobs[head_slot].job;
+          qp_new.jhead  = qp_s2.jhead + 1'b1;
+          qp_new.jcount = qp_s2.jcount - 1'b1;
+          qp_new.jdone  = (qp_s2.jdone != '0) ? qp_new.jdone - 1'b1 : '0;
+          if (qp_s2.jdone == '0) begin
+            qp_new.jpkt = '0;
+          end
+        end
+        progress = emit || fetch_valid || free_valid;
+        if (progress) begin
+          want_requeue = 1'b1;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  assign pkt_valid = emit;
+  assign pkt = pkt_new;
+
+  assign qp_we = op_s2.kind != OP_NONE && op_s2.kind != OP_RETX;
+  assign qp_wdata = qp_new;
+  assign requeue = want_requeue && op_s2.kind != OP_NONE && op_s2.kind != OP_SWEEP;
+  assign requeue_qpn = op_s2.qpn;
+  assign tx_chunk.ready = chunk_take;
+  assign tx_chunk_free.valid = chunk_release;
+  assign tx_chunk_free.data = qp_s2.chunk;
+
+  // ACK STATE
+  logic          ack_pend;
+  logic [QW-1:0] ack_pend_qpn;
+  ack_t          ack_pend_data;
+
+  always_comb begin
+    ack_we = 1'b0;
+    ack_waddr = ackinfo.data.qpn[QW-1:0];
+    ack_wdata = '{
+        valid: 1'b1,
+        gen: ackinfo.data.gen,
+        una: ackinfo.data.una,
+        credit: ackinfo.data.credit
+    };
+    if (op_s2.kind == OP_SWEEP) begin
+      ack_we    = 1'b1;
+      ack_waddr = op_s2.qpn;
+      ack_wdata = '0;
+    end else if (ackinfo.valid) begin
+      ack_we = 1'b1;
+    end else if (ack_pend) begin
+      ack_we    = 1'b1;
+      ack_waddr = ack_pend_qpn;
+      ack_wdata = ack_pend_data;
+    end
+  end
+
+  assign ack_wake = ackinfo.valid && !sweeping;
+  assign ack_wake_qpn = ackinfo.data.qpn[QW-1:0];
+
+  // COMMAND COMPLETION
+  logic done_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_busy     <= 1'b0;
+      cmd_inflight <= 1'b0;
+      cmd_repeat   <= 1'b0;
+      ack_pend     <= 1'b0;
+      done_wait    <= 1'b0;
+      cmd.done     <= 1'b0;
+    end else begin
+      cmd.done <= 1'b0;
+      if (cmd.valid && cmd.ready) begin
+        cmd_busy <= 1'b1;
+      end
+      if (cmd_issue) begin
+        cmd_inflight <= 1'b1;
+      end else if (op_s2.kind == OP_CMD) begin
+        cmd_inflight <= 1'b0;
+      end
+      if (op_s2.kind == OP_CMD) begin
+        cmd_repeat <= cmd_again;
+      end
+      if (op_s2.kind == OP_CMD && cmd_finish) begin
+        done_wait <= 1'b1;
+        if (need_ack_init) begin
+          ack_pend <= 1'b1;
+        end
+      end
+      if (ack_pend && !ackinfo.valid) begin
+        ack_pend <= 1'b0;
+      end
+      if (done_wait && !(ack_pend || (op_s2.kind == OP_CMD && need_ack_init))) begin
+        done_wait <= 1'b0;
+        cmd_busy  <= 1'b0;
+        cmd.done  <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_s2.kind == OP_CMD && need_ack_init) begin
+      ack_pend_qpn  <= op_s2.qpn;
+      ack_pend_data <= '{valid: 1'b1, gen: cmd_q.gen, una: cmd_q.send_psn, credit: '0};
+    end
+  end
+
+endmodule

@@ -1,0 +1,116 @@
+// Ready queue of QPs with one in-queue bit per QP.
+module jsl_tx_sched_rdyq
+  import jsl_pkg::*;
+#(
+    parameter  int QPS = QP_NUM,
+    localparam int QW  = $clog2(QPS)
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          requeue,           // from the engine, always taken
+    input  logic [QW-1:0] requeue_qpn,
+    input  logic          ack_wake,          // from ackinfo, always taken
+    input  logic [QW-1:0] ack_wake_qpn,
+    input  logic          fetch_wake,
+    output logic          fetch_wake_ready,
+    input  logic [QW-1:0] fetch_wake_qpn,
+    output logic          pop_valid,
+    input  logic          pop_ready,
+    output logic [QW-1:0] pop_qpn
+);
+
+  logic [QPS-1:0] queued;
+  logic           own_valid;
+  logic [ QW-1:0] own_qpn;
+  logic           wake_valid;
+  logic [ QW-1:0] wake_qpn;
+  logic           pick_wake;
+  logic           popped;
+  logic [ QW-1:0] popped_qpn;
+
+  assign popped = pop_valid && pop_ready;
+  assign popped_qpn = pop_qpn;
+
+  // A QP popped in this cycle may be pushed again at once, because the
+  // engine reads its state one cycle later and could miss the event.
+  function automatic logic absent(logic [QW-1:0] qpn);
+    return !queued[qpn] || (popped && popped_qpn == qpn);
+  endfunction
+
+  // PUSH FILTER
+  logic push_own;
+  logic push_wake;
+  logic [QW-1:0] wake_push_qpn;
+
+  always_comb begin
+    push_own = requeue && absent(requeue_qpn);
+    push_wake = 1'b0;
+    wake_push_qpn = ack_wake_qpn;
+    fetch_wake_ready = !ack_wake;
+    if (ack_wake) begin
+      push_wake = absent(ack_wake_qpn) && !(push_own && requeue_qpn == ack_wake_qpn);
+    end else if (fetch_wake) begin
+      wake_push_qpn = fetch_wake_qpn;
+      push_wake = absent(fetch_wake_qpn) && !(push_own && requeue_qpn == fetch_wake_qpn);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      if (popped) begin
+        queued[popped_qpn] <= 1'b0;
+      end
+      if (push_own) begin
+        queued[requeue_qpn] <= 1'b1;
+      end
+      if (push_wake) begin
+        queued[wake_push_qpn] <= 1'b1;
+      end
+    end
+  end
+
+  // QUEUES
+  jsl_tx_sched_qfifo #(
+      .DEPTH(QPS),
+      .WIDTH(QW)
+  ) u_own (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_own),
+      .push_data(requeue_qpn),
+      .pop_valid(own_valid),
+      .pop_ready(pop_ready && !pick_wake),
+      .pop_data (own_qpn)
+  );
+
+  jsl_tx_sched_qfifo #(
+      .DEPTH(QPS),
+      .WIDTH(QW)
+  ) u_wake (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_wake),
+      .push_data(wake_push_qpn),
+      .pop_valid(wake_valid),
+      .pop_ready(pop_ready && pick_wake),
+      .pop_data (wake_qpn)
+  );
+
+  // ROUND ROBIN
+  logic wake_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_turn <= 1'b0;
+    end else if (popped) begin
+      wake_turn <= !pick_wake;
+    end
+  end
+
+  assign pick_wake = wake_valid && (wake_turn || !own_valid);
+  assign pop_valid = own_valid || wake_valid;
+  assign pop_qpn   = pick_wake ? wake_qpn : own_qpn;
+
+endmodule
