@@ -12,3 +12,13 @@ rtl/rx_psn/jsl_rx_psn_chk.sv
 dv/bind/jsl_rx_psn_bind.sv
 rtl/qp_ctx/jsl_qp_ctx_chk.sv
 dv/bind/jsl_qp_ctx_bind.sv
+rtl/retx/jsl_retx_chk.sv
+dv/bind/jsl_retx_bind.sv
+rtl/tx_sched/jsl_tx_sched_chk.sv
+dv/bind/jsl_tx_sched_bind.sv
+rtl/path_sel/jsl_path_sel_chk.sv
+dv/bind/jsl_path_sel_bind.sv
+rtl/rx_parse/jsl_rx_parse_chk.sv
+dv/bind/jsl_rx_parse_bind.sv
+rtl/tx_build/jsl_tx_build_chk.sv
+dv/bind/jsl_tx_build_bind.sv

@@ -1,6 +1,9 @@
 // Shared widths, encodings and descriptor types of the transport.
 package jsl_pkg;
 
+  // Some constants are published for software and the testbenches only.
+  /* verilator lint_off UNUSEDPARAM */
+
   // SIZES
   localparam int QP_NUM = 4096;  // queue pairs
   localparam int QPN_W = 12;
@@ -588,7 +591,7 @@ package jsl_pkg;
 
   // UDP source port of a path; the fabric steers on bits 4:0
   function automatic logic [15:0] sport_of(logic [PATH_W-1:0] path, logic [QPN_W-1:0] qpn);
-    return {2'b11, qpn[8:0], path};
+    return {2'b11, qpn[8:0] ^ {6'd0, qpn[11:9]}, path};
   endfunction
 
   typedef enum logic [1:0] {
@@ -662,5 +665,7 @@ package jsl_pkg;
     logic [GEN_W-1:0] gen;
     status_e          status;
   } qp_err_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -76,11 +76,11 @@ module jsl_retx_win
 
   localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
 
-  // a before b in sequence space
-  function automatic logic precedes(logic [PSN_W-1:0] a, logic [PSN_W-1:0] b);
-    logic [PSN_W-1:0] d;
-    d = b - a;
-    return (d != '0) && (d < HALF);
+  // earlier before later in sequence space
+  function automatic logic precedes(logic [PSN_W-1:0] earlier, logic [PSN_W-1:0] later);
+    logic [PSN_W-1:0] distance;
+    distance = later - earlier;
+    return (distance != '0) && (distance < HALF);
   endfunction
 
   function automatic logic [OFFSET_W-1:0] highest(logic [WIN-1:0] vec);

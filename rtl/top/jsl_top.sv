@@ -111,7 +111,7 @@ module jsl_top
   jsl_axi_rd_if wqe_rd[HOST_PORTS] ();
   jsl_axi_rd_if pay_rd[HOST_PORTS] ();
 
-  jsl_cmd_if cmd[CMD_UNITS] ();
+  jsl_cmd_if cmd_bus[CMD_UNITS] ();
   jsl_event_if #(.T(qp_err_t)) qp_err[ERR_SOURCES] ();
   jsl_event_if #(.T(cnt_id_t)) cnt[CNT_SOURCES] ();
 
@@ -268,13 +268,14 @@ module jsl_top
 
   jsl_qp_ctx #(
       .QPS    (QP_NUM_P),
-      .BITMAPS(BMP_NUM_P)
+      .BITMAPS(BMP_NUM_P),
+      .PEERS  (PEER_NUM_P)
   ) u_qp_ctx (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
       .desc         (desc),
-      .cmd          (cmd[CMDU_CTX]),
+      .cmd          (cmd_bus[CMDU_CTX]),
       .op_probe     (op_probe),
       .op_retire    (op_retire),
       .op_job       (op_job),
@@ -299,7 +300,7 @@ module jsl_top
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .cmd          (cmd[CMDU_PLACE]),
+      .cmd          (cmd_bus[CMDU_PLACE]),
       .chk          (chk),
       .verdict      (v_place),
       .rxbuf_rd     (rxbuf_rd),
@@ -312,12 +313,13 @@ module jsl_top
 
   jsl_cmpl #(
       .CNTS(CNT_NUM_P),
-      .CQS (CQ_NUM_P)
+      .CQS (CQ_NUM_P),
+      .QPS (QP_NUM_P)
   ) u_cmpl (
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .cmd          (cmd[CMDU_CMPL]),
+      .cmd          (cmd_bus[CMDU_CMPL]),
       .verdict      (v_cmpl),
       .bytes        (bytes),
       .msgack       (msgack),
@@ -341,7 +343,7 @@ module jsl_top
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg),
-      .cmd    (cmd[CMDU_ACK]),
+      .cmd    (cmd_bus[CMDU_ACK]),
       .verdict(v_ack),
       .probe  (op_probe),
       .ack_pkt(ack_pkt)
@@ -355,7 +357,7 @@ module jsl_top
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .cmd          (cmd[CMDU_SCHED]),
+      .cmd          (cmd_bus[CMDU_SCHED]),
       .sq_db        (sq_db),
       .wqe_rd       (wqe_rd),
       .pay_rd       (pay_rd),
@@ -384,7 +386,7 @@ module jsl_top
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg),
-      .cmd    (cmd[CMDU_RETX]),
+      .cmd    (cmd_bus[CMDU_RETX]),
       .verdict(v_retx),
       .sent   (sent),
       .ackinfo(ackinfo),
@@ -402,7 +404,7 @@ module jsl_top
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg      (cfg),
-      .cmd      (cmd[CMDU_PATH]),
+      .cmd      (cmd_bus[CMDU_PATH]),
       .path     (path),
       .loss     (loss),
       .verdict  (v_path),
@@ -416,7 +418,7 @@ module jsl_top
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
-      .cmd       (cmd[CMDU_BUILD]),
+      .cmd       (cmd_bus[CMDU_BUILD]),
       .data_pkt  (data_pkt),
       .ack_pkt   (ack_pkt),
       .probe_pkt (probe_pkt),
@@ -443,7 +445,7 @@ module jsl_top
       .pslverr(pslverr),
       .irq    (irq),
       .cfg    (cfg),
-      .cmd    (cmd),
+      .cmd    (cmd_bus),
       .sq_db  (sq_db),
       .op_rq  (op_rq),
       .cq_db  (cq_db),
