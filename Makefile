@@ -11,7 +11,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test elab header model check-tools clean
+.PHONY: all ci lint test elab header formal model mutants check-tools clean
 
 all: ci
 
@@ -25,7 +25,9 @@ check-tools:
 # LINT
 lint: check-tools header
 	verilator --lint-only -Wall --top-module jsl_top $(addprefix -f ,$(LINT_F))
-	slang --top jsl_top -Wextra $(addprefix -f ,$(LINT_F))
+	# Width casts that are no-ops at the full sizes are needed at reduced sizes, so
+	# the useless-cast warning is waived for parameterized code.
+	slang --top jsl_top -Wextra -Wno-useless-cast -Werror $(addprefix -f ,$(LINT_F))
 
 header:
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/jsl_regs.h
@@ -39,6 +41,19 @@ test: check-tools
 elab: check-tools
 	mkdir -p $(OUT)/elab
 	$(ELAB_RUN) 2>&1 | tee $(OUT)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
+
+# ONE-LINE RTL FAULTS OF THE UNITS IN CI
+mutants:
+	python3 dv/mutants/run.py --ci --out $(OUT)/mutants --jobs $(JOBS)
+
+# FORMAL PROOFS AT SMALL SIZES
+# Every job runs even after a failure, and the target fails on any job that fails or stays undecided.
+formal:
+	@status=0; \
+	for job in $(notdir $(wildcard formal/*)); do \
+	  (cd formal/$$job && sby -f --prefix $(abspath $(OUT))/formal/$$job $$job.sby) || status=1; \
+	done; \
+	exit $$status
 
 # PROTOCOL MODELS, outside CI
 model:

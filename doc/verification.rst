@@ -1,0 +1,139 @@
+Verification
+============
+
+Formal proofs
+-------------
+
+We prove at small sizes the properties that simulation misses most easily. Each
+proof is one SymbiYosys job in ``formal/<name>/``, with a harness module
+(``jsl_<name>_formal.sv``) that instantiates the unit with reduced parameters,
+constrains its inputs with assumptions and states the property as immediate
+assertions. ``make formal`` runs every job and fails when any of them fails or
+stays undecided. Its work folders go under ``$(OUT)/formal``.
+
+Each harness tracks one table entry or one PSN at an index the solver picks
+freely and then holds. A property shown for that index holds for every index,
+so the harness needs no copy of the whole table.
+
+The same properties are written as concurrent SVA in a checker module
+(``jsl_<name>_props.sv``), attached by ``jsl_<name>_bind.sv`` in the same
+folder. The checker is compiled with the unit's own testbench and its file
+list, and run in the simulator. The protection checker keeps full reference
+tables rather than one watched entry.
+
+=================================================  ================  ===============  ==========================  ======  ===============
+Property                                           Unit              Engine           Proof kind and depth        Result  Make target
+=================================================  ================  ===============  ==========================  ======  ===============
+An accepted request lies inside its key's region   ``jsl_place``     smtbmc bitwuzla  bounded, 12 cycles          pass    ``make formal``
+and matches the key's tag and PD                   (protection)
+No PSN is accepted twice in a generation, and the  ``jsl_rx_psn``    smtbmc bitwuzla  bounded, 28 cycles          pass    ``make formal``
+cumulative point never moves backward
+Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none             not proved                  none    none
+after all its write responses
+Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
+after a timeout
+The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
+=================================================  ================  ===============  ==========================  ======  ===============
+
+A full ``make formal`` takes about 12 minutes, of which the protection check
+takes 11.
+
+Both bounded jobs also run a cover task that reaches the case the property
+guards. For the protection check this is an accepted READ_RESP and an accepted
+request of another kind on the watched entry, and for the PSN tracker a repeat of an accepted PSN that is
+answered as a duplicate, and a commit that moves the cumulative point by more
+than one.
+
+Protection check
+~~~~~~~~~~~~~~~~
+
+The harness drives ``jsl_place_prot`` with a four-entry MR table. It keeps a
+reference copy of one MR entry and one read placement entry, and passes each
+request down a four-stage shadow pipeline with the entry it must be checked
+against. For every response with ``ok`` set we assert the following:
+
+- the key indexes an entry that exists in the reduced table,
+- the entry is valid and its tag and PD equal the request's,
+- the entry grants the right the kind needs (remote write for WRITE, remote read
+  for READ_REQ, local write for SEND and READ_RESP),
+- a READ_RESP names a live read placement entry, whose ``lkey`` is the key used,
+- ``haddr`` is the request's address (the entry's ``va`` plus the offset for a
+  READ_RESP),
+- ``haddr`` is at least the region's base, and ``haddr + len`` is at most
+  ``base + len`` of the region, computed without wrap.
+
+A request is checked against the MR entry as written up to and including the
+request's own cycle, and against the read placement table as written before
+that cycle, because the unit reads the two tables one cycle apart. Requests are
+only issued once ``ready`` is set. With reset in the first cycle and four sweep
+cycles, the 12-cycle depth leaves requests in three cycles and their responses,
+with MR and read table writes in any cycle.
+
+PSN tracker
+~~~~~~~~~~~
+
+The harness runs ``jsl_rx_psn`` with an 8-packet window and four bitmaps, and
+plays the context pipeline for one watched QP. It holds that QP's cumulative
+point, highest PSN, bitmap index and NACK state, reads the bitmap ahead of each
+update and writes back the result on commit. Another QP can issue an operation
+in every free cycle, with any PSN and without a bitmap of its own, so it can
+take bitmaps from the pool. A commit is only given for a new PSN while the pool
+has a bitmap, as the context pipeline does. A release ends the generation, and
+the next one starts from a new first PSN.
+
+We assert that a result is never both new and a duplicate, that the watched
+PSN is never new again once it was committed in the same generation, that a
+commit moves the cumulative point forward by at most the window, and that a
+result that is not new leaves the cumulative point where it was. At 28 cycles
+the watched QP completes five operations after the pool sweep.
+
+Each harness was also run once against a copy of its unit with a one-line
+fault, to show that it can fail. The protection check with its base comparison
+ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
+admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
+at cycle 13.
+
+What the proofs leave out
+-------------------------
+
+==================  ==========================================================================================
+Proof               Left out
+==================  ==========================================================================================
+Protection check    Responses beyond 12 cycles from reset. The rest of ``jsl_place`` (the command port that
+                    writes the MR table, placement and the AXI write path). The read placement table keeps
+                    its full 4,096 entries, because the unit sizes it from the package. The READ_RESP checks
+                    of QP, generation, MSN and length against the read placement entry are not asserted.
+PSN tracker         Behaviour beyond 28 cycles, so no PSN wrap and no full window of eight out-of-order
+                    packets. Back-to-back operations of the watched QP, because the context pipeline forwards
+                    that case itself. Other QPs holding bitmaps of their own. The SACK and NACK outputs. An
+                    unbounded proof with abc pdr was tried and did not converge.
+Completion tracker  Not proved. The unit has sixteen interface ports (commands, verdicts, write responses,
+                    message opens and acknowledgements, chunk pools, doorbells and two AXI write clients). A
+                    harness that drives them consistently could not be written and run in the time.
+Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer wheel, which takes 1,024 slots
+                    from the package, so the bound from a timeout to its resend is at least one turn of the
+                    wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
+                    the parameter, was not done in the time.
+Context pipeline    Not proved. A reference context table updated in commit order needs a model of every
+                    check of the modify stage and of the chunk, job and protection ports, which could not be
+                    written in the time.
+==================  ==========================================================================================
+
+Simulation of the properties
+----------------------------
+
+Each checker was compiled with its unit's testbench, from a file list that adds
+the checker and its bind file to the unit's own list, and run in the
+simulator. To show that the bind is active, each checker was also run once
+with one property inverted, and the simulator reported that property failing.
+
+==================  ==================  ===============================================  ======
+Checker             Testbench           Runs                                             Result
+==================  ==================  ===============================================  ======
+place_prot          ``tb_place``        the simulator, seed 1, and with random initial   pass
+                                        state of ``jsl_place``; Verilator with
+                                        ``--assert``
+rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random initial   pass
+                                        state of ``jsl_rx_psn``; Verilator with
+                                        ``--assert``
+==================  ==================  ===============================================  ======
