@@ -638,7 +638,7 @@ parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
      - none
    * - 2
      - RUNT
-     - frame too short for its headers, or truncated
+     - frame or UDP datagram too short for its headers (the transport header of its opcode included) and the CRC, or truncated
      - none
    * - 3
      - ETHERTYPE
@@ -674,7 +674,7 @@ parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
      - none
    * - 11
      - TH_HDR
-     - transport version, opcode or header length
+     - transport version or opcode, or a payload over 4,096 bytes
      - none
    * - 12
      - CRC
@@ -830,6 +830,12 @@ in ``[una, next)`` that is not SACKed, doubles the timeout up to 1 ms and
 increments the retry count. Any forward move of ``una`` resets both. The
 eighth consecutive timeout without progress moves the QP to ERROR, and the
 open WQEs complete with status RETRY and then FLUSH.
+
+The initial timeout should be longer than SACK-driven recovery takes, because
+every timeout resend of a PSN that was only late counts against the
+retransmission figure. Under the figure's conditions (64 QPs, 16 paths,
+reordering up to 128 packets, 1 us host latency) recovery takes about 50 us,
+and we use 100 us.
 
 When a QP has work but no message credit and nothing unacknowledged, its
 timer stays armed, and on expiry the sender sends ACK_REQ. The peer answers

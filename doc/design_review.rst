@@ -1,0 +1,176 @@
+Design review
+=============
+
+Before any RTL was written, the plan was read by reviewers who had no part in
+it, with only the requirements and the plan in hand. They worked concrete cases
+through it (operations on the same state, full queues, errors and resets in
+mid-operation) and recomputed its budgets. A second reading of the plan later
+added five cases. Every case below held for the plan as it then stood.
+
+The last column names the test or run that shows the fixed behaviour. Its
+status at this landing is in the known-issues list (``doc/known_issues.rst``)
+where the test fails or is not written.
+
+Findings of the first review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A Write runs past its region. Its PSN is committed and acknowledged
+       before placement refuses it, so the requester posts success and the
+       responder's counter never fills.
+     - critical
+     - Every check, protection included, is decided before the modify stage
+       commits. A refused packet commits nothing, gets a fatal NACK naming its
+       PSN, and both QPs go to ERROR.
+     - unit test ``qp_ctx`` (check order, nothing committed on a refusal);
+       top-level ``send_overrun`` and ``read_resp_overrun``
+   * - Reads in both directions on one QP pair, each behind Writes, deadlock
+       because each READ_RESP needs a send window slot that the peer holds.
+     - critical
+     - READ_RESP packets are outside the message window. A READ_REQ takes a
+       read job record (pool of 512, at most 4 per QP) before commit, freed on
+       acknowledgment in any order.
+     - top-level ``read_both_ways``
+   * - Write(X) then Read(X) on one QP: the READ_REQ arrives first, or the
+       Write's data is still on its way to memory, and the Read returns stale
+       bytes.
+     - critical
+     - A read job becomes runnable only when its READ_REQ retires, in MSN order
+       behind every earlier message's write responses.
+     - top-level ``read_after_write``; model ``retry_base`` (making the job
+       runnable at acceptance gives a counterexample)
+   * - The ACK of a READ_REQ is lost after its READ_RESP completed. The Read
+       retires, its SMT record is freed, and the timeout cannot rebuild the
+       request.
+     - critical
+     - A Read is done only when its READ_RESP bytes are all written and its
+       READ_REQ PSN is acknowledged.
+     - unit test ``cmpl`` (a Read retires only with both); top-level ``loss``
+   * - A sender stopped by message credit with nothing unacknowledged loses
+       the one ACK that moves the credit, and neither side has a trigger left.
+     - critical
+     - With work, no credit and nothing unacknowledged, the timer stays armed
+       and its expiry sends ACK_REQ, not counted as a retry.
+     - unit test ``retx`` (credit recovery); model ``retry_credit`` (without
+       the rule it deadlocks)
+   * - A path-mask change through a modify bumps the generation of a live QP,
+       so every packet from the peer is dropped and both sides time out.
+     - critical
+     - Create, modify and destroy bump the generation by exactly one and return
+       it. Attribute updates are a separate command that keeps it, and so does
+       a move to ERROR by the hardware.
+     - unit test ``csr`` (generation of every command); top-level ``recreate``
+   * - Send prefetch on 512 QPs takes every counter chunk on both nodes, so no
+       first packet finds a receive chunk.
+     - critical
+     - A send allocation may not take the free list below the receive reserve.
+       A resource NACK makes the sender retry at the next timeout without
+       counting a retry.
+     - unit test ``cmpl`` (reserve); a top-level test with 512 QPs is not
+       written
+   * - An 8 KB SEND to 4 KB receive slots writes over the next slot, and an
+       oversized READ_RESP writes beside the Read's buffer.
+     - critical
+     - SEND offset plus payload and the message length must fit the slot.
+       READ_RESP offset plus payload must fit the Read, and its message length
+       must equal the Read's. Each has a drop cause and a fatal NACK.
+     - unit tests ``qp_ctx`` and ``place``; top-level ``send_overrun`` and
+       ``read_resp_overrun``
+   * - 64 one-beat payload bursts hold every write ID of a host port for the
+       1 us latency, and a CQE waits about 300 cycles.
+     - major
+     - Each host port keeps write IDs for CQEs.
+     - unit test ``axi_port``; top-level ``cqe_latency_storm``
+   * - 64 QPs that start at the same PSN put every packet of a round on one
+       path.
+     - major
+     - The path comes from the low PSN bits XOR a hash of the QPN.
+     - unit test ``path_sel`` (spread); top-level ``goodput_same_psn``
+   * - Message m+1's last write response arrives thousands of cycles before
+       message m's, so its CQE cannot follow within 48 cycles.
+     - critical as written
+     - The CQE's W beat is accepted within 48 cycles of the message's last
+       write response, or of the earlier message's CQE where the in-order rule
+       holds it. At most one payload burst of 16 beats is committed ahead of a
+       waiting CQE.
+     - unit tests ``cmpl`` and ``axi_port``; top-level ``cqe_latency`` and
+       ``cqe_latency_storm``
+   * - After backoff to 512 us, progress resets the timeout to 4 us while the
+       QP's single timer entry sits 512 slots ahead.
+     - minor
+     - Doubly linked slot lists, so a deadline that moves either way is
+       re-linked in one step.
+     - unit test ``retx`` (deadline moved earlier and later)
+   * - With one-packet messages the credit lets a sender run only 8 messages
+       past a hole, so a reorder gap above 7 never declares loss.
+     - minor
+     - The reorder gap is a QP attribute with a stated range. Below it,
+       recovery falls to the timeout.
+     - unit test ``retx`` (loss decision at the gap)
+   * - The retransmission figure holds only if the first timeout comes after
+       SACK-driven recovery.
+     - note
+     - The initial timeout is a QP attribute, and the figure's run states the
+       value it uses.
+     - top-level ``loss`` (figure 2 is not measured yet)
+
+Cases of the second reading
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A READ_RESP is resent after its Read completed and its read tag was
+       freed. The protection check refuses the tag before the PSN is seen as a
+       duplicate, and a healthy QP goes to ERROR. The same holds for a
+       repeated Write after its key was invalidated, and a repeated SEND.
+     - critical
+     - The PSN class is decided right after the state, generation and source
+       checks. Duplicates and out-of-window PSNs skip every later check.
+     - unit test ``qp_ctx`` (duplicate after the key was revoked); top-level
+       ``late_duplicate``; model ``retry_base`` (the reversed order gives a
+       counterexample)
+   * - A key is invalidated, or a QP destroyed or flushed, while accepted
+       writes still wait in the RX buffer or at the host, and the old payload
+       later lands in memory given to someone else.
+     - critical
+     - MR_WRITE, QP_DESTROY and QP_ERROR report done only after every
+       placement burst accepted before them has its write response. Flush
+       CQEs are not yet held for those responses.
+     - unit test ``place`` (commands while writes are outstanding); flush CQE
+       ordering is listed as a known issue
+   * - A responder fails after acknowledging a READ_REQ, or a QP without
+       credit faces a peer in ERROR. The requester has no timer armed, or its
+       ACK_REQs are never answered and never counted, and it hangs.
+     - critical
+     - A failed read response moves the responder QP to ERROR. The requester
+       keeps its timer armed while a Read is incomplete or credit is missing,
+       and counts an unanswered ACK_REQ as a retry.
+     - model ``retry_fail`` (without the rule it deadlocks); the RTL rule for
+       an incomplete Read is not built and is listed
+   * - A CQ of 256 entries that software does not drain receives 300
+       WRITE_IMM completions, and the last 44 overwrite unread entries.
+     - critical
+     - A consumer-index doorbell per CQ. While a CQ is full, the retirement of
+       messages that need a CQE there is held, with their credit, without
+       blocking other CQs.
+     - unit test ``cmpl`` (a full CQ holds only its own QPs)
+   * - Busy QPs never empty their message windows, so they keep their counter
+       chunks and 300 QPs starve the rest, with retries that are never
+       counted.
+     - major
+     - Holders stop opening messages while the pool is empty, and freed chunks
+       go first to the QPs that waited longest.
+     - not built, listed as a known issue
