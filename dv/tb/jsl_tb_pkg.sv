@@ -1,0 +1,1895 @@
+package jsl_tb_pkg;
+  import jsl_pkg::*;
+
+  typedef bit [63:0] addr_t;
+
+  longint unsigned tb_cycle = 0;
+
+  // ADDRESS MAP OF EACH HOST
+  localparam addr_t SQ_REGION = 64'h0000_1000_0000_0000;
+  localparam addr_t CQ_REGION = 64'h0000_2000_0000_0000;
+  localparam addr_t RQ_REGION = 64'h0000_3000_0000_0000;
+  localparam addr_t DATA_REGION = 64'h0000_4000_0000_0000;
+  localparam addr_t REGION_LEN = 64'h0000_1000_0000_0000;
+  localparam int MR_DATA = 1;  // MR index of the data region
+  localparam int MR_RING = 2;  // MR index of the receive rings
+  localparam int MR_PD = 5;
+  localparam int LINE_MILLIBYTES = 130208;  // 400 Gb/s at 384 MHz, in 1/1000 byte per cycle
+  localparam int WIRE_OVERHEAD = 24;  // FCS, preamble and gap
+
+  // REGISTERS
+  localparam bit [15:0] R_ID = 16'h0000;
+  localparam bit [15:0] R_VERSION = 16'h0004;
+  localparam bit [15:0] R_CTRL = 16'h0008;
+  localparam bit [15:0] R_STATUS = 16'h000C;
+  localparam bit [15:0] R_UDP_DPORT = 16'h0010;
+  localparam bit [15:0] R_MAC_LO = 16'h0014;
+  localparam bit [15:0] R_MAC_HI = 16'h0018;
+  localparam bit [15:0] R_IP4 = 16'h001C;
+  localparam bit [15:0] R_IP6_0 = 16'h0020;
+  localparam bit [15:0] R_IP_TTL = 16'h0030;
+  localparam bit [15:0] R_STEER_BIT = 16'h0034;
+  localparam bit [15:0] R_ACK_COUNT = 16'h0038;
+  localparam bit [15:0] R_QP_ERR = 16'h0058;
+  localparam bit [15:0] R_CMD_ARG0 = 16'h0100;
+  localparam bit [15:0] R_CMD = 16'h0180;
+  localparam bit [15:0] R_CMD_STATUS = 16'h0184;
+  localparam bit [15:0] R_SQ_DB = 16'h0200;
+  localparam bit [15:0] R_RQ_DB = 16'h0204;
+  localparam bit [15:0] R_CQ_DB = 16'h0208;
+  localparam bit [15:0] R_QP_QUERY = 16'h0210;
+  localparam bit [15:0] R_QP_INFO = 16'h0214;
+  localparam bit [15:0] R_CNT_CLEAR = 16'h03FC;
+  localparam bit [15:0] R_CNT0 = 16'h0400;
+  localparam bit [31:0] ID_VALUE = 32'h4A53_4C31;
+
+  // HELPERS
+  function automatic void tb_fail(string where, string msg);
+    $display("FAIL %s at cycle %0d: %s", where, tb_cycle, msg);
+    $fatal(1, "%s: %s", where, msg);
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned n);
+    if (n <= 1) return 0;
+    return $urandom_range(n - 1, 0);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic bit chance_ppm(int unsigned ppm);
+    if (ppm == 0) return 0;
+    return $urandom_range(999999, 0) < ppm;
+  endfunction
+
+  function automatic string side_name(int side);
+    return (side == 0) ? "A" : "B";
+  endfunction
+
+  // CRC-32C, reflected, init and final XOR all ones
+  bit [31:0] crc_table[256];
+  bit crc_table_ready = 0;
+
+  function automatic void crc_init();
+    bit [31:0] c;
+    for (int i = 0; i < 256; i++) begin
+      c = 32'(i);
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      crc_table[i] = c;
+    end
+    crc_table_ready = 1;
+  endfunction
+
+  function automatic bit [31:0] crc32c(bit [7:0] data[], int first, int last);
+    bit [31:0] c = 32'hFFFF_FFFF;
+    if (!crc_table_ready) crc_init();
+    for (int i = first; i < last; i++) c = (c >> 8) ^ crc_table[(c[7:0] ^ data[i])];
+    return ~c;
+  endfunction
+
+  // CONFIGURATION
+  class jsl_tb_cfg;
+    int unsigned host_lat = 384;
+    int unsigned host_jitter = 32;
+    int unsigned host_ready_pct = 100;
+    bit r_interleave = 1;
+    int unsigned wr_err_ppm = 0;
+    int unsigned rd_err_ppm = 0;
+    int unsigned tx_ready_pct = 100;
+    int unsigned rx_gap_pct = 0;
+    int unsigned rate_ready_pct = 100;
+    int unsigned path_delay = 48;
+    int unsigned path_jitter = 32;
+    int unsigned reorder_depth = 128;
+    int unsigned reorder_hold = 256;
+    int unsigned line_millibytes = LINE_MILLIBYTES;
+    int unsigned loss_ppm = 0;
+    int unsigned corrupt_ppm = 0;
+    int unsigned ecn_ppm = 0;
+    int unsigned steer_bit = 12;
+    longint unsigned watchdog = 3_000_000;
+
+    function void backpressure(int unsigned ready_pct);
+      host_ready_pct = ready_pct;
+      tx_ready_pct = ready_pct;
+      rx_gap_pct = 100 - ready_pct;
+      rate_ready_pct = ready_pct;
+    endfunction
+  endclass
+
+  // FRAME ON THE FABRIC
+  class jsl_tb_frame;
+    bit [7:0] data[];
+    int unsigned id;
+    int src_side;
+    longint unsigned t_ready;
+    longint unsigned t_window;
+    int unsigned passed;
+    int unsigned extra_delay;
+    bit drop;
+    bit mac_err;  // rx_tuser on the last beat
+
+    // fields found by the fabric
+    bit ipv6;
+    bit vlan;
+    int l3;
+    int l4;
+    int th;
+    int path;
+    int sport;
+    int opcode;
+    int flags;
+    int dqpn;
+    int dgen;
+    int psn;
+    int msn;
+    longint unsigned moff;
+    longint unsigned mlen;
+
+    function int get16(int off);
+      return {data[off], data[off+1]};
+    endfunction
+
+    function int get24(int off);
+      return {data[off], data[off+1], data[off+2]};
+    endfunction
+
+    function longint unsigned get32(int off);
+      return {data[off], data[off+1], data[off+2], data[off+3]};
+    endfunction
+
+    function bit [63:0] get64(int off);
+      return (get32(off) << 32) | get32(off + 4);
+    endfunction
+
+    function void put32(int off, longint unsigned value);
+      for (int i = 0; i < 4; i++) data[off+i] = value[31-8*i-:8];
+    endfunction
+
+    // returns an empty string when the frame parses
+    function string parse();
+      int ethertype;
+      int off = 12;
+      if (data.size() < 14) return "shorter than an Ethernet header";
+      ethertype = get16(off);
+      vlan = 0;
+      if (ethertype == 16'h8100) begin
+        vlan = 1;
+        off += 4;
+        ethertype = get16(off);
+      end
+      l3 = off + 2;
+      if (ethertype == 16'h0800) begin
+        ipv6 = 0;
+        if (data.size() < l3 + 20) return "truncated IPv4 header";
+        l4 = l3 + 4 * (data[l3] & 8'h0F);
+      end else if (ethertype == 16'h86DD) begin
+        ipv6 = 1;
+        l4 = l3 + 40;
+      end else begin
+        return $sformatf("EtherType 0x%04x", ethertype);
+      end
+      if (data.size() < l4 + 8 + TH_BASE_BYTES + 4) return "too short for UDP and transport header";
+      sport = get16(l4);
+      path = sport & 32'h1F;
+      th = l4 + 8;
+      opcode = data[th+TH_OFF_OPCODE];
+      flags = data[th+TH_OFF_FLAGS];
+      dqpn = get24(th + TH_OFF_DQPN);
+      dgen = data[th+TH_OFF_DGEN];
+      psn = get24(th + TH_OFF_PSN);
+      msn = get24(th + TH_OFF_MSN);
+      moff = get32(th + TH_OFF_MOFF);
+      mlen = get32(th + TH_OFF_MLEN);
+      return "";
+    endfunction
+
+    function int pay_len();
+      int hdr = int'(th_bytes(opcode_e'(opcode), data[th+TH_OFF_ACK_FLAGS][0]));
+      return data.size() - th - hdr - 4;
+    endfunction
+
+    function void fix_crc();
+      bit [31:0] crc = crc32c(data, th, data.size() - 4);
+      for (int i = 0; i < 4; i++) data[data.size()-4+i] = crc[8*i+:8];
+    endfunction
+
+    function void fix_ip4_csum();
+      int unsigned sum = 0;
+      if (ipv6) return;
+      data[l3+10] = 0;
+      data[l3+11] = 0;
+      for (int i = 0; i < 20; i += 2) sum += get16(l3 + i);
+      while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+      sum = ~sum;
+      data[l3+10] = sum[15:8];
+      data[l3+11] = sum[7:0];
+    endfunction
+
+    function void set_ce();
+      if (ipv6) data[l3+1] |= 8'h30;
+      else begin
+        data[l3+1] |= 8'h03;
+        fix_ip4_csum();
+      end
+    endfunction
+
+    function void put16(int off, int value);
+      data[off] = 8'(value >> 8);
+      data[off+1] = 8'(value);
+    endfunction
+
+    function jsl_tb_frame copy();
+      jsl_tb_frame f = new();
+      f.data = data;
+      f.src_side = src_side;
+      void'(f.parse());
+      return f;
+    endfunction
+
+    function string describe();
+      return $sformatf("op %0d qpn %0d psn 0x%06x msn %0d moff %0d mlen %0d path %0d len %0d", opcode, dqpn,
+                       psn, msn, moff, mlen, path, data.size());
+    endfunction
+  endclass
+
+  // SPARSE HOST MEMORY
+  class jsl_tb_page;
+    bit [7:0] b[4096];
+  endclass
+
+  class jsl_tb_mem;
+    jsl_tb_page pages[addr_t];
+    jsl_tb_page last_page;
+    addr_t last_number = '1;
+
+    function jsl_tb_page page(addr_t addr);
+      addr_t number = addr >> 12;
+      if (number == last_number && last_page != null) return last_page;
+      if (!pages.exists(number)) pages[number] = new();
+      last_number = number;
+      last_page = pages[number];
+      return last_page;
+    endfunction
+
+    function bit [7:0] rd(addr_t addr);
+      jsl_tb_page p = page(addr);
+      return p.b[addr[11:0]];
+    endfunction
+
+    function void wr(addr_t addr, bit [7:0] value);
+      jsl_tb_page p = page(addr);
+      p.b[addr[11:0]] = value;
+    endfunction
+
+    function logic [AXI_DW-1:0] rd_beat(addr_t aligned);
+      logic [AXI_DW-1:0] beat;
+      jsl_tb_page p = page(aligned);
+      for (int i = 0; i < AXI_SW; i++) beat[8*i+:8] = p.b[aligned[11:0]+i];
+      return beat;
+    endfunction
+
+    function void clear();
+      pages.delete();
+      last_page = null;
+      last_number = '1;
+    endfunction
+  endclass
+
+  // EXPECTATION PAGES
+  localparam int XP_DATA = 0;
+  localparam int XP_CQ = 1;
+
+  class jsl_tb_xpage;
+    int kind;
+    int cq;
+    bit expect_byte[4096];
+    bit seen[4096];
+    bit acked[4096];
+    int owner[4096];
+  endclass
+
+  class jsl_tb_xmap;
+    jsl_tb_xpage pages[addr_t];
+
+    function jsl_tb_xpage page(addr_t addr, bit create);
+      addr_t number = addr >> 12;
+      if (!pages.exists(number)) begin
+        if (!create) return null;
+        pages[number] = new();
+      end
+      return pages[number];
+    endfunction
+  endclass
+
+  // MESSAGES AND QUEUE PAIRS AS THE MODEL SEES THEM
+  class jsl_tb_msg;
+    int id;
+    int side;
+    int qpn;
+    int opcode;
+    int len;
+    int msn;
+    int recv_idx;
+    bit [31:0] imm;
+    bit [63:0] wr_id;
+    addr_t local_va;
+    addr_t remote_va;
+    int dst_side;
+    addr_t dst_addr;
+    bit place;  // bytes are predicted at dst_addr
+    bit loose;  // changed in the fabric, so its packets are not checked at egress
+    int send_status;
+    int recv_status;
+    bit recv_cqe;
+    int bytes_acked;
+    longint unsigned t_done;
+    bit send_cqe_seen;
+    bit recv_cqe_seen;
+
+    function string describe();
+      return $sformatf("msg %0d %s qpn %0d msn %0d op %0d len %0d", id, side_name(side), qpn, msn, opcode, len);
+    endfunction
+  endclass
+
+  class jsl_tb_qp;
+    int side;
+    int qpn;
+    int rqpn;
+    bit [7:0] gen;
+    int peer;
+    int send_cq;
+    int recv_cq;
+    int mtu_log2 = 12;
+    int sq_log2 = 8;
+    addr_t sq_base;
+    int sq_pi;
+    int sq_busy;
+    addr_t rq_base;
+    int rq_log2 = 8;
+    int rq_slot_log2 = 17;
+    int rq_pi;
+    int max_rd = 4;
+    int reorder_gap = 32;
+    int timeout_us = 200;
+    bit [31:0] path_mask = 32'h0000_FFFF;
+    bit [23:0] send_psn;
+    bit [23:0] recv_psn;
+    int next_msn;
+    int next_recv_idx;
+    jsl_tb_msg exp_send[$];
+    jsl_tb_msg exp_recv[$];
+    longint unsigned last_cqe_t[2];
+  endclass
+
+  class jsl_tb_cq;
+    int side;
+    int index;
+    addr_t base;
+    int log2 = 10;
+    int wr_count;  // CQEs seen written
+    int ci;  // CQEs consumed by software
+  endclass
+
+  class jsl_tb_wburst;
+    int id;
+    addr_t addr;
+    int beats;
+    int beats_seen;
+    bit err;
+    longint unsigned t_ready;
+    addr_t byte_addr[$];
+    bit [7:0] byte_value[$];
+  endclass
+
+  class jsl_tb_rburst;
+    int id;
+    addr_t addr;
+    int beats;
+    int next_beat;
+    bit err;
+    longint unsigned t_ready;
+    logic [AXI_DW-1:0] beat[$];
+  endclass
+
+  // OBSERVER OF HOST WRITES
+  class jsl_tb_observer;
+    virtual function void on_wbeat(int side, addr_t beat_addr, logic [AXI_DW-1:0] data,
+                                   logic [AXI_SW-1:0] strb);
+    endfunction
+    virtual function void on_bresp(int side, jsl_tb_wburst burst);
+    endfunction
+    virtual function void on_egress(int side, jsl_tb_frame f);
+    endfunction
+  endclass
+
+  // HOST PORT MODEL
+  class jsl_tb_axi;
+    virtual jsl_tb_axi_if vif;
+    virtual jsl_tb_apb_if rvif;
+    jsl_tb_cfg cfg;
+    jsl_tb_mem mem;
+    jsl_tb_observer obs;
+    int side;
+    int port;
+    string name;
+
+    jsl_tb_wburst aw_q[$];  // waiting for W beats
+    logic [AXI_DW-1:0] w_data_q[$];  // W beats ahead of their AW
+    logic [AXI_SW-1:0] w_strb_q[$];
+    bit w_last_q[$];
+    jsl_tb_wburst b_q[$];  // waiting for their response
+    jsl_tb_wburst b_cur;
+    jsl_tb_rburst r_q[$];
+    jsl_tb_rburst r_cur;
+    bit wr_open[int];
+    bit rd_open[int];
+    int wr_outstanding;
+    int rd_outstanding;
+    longint unsigned wr_bursts;
+    longint unsigned rd_bursts;
+    bit live;  // software saw the init sweep done
+    bit held;  // ready outputs seen high since then
+
+    function new(string name, int side, int port, jsl_tb_cfg cfg, jsl_tb_mem mem, jsl_tb_observer obs);
+      this.name = name;
+      this.side = side;
+      this.port = port;
+      this.cfg = cfg;
+      this.mem = mem;
+      this.obs = obs;
+    endfunction
+
+    function void flush();
+      aw_q.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_last_q.delete();
+      b_q.delete();
+      b_cur = null;
+      r_q.delete();
+      r_cur = null;
+      wr_open.delete();
+      rd_open.delete();
+      wr_outstanding = 0;
+      rd_outstanding = 0;
+    endfunction
+
+    function void check_request(string kind, addr_t addr, int len, int size, int burst, int max_beats);
+      addr_t last;
+      if (size != 7) tb_fail(name, $sformatf("%s size %0d, expected 7", kind, size));
+      if (burst != 1) tb_fail(name, $sformatf("%s burst type %0d, expected INCR", kind, burst));
+      if (len + 1 > max_beats) tb_fail(name, $sformatf("%s of %0d beats, limit %0d", kind, len + 1, max_beats));
+      last = {addr[63:7], 7'd0} + addr_t'((len + 1) * AXI_SW) - 1;
+      if (last[63:12] != addr[63:12])
+        tb_fail(name, $sformatf("%s at 0x%0h of %0d beats crosses 4 KB", kind, addr, len + 1));
+      if (addr[cfg.steer_bit] != port[0])
+        tb_fail(name, $sformatf("%s at 0x%0h on port %0d, steering bit %0d says port %0d", kind, addr, port,
+                                cfg.steer_bit, addr[cfg.steer_bit]));
+    endfunction
+
+    function void take_wbeat(logic [AXI_DW-1:0] data, logic [AXI_SW-1:0] strb, bit last);
+      jsl_tb_wburst b = aw_q[0];
+      addr_t beat_addr = {b.addr[63:7], 7'd0} + addr_t'(b.beats_seen * AXI_SW);
+      if (b.beats_seen == 0) begin
+        for (int i = 0; i < int'(b.addr[6:0]); i++)
+          if (strb[i]) tb_fail(name, $sformatf("strobe below the start address 0x%0h", b.addr));
+      end
+      for (int i = 0; i < AXI_SW; i++) begin
+        if (strb[i]) begin
+          b.byte_addr.push_back(beat_addr + addr_t'(i));
+          b.byte_value.push_back(data[8*i+:8]);
+        end
+      end
+      obs.on_wbeat(side, beat_addr, data, strb);
+      b.beats_seen++;
+      if (last != (b.beats_seen == b.beats))
+        tb_fail(name, $sformatf("WLAST %0d on beat %0d of a %0d-beat burst id %0d", last, b.beats_seen, b.beats, b.id));
+      if (last) begin
+        void'(aw_q.pop_front());
+        b.t_ready = tb_cycle + cfg.host_lat + rnd(cfg.host_jitter + 1);
+        b_q.push_back(b);
+      end
+    endfunction
+
+    function void drive_idle();
+      vif.awready <= 1'b0;
+      vif.wready <= 1'b0;
+      vif.arready <= 1'b0;
+      vif.bvalid <= 1'b0;
+      vif.bid <= '0;
+      vif.bresp <= '0;
+      vif.rvalid <= 1'b0;
+      vif.rid <= '0;
+      vif.rdata <= '0;
+      vif.rresp <= '0;
+      vif.rlast <= 1'b0;
+    endfunction
+
+    task run();
+      drive_idle();
+      forever begin
+        @(posedge vif.clk);
+        if (rvif.rst_n !== 1'b1) begin
+          flush();
+          drive_idle();
+          live = 0;
+          held = 0;
+        end else begin
+          // other units may still sweep after STATUS[0], so the check starts once both are seen high
+          if (live && vif.bready === 1'b1 && vif.rready === 1'b1) held = 1;
+          if (held && (vif.bready !== 1'b1 || vif.rready !== 1'b1))
+            tb_fail(name, $sformatf("bready %b and rready %b, both must be held high", vif.bready, vif.rready));
+          step();
+        end
+      end
+    endtask
+
+    function void step();
+      int pick;
+      jsl_tb_rburst rb;
+
+      // WRITE ADDRESS
+      if (vif.awvalid && vif.awready) begin
+        jsl_tb_wburst b = new();
+        b.id = int'(vif.awid);
+        b.addr = vif.awaddr;
+        b.beats = int'(vif.awlen) + 1;
+        check_request("write", b.addr, int'(vif.awlen), int'(vif.awsize), int'(vif.awburst), AXI_WR_MAX_BEATS);
+        if (wr_open.exists(b.id)) tb_fail(name, $sformatf("write ID %0d reused before its response", b.id));
+        wr_open[b.id] = 1;
+        wr_outstanding++;
+        wr_bursts++;
+        if (wr_outstanding > AXI_WR_IDS)
+          tb_fail(name, $sformatf("%0d writes outstanding, limit %0d", wr_outstanding, AXI_WR_IDS));
+        b.err = chance_ppm(cfg.wr_err_ppm);
+        aw_q.push_back(b);
+        while (w_data_q.size() > 0 && aw_q.size() > 0)
+          take_wbeat(w_data_q.pop_front(), w_strb_q.pop_front(), w_last_q.pop_front());
+      end
+
+      // WRITE DATA
+      if (vif.wvalid && vif.wready) begin
+        if (aw_q.size() > 0 && w_data_q.size() == 0) take_wbeat(vif.wdata, vif.wstrb, vif.wlast);
+        else begin
+          w_data_q.push_back(vif.wdata);
+          w_strb_q.push_back(vif.wstrb);
+          w_last_q.push_back(vif.wlast);
+        end
+      end
+
+      // WRITE RESPONSE
+      if (b_cur != null && vif.bvalid && vif.bready) begin
+        if (!b_cur.err)
+          foreach (b_cur.byte_addr[i]) mem.wr(b_cur.byte_addr[i], b_cur.byte_value[i]);
+        obs.on_bresp(side, b_cur);
+        wr_open.delete(b_cur.id);
+        wr_outstanding--;
+        b_cur = null;
+      end
+      if (b_cur == null) begin
+        int ready_q[$];
+        foreach (b_q[i]) if (b_q[i].t_ready <= tb_cycle) ready_q.push_back(i);
+        if (ready_q.size() > 0) begin
+          pick = ready_q[rnd(ready_q.size())];
+          b_cur = b_q[pick];
+          b_q.delete(pick);
+          vif.bvalid <= 1'b1;
+          vif.bid <= AXI_IDW'(b_cur.id);
+          vif.bresp <= b_cur.err ? 2'b10 : 2'b00;
+        end else begin
+          vif.bvalid <= 1'b0;
+        end
+      end
+
+      // READ ADDRESS
+      if (vif.arvalid && vif.arready) begin
+        addr_t aligned;
+        rb = new();
+        rb.id = int'(vif.arid);
+        rb.addr = vif.araddr;
+        rb.beats = int'(vif.arlen) + 1;
+        check_request("read", rb.addr, int'(vif.arlen), int'(vif.arsize), int'(vif.arburst), AXI_RD_MAX_BEATS);
+        if (rd_open.exists(rb.id)) tb_fail(name, $sformatf("read ID %0d reused before its last beat", rb.id));
+        rd_open[rb.id] = 1;
+        rd_outstanding++;
+        rd_bursts++;
+        if (rd_outstanding > AXI_RD_IDS)
+          tb_fail(name, $sformatf("%0d reads outstanding, limit %0d", rd_outstanding, AXI_RD_IDS));
+        rb.err = chance_ppm(cfg.rd_err_ppm);
+        aligned = {rb.addr[63:7], 7'd0};
+        for (int i = 0; i < rb.beats; i++) rb.beat.push_back(mem.rd_beat(aligned + addr_t'(i * AXI_SW)));
+        rb.t_ready = tb_cycle + cfg.host_lat + rnd(cfg.host_jitter + 1);
+        r_q.push_back(rb);
+      end
+
+      // READ DATA
+      if (r_cur != null && vif.rvalid && vif.rready) begin
+        r_cur.next_beat++;
+        if (r_cur.next_beat == r_cur.beats) begin
+          rd_open.delete(r_cur.id);
+          rd_outstanding--;
+          foreach (r_q[i]) if (r_q[i] == r_cur) begin
+            r_q.delete(i);
+            break;
+          end
+          r_cur = null;
+        end else if (cfg.r_interleave) begin
+          r_cur = null;
+        end
+      end
+      if (r_cur == null || !vif.rvalid || vif.rready) begin
+        if (r_cur == null) begin
+          int ready_q[$];
+          foreach (r_q[i]) if (r_q[i].t_ready <= tb_cycle) ready_q.push_back(i);
+          if (ready_q.size() > 0) r_cur = r_q[ready_q[rnd(ready_q.size())]];
+        end
+        if (r_cur != null) begin
+          vif.rvalid <= 1'b1;
+          vif.rid <= AXI_IDW'(r_cur.id);
+          vif.rdata <= r_cur.beat[r_cur.next_beat];
+          vif.rresp <= r_cur.err ? 2'b10 : 2'b00;
+          vif.rlast <= (r_cur.next_beat == r_cur.beats - 1);
+        end else begin
+          vif.rvalid <= 1'b0;
+          vif.rlast <= 1'b0;
+        end
+      end
+
+      // READY BACKPRESSURE
+      vif.awready <= chance(cfg.host_ready_pct);
+      vif.wready <= chance(cfg.host_ready_pct);
+      vif.arready <= chance(cfg.host_ready_pct);
+    endfunction
+  endclass
+
+  typedef class jsl_tb_fabric;
+
+  // MAC MODEL OF ONE INSTANCE
+  class jsl_tb_mac;
+    virtual jsl_tb_mac_if vif;
+    virtual jsl_tb_apb_if rvif;
+    jsl_tb_cfg cfg;
+    int side;
+    jsl_tb_fabric fabric;  // takes this side's transmitted frames
+    jsl_tb_frame rx_q[$];
+    jsl_tb_frame rx_cur;
+    int rx_beat;
+    bit [7:0] tx_bytes[$];
+    logic tx_hold;
+    logic [MAC_DW-1:0] tx_prev_data;
+    logic [MAC_KW-1:0] tx_prev_keep;
+    logic tx_prev_last;
+    longint unsigned tx_frames;
+    longint unsigned rx_frames;
+    bit live;  // software saw the init sweep done
+    bit held;  // rx_tready seen high since then
+
+    function new(int side, jsl_tb_cfg cfg);
+      this.side = side;
+      this.cfg = cfg;
+    endfunction
+
+    function void flush();
+      rx_q.delete();
+      rx_cur = null;
+      rx_beat = 0;
+      vif.rx_tvalid <= 1'b0;
+      tx_bytes.delete();
+      tx_hold = 0;
+    endfunction
+
+    task run();
+      vif.rx_tvalid <= 1'b0;
+      vif.rx_tdata <= '0;
+      vif.rx_tkeep <= '0;
+      vif.rx_tlast <= 1'b0;
+      vif.rx_tuser <= 1'b0;
+      vif.tx_tready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (rvif.rst_n !== 1'b1) begin
+          tx_bytes.delete();
+          tx_hold = 0;
+          vif.tx_tready <= 1'b0;
+          live = 0;
+          held = 0;
+        end else begin
+          if (live && vif.rx_tready === 1'b1) held = 1;
+          if (held && vif.rx_tready !== 1'b1)
+            tb_fail($sformatf("MAC %s receive", side_name(side)), "rx_tready dropped after the init sweep");
+          step_tx();
+        end
+        step_rx();
+      end
+    endtask
+
+    function void step_tx();
+      int count;
+      string who = $sformatf("MAC %s transmit", side_name(side));
+      if (tx_hold && !vif.tx_tvalid) tb_fail(who, "tvalid dropped before tready");
+      if (tx_hold && (vif.tx_tdata !== tx_prev_data || vif.tx_tkeep !== tx_prev_keep || vif.tx_tlast !== tx_prev_last))
+        tb_fail(who, "beat changed while waiting for tready");
+      if (vif.tx_tvalid && vif.tx_tready) begin
+        count = 0;
+        while (count < MAC_KW && vif.tx_tkeep[count]) count++;
+        for (int i = count; i < MAC_KW; i++)
+          if (vif.tx_tkeep[i]) tb_fail(who, $sformatf("tkeep 0x%0h is not contiguous", vif.tx_tkeep));
+        if (count == 0) tb_fail(who, "beat with no byte kept");
+        if (!vif.tx_tlast && count != MAC_KW) tb_fail(who, "partial beat before tlast");
+        for (int i = 0; i < count; i++) tx_bytes.push_back(vif.tx_tdata[8*i+:8]);
+        if (vif.tx_tlast) begin
+          jsl_tb_frame f = new();
+          f.data = new[tx_bytes.size()];
+          foreach (tx_bytes[i]) f.data[i] = tx_bytes[i];
+          f.src_side = side;
+          tx_bytes.delete();
+          tx_frames++;
+          fabric.accept(f);
+        end
+      end
+      tx_hold = vif.tx_tvalid && !vif.tx_tready;
+      tx_prev_data = vif.tx_tdata;
+      tx_prev_keep = vif.tx_tkeep;
+      tx_prev_last = vif.tx_tlast;
+      vif.tx_tready <= chance(cfg.tx_ready_pct);
+    endfunction
+
+    function void step_rx();
+      logic [MAC_DW-1:0] data;
+      logic [MAC_KW-1:0] keep;
+      int base;
+      int count;
+      if (vif.rx_tvalid && !vif.rx_tready) return;
+      if (vif.rx_tvalid && vif.rx_tready && rx_cur != null) begin
+        rx_beat++;
+        if (rx_beat * MAC_KW >= rx_cur.data.size()) begin
+          rx_cur = null;
+          rx_frames++;
+        end
+      end
+      if (rx_cur == null && rx_q.size() > 0) begin
+        rx_cur = rx_q.pop_front();
+        rx_beat = 0;
+      end
+      if (rx_cur == null || chance(cfg.rx_gap_pct)) begin
+        vif.rx_tvalid <= 1'b0;
+        return;
+      end
+      base = rx_beat * MAC_KW;
+      count = rx_cur.data.size() - base;
+      if (count > MAC_KW) count = MAC_KW;
+      data = '0;
+      keep = '0;
+      for (int i = 0; i < count; i++) begin
+        data[8*i+:8] = rx_cur.data[base+i];
+        keep[i] = 1'b1;
+      end
+      vif.rx_tvalid <= 1'b1;
+      vif.rx_tdata <= data;
+      vif.rx_tkeep <= keep;
+      vif.rx_tlast <= (base + count == rx_cur.data.size());
+      vif.rx_tuser <= (base + count == rx_cur.data.size()) && rx_cur.mac_err;
+    endfunction
+  endclass
+
+  // FABRIC HOOK, extended by tests that steer single packets
+  class jsl_tb_hook;
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+    endfunction
+  endclass
+
+  // FABRIC, one direction
+  class jsl_tb_fabric;
+    jsl_tb_cfg cfg;
+    jsl_tb_observer obs;
+    int src_side;
+    jsl_tb_mac dst;
+    jsl_tb_hook hooks[$];
+    jsl_tb_frame path_q[PATH_NUM][$];
+    jsl_tb_frame held[$];
+    jsl_tb_frame window[$];
+    int path_delay[PATH_NUM];
+    longint budget;
+    int unsigned next_id;
+    bit [47:0] src_mac;
+    bit [47:0] dst_mac;
+    int unsigned udp_dport = 4791;
+    int unsigned ttl = 64;
+    longint unsigned frames;
+    longint unsigned lost;
+    longint unsigned corrupted;
+    longint unsigned marked;
+    longint unsigned crc_damaged;  // frames whose CRC-covered bytes were changed
+    longint unsigned max_passed;
+
+    function new(int src_side, jsl_tb_cfg cfg);
+      this.src_side = src_side;
+      this.cfg = cfg;
+      foreach (path_delay[p]) path_delay[p] = cfg.path_delay + rnd(cfg.path_jitter + 1);
+    endfunction
+
+    function void flush();
+      foreach (path_q[p]) path_q[p].delete();
+      held.delete();
+      window.delete();
+      budget = 0;
+    endfunction
+
+    function void check_egress(jsl_tb_frame f);
+      string who = $sformatf("egress of %s", side_name(src_side));
+      bit [31:0] crc;
+      bit [31:0] seen_crc;
+      int unsigned sum = 0;
+      bit [47:0] mac;
+      for (int i = 0; i < 6; i++) mac[47-8*i-:8] = f.data[i];
+      if (mac != dst_mac) tb_fail(who, $sformatf("destination MAC %012h, expected %012h", mac, dst_mac));
+      for (int i = 0; i < 6; i++) mac[47-8*i-:8] = f.data[6+i];
+      if (mac != src_mac) tb_fail(who, $sformatf("source MAC %012h, expected %012h", mac, src_mac));
+      if (!f.ipv6) begin
+        if (f.data[f.l3] != 8'h45) tb_fail(who, $sformatf("IPv4 version and IHL 0x%02x", f.data[f.l3]));
+        if (f.data[f.l3+1] != 8'h02 && f.data[f.l3+1] != 8'h03)
+          tb_fail(who, $sformatf("IPv4 DSCP and ECN 0x%02x, expected ECT(0)", f.data[f.l3+1]));
+        if (f.get16(f.l3 + 2) != f.data.size() - f.l3)
+          tb_fail(who, $sformatf("IPv4 total length %0d, frame has %0d", f.get16(f.l3 + 2), f.data.size() - f.l3));
+        if (f.get16(f.l3 + 6) != 16'h4000) tb_fail(who, "IPv4 flags and fragment offset not DF only");
+        if (f.data[f.l3+8] != ttl) tb_fail(who, $sformatf("IPv4 TTL %0d", f.data[f.l3+8]));
+        if (f.data[f.l3+9] != 17) tb_fail(who, $sformatf("IPv4 protocol %0d", f.data[f.l3+9]));
+        for (int i = 0; i < 20; i += 2) sum += f.get16(f.l3 + i);
+        while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+        if (sum != 32'hFFFF) tb_fail(who, "IPv4 header checksum");
+      end else begin
+        if (f.data[f.l3][7:4] != 6) tb_fail(who, "IPv6 version");
+        if (f.get16(f.l3 + 4) != f.data.size() - f.l4) tb_fail(who, "IPv6 payload length");
+        if (f.data[f.l3+6] != 17) tb_fail(who, "IPv6 next header");
+        if (f.data[f.l3+7] != ttl) tb_fail(who, "IPv6 hop limit");
+      end
+      if (f.get16(f.l4 + 2) != udp_dport) tb_fail(who, $sformatf("UDP destination port %0d", f.get16(f.l4 + 2)));
+      if (f.get16(f.l4 + 4) != f.data.size() - f.l4)
+        tb_fail(who, $sformatf("UDP length %0d, frame has %0d", f.get16(f.l4 + 4), f.data.size() - f.l4));
+      if (f.data[f.th+TH_OFF_VER] != TH_VERSION) tb_fail(who, "transport header version");
+      if (f.pay_len() < 0) tb_fail(who, $sformatf("frame shorter than its transport header: %s", f.describe()));
+      crc = crc32c(f.data, f.th, f.data.size() - 4);
+      for (int i = 0; i < 4; i++) seen_crc[8*i+:8] = f.data[f.data.size()-4+i];
+      if (crc != seen_crc) tb_fail(who, $sformatf("CRC-32C 0x%08x, expected 0x%08x: %s", seen_crc, crc, f.describe()));
+    endfunction
+
+    function void accept(jsl_tb_frame f);
+      string why = f.parse();
+      if (why != "") tb_fail($sformatf("fabric from %s", side_name(src_side)), why);
+      check_egress(f);
+      obs.on_egress(src_side, f);
+      f.id = next_id++;
+      frames++;
+      foreach (hooks[i]) hooks[i].on_frame(this, f);
+      if (!f.drop && chance_ppm(cfg.loss_ppm)) begin
+        f.drop = 1;
+        lost++;
+      end
+      if (f.drop) return;
+      if (chance_ppm(cfg.ecn_ppm)) begin
+        f.set_ce();
+        marked++;
+      end
+      // only payload and CRC bytes are changed, so the parser can only see a CRC failure
+      if (chance_ppm(cfg.corrupt_ppm)) begin
+        int first = f.data.size() - 4 - f.pay_len();
+        int pos = first + rnd(f.data.size() - first);
+        f.data[pos] ^= 8'(1 << rnd(8));
+        corrupted++;
+        crc_damaged++;
+      end
+      send(f, f.extra_delay);
+    endfunction
+
+    // also used by hooks to add copies
+    function void send(jsl_tb_frame f, int unsigned extra);
+      f.t_ready = tb_cycle + path_delay[f.path] + extra;
+      if (extra > 0) held.push_back(f);
+      else path_q[f.path].push_back(f);
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge dst.vif.clk);
+        step();
+      end
+    endtask
+
+    function void step();
+      int pick;
+      int span;
+      jsl_tb_frame f;
+
+      // ARRIVALS INTO THE REORDER WINDOW
+      for (int p = 0; p < PATH_NUM; p++) begin
+        while (path_q[p].size() > 0 && path_q[p][0].t_ready <= tb_cycle) begin
+          f = path_q[p].pop_front();
+          f.t_window = tb_cycle;
+          window.push_back(f);
+        end
+      end
+      for (int i = held.size() - 1; i >= 0; i--) begin
+        if (held[i].t_ready <= tb_cycle) begin
+          held[i].t_window = tb_cycle;
+          window.push_back(held[i]);
+          held.delete(i);
+        end
+      end
+
+      // LINE RATE
+      budget += cfg.line_millibytes;
+      if (budget > cfg.line_millibytes) budget = cfg.line_millibytes;
+      if (budget <= 0 || window.size() == 0 || dst.rx_q.size() >= 2) return;
+
+      // PICK
+      if (cfg.reorder_depth <= 1) pick = 0;
+      else if (window.size() >= cfg.reorder_depth || tb_cycle - window[0].t_window >= cfg.reorder_hold) begin
+        span = (window.size() < cfg.reorder_depth) ? window.size() : cfg.reorder_depth;
+        pick = rnd(span);
+        if (window[0].passed + 1 >= cfg.reorder_depth) pick = 0;
+      end else return;
+      for (int i = 0; i < pick; i++) begin
+        window[i].passed++;
+        if (window[i].passed > max_passed) max_passed = window[i].passed;
+      end
+      f = window[pick];
+      window.delete(pick);
+      budget -= longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
+      dst.rx_q.push_back(f);
+    endfunction
+
+    function int in_flight();
+      int n = held.size() + window.size();
+      foreach (path_q[p]) n += path_q[p].size();
+      return n;
+    endfunction
+  endclass
+
+  // APB MANAGER
+  class jsl_tb_apb;
+    virtual jsl_tb_apb_if vif;
+    semaphore lock;
+    int side;
+
+    function new(int side);
+      this.side = side;
+      lock = new(1);
+    endfunction
+
+    task access(bit write, bit [15:0] addr, bit [31:0] wdata, output bit [31:0] rdata, output bit err);
+      int waited = 0;
+      lock.get();
+      @(posedge vif.clk);
+      vif.psel <= 1'b1;
+      vif.penable <= 1'b0;
+      vif.pwrite <= write;
+      vif.paddr <= addr;
+      vif.pwdata <= wdata;
+      vif.pstrb <= write ? 4'hF : 4'h0;
+      @(posedge vif.clk);
+      vif.penable <= 1'b1;
+      forever begin
+        @(posedge vif.clk);
+        if (vif.pready === 1'b1) break;
+        if (++waited > 20000) tb_fail($sformatf("APB %s", side_name(side)), $sformatf("no pready at 0x%04x", addr));
+      end
+      rdata = vif.prdata;
+      err = vif.pslverr;
+      vif.psel <= 1'b0;
+      vif.penable <= 1'b0;
+      lock.put();
+    endtask
+
+    task write(bit [15:0] addr, bit [31:0] data);
+      bit [31:0] rdata;
+      bit err;
+      access(1, addr, data, rdata, err);
+      if (err) tb_fail($sformatf("APB %s", side_name(side)), $sformatf("pslverr on write to 0x%04x", addr));
+    endtask
+
+    task read(bit [15:0] addr, output bit [31:0] data);
+      bit err;
+      access(0, addr, 0, data, err);
+      if (err) tb_fail($sformatf("APB %s", side_name(side)), $sformatf("pslverr on read of 0x%04x", addr));
+    endtask
+  endclass
+
+  // REFERENCE MODEL OF TRANSPORT AND HOST MEMORY
+  class jsl_tb_model extends jsl_tb_observer;
+    jsl_tb_mem mem[2];  // what the host ports hold
+    jsl_tb_mem gold[2];  // what they must hold
+    jsl_tb_xmap xmap[2];
+    jsl_tb_qp qps[2][int];
+    jsl_tb_cq cqs[2][int];
+    jsl_tb_msg msgs[$];
+    jsl_tb_msg by_msn[longint];  // side, QPN and MSN of the requester
+    int pending_cqes;
+    longint unsigned seen_bytes[2];
+    longint unsigned cqe_count;
+    longint unsigned cqe_lat_max;
+    longint unsigned cqe_lat_count;
+    // goodput trace of newly placed bytes at one side
+    int trace_side = -1;
+    longint unsigned trace_total;
+    longint unsigned t_lo;
+    longint unsigned t_hi;
+
+    function new();
+      for (int s = 0; s < 2; s++) begin
+        mem[s] = new();
+        gold[s] = new();
+        xmap[s] = new();
+      end
+    endfunction
+
+    function void clear_traffic();
+      for (int s = 0; s < 2; s++) begin
+        xmap[s] = new();
+        qps[s].delete();
+        cqs[s].delete();
+      end
+      msgs.delete();
+      by_msn.delete();
+      pending_cqes = 0;
+    endfunction
+
+    function void expect_bytes(int side, addr_t addr, int len, int owner);
+      jsl_tb_xpage p;
+      for (int i = 0; i < len; i++) begin
+        p = xmap[side].page(addr + addr_t'(i), 1);
+        p.expect_byte[addr[11:0]+i[11:0]] = 1;
+        p.seen[addr[11:0]+i[11:0]] = 0;
+        p.acked[addr[11:0]+i[11:0]] = 0;
+        p.owner[addr[11:0]+i[11:0]] = owner;
+      end
+    endfunction
+
+    function void mark_cq(int side, jsl_tb_cq cq);
+      jsl_tb_xpage p;
+      int bytes = CQE_BYTES << cq.log2;
+      for (int off = 0; off < bytes; off += 4096) begin
+        p = xmap[side].page(cq.base + addr_t'(off), 1);
+        p.kind = XP_CQ;
+        p.cq = cq.index;
+      end
+    endfunction
+
+    virtual function void on_wbeat(int side, addr_t beat_addr, logic [AXI_DW-1:0] data, logic [AXI_SW-1:0] strb);
+      string who = $sformatf("host %s write", side_name(side));
+      jsl_tb_xpage p = xmap[side].page(beat_addr, 0);
+      bit [7:0] value;
+      bit [7:0] want;
+      int off;
+      if (strb == '0) return;
+      if (p == null)
+        tb_fail(who, $sformatf("write to 0x%0h, where no byte is expected (strobes 0x%0h)", beat_addr, strb));
+      if (p.kind == XP_CQ) begin
+        for (int k = 0; k < AXI_SW / CQE_BYTES; k++) begin
+          logic [CQE_BYTES-1:0] group = strb[CQE_BYTES*k+:CQE_BYTES];
+          if (group == '0) continue;
+          if (group != '1) tb_fail(who, $sformatf("partial CQE write at 0x%0h", beat_addr + addr_t'(CQE_BYTES * k)));
+          on_cqe(side, p.cq, beat_addr + addr_t'(CQE_BYTES * k), data[8*CQE_BYTES*k+:8*CQE_BYTES]);
+        end
+        return;
+      end
+      for (int i = 0; i < AXI_SW; i++) begin
+        if (!strb[i]) continue;
+        off = int'(beat_addr[11:0]) + i;
+        value = data[8*i+:8];
+        if (!p.expect_byte[off])
+          tb_fail(who, $sformatf("byte 0x%02x written to 0x%0h, outside every predicted region", value,
+                                 beat_addr + addr_t'(i)));
+        want = gold[side].rd(beat_addr + addr_t'(i));
+        if (value != want)
+          tb_fail(who, $sformatf("byte at 0x%0h is 0x%02x, expected 0x%02x (%s)", beat_addr + addr_t'(i), value, want,
+                                 msgs[p.owner[off]].describe()));
+        if (p.seen[off])
+          tb_fail(who, $sformatf("byte at 0x%0h written a second time (%s)", beat_addr + addr_t'(i),
+                                 msgs[p.owner[off]].describe()));
+        begin
+          p.seen[off] = 1;
+          seen_bytes[side]++;
+          if (side == trace_side) begin
+            if (seen_bytes[side] == trace_total / 10) t_lo = tb_cycle;
+            if (seen_bytes[side] == trace_total - trace_total / 10) t_hi = tb_cycle;
+          end
+        end
+      end
+    endfunction
+
+    virtual function void on_bresp(int side, jsl_tb_wburst burst);
+      jsl_tb_xpage p;
+      jsl_tb_msg m;
+      int off;
+      if (burst.err) return;
+      foreach (burst.byte_addr[i]) begin
+        p = xmap[side].page(burst.byte_addr[i], 0);
+        if (p == null || p.kind != XP_DATA) continue;
+        off = int'(burst.byte_addr[i][11:0]);
+        if (p.acked[off]) continue;
+        p.acked[off] = 1;
+        m = msgs[p.owner[off]];
+        m.bytes_acked++;
+        if (m.bytes_acked == m.len) m.t_done = tb_cycle;
+      end
+    endfunction
+
+    function void on_cqe(int side, int cq_index, addr_t addr, logic [8*CQE_BYTES-1:0] raw);
+      string who = $sformatf("CQE on %s CQ %0d", side_name(side), cq_index);
+      cqe_t c = raw;
+      jsl_tb_cq cq = cqs[side][cq_index];
+      jsl_tb_qp qp;
+      jsl_tb_msg m;
+      bit recv = c.flags[CQE_FLAG_RECV];
+      int slot = int'((addr - cq.base) / CQE_BYTES);
+      int want_slot = cq.wr_count & ((1 << cq.log2) - 1);
+      bit want_phase = ((cq.wr_count >> cq.log2) & 1) == 0;
+      longint unsigned ref_t;
+      string got = $sformatf("qpn %0d msn %0d op %0d status %0d len %0d flags 0x%02x gen %0d", c.qpn, c.msn,
+                             c.opcode, c.status, c.byte_len, c.flags, c.gen);
+
+      if (slot != want_slot) tb_fail(who, $sformatf("written at slot %0d, expected slot %0d (%s)", slot, want_slot, got));
+      if (c.flags[CQE_FLAG_PHASE] != want_phase)
+        tb_fail(who, $sformatf("phase %0d, expected %0d on pass %0d (%s)", c.flags[CQE_FLAG_PHASE], want_phase,
+                               cq.wr_count >> cq.log2, got));
+      if (!qps[side].exists(int'(c.qpn))) tb_fail(who, $sformatf("names an unknown QP (%s)", got));
+      qp = qps[side][int'(c.qpn)];
+      if ((recv ? qp.recv_cq : qp.send_cq) != cq_index)
+        tb_fail(who, $sformatf("QP %0d posts its %s CQEs to CQ %0d (%s)", qp.qpn, recv ? "receive" : "send",
+                               recv ? qp.recv_cq : qp.send_cq, got));
+      if (recv ? qp.exp_recv.size() == 0 : qp.exp_send.size() == 0)
+        tb_fail(who, $sformatf("no %s CQE expected (%s)", recv ? "receive" : "send", got));
+      m = recv ? qp.exp_recv.pop_front() : qp.exp_send.pop_front();
+      begin
+        string want = $sformatf("expected %s %s", recv ? "receive CQE of" : "send CQE of", m.describe());
+        int status = recv ? m.recv_status : m.send_status;
+        if (c.msn != 32'(m.msn)) tb_fail(who, $sformatf("%s, seen %s", want, got));
+        if (c.opcode != 8'(m.opcode)) tb_fail(who, $sformatf("opcode: %s, seen %s", want, got));
+        if (c.status != 8'(status)) tb_fail(who, $sformatf("status %0d: %s, seen %s", status, want, got));
+        if (c.gen != qp.gen) tb_fail(who, $sformatf("generation %0d: %s, seen %s", qp.gen, want, got));
+        if (status == ST_OK) begin
+          if (c.byte_len != 32'(m.len)) tb_fail(who, $sformatf("length: %s, seen %s", want, got));
+          if (!recv && c.wr_id != m.wr_id)
+            tb_fail(who, $sformatf("wr_id 0x%016h: %s, seen 0x%016h", m.wr_id, want, c.wr_id));
+          if (recv && m.opcode == OP_WRITE_IMM && (c.imm != m.imm || !c.flags[CQE_FLAG_IMM]))
+            tb_fail(who, $sformatf("immediate 0x%08x: %s, seen 0x%08x", m.imm, want, c.imm));
+          if (recv && m.opcode == OP_SEND && c.recv_idx != 32'(m.recv_idx))
+            tb_fail(who, $sformatf("receive index %0d: %s, seen %0d", m.recv_idx, want, c.recv_idx));
+          if (m.place && m.dst_side == side && m.bytes_acked != m.len)
+            tb_fail(who, $sformatf("written after %0d of %0d bytes had their write response: %s", m.bytes_acked,
+                                   m.len, want));
+        end
+      end
+
+      // latency from the last write response, or from the earlier CQE that held this one
+      if (recv && m.len > 0 && m.recv_status == ST_OK) begin
+        ref_t = m.t_done;
+        if (qp.last_cqe_t[1] > ref_t) ref_t = qp.last_cqe_t[1];
+        if (tb_cycle - ref_t > cqe_lat_max) cqe_lat_max = tb_cycle - ref_t;
+        cqe_lat_count++;
+      end
+      qp.last_cqe_t[recv] = tb_cycle;
+      if (recv) m.recv_cqe_seen = 1;
+      else begin
+        m.send_cqe_seen = 1;
+        qp.sq_busy--;
+      end
+      cq.wr_count++;
+      cqe_count++;
+      pending_cqes--;
+    endfunction
+
+    function longint msg_key(int side, int qpn, int msn);
+      return (longint'(side) << 48) | (longint'(qpn) << 24) | longint'(msn);
+    endfunction
+
+    function jsl_tb_qp sender_of(int side, int dqpn);
+      foreach (qps[side][qpn]) if (qps[side][qpn].rqpn == dqpn) return qps[side][qpn];
+      return null;
+    endfunction
+
+    // every egress packet against the message it belongs to, payload included
+    virtual function void on_egress(int side, jsl_tb_frame f);
+      string who = $sformatf("egress of %s", side_name(side));
+      jsl_tb_qp qp = sender_of(side, f.dqpn);
+      jsl_tb_qp peer_qp;
+      jsl_tb_msg m;
+      int pay = f.pay_len();
+      int hdr = f.data.size() - 4 - pay;
+      int req_side;
+      addr_t src;
+      if (qp == null) tb_fail(who, $sformatf("packet to QPN %0d, which no local QP sends to: %s", f.dqpn, f.describe()));
+      if (f.sport != 32'(sport_of(PATH_W'(f.path), QPN_W'(qp.qpn))))
+        tb_fail(who, $sformatf("UDP source port 0x%04x, expected 0x%04x for path %0d of QP %0d", f.sport,
+                               sport_of(PATH_W'(f.path), QPN_W'(qp.qpn)), f.path, qp.qpn));
+      if (f.data[f.th+TH_OFF_PATH] != 8'(f.path))
+        tb_fail(who, $sformatf("header path %0d on source port path %0d", f.data[f.th+TH_OFF_PATH], f.path));
+      if (!qp.path_mask[f.path]) tb_fail(who, $sformatf("path %0d outside the mask 0x%08x", f.path, qp.path_mask));
+      if (!qps[1-side].exists(f.dqpn)) return;
+      peer_qp = qps[1-side][f.dqpn];
+      if (f.dgen != peer_qp.gen)
+        tb_fail(who, $sformatf("dgen %0d, the peer QP has generation %0d: %s", f.dgen, peer_qp.gen, f.describe()));
+      if (f.opcode > OP_READ_RESP) return;
+
+      // the message this packet belongs to
+      req_side = (f.opcode == OP_READ_RESP) ? 1 - side : side;
+      if (f.opcode == OP_READ_RESP) begin
+        if (!by_msn.exists(msg_key(req_side, f.dqpn, f.msn)))
+          tb_fail(who, $sformatf("READ_RESP for no posted Read: %s", f.describe()));
+        m = by_msn[msg_key(req_side, f.dqpn, f.msn)];
+        if (m.opcode != OP_READ_REQ) tb_fail(who, $sformatf("READ_RESP names %s: %s", m.describe(), f.describe()));
+        if (f.get24(f.th + TH_OFF_RRESP_TAG + 1) >> 12 != (m.msn & 12'hFFF))
+          tb_fail(who, $sformatf("read tag 0x%06x does not carry MSN %0d", f.get24(f.th + TH_OFF_RRESP_TAG + 1), m.msn));
+        src = m.remote_va + addr_t'(f.moff);
+      end else begin
+        if (!by_msn.exists(msg_key(side, qp.qpn, f.msn)))
+          tb_fail(who, $sformatf("packet of a message never posted: %s", f.describe()));
+        m = by_msn[msg_key(side, qp.qpn, f.msn)];
+        if (m.opcode != f.opcode) tb_fail(who, $sformatf("opcode of %s: %s", m.describe(), f.describe()));
+        src = m.local_va + addr_t'(f.moff);
+        case (f.opcode)
+          OP_WRITE, OP_WRITE_IMM, OP_READ_REQ: begin
+            if (f.get64(f.th + TH_OFF_VA) != m.remote_va)
+              tb_fail(who, $sformatf("va 0x%0h, expected 0x%0h: %s", f.get64(f.th + TH_OFF_VA), m.remote_va, f.describe()));
+            if (f.get32(f.th + TH_OFF_RKEY) != {18'(MR_DATA), 14'(MR_DATA)})
+              tb_fail(who, $sformatf("rkey 0x%08x: %s", f.get32(f.th + TH_OFF_RKEY), f.describe()));
+          end
+          default: begin
+            if (f.get24(f.th + TH_OFF_RECV_IDX + 1) != m.recv_idx)
+              tb_fail(who, $sformatf("receive index %0d, expected %0d: %s", f.get24(f.th + TH_OFF_RECV_IDX + 1),
+                                     m.recv_idx, f.describe()));
+          end
+        endcase
+        if (f.opcode == OP_WRITE_IMM && f.get32(f.th + TH_OFF_IMM) != m.imm)
+          tb_fail(who, $sformatf("immediate 0x%08x, expected 0x%08x: %s", f.get32(f.th + TH_OFF_IMM), m.imm,
+                                 f.describe()));
+        if (f.opcode == OP_READ_REQ && (f.get24(f.th + TH_OFF_RREQ_TAG + 1) >> 12) != (m.msn & 12'hFFF))
+          tb_fail(who, $sformatf("read tag 0x%06x does not carry MSN %0d", f.get24(f.th + TH_OFF_RREQ_TAG + 1), m.msn));
+      end
+      if (m.loose) return;
+      if (f.mlen != longint'(m.len)) tb_fail(who, $sformatf("mlen of %s: %s", m.describe(), f.describe()));
+      if (f.opcode == OP_READ_REQ) begin
+        if (pay != 0 || f.moff != 0) tb_fail(who, $sformatf("READ_REQ with payload or offset: %s", f.describe()));
+        return;
+      end
+      if (pay > (1 << qp.mtu_log2)) tb_fail(who, $sformatf("payload over the MTU: %s", f.describe()));
+      if (f.moff + longint'(pay) > f.mlen) tb_fail(who, $sformatf("payload past mlen: %s", f.describe()));
+      if (f.flags[FLAG_LAST] != (f.moff + longint'(pay) == f.mlen))
+        tb_fail(who, $sformatf("last flag %0d: %s", f.flags[FLAG_LAST], f.describe()));
+      for (int i = 0; i < pay; i++) begin
+        if (f.data[hdr+i] != gold[side].rd(src + addr_t'(i)))
+          tb_fail(who, $sformatf("payload byte %0d is 0x%02x, expected 0x%02x (source 0x%0h): %s", f.moff + i,
+                                 f.data[hdr+i], gold[side].rd(src + addr_t'(i)), src + addr_t'(i), f.describe()));
+      end
+    endfunction
+
+    function int unplaced();
+      int n = 0;
+      foreach (msgs[i]) if (msgs[i].place && msgs[i].bytes_acked != msgs[i].len) n++;
+      return n;
+    endfunction
+
+    function void report_open(int limit);
+      int shown = 0;
+      foreach (msgs[i]) begin
+        jsl_tb_msg m = msgs[i];
+        bit open = (m.place && m.bytes_acked != m.len) || !m.send_cqe_seen || (m.recv_cqe && !m.recv_cqe_seen);
+        if (open && shown < limit) begin
+          $display("  open: %s, %0d of %0d bytes acknowledged, send CQE %0d, receive CQE %0d/%0d", m.describe(),
+                   m.bytes_acked, m.place ? m.len : 0, m.send_cqe_seen, m.recv_cqe_seen, m.recv_cqe);
+          shown++;
+        end
+      end
+    endfunction
+
+    // every predicted byte is in host memory
+    function void check_memory();
+      foreach (msgs[i]) begin
+        jsl_tb_msg m = msgs[i];
+        if (!m.place) continue;
+        for (int k = 0; k < m.len; k++) begin
+          addr_t a = m.dst_addr + addr_t'(k);
+          if (mem[m.dst_side].rd(a) != gold[m.dst_side].rd(a))
+            tb_fail("memory check", $sformatf("host %s byte 0x%0h is 0x%02x, expected 0x%02x (%s)",
+                                              side_name(m.dst_side), a, mem[m.dst_side].rd(a),
+                                              gold[m.dst_side].rd(a), m.describe()));
+        end
+      end
+    endfunction
+  endclass
+
+  // SOFTWARE DRIVER OF ONE INSTANCE
+  class jsl_tb_sw;
+    int side;
+    jsl_tb_apb apb;
+    jsl_tb_model model;
+    jsl_tb_cfg cfg;
+    bit [47:0] mac;
+    bit [31:0] ip4;
+    bit [127:0] ip6;
+    int cq_list[$];
+    bit polling;
+    addr_t next_buf = DATA_REGION;
+    bit [31:0] args[32];
+
+    function new(int side, jsl_tb_apb apb, jsl_tb_model model, jsl_tb_cfg cfg);
+      this.side = side;
+      this.apb = apb;
+      this.model = model;
+      this.cfg = cfg;
+      mac = 48'h02_00_5E_00_00_0A + 48'(side);
+      ip4 = 32'h0A00_0001 + 32'(side);
+      ip6 = {96'h2001_0DB8_0000_0000_0000_0000, 32'h0000_0001 + 32'(side)};
+    endfunction
+
+    function string who();
+      return $sformatf("driver %s", side_name(side));
+    endfunction
+
+    task wait_ready(int limit);
+      bit [31:0] value;
+      for (int i = 0; i < limit; i++) begin
+        apb.read(R_STATUS, value);
+        if (value[0]) return;
+        repeat (64) @(posedge apb.vif.clk);
+      end
+      tb_fail(who(), "STATUS bit 0 never set after reset");
+    endtask
+
+    task init();
+      bit [31:0] value;
+      apb.read(R_ID, value);
+      if (value != ID_VALUE) tb_fail(who(), $sformatf("ID 0x%08x, expected 0x%08x", value, ID_VALUE));
+      wait_ready(2000);
+      apb.write(R_UDP_DPORT, 4791);
+      apb.write(R_MAC_LO, mac[31:0]);
+      apb.write(R_MAC_HI, {16'd0, mac[47:32]});
+      apb.write(R_IP4, ip4);
+      for (int i = 0; i < 4; i++) apb.write(R_IP6_0 + 16'(4 * i), ip6[32*i+:32]);
+      apb.write(R_STEER_BIT, cfg.steer_bit);
+      apb.write(R_CTRL, 1);
+      apb.read(R_MAC_LO, value);
+      if (value != mac[31:0]) tb_fail(who(), $sformatf("MAC_LO reads 0x%08x after writing 0x%08x", value, mac[31:0]));
+    endtask
+
+    task command(cmd_op_e op, int index, int nargs, output int result, output bit [7:0] gen);
+      bit [31:0] value;
+      for (int i = 0; i < nargs; i++) apb.write(R_CMD_ARG0 + 16'(4 * i), args[i]);
+      apb.write(R_CMD, {2'b00, 14'(index), 12'd0, 4'(op)});
+      // commands wait for every unit's own sweep after reset, which can take 16k cycles
+      for (int i = 0; i < 40000; i++) begin
+        apb.read(R_CMD_STATUS, value);
+        if (!value[0]) begin
+          result = int'(value[7:4]);
+          gen = value[15:8];
+          return;
+        end
+      end
+      tb_fail(who(), $sformatf("command %s on %0d still busy", op.name(), index));
+    endtask
+
+    task command_ok(cmd_op_e op, int index, int nargs, output bit [7:0] gen);
+      int result;
+      command(op, index, nargs, result, gen);
+      if (result != 0) tb_fail(who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, result));
+    endtask
+
+    task mr_write(int index, addr_t base, addr_t len, int pd, int rights, int tag);
+      bit [7:0] gen;
+      args[0] = {25'd0, 3'(rights), 4'd1};
+      args[1] = 32'(tag) & 32'h3FFFF;
+      args[2] = 32'(pd) & 32'hFFFF;
+      args[3] = base[31:0];
+      args[4] = base[63:32];
+      args[5] = len[31:0];
+      args[6] = {16'd0, len[47:32]};
+      command_ok(CMD_MR_WRITE, index, 7, gen);
+    endtask
+
+    task peer_write(int index, bit [47:0] peer_mac, bit ipv6, bit [127:0] ip, bit vlan, bit [15:0] tci);
+      bit [7:0] gen;
+      args[0] = {29'd0, ipv6, vlan, 1'b1};
+      args[1] = peer_mac[31:0];
+      args[2] = {16'd0, peer_mac[47:32]};
+      args[3] = {16'd0, tci};
+      for (int i = 0; i < 4; i++) args[4+i] = ip[32*i+:32];
+      command_ok(CMD_PEER_WRITE, index, 8, gen);
+    endtask
+
+    task cq_write(jsl_tb_cq cq);
+      bit [7:0] gen;
+      args[0] = {19'd0, 5'(cq.log2), 6'd0, 1'b0, 1'b1};
+      args[1] = cq.base[31:0];
+      args[2] = cq.base[63:32];
+      command_ok(CMD_CQ_WRITE, cq.index, 3, gen);
+    endtask
+
+    function void qp_args(jsl_tb_qp qp, qp_state_e state);
+      args[0] = {7'd0, 5'(qp.rq_slot_log2), 4'(qp.rq_log2), 4'(qp.sq_log2), 4'(qp.mtu_log2), 1'b0, 3'(qp.max_rd), 1'b0,
+                 3'(state)};
+      args[1] = {8'd0, 8'(qp.send_cq), 6'd0, 10'(qp.peer)};
+      args[2] = {qp.gen, 24'(qp.rqpn)};
+      args[3] = {8'(qp.recv_cq), 8'(qp.reorder_gap), 16'(MR_PD)};
+      args[4] = 32'(qp.timeout_us);
+      args[5] = qp.path_mask;
+      args[6] = {8'd0, qp.send_psn};
+      args[7] = {8'd0, qp.recv_psn};
+      args[8] = qp.sq_base[31:0];
+      args[9] = qp.sq_base[63:32];
+      args[10] = qp.rq_base[31:0];
+      args[11] = qp.rq_base[63:32];
+      args[12] = {18'(MR_RING), 14'(MR_RING)};
+    endfunction
+
+    task qp_query(int qpn, output int state, output bit [7:0] gen);
+      bit [31:0] value;
+      apb.write(R_QP_QUERY, 32'(qpn));
+      apb.read(R_QP_INFO, value);
+      state = int'(value[2:0]);
+      gen = value[15:8];
+    endtask
+
+    // a hardware move to ERROR shows once its command has run, so the state is polled for a while
+    task expect_state(int qpn, qp_state_e want, int tries = 64);
+      int state;
+      bit [7:0] gen;
+      for (int i = 0; i < tries; i++) begin
+        qp_query(qpn, state, gen);
+        if (state == want) return;
+        repeat (16) @(posedge apb.vif.clk);
+      end
+      tb_fail(who(), $sformatf("QP %0d in state %0d, expected %s (%0d)", qpn, state, want.name(), want));
+    endtask
+
+    task read_counter(int id, output bit [31:0] value);
+      apb.read(R_CNT0 + 16'(4 * id), value);
+    endtask
+
+    function addr_t alloc(int len, int offset);
+      addr_t a = {next_buf[63:12], 12'd0} + 64'h1000 + addr_t'(offset);
+      next_buf = a + addr_t'(len);
+      return a;
+    endfunction
+
+    // posts every CQE back to the hardware as it appears
+    task poll();
+      jsl_tb_cq cq;
+      bit [7:0] flags;
+      bit want_phase;
+      addr_t entry;
+      int start;
+      polling = 1;
+      forever begin
+        repeat (8) @(posedge apb.vif.clk);
+        foreach (cq_list[i]) begin
+          if (!model.cqs[side].exists(cq_list[i])) continue;
+          cq = model.cqs[side][cq_list[i]];
+          start = cq.ci;
+          forever begin
+            entry = cq.base + addr_t'((cq.ci & ((1 << cq.log2) - 1)) * CQE_BYTES);
+            flags = model.mem[side].rd(entry + 30);
+            want_phase = ((cq.ci >> cq.log2) & 1) == 0;
+            if (flags[CQE_FLAG_PHASE] != want_phase || cq.ci >= cq.wr_count) break;
+            cq.ci++;
+          end
+          if (cq.ci != start) apb.write(R_CQ_DB, {1'b0, 7'd0, 8'(cq.index), 16'(cq.ci)});
+        end
+      end
+    endtask
+  endclass
+
+  // ENVIRONMENT
+  localparam int PREDICT_NONE = 0;  // no byte of the message may be written
+  localparam int PREDICT_PLACE = 1;  // every byte must be written
+  localparam int PREDICT_ALLOW = 2;  // bytes may be written, with the predicted values
+
+  class jsl_tb_env;
+    jsl_tb_cfg cfg;
+    virtual jsl_tb_mac_if mac_vif[2];
+    virtual jsl_tb_apb_if apb_vif[2];
+    virtual jsl_tb_axi_if axi_vif[4];
+    jsl_tb_mac mac[2];
+    jsl_tb_fabric fabric[2];  // indexed by the transmitting side
+    jsl_tb_axi axi[4];
+    jsl_tb_apb apb[2];
+    jsl_tb_sw sw[2];
+    jsl_tb_model model;
+    int unsigned seed;
+    int next_cq[2];
+    int epoch;  // rings move to fresh addresses after a reset
+
+    function new(int unsigned seed);
+      this.seed = seed;
+      cfg = new();
+      model = new();
+    endfunction
+
+    // BUILD AND RUN
+    task start();
+      int unsigned value;
+      if ($value$plusargs("READY_PCT=%d", value)) begin
+        cfg.backpressure(value);
+        $display("env: ready %0d%%", value);
+      end
+      if ($value$plusargs("REORDER_DEPTH=%d", value)) cfg.reorder_depth = value;
+      if ($value$plusargs("HOST_LAT=%d", value)) cfg.host_lat = value;
+      if ($value$plusargs("PATH_JITTER=%d", value)) cfg.path_jitter = value;
+      if ($value$plusargs("WATCHDOG=%d", value)) cfg.watchdog = value;
+      for (int s = 0; s < 2; s++) begin
+        mac[s] = new(s, cfg);
+        mac[s].vif = mac_vif[s];
+        mac[s].rvif = apb_vif[s];
+        fabric[s] = new(s, cfg);
+        apb[s] = new(s);
+        apb[s].vif = apb_vif[s];
+        sw[s] = new(s, apb[s], model, cfg);
+      end
+      for (int s = 0; s < 2; s++) begin
+        mac[s].fabric = fabric[s];
+        fabric[s].dst = mac[1-s];
+        fabric[s].obs = model;
+        fabric[s].src_mac = sw[s].mac;
+        fabric[s].dst_mac = sw[1-s].mac;
+      end
+      for (int p = 0; p < 4; p++) begin
+        axi[p] = new($sformatf("host %s port %0d", side_name(p / 2), p % 2), p / 2, p % 2, cfg, model.mem[p/2], model);
+        axi[p].vif = axi_vif[p];
+        axi[p].rvif = apb_vif[p/2];
+      end
+      for (int s = 0; s < 2; s++) begin
+        apb_vif[s].rst_n <= 1'b0;
+        apb_vif[s].psel <= 1'b0;
+        apb_vif[s].penable <= 1'b0;
+        apb_vif[s].pwrite <= 1'b0;
+        apb_vif[s].paddr <= '0;
+        apb_vif[s].pwdata <= '0;
+        apb_vif[s].pstrb <= '0;
+        apb_vif[s].rate_ready <= 1'b1;
+      end
+      fork
+        mac[0].run();
+        mac[1].run();
+        fabric[0].run();
+        fabric[1].run();
+        axi[0].run();
+        axi[1].run();
+        axi[2].run();
+        axi[3].run();
+        rate_hook();
+        watchdog();
+      join_none
+      repeat (8) @(posedge apb_vif[0].clk);
+      for (int s = 0; s < 2; s++) apb_vif[s].rst_n <= 1'b1;
+      @(posedge apb_vif[0].clk);
+    endtask
+
+    task rate_hook();
+      forever begin
+        @(posedge apb_vif[0].clk);
+        for (int s = 0; s < 2; s++) apb_vif[s].rate_ready <= chance(cfg.rate_ready_pct);
+      end
+    endtask
+
+    task watchdog();
+      while (tb_cycle < cfg.watchdog) @(posedge apb_vif[0].clk);
+      model.report_open(16);
+      dump_counters();
+      tb_fail("watchdog", $sformatf("test still running after %0d cycles", cfg.watchdog));
+    endtask
+
+    task cycles(int n);
+      repeat (n) @(posedge apb_vif[0].clk);
+    endtask
+
+    // reset of both instances, dropping every traffic state
+    // the APB locks stay taken until release_with_access, so no access straddles the reset
+    task reset_both(int length);
+      for (int s = 0; s < 2; s++) apb[s].lock.get();
+      for (int s = 0; s < 2; s++) apb_vif[s].rst_n <= 1'b0;
+      @(posedge apb_vif[0].clk);
+      for (int s = 0; s < 2; s++) begin
+        fabric[s].flush();
+        mac[s].flush();
+        sw[s].cq_list.delete();
+        next_cq[s] = 0;
+      end
+      epoch++;
+      model.clear_traffic();
+      repeat (length) @(posedge apb_vif[0].clk);
+    endtask
+
+    // leaves reset on both instances with an APB read of ID in the first cycle
+    task release_with_access();
+      bit [31:0] value[2];
+      bit [1:0] done;
+      for (int s = 0; s < 2; s++) begin
+        apb_vif[s].rst_n <= 1'b1;
+        apb_vif[s].psel <= 1'b1;
+        apb_vif[s].penable <= 1'b0;
+        apb_vif[s].pwrite <= 1'b0;
+        apb_vif[s].paddr <= R_ID;
+      end
+      @(posedge apb_vif[0].clk);
+      for (int s = 0; s < 2; s++) apb_vif[s].penable <= 1'b1;
+      done = '0;
+      for (int waited = 0; done != 2'b11; waited++) begin
+        @(posedge apb_vif[0].clk);
+        if (waited > 100) tb_fail("reset", "no pready after reset");
+        for (int s = 0; s < 2; s++) begin
+          if (!done[s] && apb_vif[s].pready === 1'b1) begin
+            done[s] = 1;
+            value[s] = apb_vif[s].prdata;
+            apb_vif[s].psel <= 1'b0;
+            apb_vif[s].penable <= 1'b0;
+          end
+        end
+      end
+      for (int s = 0; s < 2; s++) begin
+        apb[s].lock.put();
+        if (value[s] != ID_VALUE)
+          tb_fail("reset", $sformatf("ID read in the first cycle after reset on %s gave 0x%08x", side_name(s), value[s]));
+      end
+    endtask
+
+    // HOST CONFIGURATION
+    task setup_host(int s);
+      sw[s].init();
+      mac[s].live = 1;
+      axi[2*s].live = 1;
+      axi[2*s+1].live = 1;
+      sw[s].mr_write(MR_DATA, DATA_REGION, REGION_LEN, MR_PD, 3'b111, MR_DATA);
+      sw[s].mr_write(MR_RING, RQ_REGION, REGION_LEN, MR_PD, 3'b111, MR_RING);
+      sw[s].peer_write(0, sw[1-s].mac, 0, {96'd0, sw[1-s].ip4}, 0, 16'd0);
+      sw[s].peer_write(1, sw[1-s].mac, 1, sw[1-s].ip6, 1, 16'h0064);
+      if (!sw[s].polling)
+        fork
+          sw[s].poll();
+        join_none
+    endtask
+
+    task bring_up();
+      fork
+        setup_host(0);
+        setup_host(1);
+      join
+    endtask
+
+    function jsl_tb_cq new_cq(int s);
+      jsl_tb_cq cq = new();
+      cq.side = s;
+      cq.index = next_cq[s]++;
+      cq.base = CQ_REGION + addr_t'(cq.index + 256 * epoch) * 64'h10_0000;
+      model.cqs[s][cq.index] = cq;
+      model.mark_cq(s, cq);
+      return cq;
+    endfunction
+
+    function jsl_tb_qp new_qp(int s, int qpn, int rqpn, bit [23:0] send_psn, bit [23:0] recv_psn);
+      jsl_tb_qp qp = new();
+      qp.side = s;
+      qp.qpn = qpn;
+      qp.rqpn = rqpn;
+      qp.send_psn = send_psn;
+      qp.recv_psn = recv_psn;
+      qp.sq_base = SQ_REGION + addr_t'(qpn + 4096 * epoch) * 64'h10_0000;
+      qp.rq_base = RQ_REGION + addr_t'(qpn + 4096 * epoch) * 64'h400_0000;
+      return qp;
+    endfunction
+
+    // create, RTR and RTS on both sides, from the QP templates given
+    task connect(jsl_tb_qp qa, jsl_tb_qp qb);
+      jsl_tb_qp q[2];
+      bit [7:0] start_gen[2];
+      bit [7:0] gen;
+      int state;
+      q[0] = qa;
+      q[1] = qb;
+      for (int s = 0; s < 2; s++) begin
+        jsl_tb_cq scq = new_cq(s);
+        jsl_tb_cq rcq = new_cq(s);
+        sw[s].cq_write(scq);
+        sw[s].cq_write(rcq);
+        sw[s].cq_list.push_back(scq.index);
+        sw[s].cq_list.push_back(rcq.index);
+        q[s].send_cq = scq.index;
+        q[s].recv_cq = rcq.index;
+        sw[s].qp_query(q[s].qpn, state, start_gen[s]);
+        if (state != QPS_NONE)
+          tb_fail(sw[s].who(), $sformatf("QP %0d in state %0d before create", q[s].qpn, state));
+      end
+
+      // generation each side will have in RTS
+      for (int s = 0; s < 2; s++) q[s].gen = start_gen[1-s] + 8'd3;
+      for (int s = 0; s < 2; s++) begin
+        sw[s].qp_args(q[s], QPS_RESET);
+        sw[s].command_ok(CMD_QP_CREATE, q[s].qpn, 13, gen);
+        if (gen != start_gen[s] + 8'd1)
+          tb_fail(sw[s].who(), $sformatf("create of QP %0d gave generation %0d, expected %0d", q[s].qpn, gen,
+                                         start_gen[s] + 8'd1));
+      end
+      for (int s = 0; s < 2; s++) begin
+        sw[s].qp_args(q[s], QPS_RTR);
+        sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+        if (gen != start_gen[s] + 8'd2)
+          tb_fail(sw[s].who(), $sformatf("modify to RTR gave generation %0d, expected %0d", gen, start_gen[s] + 8'd2));
+        sw[s].apb.write(R_RQ_DB, {4'd0, 12'(q[s].qpn), 16'(1 << q[s].rq_log2)});
+        q[s].rq_pi = 1 << q[s].rq_log2;
+      end
+      for (int s = 0; s < 2; s++) begin
+        sw[s].qp_args(q[s], QPS_RTS);
+        sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+        if (gen != start_gen[s] + 8'd3)
+          tb_fail(sw[s].who(), $sformatf("modify to RTS gave generation %0d, expected %0d", gen, start_gen[s] + 8'd3));
+      end
+
+      // each QP object keeps its own generation from here on
+      for (int s = 0; s < 2; s++) begin
+        q[s].gen = start_gen[s] + 8'd3;
+        model.qps[s][q[s].qpn] = q[s];
+        sw[s].expect_state(q[s].qpn, QPS_RTS);
+      end
+    endtask
+
+    // pair with matching PSNs, one QP number on both sides
+    task connect_pair(int qpn, bit [23:0] psn_ab, bit [23:0] psn_ba, output jsl_tb_qp qa, output jsl_tb_qp qb);
+      qa = new_qp(0, qpn, qpn, psn_ab, psn_ba);
+      qb = new_qp(1, qpn, qpn, psn_ba, psn_ab);
+      connect(qa, qb);
+    endtask
+
+    // POSTING
+    function void fill(int s, addr_t addr, int len);
+      bit [7:0] value;
+      for (int i = 0; i < len; i++) begin
+        value = 8'($urandom);
+        model.mem[s].wr(addr + addr_t'(i), value);
+        model.gold[s].wr(addr + addr_t'(i), value);
+      end
+    endfunction
+
+    function void copy_gold(int from_side, addr_t from, int to_side, addr_t to, int len);
+      for (int i = 0; i < len; i++) model.gold[to_side].wr(to + addr_t'(i), model.gold[from_side].rd(from + addr_t'(i)));
+    endfunction
+
+    function void write_wqe(int s, jsl_tb_qp qp, jsl_tb_msg m);
+      wqe_t w = '0;
+      addr_t slot = qp.sq_base + addr_t'((qp.sq_pi & ((1 << qp.sq_log2) - 1)) * WQE_BYTES);
+      w.opcode = 8'(m.opcode);
+      w.length = 32'(m.len);
+      w.wr_id = m.wr_id;
+      w.local_va = m.local_va;
+      w.lkey = {18'(MR_DATA), 14'(MR_DATA)};
+      w.imm = m.imm;
+      w.remote_va = m.remote_va;
+      w.rkey = {18'(MR_DATA), 14'(MR_DATA)};
+      for (int i = 0; i < WQE_BYTES; i++) model.mem[s].wr(slot + addr_t'(i), w[8*i+:8]);
+      qp.sq_pi++;
+      qp.sq_busy++;
+    endfunction
+
+    // message prediction and WQE, with src_off and dst_off as the buffer alignments
+    task post(output jsl_tb_msg m, input int s, input int qpn, input opcode_e op, input int len,
+              input int src_off = 0, input int dst_off = 0, input bit ring = 1, input addr_t remote_va = 0,
+              input int mode = PREDICT_PLACE);
+      jsl_tb_qp qp = model.qps[s][qpn];
+      jsl_tb_qp peer_qp = model.qps[1-s][qp.rqpn];
+      int p = 1 - s;
+      while (qp.sq_busy >= (1 << qp.sq_log2) - 1) @(posedge apb_vif[0].clk);
+      m = new();
+      m.id = model.msgs.size();
+      m.side = s;
+      m.qpn = qpn;
+      m.opcode = op;
+      m.len = len;
+      m.msn = qp.next_msn;
+      qp.next_msn = (qp.next_msn + 1) & 24'hFF_FFFF;
+      m.imm = $urandom;
+      m.wr_id = {$urandom, $urandom};
+      m.send_status = ST_OK;
+      m.recv_status = ST_OK;
+      case (op)
+        OP_WRITE, OP_WRITE_IMM, OP_SEND: begin
+          m.local_va = sw[s].alloc(len, src_off);
+          fill(s, m.local_va, len);
+          m.dst_side = p;
+          if (op == OP_SEND) begin
+            m.recv_idx = qp.next_recv_idx++;
+            m.dst_addr = peer_qp.rq_base +
+                (addr_t'(m.recv_idx & ((1 << peer_qp.rq_log2) - 1)) << peer_qp.rq_slot_log2);
+            m.remote_va = 0;
+          end else begin
+            m.dst_addr = (remote_va != 0) ? remote_va : sw[p].alloc(len, dst_off);
+            m.remote_va = m.dst_addr;
+          end
+          m.recv_cqe = (op != OP_WRITE);
+        end
+        default: begin
+          m.remote_va = (remote_va != 0) ? remote_va : sw[p].alloc(len, dst_off);
+          if (remote_va == 0) fill(p, m.remote_va, len);
+          m.local_va = sw[s].alloc(len, src_off);
+          m.dst_side = s;
+          m.dst_addr = m.local_va;
+          m.recv_cqe = 0;
+        end
+      endcase
+      model.msgs.push_back(m);
+      model.by_msn[model.msg_key(s, qpn, m.msn)] = m;
+      if (mode != PREDICT_NONE) begin
+        m.place = (len > 0) && (mode == PREDICT_PLACE);
+        if (op == OP_READ_REQ) copy_gold(p, m.remote_va, s, m.local_va, len);
+        else copy_gold(s, m.local_va, p, m.dst_addr, len);
+        model.expect_bytes(m.dst_side, m.dst_addr, len, m.id);
+      end
+      qp.exp_send.push_back(m);
+      model.pending_cqes++;
+      if (m.recv_cqe) begin
+        peer_qp.exp_recv.push_back(m);
+        model.pending_cqes++;
+      end
+      write_wqe(s, qp, m);
+      if (ring) sw[s].apb.write(R_SQ_DB, {4'd0, 12'(qpn), 16'(qp.sq_pi)});
+    endtask
+
+    task ring(int s, int qpn);
+      jsl_tb_qp qp = model.qps[s][qpn];
+      sw[s].apb.write(R_SQ_DB, {4'd0, 12'(qpn), 16'(qp.sq_pi)});
+    endtask
+
+    task dump_counters();
+      bit [31:0] value;
+      for (int s = 0; s < 2; s++) begin
+        for (int id = 0; id < CNT_IDS; id++) begin
+          sw[s].read_counter(id, value);
+          if (value != 0) $display("  counter %s %0d: %0d", side_name(s), id, value);
+        end
+      end
+      $display("  fabric: %0d and %0d frames, %0d and %0d in flight", fabric[0].frames, fabric[1].frames,
+               fabric[0].in_flight(), fabric[1].in_flight());
+    endtask
+
+    // COMPLETION
+    task wait_done(longint unsigned limit = 0);
+      longint unsigned deadline = (limit == 0) ? cfg.watchdog : tb_cycle + limit;
+      while (model.pending_cqes > 0 || model.unplaced() > 0) begin
+        if (tb_cycle >= deadline) begin
+          model.report_open(16);
+          dump_counters();
+          tb_fail("wait_done", $sformatf("%0d CQEs and %0d placements still open", model.pending_cqes,
+                                         model.unplaced()));
+        end
+        repeat (64) @(posedge apb_vif[0].clk);
+      end
+    endtask
+
+    task finish();
+      model.check_memory();
+      $display("SUMMARY cycles=%0d cqes=%0d frames_ab=%0d frames_ba=%0d max_overtaken=%0d,%0d", tb_cycle,
+               model.cqe_count, fabric[0].frames, fabric[1].frames, fabric[0].max_passed, fabric[1].max_passed);
+      $display("TEST PASSED");
+      $finish;
+    endtask
+  endclass
+
+endpackage

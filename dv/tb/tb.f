@@ -1,0 +1,9 @@
+-f rtl/jsl_top.f
+-f dv/bind/binds.f
+dv/tb/jsl_tb_mac_if.sv
+dv/tb/jsl_tb_axi_if.sv
+dv/tb/jsl_tb_apb_if.sv
+dv/tb/jsl_tb_pkg.sv
+dv/tb/jsl_tb_hostile.sv
+dv/tests/jsl_tests_pkg.sv
+dv/tb/tb_top.sv
