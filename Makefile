@@ -15,7 +15,7 @@ LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
 all: ci
 
-ci: lint test elab
+ci: lint elab test mutants
 
 check-tools:
 	@for tool in verilator slang python3 $(TOOLS_REQUIRED); do \
