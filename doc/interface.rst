@@ -875,6 +875,11 @@ Completion rules
 * The CQE's W beat is accepted within 48 cycles of the last write response
   of its message. Where an earlier message of the same QP and direction is
   still open, the count starts at that earlier message's CQE.
+  The bound holds while the CQEs of a host port fit its write IDs. Payload
+  bursts never take the last free IDs from a waiting CQE, but a CQE that
+  finds all 64 write IDs of its port outstanding (for example when the CQEs
+  of many QPs on one port arrive faster than one per 6 cycles at a 1 us host
+  latency) waits for a write response.
 * A full CQ holds the retirement, and every later one of that QP and
   direction, until the consumer index moves. Each held retirement counts
   ``CQ_FULL`` once. Nothing is dropped.
