@@ -36,5 +36,10 @@ bind jsl_cmpl jsl_cmpl_chk #(
     .window_queue_full (!u_cnt.wq_push_ready),
     .window_push       (u_cnt.s1_valid && u_cnt.win_push),
     .retire_queue_full (!u_win.rq_push_ready),
-    .retire_push       (u_win.rq_push)
+    .retire_push       (u_win.rq_push),
+    .recv_event_full   (!u_ret.recv_push_ready),
+    .recv_event_push   (u_ret.recv_push),
+    .recv_credit       (4'(u_win.recv_credit)),
+    .refuse_pending    (refuse_pending),
+    .refuse_out        (refuse_void || refuse_done)
 );

@@ -150,8 +150,9 @@ module jsl_cmpl
   assign tx_chunk.data  = tx_out;
 
   // COMMANDS
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     C_IDLE,
+    C_ORDER,
     C_EVENTS,
     C_SETTLE,
     C_FLUSH,
@@ -193,6 +194,22 @@ module jsl_cmpl
   logic [15:0] ret_left;
   logic w_drained;
   logic cq_write;
+  logic refuse_in;
+  logic refuse_void;
+  logic refuse_done;
+  logic [5:0] refuse_pending;
+
+  // REFUSED READ_RESPONSES AHEAD OF A FLUSH
+  // The verdict of a refused READ_RESP arrives before the QP_ERROR command that
+  // it causes, but its window event could lose to the command's flush. A flush
+  // therefore waits until every refusal taken so far has reached the window.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refuse_pending <= '0;
+    end else begin
+      refuse_pending <= refuse_pending + 6'(refuse_in) - 6'(refuse_void) - 6'(refuse_done);
+    end
+  end
 
   assign cmd.ready = go && (cmd_state == C_IDLE);
   assign cmd.done  = (cmd_state == C_DONE);
@@ -259,8 +276,13 @@ module jsl_cmpl
             cmd_dir   <= DIR_RECV;
             cmd_state <= C_DONE;
             if (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ERROR}) begin
-              cmd_state <= C_EVENTS;
+              cmd_state <= C_ORDER;
             end
+          end
+        end
+        C_ORDER: begin
+          if (!cmd_flush || (refuse_pending == '0)) begin
+            cmd_state <= C_EVENTS;
           end
         end
         C_EVENTS: begin
@@ -349,13 +371,16 @@ module jsl_cmpl
       .win_ready    (cw_ready),
       .win_data     (cw_data),
       .err_valid    (qp_err.valid),
-      .err_data     (qp_err.data)
+      .err_data     (qp_err.data),
+      .refuse_in    (refuse_in),
+      .refuse_void  (refuse_void)
   );
 
   // WINDOW PIPELINE
   logic ret_valid;
   logic ret_ready;
   ret_item_t ret_data;
+  logic recv_taken;
 
   assign cq_db.ready = go;
 
@@ -387,6 +412,8 @@ module jsl_cmpl
       .ret_ready     (ret_ready),
       .ret_data      (ret_data),
       .ret_pushed    (ret_pushed),
+      .recv_taken    (recv_taken),
+      .refuse_done   (refuse_done),
       .flush_empty   (flush_empty),
       .flush_qpn     (flush_qpn)
   );
@@ -422,6 +449,7 @@ module jsl_cmpl
       .op_retire_valid(op_retire.valid),
       .op_retire_ready(op_retire.ready),
       .op_retire_data (op_retire.data),
+      .recv_taken     (recv_taken),
       .tx_retire_valid(tx_retire.valid),
       .tx_retire_ready(tx_retire.ready),
       .tx_retire_data (tx_retire.data),

@@ -38,7 +38,12 @@ module jsl_cmpl_chk
     input logic                      window_queue_full,
     input logic                      window_push,
     input logic                      retire_queue_full,
-    input logic                      retire_push
+    input logic                      retire_push,
+    input logic                      recv_event_full,
+    input logic                      recv_event_push,
+    input logic     [           3:0] recv_credit,
+    input logic     [           5:0] refuse_pending,
+    input logic                      refuse_out
 );
 
   default clocking cb @(posedge clk);
@@ -58,8 +63,6 @@ module jsl_cmpl_chk
   assert property (tx_retire_valid && !tx_retire_ready |=> tx_retire_valid && $stable(
       tx_retire_data
   ));
-  a_one_retire :
-  assert property (!(op_retire_valid && tx_retire_valid));
 
   for (genvar p = 0; p < HOST_PORTS; p++) begin : g_port
     a_aw_hold :
@@ -84,6 +87,12 @@ module jsl_cmpl_chk
   assert property (window_push |-> !window_queue_full);
   a_retire_queue :
   assert property (retire_push |-> !retire_queue_full);
+  a_recv_event_credit :
+  assert property (recv_event_push |-> !recv_event_full);
+  a_recv_credit_bound :
+  assert property (32'(recv_credit) <= jsl_cmpl_pkg::RECV_EVENTS);
+  a_refuse_count :
+  assert property (refuse_out |-> refuse_pending != '0);
   a_done_idle :
   assert property (cmd_done |-> !cmd_ready);
 

@@ -33,7 +33,10 @@ module jsl_cmpl_cnt
     output win_ev_t                   win_data,
     // write errors
     output logic                      err_valid,
-    output qp_err_t                   err_data
+    output qp_err_t                   err_data,
+    // refused READ_RESP verdicts taken, and refusals that reach no open Read
+    output logic                      refuse_in,
+    output logic                      refuse_void
 );
 
   localparam int CAW = $clog2(CNTS);
@@ -74,13 +77,22 @@ module jsl_cmpl_cnt
   open_t vq_head;
   logic [VQ_CW-1:0] vq_count;
 
-  assign vq_push = verdict_valid && (verdict_data.kind == CTX_PKT) &&
-      (verdict_data.decision == VD_ACCEPT) && verdict_data.msg_open;
+  logic vq_open;
+  logic vq_refuse;
+
+  // A READ_RESP refused for protection with a live read tag fails its Read.
+  assign vq_open = (verdict_data.kind == CTX_PKT) && (verdict_data.decision == VD_ACCEPT) &&
+      verdict_data.msg_open;
+  assign vq_refuse = (verdict_data.kind == CTX_PKT) && (verdict_data.decision == VD_DROP) &&
+      (verdict_data.desc.th.opcode == OP_READ_RESP) && (verdict_data.nack == NACK_PROT) &&
+      (verdict_data.cause != DROP_READ_TAG);
+  assign vq_push = verdict_valid && (vq_open || vq_refuse);
+  assign refuse_in = verdict_valid && vq_refuse;
   assign verdict_hold = (vq_count >= VQ_CW'(VQ_DEPTH - VERDICT_SLACK - 2)) || !go;
 
   always_comb begin
     vq_in               = '0;
-    vq_in.ev.kind       = CEV_RX_OPEN;
+    vq_in.ev.kind       = vq_refuse ? CEV_REFUSE : CEV_RX_OPEN;
     vq_in.ev.cnt_idx    = verdict_data.cnt_idx;
     vq_in.ev.qpn        = verdict_data.qpn;
     vq_in.ev.gen        = verdict_data.gen;
@@ -133,7 +145,7 @@ module jsl_cmpl_cnt
     info_wdata = '0;
     if (vq_valid) begin
       issue_ev   = vq_head.ev;
-      info_we    = vq_pop;
+      info_we    = vq_pop && (vq_head.ev.kind == CEV_RX_OPEN);
       info_waddr = vq_head.ev.cnt_idx;
       info_wdata = vq_head.info;
     end else if (msgopen_valid) begin
@@ -208,6 +220,7 @@ module jsl_cmpl_cnt
   logic win_push;
   win_ev_t win_ev;
   logic match;
+  logic refuse_miss;
 
   assign cur   = (last_we && (last_waddr == CAW'(s1_ev.cnt_idx))) ? last_wdata : dyn_rdata;
   assign sum   = cur.count + 32'(s1_ev.bytes);
@@ -219,6 +232,7 @@ module jsl_cmpl_cnt
     win_ev       = '0;
     err_valid    = 1'b0;
     err_data     = '0;
+    refuse_miss  = 1'b0;
     win_ev.qpn   = s1_ev.qpn;
     win_ev.gen   = s1_ev.gen;
     win_ev.slot  = s1_ev.cnt_idx[2:0];
@@ -250,15 +264,28 @@ module jsl_cmpl_cnt
         win_ev.data = upd.done;
         win_ev.cqe  = 1'b1;
       end
+      CEV_REFUSE: begin
+        if (match && !cur.done) begin
+          upd.done      = 1'b1;
+          win_push      = 1'b1;
+          win_ev.kind   = WEV_DONE;
+          win_ev.dir    = DIR_SEND;
+          win_ev.err    = 1'b1;
+          win_ev.status = ST_LOCAL_PROT;
+        end else begin
+          refuse_miss = 1'b1;
+        end
+      end
       default: begin
         if (match && !cur.done) begin
           upd.count = sum;
           if (s1_ev.err || (sum == cur.mlen)) begin
-            upd.done    = 1'b1;
-            win_push    = 1'b1;
-            win_ev.kind = WEV_DONE;
-            win_ev.dir  = s1_ev.send_side ? DIR_SEND : DIR_RECV;
-            win_ev.err  = s1_ev.err;
+            upd.done      = 1'b1;
+            win_push      = 1'b1;
+            win_ev.kind   = WEV_DONE;
+            win_ev.dir    = s1_ev.send_side ? DIR_SEND : DIR_RECV;
+            win_ev.err    = s1_ev.err;
+            win_ev.status = ST_LOCAL_HOST;
           end
           if (s1_ev.err) begin
             err_valid       = 1'b1;
@@ -282,6 +309,8 @@ module jsl_cmpl_cnt
       dyn_wdata = upd;
     end
   end
+
+  assign refuse_void = s1_valid && refuse_miss;
 
   // WINDOW EVENT QUEUE
   // Only the checker reads this, because the issue credit keeps the queue from filling.

@@ -9,7 +9,8 @@ package jsl_cmpl_pkg;
   typedef enum logic [1:0] {
     CEV_RX_OPEN = 2'd0,
     CEV_TX_OPEN = 2'd1,
-    CEV_BYTES   = 2'd2
+    CEV_BYTES   = 2'd2,
+    CEV_REFUSE  = 2'd3   // READ_RESP refused at the requester
   } cnt_ev_kind_e;
 
   typedef struct packed {
@@ -71,8 +72,8 @@ package jsl_cmpl_pkg;
     logic [CHUNK_W-1:0] chunk;
     logic               data;       // open: bytes already complete
     logic               cqe;        // open: retirement writes a CQE
-    logic               err;        // done: write response error
-    status_e            status;     // ack
+    logic               err;        // done: write response error or refusal
+    status_e            status;     // ack, or done with err
     win_cmd_e           cmd;
     logic [CQ_W-1:0]    cq;
     logic               from_wait;
@@ -91,7 +92,7 @@ package jsl_cmpl_pkg;
     logic [MSN_W-1:0]   head;
     logic [CHUNK_W-1:0] chunk;
     logic [CQ_W-1:0]    cq;
-    logic               waiting;  // queued for a CQ doorbell
+    logic               waiting;  // queued for a CQ doorbell or an event credit
     logic [7:0]         open;
     logic [7:0]         ack;
     logic [7:0]         data;
@@ -100,6 +101,10 @@ package jsl_cmpl_pkg;
   } win_t;
 
   // RETIREMENT
+  // Receive retire events may wait on the context pipeline, so each one takes
+  // a credit at retirement and returns it when the pipeline takes the event.
+  localparam int RECV_EVENTS = 8;
+
   typedef struct packed {
     logic                 dir;
     logic [QPN_W-1:0]     qpn;

@@ -29,6 +29,7 @@ module jsl_cmpl_ret
     output logic                             op_retire_valid,
     input  logic                             op_retire_ready,
     output ctx_op_t                          op_retire_data,
+    output logic                             recv_taken,
     output logic                             tx_retire_valid,
     input  logic                             tx_retire_ready,
     output retire_t                          tx_retire_data,
@@ -175,14 +176,13 @@ module jsl_cmpl_ret
   end
 
   // SPLIT INTO RETIRE EVENTS AND CQES
-  // The two queues drain on their own, so backpressure on a retire event
-  // never delays a CQE and the reverse.
+  // Receive events, send events and CQEs drain on their own, so a pipeline
+  // that holds its input never delays a send retirement or a CQE. The window
+  // gives a receive retirement only against a free receive event slot.
   typedef struct packed {
-    logic    dir;
     logic    read;
-    ctx_op_t op;
     retire_t tx;
-  } ev_item_t;
+  } send_ev_t;
 
   typedef struct packed {
     logic [63:0]     addr;
@@ -191,11 +191,19 @@ module jsl_cmpl_ret
     cqe_beat_t       beat;
   } cqe_item_t;
 
-  ev_item_t ev_in;
-  ev_item_t ev_head;
-  logic ev_valid;
-  logic ev_pop;
-  logic [QCW-1:0] ev_count;
+  localparam int RCW = $clog2(RECV_EVENTS + 1);
+
+  ctx_op_t recv_in;
+  logic recv_push;
+  logic recv_pop;
+  logic [RCW-1:0] recv_count;
+  send_ev_t send_in;
+  send_ev_t send_head;
+  logic send_push;
+  logic send_valid;
+  logic send_pop;
+  logic [QCW-1:0] send_count;
+  logic ev_room;
   cqe_item_t cq_in;
   cqe_item_t cq_head;
   logic cq_valid;
@@ -204,49 +212,67 @@ module jsl_cmpl_ret
   logic cq_push;
   // Only the checker reads these, because the pop condition keeps the queues from filling.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ev_push_ready;
+  logic recv_push_ready;
+  logic send_push_ready;
   logic cq_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign head_pop = head_valid && (ev_count < QCW'(SPLIT_DEPTH)) &&
-      (!head.ret.cqe || (cq_count < QCW'(SPLIT_DEPTH)));
+  assign ev_room = (head.ret.dir == DIR_SEND) ? (send_count < QCW'(SPLIT_DEPTH)) :
+      (recv_count < RCW'(RECV_EVENTS));
+  assign head_pop = head_valid && ev_room && (!head.ret.cqe || (cq_count < QCW'(SPLIT_DEPTH)));
+  assign recv_push = head_pop && (head.ret.dir == DIR_RECV);
+  assign send_push = head_pop && (head.ret.dir == DIR_SEND);
   assign cq_push = head_pop && head.ret.cqe;
 
   always_comb begin
-    ev_in            = '0;
-    ev_in.dir        = head.ret.dir;
-    ev_in.read       = (head.info.opcode == OP_READ_REQ);
-    ev_in.op.kind    = CTX_RETIRE;
-    ev_in.op.qpn     = head.ret.qpn;
-    ev_in.op.gen     = head.ret.gen;
-    ev_in.op.msn     = head.ret.msn;
-    ev_in.op.opcode  = head.info.opcode;
-    ev_in.op.rdjob   = head.info.rdjob;
-    ev_in.tx.qpn     = head.ret.qpn;
-    ev_in.tx.gen     = head.ret.gen;
-    ev_in.tx.msn     = head.ret.msn;
-    ev_in.tx.cnt_idx = head.ret.cnt_idx;
-    ev_in.tx.opcode  = head.info.opcode;
-    ev_in.tx.status  = head.ret.status;
-    cq_in.addr       = head.addr;
-    cq_in.cq         = head.ret.cq;
-    cq_in.slot       = head.ret.cq_slot;
-    cq_in.beat       = beat;
+    recv_in            = '0;
+    recv_in.kind       = CTX_RETIRE;
+    recv_in.qpn        = head.ret.qpn;
+    recv_in.gen        = head.ret.gen;
+    recv_in.msn        = head.ret.msn;
+    recv_in.opcode     = head.info.opcode;
+    recv_in.rdjob      = head.info.rdjob;
+    send_in.read       = (head.info.opcode == OP_READ_REQ);
+    send_in.tx.qpn     = head.ret.qpn;
+    send_in.tx.gen     = head.ret.gen;
+    send_in.tx.msn     = head.ret.msn;
+    send_in.tx.cnt_idx = head.ret.cnt_idx;
+    send_in.tx.opcode  = head.info.opcode;
+    send_in.tx.status  = head.ret.status;
+    cq_in.addr         = head.addr;
+    cq_in.cq           = head.ret.cq;
+    cq_in.slot         = head.ret.cq_slot;
+    cq_in.beat         = beat;
   end
 
   jsl_fifo #(
-      .T    (ev_item_t),
-      .DEPTH(SPLIT_DEPTH)
-  ) u_ev (
+      .T    (ctx_op_t),
+      .DEPTH(RECV_EVENTS)
+  ) u_recv_ev (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(head_pop),
-      .push_ready(ev_push_ready),
-      .push_data (ev_in),
-      .pop_valid (ev_valid),
-      .pop_ready (ev_pop),
-      .pop_data  (ev_head),
-      .count     (ev_count)
+      .push_valid(recv_push),
+      .push_ready(recv_push_ready),
+      .push_data (recv_in),
+      .pop_valid (op_retire_valid),
+      .pop_ready (op_retire_ready),
+      .pop_data  (op_retire_data),
+      .count     (recv_count)
+  );
+
+  jsl_fifo #(
+      .T    (send_ev_t),
+      .DEPTH(SPLIT_DEPTH)
+  ) u_send_ev (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(send_push),
+      .push_ready(send_push_ready),
+      .push_data (send_in),
+      .pop_valid (send_valid),
+      .pop_ready (send_pop),
+      .pop_data  (send_head),
+      .count     (send_count)
   );
 
   jsl_fifo #(
@@ -265,13 +291,13 @@ module jsl_cmpl_ret
   );
 
   // RETIRE EVENTS
-  assign op_retire_valid = ev_valid && (ev_head.dir == DIR_RECV);
-  assign op_retire_data = ev_head.op;
-  assign tx_retire_valid = ev_valid && (ev_head.dir == DIR_SEND);
-  assign tx_retire_data = ev_head.tx;
-  assign ev_pop = (op_retire_valid && op_retire_ready) || (tx_retire_valid && tx_retire_ready);
-  assign rdtab_clr_valid = tx_retire_valid && tx_retire_ready && ev_head.read;
-  assign rdtab_clr_data = ev_head.tx.cnt_idx;
+  assign recv_pop = op_retire_valid && op_retire_ready;
+  assign recv_taken = recv_pop;
+  assign tx_retire_valid = send_valid;
+  assign tx_retire_data = send_head.tx;
+  assign send_pop = tx_retire_valid && tx_retire_ready;
+  assign rdtab_clr_valid = send_pop && send_head.read;
+  assign rdtab_clr_data = send_head.tx.cnt_idx;
 
   // CQE ADDRESS PHASE
   logic [HOST_PORTS-1:0][WCW-1:0] wf_count;
@@ -308,9 +334,7 @@ module jsl_cmpl_ret
         ret_popped <= ret_popped + 1'b1;
         ev_pushed  <= ev_pushed + 1'b1;
       end
-      if (ev_pop) begin
-        ev_popped <= ev_popped + 1'b1;
-      end
+      ev_popped <= ev_popped + 16'(recv_pop) + 16'(send_pop);
       if (cq_push) begin
         cqe_pushed <= cqe_pushed + 1'b1;
       end

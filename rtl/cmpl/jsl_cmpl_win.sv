@@ -35,6 +35,8 @@ module jsl_cmpl_win
     input  logic                  ret_ready,
     output ret_item_t             ret_data,
     output logic      [     15:0] ret_pushed,
+    input  logic                  recv_taken,      // receive retire event taken by the pipeline
+    output logic                  refuse_done,     // refused READ_RESP applied to its Read
     // flush progress
     output logic                  flush_empty,
     output logic      [QPN_W-1:0] flush_qpn
@@ -49,6 +51,7 @@ module jsl_cmpl_win
   localparam int CK_CW = $clog2(CK_DEPTH + 1);
   localparam int WT_DEPTH = 2 * QPS;
   localparam int WT_CW = $clog2(WT_DEPTH + 5);
+  localparam int RC_W = $clog2(RECV_EVENTS + 1);
 
   // INIT SWEEP
   logic [WAW:0] sweep_addr;
@@ -106,6 +109,7 @@ module jsl_cmpl_win
   logic [WT_CW-1:0] wt_count;
   logic [WT_CW-1:0] replay_budget;
   logic replay_turn;
+  logic replay_kick;
 
   jsl_ram_fifo #(
       .T    (wait_t),
@@ -204,7 +208,7 @@ module jsl_cmpl_win
       replay_turn <= !replay_turn;
       // Entries in the two pipeline stages are not in the count yet and may
       // have seen the old consumer index, so they are replayed as well.
-      if (db_valid || cq_write) begin
+      if (db_valid || cq_write || replay_kick) begin
         replay_budget <= wt_count + WT_CW'(2);
       end else if (wt_pop) begin
         replay_budget <= replay_budget - 1'b1;
@@ -269,6 +273,7 @@ module jsl_cmpl_win
   logic [CQW-1:0] cq_sel;
   logic [15:0] cq_used;
   logic cq_room;
+  logic event_room;
   logic retire;
   logic blocked;
   status_e head_status;
@@ -326,8 +331,14 @@ module jsl_cmpl_win
           ev_applied.data[s1_ev.slot] = 1'b1;
           if (s1_ev.err) begin
             ev_applied.ack[s1_ev.slot]    = 1'b1;
-            ev_applied.status[s1_ev.slot] = 3'(ST_LOCAL_HOST);
+            ev_applied.status[s1_ev.slot] = 3'(s1_ev.status);
           end
+        end
+        // A failed Read has already moved the QP to ERROR, so the flush
+        // starts here and no later message can retire as OK first.
+        if (gen_ok && cur.open[s1_ev.slot] && s1_ev.err && (s1_ev.dir == DIR_SEND) &&
+            (cur.state == WS_LIVE)) begin
+          ev_applied.state = WS_FLUSH;
         end
       end
       WEV_ACK: begin
@@ -342,6 +353,9 @@ module jsl_cmpl_win
     endcase
   end
 
+  assign refuse_done = s1_valid && (s1_ev.kind == WEV_DONE) && s1_ev.err &&
+      (s1_ev.status == ST_LOCAL_PROT);
+
   // retirement of the head
   assign head_slot = ev_applied.head[2:0];
   assign head_done = ev_applied.open[head_slot] && ev_applied.ack[head_slot] &&
@@ -352,9 +366,12 @@ module jsl_cmpl_win
   assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
   assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
   assign cq_room = 17'(cq_used) < (17'd1 << cq_log2[cq_sel]);
-  assign retire = s1_valid && can_retire && (!need_cqe || cq_room);
-  assign blocked = s1_valid && can_retire && need_cqe && !cq_room;
-  assign head_status = head_done ? status_e'(ev_applied.status[head_slot]) : ST_FLUSH;
+  assign retire = s1_valid && can_retire && (!need_cqe || cq_room) && event_room;
+  assign blocked = s1_valid && can_retire && !retire;
+  // A flushed message keeps its own error, and every other one reports FLUSH.
+  assign head_status = (head_done && ((ev_applied.state == WS_LIVE) ||
+      (ev_applied.status[head_slot] != 3'(ST_OK)))) ? status_e'(ev_applied.status[head_slot]) :
+      ST_FLUSH;
 
   always_comb begin
     upd = ev_applied;
@@ -429,6 +446,33 @@ module jsl_cmpl_win
       ret_pushed <= '0;
     end else if (rq_push) begin
       ret_pushed <= ret_pushed + 1'b1;
+    end
+  end
+
+  // RECEIVE EVENT CREDITS
+  // A receive retirement without a credit waits in the wait queue like one
+  // held by a full CQ, and the queue is replayed once a credit is back. The
+  // pipeline may hold its input until a send acknowledgment has passed here,
+  // so a receive event must never block the retirement queue.
+  logic [RC_W-1:0] recv_credit;
+  logic recv_starved;
+  logic recv_retire;
+
+  assign event_room  = (s1_ev.dir == DIR_SEND) || (recv_credit != '0);
+  assign recv_retire = retire && (s1_ev.dir == DIR_RECV);
+  assign replay_kick = recv_starved && (recv_credit != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recv_credit  <= RC_W'(RECV_EVENTS);
+      recv_starved <= 1'b0;
+    end else begin
+      recv_credit <= recv_credit - RC_W'(recv_retire) + RC_W'(recv_taken);
+      if (blocked && !event_room) begin
+        recv_starved <= 1'b1;
+      end else if (replay_kick) begin
+        recv_starved <= 1'b0;
+      end
     end
   end
 

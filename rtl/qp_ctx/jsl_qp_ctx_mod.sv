@@ -183,9 +183,11 @@ module jsl_qp_ctx_mod
         rdjob            = rdjob_data;
         dyn_new.rd_count = dyn.rd_count + 3'd1;
       end
-      if (opcode == OP_READ_RESP) begin
-        cnt_idx = chk_rsp.cnt_idx;
-      end
+    end
+
+    // A refused READ_RESP also names its Read, so the requester can fail it.
+    if (is_pkt && (opcode == OP_READ_RESP)) begin
+      cnt_idx = chk_rsp.cnt_idx;
     end
 
     if (fatal) begin

@@ -16,7 +16,8 @@ module jsl_rx_parse
 );
 
   localparam int RAW = $clog2(ROWS);  // row index bits; ROWS is a power of two
-  localparam int DESC_DEPTH = 8;
+  localparam int DESC_DEPTH = ROWS;  // every frame takes a row, so rows run out first
+  localparam int DESC_CW = $clog2(DESC_DEPTH + 5);
   localparam int HDR_DEPTH = 8;
   localparam int CRC_LAT = 4 + ($clog2(MAC_BEAT_BYTES) + 1) / 2;  // LATENCY of jsl_crc32c
   localparam int BEAT_CNT_W = FRAME_W - 8;
@@ -260,13 +261,13 @@ module jsl_rx_parse
   end
 
   // DECISION
-  frame_end_t                            fin;
-  logic                                  decide;
-  drop_e                                 cause;
-  logic                                  desc_push_ready;
-  logic                                  accept;
-  rx_desc_t                              desc_new;
-  logic       [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+  frame_end_t               fin;
+  logic                     decide;
+  drop_e                    cause;
+  logic                     desc_push_ready;
+  logic                     accept;
+  rx_desc_t                 desc_new;
+  logic       [DESC_CW-1:0] desc_count;
 
   assign fin    = end_line[CRC_LAT-1];
   assign decide = end_valid[CRC_LAT-1];
@@ -297,14 +298,17 @@ module jsl_rx_parse
     desc_new.end_row = ROW_W'(fin.end_row[RAW-1:0]);
   end
 
-  jsl_fifo #(
+  // Descriptors wait here while the context pipeline holds, so a frame is
+  // dropped for room only when the buffer itself is full.
+  assign desc_push_ready = (desc_count < DESC_CW'(DESC_DEPTH));
+
+  jsl_ram_fifo #(
       .T    (rx_desc_t),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(accept),
-      .push_ready(desc_push_ready),
       .push_data (desc_new),
       .pop_valid (desc.valid),
       .pop_ready (desc.ready),
@@ -384,7 +388,7 @@ module jsl_rx_parse
   // Only the address and port fields of the configuration are read here, and
   // the remaining taps are read by the bound checker.
   logic unused;
-  assign unused = ^{cfg, hdr_count, desc_count, order_count, rxbuf_release.data,
+  assign unused = ^{cfg, hdr_count, order_count, rxbuf_release.data,
       order_push_ready, hdr_push_ready, crc_valid, hdr_pop_valid};
 
 endmodule

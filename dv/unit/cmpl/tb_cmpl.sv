@@ -130,6 +130,8 @@ module tb_cmpl;
   int total_msgs;
   int retired_total[2];
   int retired_other;  // retirements of QPs other than FULL_QP
+  bit retire_stall;  // the context pipeline takes no receive retire event
+  int stall_time;  // last cycle of that stall
   chunk_t stash[2][$];  // chunks fetched from the pool and not yet used
   chunk_t free_q[2][$];  // chunks to return
   msgopen_t dq_open[$];  // directed items, sent ahead of random traffic
@@ -460,6 +462,7 @@ module tb_cmpl;
           int start;
           start = (rel > msgs[k].done_time) ? rel : msgs[k].done_time;
           if (full_time[cq_of(int'(e.qpn), dir)] >= start - LAT_LIMIT) start = cycle;
+          if (!dir && (stall_time >= start - LAT_LIMIT)) start = cycle;
           if (cycle - start > LAT_LIMIT) begin
             fail($sformatf(
                  "CQE latency %0d for q%0d d%0d msn %0d done %0d rel %0d",
@@ -915,7 +918,7 @@ module tb_cmpl;
         cq_db.data  <= db;
       end
 
-      op_retire.ready <= ($urandom_range(0, 9) < 8);
+      op_retire.ready <= !retire_stall && ($urandom_range(0, 9) < 8);
       tx_retire.ready <= ($urandom_range(0, 9) < 8);
       case (pool_mode)
         1: begin
@@ -1053,12 +1056,12 @@ module tb_cmpl;
     base_msn = next_open[1][q];
     take_chunk(1, q);
     // a Read acknowledged without its data, a Write acknowledged, then two
-    // messages that are not acknowledged
+    // messages that are not acknowledged; none has retired, so all four flush
     for (int i = 0; i < 4; i++) begin
       k = key_of(1, q, base_msn + i);
       msgs[k] = new_msg(q, 1, base_msn + i, (i == 0) ? OP_READ_REQ : OP_WRITE, 100 + i);
       msgs[k].hold_data = 1;
-      msgs[k].status = (i == 1) ? ST_OK : ST_FLUSH;
+      msgs[k].status = ST_FLUSH;
       msgs[k].lat_check = 0;
       next_open[1][q]++;
       open_count[1][q]++;
@@ -1161,6 +1164,8 @@ module tb_cmpl;
     traffic = 0;
     err_request = 0;
     err_seen = 0;
+    retire_stall = 0;
+    stall_time = -(1 << 20);
     pool_mode = 1;
     msg_limit = 1 << 20;
     axi_ready_pct = 75;
@@ -1208,6 +1213,18 @@ module tb_cmpl;
     end
     cq_stall[FULL_CQ] = 0;
     $display("[%0d] full CQ held only its own QP", cycle);
+    repeat (2000) @(posedge clk);
+
+    // a pipeline that holds receive retire events stops no send retirement
+    retire_stall = 1;
+    stall_time   = 1 << 30;
+    repeat (800) @(posedge clk);
+    other_before = retired_total[1];
+    repeat (3000) @(posedge clk);
+    if (retired_total[1] - other_before < 50) fail("send retirements stalled behind the pipeline");
+    retire_stall = 0;
+    stall_time   = cycle;
+    $display("[%0d] send retirements went on while receive retire events waited", cycle);
     repeat (2000) @(posedge clk);
 
     // write error completes its message at once

@@ -104,6 +104,7 @@ module tb_qp_ctx;
       end else if (req.rd_tag[1] || (longint'(req.addr) + req.len > longint'(req.mlen))) begin
         rsp.ok = 1'b0;
         rsp.cause = DROP_READ_LEN;
+        rsp.cnt_idx = req.rd_tag[CNT_IDX_W-1:0];
       end else begin
         rsp.haddr   = 64'h5000_0000 + 64'(req.rd_tag) * 64'h1000 + req.addr;
         rsp.cnt_idx = req.rd_tag[CNT_IDX_W-1:0];
@@ -382,6 +383,8 @@ module tb_qp_ctx;
     else if (!rsp.ok) begin
       prot  = 1;
       cause = rsp.cause;
+      // a refused READ_RESP names its Read, so the requester can fail it
+      if (op == OP_READ_RESP && cause != DROP_READ_TAG) v.cnt_idx = rsp.cnt_idx;
     end else if (op == OP_SEND && (16'(d.th.recv_idx) - m_ci[q]) >= (m_pi[q] - m_ci[q]))
       cause = DROP_RQ_EMPTY;
     else if (op == OP_SEND && (msg_end > slot_size || 33'(d.th.mlen) > slot_size))
@@ -665,6 +668,11 @@ module tb_qp_ctx;
     if (got.peer !== x.peer || got.rqpn !== x.rqpn || got.rgen !== x.rgen ||
         got.recv_cq !== x.recv_cq) begin
       fail($sformatf("%s: configuration fields differ", where));
+    end
+    if (x.kind == CTX_PKT && x.decision == VD_DROP && x.desc.th.opcode == OP_READ_RESP &&
+        x.nack == NACK_PROT && x.cause != DROP_READ_TAG && got.cnt_idx !== x.cnt_idx) begin
+      fail($sformatf(
+           "%s: refused READ_RESP names counter %0d, expected %0d", where, got.cnt_idx, x.cnt_idx));
     end
     if (x.kind == CTX_PKT && x.decision == VD_ACCEPT &&
         !(x.desc.th.opcode inside {OP_ACK, OP_ACK_REQ, OP_PROBE, OP_PROBE_REPLY})) begin

@@ -713,22 +713,27 @@ module tb_rx_parse;
     random_phase("back-to-back minimum frames", 1500, 0, 1'b1, 0, 100, 0, 1'b0);
     random_phase("back-to-back minimum frames with drops", 1500, 50, 1'b1, 0, 100, 0, 1'b0);
 
-    // full buffer and full descriptor queue
+    // full buffer
     hold_release = 1'b1;
     random_phase_start("no room", 40, 0, 1'b0);
     repeat (3000) @(posedge clk);
     hold_release = 1'b0;
     finish_phase("no room", 1'b1);
     if (nobuf_total == 0) $fatal(1, "the buffer never ran out of room");
+    // descriptors of a long pipeline stall wait without a drop while rows last
     ready_pct = 0;
-    random_phase_start("no descriptor room", 40, 0, 1'b1);
-    repeat (400) @(posedge clk);
+    random_phase_start("pipeline stall", 200, 0, 1'b1);
+    repeat (600) @(posedge clk);
     ready_pct = 100;
-    finish_phase("no descriptor room", 1'b1);
+    finish_phase("pipeline stall", 1'b0);
     random_phase("recovery", 200, 0, 1'b0, 10, 100, 0, 1'b0);
 
     // reset in mid-frame, then traffic from the first cycle after it
-    for (int n = 0; n < 6; n++) send(make_frame(E_NONE, 1'b0));
+    for (int n = 0; n < 6; n++) begin
+      frame_c f;
+      do f = make_frame(E_NONE, 1'b0); while (f.exp.pay_len < 13'd3000);
+      send(f);
+    end
     gap_pct = 10;
     while (!(cur != null && cur_beat > 2)) @(posedge clk);
     do_reset(3);
