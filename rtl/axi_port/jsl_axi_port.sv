@@ -39,6 +39,7 @@ module jsl_axi_port
   logic pay_id_busy;
   logic b_free;
   logic b_cqe;  // response stage belongs to a CQE
+  logic b_cqe_pool;  // its ID returns to the CQE pool
   logic b_valid_q;
   logic b_err_q;
   logic [AXI_IDW-1:0] b_id_q;
@@ -52,7 +53,7 @@ module jsl_axi_port
       .avail    (cqe_id_avail),
       .id       (cqe_id),
       .take     (cqe_id_take),
-      .give     (b_free && b_cqe),
+      .give     (b_free && b_cqe_pool),
       .give_id  (b_id_q),
       .test_id  (axi.bid),
       .test_busy(cqe_id_busy)
@@ -67,7 +68,7 @@ module jsl_axi_port
       .avail    (pay_id_avail),
       .id       (pay_id),
       .take     (pay_id_take),
-      .give     (b_free && !b_cqe),
+      .give     (b_free && !b_cqe_pool),
       .give_id  (b_id_q),
       .test_id  (axi.bid),
       .test_busy(pay_id_busy)
@@ -86,17 +87,21 @@ module jsl_axi_port
   logic pay_go;
   logic [AXI_IDW-1:0] aw_id;
   axi_req_t aw_req;
+  logic [AXI_WR_IDS-1:0] id_cqe;  // write ID carries a CQE
 
   assign aw_free = !axi.awvalid || axi.awready;
   assign pay_room = (pay_queued == 2'd0) || ((pay_queued == 2'd1) && pay_last_beat);
-  assign cqe_go = rst_n && aw_free && worder_ready && cqe_wr.aw_valid && cqe_id_avail;
+  // A CQE borrows a free payload ID when its own IDs are all out, because
+  // eight IDs carry only one CQE per 48 cycles at the nominal host latency.
+  assign cqe_go = rst_n && aw_free && worder_ready && cqe_wr.aw_valid &&
+      (cqe_id_avail || pay_id_avail);
   assign pay_go = rst_n && aw_free && worder_ready && !cqe_wr.aw_valid && pay_wr.aw_valid &&
       pay_id_avail && pay_room;
-  assign cqe_id_take = cqe_go;
-  assign pay_id_take = pay_go;
+  assign cqe_id_take = cqe_go && cqe_id_avail;
+  assign pay_id_take = pay_go || (cqe_go && !cqe_id_avail);
   assign cqe_wr.aw_ready = cqe_go;
   assign pay_wr.aw_ready = pay_go;
-  assign aw_id = cqe_go ? cqe_id : pay_id;
+  assign aw_id = (cqe_go && cqe_id_avail) ? cqe_id : pay_id;
   assign aw_req = cqe_go ? cqe_wr.aw : pay_wr.aw;
 
   always_ff @(posedge clk) begin
@@ -115,9 +120,10 @@ module jsl_axi_port
 
   always_ff @(posedge clk) begin
     if (cqe_go || pay_go) begin
-      axi.awid   <= aw_id;
+      axi.awid <= aw_id;
       axi.awaddr <= aw_req.addr;
-      axi.awlen  <= aw_req.len;
+      axi.awlen <= aw_req.len;
+      id_cqe[aw_id] <= cqe_go;
     end
   end
 
@@ -202,9 +208,10 @@ module jsl_axi_port
   end
 
   always_ff @(posedge clk) begin
-    b_id_q  <= axi.bid;
-    b_err_q <= (axi.bresp != 2'b00);
-    b_cqe   <= cqe_id_busy;
+    b_id_q     <= axi.bid;
+    b_err_q    <= (axi.bresp != 2'b00);
+    b_cqe      <= id_cqe[axi.bid];
+    b_cqe_pool <= cqe_id_busy;
   end
 
   assign cqe_wr.b_valid = b_valid_q && b_cqe;

@@ -78,7 +78,7 @@ module jsl_path_sel
 
   // PATH FUNCTION
   function automatic logic [PATH_W-1:0] qpn_hash(logic [QPN_W-1:0] qpn);
-    return qpn[4:0] ^ qpn[9:5] ^ {qpn[11:10], qpn[2:0]};
+    return qpn[4:0] ^ qpn[9:5] ^ {3'b000, qpn[11:10]};
   endfunction
 
   function automatic logic [PATH_W-1:0] psn_key(logic [PSN_W-1:0] psn, logic [QPN_W-1:0] qpn);

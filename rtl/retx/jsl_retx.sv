@@ -124,6 +124,7 @@ module jsl_retx
       };
 
   logic                        room;
+  logic                        link_room;
   logic       [SLOT_IDX_W-1:0] now_slot;
   logic                        exp_valid;
   logic                        exp_ready;
@@ -165,6 +166,7 @@ module jsl_retx
       .sweep          (sweep),
       .sweep_index    (sweep_index),
       .room           (room),
+      .link_room      (link_room),
       .now_slot       (now_slot),
       .cmd_valid      (cmd.valid),
       .cmd_ready      (cmd.ready),
@@ -424,8 +426,8 @@ module jsl_retx
   assign room = (32'(resend_count) <= RESEND_DEPTH - IN_FLIGHT) &&
       (32'(batch_count) <= BATCH_DEPTH - IN_FLIGHT) &&
       (32'(ctl_count) <= CTL_DEPTH - IN_FLIGHT) &&
-      (32'(event_count) <= EVENT_DEPTH - IN_FLIGHT) &&
-      (32'(link_count) <= LINK_DEPTH - IN_FLIGHT);
+      (32'(event_count) <= EVENT_DEPTH - IN_FLIGHT) && link_room;
+  assign link_room = 32'(link_count) <= LINK_DEPTH - IN_FLIGHT;
 
   // EVENTS TO THE SCHEDULER AND THE COMMAND ENGINE
   always_ff @(posedge clk) begin

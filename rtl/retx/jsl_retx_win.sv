@@ -11,6 +11,7 @@ module jsl_retx_win
     input  logic                         sweep,
     input  logic        [          15:0] sweep_index,
     input  logic                         room,             // every output queue has room
+    input  logic                         link_room,        // the timer link queue has room
     input  logic        [SLOT_IDX_W-1:0] now_slot,
     // sources
     input  logic                         cmd_valid,
@@ -164,14 +165,17 @@ module jsl_retx_win
     take_exp  = 1'b0;
     take_ack  = 1'b0;
     take_sent = 1'b0;
-    if (rst_n && !sweep && room) begin
-      if (cmd_valid && !busy_cmd) begin
+    // A sent packet pushes only a timer link, so it needs only that room.
+    // Holding it for the resend queue would close a loop through the
+    // scheduler, whose resends wait for packets that wait for this intake.
+    if (rst_n && !sweep) begin
+      if (room && cmd_valid && !busy_cmd) begin
         take_cmd = 1'b1;
-      end else if (exp_valid && !busy_exp) begin
+      end else if (room && exp_valid && !busy_exp) begin
         take_exp = 1'b1;
-      end else if (ack_valid && !busy_ack && (fair || !sent_valid || busy_sent)) begin
+      end else if (room && ack_valid && !busy_ack && (fair || !sent_valid || busy_sent)) begin
         take_ack = 1'b1;
-      end else if (sent_valid && !busy_sent) begin
+      end else if (link_room && sent_valid && !busy_sent) begin
         take_sent = 1'b1;
       end
     end

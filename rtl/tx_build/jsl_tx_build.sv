@@ -113,6 +113,7 @@ module jsl_tx_build
   // PEER READ
   logic    f1_valid;
   tx_pkt_t f1_pkt;
+  logic    f1_data;  // from the scheduler, holds a TX buffer slot
   logic    f1_in_range;
   peer_t   f1_peer;
   logic    job_valid;
@@ -129,6 +130,7 @@ module jsl_tx_build
   always_ff @(posedge clk) begin
     if (issue) begin
       f1_pkt      <= chosen;
+      f1_data     <= data_pkt.ready;
       f1_in_range <= (32'(chosen.peer) < PEERS);
     end
   end
@@ -148,6 +150,7 @@ module jsl_tx_build
       .udp_dport(cfg.udp_dport),
       .in_valid (f1_valid),
       .in_pkt   (f1_pkt),
+      .in_data  (f1_data),
       .in_peer  (f1_peer),
       .out_valid(job_valid),
       .out_job  (job_new)

@@ -12,6 +12,7 @@ module jsl_tx_build_hdr
     input  logic    [ 15:0] udp_dport,
     input  logic            in_valid,
     input  tx_pkt_t         in_pkt,
+    input  logic            in_data,
     input  peer_t           in_peer,
     output logic            out_valid,
     output job_t            out_job
@@ -29,6 +30,7 @@ module jsl_tx_build_hdr
   // STAGE 1: LENGTHS
   logic                      s1_valid;
   tx_pkt_t                   s1_pkt;
+  logic                      s1_data;
   peer_t                     s1_peer;
   logic    [   PAYLEN_W-1:0] pay;
   logic    [            7:0] th_len;
@@ -48,6 +50,7 @@ module jsl_tx_build_hdr
   always_ff @(posedge clk) begin
     if (in_valid) begin
       s1_pkt  <= in_pkt;
+      s1_data <= in_data;
       s1_peer <= in_peer;
     end
   end
@@ -63,6 +66,7 @@ module jsl_tx_build_hdr
 
   logic                      s2_valid;
   tx_pkt_t                   s2_pkt;
+  logic                      s2_data;
   peer_t                     s2_peer;
   logic    [   PAYLEN_W-1:0] s2_pay;
   logic    [            7:0] s2_th_len;
@@ -82,6 +86,7 @@ module jsl_tx_build_hdr
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_pkt       <= s1_pkt;
+      s2_data      <= s1_data;
       s2_peer      <= s1_peer;
       s2_pay       <= pay;
       s2_th_len    <= th_len;
@@ -165,7 +170,7 @@ module jsl_tx_build_hdr
     logic [FRAME_LEN_W-1:0] crc_end;
     crc_end = FRAME_LEN_W'(s2_hdr_len) + FRAME_LEN_W'(s2_pay) - 1'b1;
     job.drop = !s2_peer.valid;
-    job.free_slot = s2_pkt.has_payload;
+    job.free_slot = s2_data;
     job.slot = s2_pkt.slot;
     job.pay_beats = BEAT_IDX_W'((s2_pay + PAYLEN_W'(MAC_BEAT_BYTES - 1)) >> 8);
     job.last_beat = BEAT_IDX_W'((s2_frame_len - 1'b1) >> 8);
@@ -218,6 +223,6 @@ module jsl_tx_build_hdr
 
   // UNUSED
   logic unused;
-  assign unused = ^{s2_pkt.peer, s2_pkt.pay_len};
+  assign unused = ^{s2_pkt.peer, s2_pkt.pay_len, s2_pkt.has_payload};
 
 endmodule

@@ -79,6 +79,8 @@ module jsl_tx_sched_engine
     logic [2:0]             jdone;        // jobs from the head fully sent
     logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
     job_slot_t [MAX_RD-1:0] jobs;
+    logic [2:0]             max_rd;
+    logic [2:0]             rd_open;      // Reads sent and not yet retired
   } qp_t;
 
   typedef struct packed {
@@ -111,6 +113,7 @@ module jsl_tx_sched_engine
     logic [PSN_W-1:0]     psn;
     logic [MSN_W-1:0]     msn;
     logic [CNT_IDX_W-1:0] cnt_idx;
+    logic                 read;
     logic [15:0]          pi;
     logic [RDJOB_W-1:0]   job;
     logic [31:0]          mlen;
@@ -166,6 +169,7 @@ module jsl_tx_sched_engine
     logic [63:0]           sq_base;
     logic [3:0]            sq_log2;
     logic [PSN_W-1:0]      send_psn;
+    logic [2:0]            max_rd;
   } cmd_latch_t;
 
   cmd_latch_t    cmd_q;
@@ -186,7 +190,8 @@ module jsl_tx_sched_engine
           mtu_log2: cmd.cmd.cfg.mtu_log2,
           sq_base: cmd.cmd.cfg.sq_base,
           sq_log2: cmd.cmd.cfg.sq_log2,
-          send_psn: cmd.cmd.cfg.send_psn
+          send_psn: cmd.cmd.cfg.send_psn,
+          max_rd: cmd.cmd.cfg.max_rd
       };
     end
   end
@@ -237,6 +242,7 @@ module jsl_tx_sched_engine
         op_s0.gen       = tx_retire.data.gen;
         op_s0.msn       = tx_retire.data.msn;
         op_s0.cnt_idx   = tx_retire.data.cnt_idx;
+        op_s0.read      = tx_retire.data.opcode == OP_READ_REQ;
         tx_retire.ready = 1'b1;
       end
     end else if (run_valid && free_room) begin
@@ -468,6 +474,7 @@ module jsl_tx_sched_engine
     logic              started;
     logic [       1:0] head_slot;
     logic              head_free;
+    logic              read_room;
 
     sent_span      = '0;
     qp_new         = qp_s2;
@@ -533,6 +540,10 @@ module jsl_tx_sched_engine
     msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
         loaded[{qp_s2.chunk[CW-1:0], lane}];
 
+    // The peer keeps at most max_rd read jobs of the QP, so a further
+    // READ_REQ waits for a Read to retire rather than draw a resource NACK.
+    read_room = lane_wqe[lane].opcode != OP_READ_REQ || qp_s2.rd_open < qp_s2.max_rd;
+
     // read job at the head whose PSNs are all acknowledged
     if (qp_s2.jcount != '0 && qp_s2.jdone != '0 && psn_passed(
             una, qp_s2.jobs[head_slot].first_psn, qp_s2.jobs[head_slot].npkts
@@ -557,6 +568,7 @@ module jsl_tx_sched_engine
                 (cmd_q.mtu_log2 > 4'd12) ? 4'd12 : cmd_q.mtu_log2;
             qp_new.sq_base = cmd_q.sq_base;
             qp_new.sq_log2 = cmd_q.sq_log2;
+            qp_new.max_rd = (cmd_q.max_rd > 3'(MAX_RD)) ? 3'(MAX_RD) : cmd_q.max_rd;
             if (cmd_q.op == CMD_QP_CREATE || cmd_q.state == QPS_RESET ||
                 cmd_q.state == QPS_RTR) begin
               qp_new.pi          = '0;
@@ -567,6 +579,7 @@ module jsl_tx_sched_engine
               qp_new.pkt_idx     = '0;
               qp_new.chunk_valid = 1'b0;
               qp_new.send_count  = '0;
+              qp_new.rd_open     = '0;
               qp_new.jhead       = '0;
               qp_new.jcount      = '0;
               qp_new.jdone       = '0;
@@ -609,6 +622,9 @@ module jsl_tx_sched_engine
           qp_new.msn_retire = qp_s2.msn_retire + 1'b1;
           loaded_clr        = 1'b1;
           loaded_clr_idx    = op_s2.cnt_idx;
+          if (op_s2.read && qp_s2.rd_open != '0) begin
+            qp_new.rd_open = qp_s2.rd_open - 1'b1;
+          end
           if (qp_s2.msn_retire + 1'b1 == qp_s2.msn_fetch && qp_s2.chunk_valid) begin
             chunk_release      = 1'b1;
             qp_new.chunk_valid = 1'b0;
@@ -618,7 +634,11 @@ module jsl_tx_sched_engine
       end
 
       OP_RUN: begin
-        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < 3'(MAX_RD)) begin
+        // A zero-length Read is done at the requester once its READ_REQ is
+        // acknowledged, so it gets no READ_RESP, which would arrive after
+        // the Read retired and fail the read tag check there.
+        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < 3'(MAX_RD) &&
+            op_s2.mlen != '0) begin
           job_slot                        = qp_s2.jhead + qp_s2.jcount[1:0];
           qp_new.jobs[job_slot].job       = op_s2.job;
           qp_new.jobs[job_slot].mlen      = op_s2.mlen;
@@ -708,7 +728,7 @@ module jsl_tx_sched_engine
           end else begin
             qp_new.jpkt = qp_s2.jpkt + 1'b1;
           end
-        end else if (msg_pending && window_room && credit_ok) begin
+        end else if (msg_pending && window_room && credit_ok && read_room) begin
           emit = 1'b1;
           pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], lane};
           pkt_new.msn = qp_s2.msn_send;
@@ -725,6 +745,9 @@ module jsl_tx_sched_engine
             lane_psn_wdata.recv_idx  = qp_s2.send_count;
             if (lane_wqe[lane].opcode == OP_SEND) begin
               qp_new.send_count = qp_s2.send_count + 1'b1;
+            end
+            if (lane_wqe[lane].opcode == OP_READ_REQ) begin
+              qp_new.rd_open = qp_s2.rd_open + 1'b1;
             end
           end
           if (pkt_new.last) begin

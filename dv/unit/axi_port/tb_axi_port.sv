@@ -112,6 +112,17 @@ module tb_axi_port;
   int rd_ids_max = 0;
   longint unsigned pay_bursts_seen = 0;
 
+  // CQE IDs free since before the AW on the bus was chosen, allowing for the response pipeline
+  longint unsigned freed_at[AXI_CQE_IDS];
+  longint unsigned aw_first;
+  bit aw_held;
+
+  function automatic int reserved_idle();
+    int n = 0;
+    for (int i = 0; i < AXI_CQE_IDS; i++) n += int'(!wr_busy[i] && freed_at[i] + 4 < aw_first);
+    return n;
+  endfunction
+
   // CQE priority monitor: payload bursts finished on AXI while each CQE waits
   longint unsigned cqe_start[$];
   int cqe_pay_ahead[$];
@@ -129,6 +140,8 @@ module tb_axi_port;
       axi.awready <= ($urandom_range(99) < awready_pct);
       axi.arready <= ($urandom_range(99) < arready_pct);
 
+      if (axi.awvalid && !aw_held) aw_first = cycle;
+      aw_held = axi.awvalid && !axi.awready;
       if (axi.awvalid && axi.awready) begin
         burst_t b;
         b.addr = axi.awaddr;
@@ -145,9 +158,16 @@ module tb_axi_port;
         aw_q.push_back(b);
         id_cqe[axi.awid] = (b.addr >= CQE_REGION);
         if (id_cqe[axi.awid]) begin
+          // a CQE takes a payload ID only while every CQE ID is out
+          if (axi.awid >= AXI_CQE_IDS && reserved_idle() != 0) begin
+            fail($sformatf("CQE on payload ID %0d with a CQE ID free", axi.awid));
+          end
           cqe_out++;
           cqe_ids_max = (cqe_out > cqe_ids_max) ? cqe_out : cqe_ids_max;
         end else begin
+          if (axi.awid < AXI_CQE_IDS) begin
+            fail($sformatf("payload burst on CQE ID %0d", axi.awid));
+          end
           pay_out++;
           wr_ids_max = (pay_out > wr_ids_max) ? pay_out : wr_ids_max;
         end
@@ -211,6 +231,7 @@ module tb_axi_port;
           axi.bid <= b_q[pick].id;
           axi.bresp <= b_q[pick].err ? 2'b10 : 2'b00;
           wr_busy[b_q[pick].id] = 1'b0;
+          if (b_q[pick].id < AXI_CQE_IDS) freed_at[b_q[pick].id] = cycle;
           if (id_cqe[b_q[pick].id]) begin
             cqe_out--;
           end else begin
@@ -566,7 +587,7 @@ module tb_axi_port;
     r_lat_max = 80;
     $display("IDs in use at most: %0d payload writes, %0d CQEs, %0d reads", wr_ids_max,
              cqe_ids_max, rd_ids_max);
-    if (wr_ids_max != AXI_WR_IDS - AXI_CQE_IDS || cqe_ids_max != AXI_CQE_IDS ||
+    if (wr_ids_max != AXI_WR_IDS - AXI_CQE_IDS || cqe_ids_max < AXI_CQE_IDS ||
         rd_ids_max != AXI_RD_IDS) begin
       fail("the ID pools were never used up");
     end

@@ -37,6 +37,38 @@ module tb_path_sel;
       .rate     (rate)
   );
 
+  // FULL-SIZE INSTANCE
+  // The QPN hash folds every QPN bit, so the spread of QPs at one PSN is
+  // checked on a selector with the full QP count.
+  jsl_cmd_if cmd_full ();
+  jsl_lookup_if #(
+      .REQ_T(path_req_t),
+      .RSP_T(path_rsp_t)
+  ) path_full ();
+  jsl_stream_if #(.T(loss_t)) loss_full ();
+  jsl_bcast_if #(.T(verdict_t)) verdict_full ();
+  jsl_stream_if #(.T(tx_pkt_t)) probe_full ();
+  jsl_stream_if #(.T(rate_t)) rate_full ();
+
+  assign loss_full.valid    = 1'b0;
+  assign loss_full.data     = '0;
+  assign verdict_full.valid = 1'b0;
+  assign verdict_full.data  = '0;
+  assign probe_full.ready   = 1'b1;
+  assign rate_full.ready    = 1'b1;
+
+  jsl_path_sel dut_full (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .cmd      (cmd_full),
+      .path     (path_full),
+      .loss     (loss_full),
+      .verdict  (verdict_full),
+      .probe_pkt(probe_full),
+      .rate     (rate_full)
+  );
+
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -268,6 +300,73 @@ module tb_path_sel;
     p = answers[0];
   endtask
 
+  // SAME-PSN SPREAD
+  int full_answers[$];
+
+  always @(posedge clk) begin
+    if (rst_n && path_full.rsp_valid) begin
+      full_answers.push_back(int'(path_full.rsp.path));
+    end
+  end
+
+  task automatic full_command(cmd_op_e op, int qpn, logic [PATH_NUM-1:0] mask);
+    cmd_full.valid <= 1'b1;
+    cmd_full.cmd <= '0;
+    cmd_full.cmd.op <= op;
+    cmd_full.cmd.qpn <= QPN_W'(qpn);
+    cmd_full.cmd.gen <= GEN_W'(1);
+    cmd_full.cmd.cfg.state <= QPS_RESET;
+    cmd_full.cmd.cfg.path_mask <= mask;
+    do @(posedge clk); while (!cmd_full.ready);
+    cmd_full.valid <= 1'b0;
+    while (!cmd_full.done) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic check_same_psn(int qpns[$], int psn, logic [PATH_NUM-1:0] mask, int limit);
+    int load[PATH_NUM];
+    foreach (load[i]) load[i] = 0;
+    full_answers.delete();
+    foreach (qpns[i]) begin
+      path_full.req_valid <= 1'b1;
+      path_full.req <= '{QPN_W'(qpns[i]), PSN_W'(psn), 1'b0};
+      @(posedge clk);
+    end
+    path_full.req_valid <= 1'b0;
+    repeat (PATH_LAT + 2) @(posedge clk);
+    if (full_answers.size() != qpns.size()) begin
+      fail($sformatf("%0d answers to %0d same-PSN lookups", full_answers.size(), qpns.size()));
+      return;
+    end
+    foreach (full_answers[i]) begin
+      if (!mask[full_answers[i]]) begin
+        fail($sformatf("qp %0d psn %0d on disabled path %0d", qpns[i], psn, full_answers[i]));
+      end
+      load[full_answers[i]]++;
+    end
+    foreach (load[p]) begin
+      if (load[p] > limit) begin
+        fail($sformatf(
+             "path %0d carries %0d of %0d QPs at psn %0d, limit %0d",
+             p,
+             load[p],
+             qpns.size(),
+             psn,
+             limit
+             ));
+      end
+    end
+  endtask
+
+  // PROBE TIMES
+  int probe_times[$];
+
+  always @(posedge clk) begin
+    if (rst_n && probe_pkt.valid && probe_pkt.ready) begin
+      probe_times.push_back(cycle);
+    end
+  end
+
   task automatic reset_dut();
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -284,6 +383,10 @@ module tb_path_sel;
     int p;
     int q;
     int victim;
+    int reset_end;
+    int interval;
+    int long_interval;
+    int same_psn[3];
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.us_cycles = 10'd4;
@@ -424,6 +527,80 @@ module tb_path_sel;
     command(CMD_QP_CREATE, 12, 1, QPS_RESET, 32'h00ff_0000);
     command(CMD_QP_MODIFY, 12, 2, QPS_RTS, 32'h00ff_0000);
     check_spread(12, 31);
+
+    // QPs that start at one PSN
+    // A path may carry at most twice the even share: 2 of 32 QPs on 32 paths, 4 on 16.
+    begin
+      int low_block[$];
+      int top_block[$];
+      same_psn = '{0, 1000, 16777215};
+      for (int q = 0; q < 32; q++) begin
+        low_block.push_back(q);
+        top_block.push_back(QP_NUM - 32 + q);
+      end
+      foreach (low_block[i]) full_command(CMD_QP_CREATE, low_block[i], '1);
+      foreach (top_block[i]) full_command(CMD_QP_CREATE, top_block[i], '1);
+      foreach (same_psn[i]) begin
+        check_same_psn(low_block, same_psn[i], '1, 2);
+        check_same_psn(top_block, same_psn[i], '1, 2);
+      end
+      foreach (low_block[i]) full_command(CMD_QP_ATTR, low_block[i], 32'h5555_5555);
+      foreach (top_block[i]) full_command(CMD_QP_ATTR, top_block[i], 32'h5555_5555);
+      foreach (same_psn[i]) begin
+        check_same_psn(low_block, same_psn[i], 32'h5555_5555, 4);
+        check_same_psn(top_block, same_psn[i], 32'h5555_5555, 4);
+      end
+    end
+
+    // probe interval from reset
+    // The first interval ends exactly probe_us * us_cycles cycles after reset.
+    // PROBE_US is tripled in the next cycle, which may only stretch later
+    // intervals, so a first interval that runs long loses its round.
+    reset_dut();
+    reset_end = cycle;
+    probes.delete();
+    probe_times.delete();
+    interval = int'(cfg.probe_us) * int'(cfg.us_cycles);
+    wait (!verdict.hold);
+    @(posedge clk);
+    command(CMD_QP_CREATE, 2, 1, QPS_RESET, 32'h0000_00ff);
+    command(CMD_QP_MODIFY, 2, 2, QPS_RTS, 32'h0000_00ff);
+    for (int i = 0; i < STRIKES; i++) begin
+      send_loss(2, 0, RATE_ECN, 6);
+    end
+    if (cycle - reset_end >= interval) begin
+      fail("path exclusion took longer than the first probe interval");
+    end
+    while (cycle - reset_end < interval) @(posedge clk);
+    @(negedge clk);
+    cfg.probe_us  = 16'(3 * int'(cfg.probe_us));
+    long_interval = int'(cfg.probe_us) * int'(cfg.us_cycles);
+    while (probe_times.size() < 3 && cycle - reset_end < interval + 3 * long_interval + 100) begin
+      @(posedge clk);
+    end
+    if (probe_times.size() < 3) begin
+      fail($sformatf("%0d probes after the interval change", probe_times.size()));
+    end else begin
+      // bound: the PROBE of a round leaves before the next interval ends
+      if (probe_times[0] - reset_end <= interval || probe_times[0] - reset_end >= 2 * interval) begin
+        fail(
+            $sformatf(
+            "first PROBE %0d cycles after reset, interval %0d", probe_times[0] - reset_end, interval
+            ));
+      end
+      if (probe_times[2] - probe_times[1] != long_interval) begin
+        fail($sformatf(
+             "PROBEs %0d cycles apart, interval %0d", probe_times[2] - probe_times[1], long_interval
+             ));
+      end
+      foreach (probes[i]) begin
+        if (probes[i].th.opcode != OP_PROBE || probes[i].th.path != 5'd6 ||
+            probes[i].th.dqpn != 24'(2 + 1000)) begin
+          fail("probe after the interval change");
+        end
+      end
+    end
+    cfg.probe_us = 16'd50;
 
     if (errors == 0) begin
       $display("TEST PASSED");

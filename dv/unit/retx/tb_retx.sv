@@ -1009,6 +1009,48 @@ module tb_retx;
     timing_check = 0;
   endtask
 
+  // Idle timer RAM ports point at address 0, so the entry of QP 0 is armed,
+  // moved both ways and expired next to another QP.
+  task automatic test_qp_zero();
+    timing_check = 1;
+    open_qp(0, 24'd800, 2);
+    open_qp(6, 24'd900, 2);
+    send_message(0, 2);
+    send_message(6, 1);
+    send_message(0, 1);
+    while (m_retries[0] < 2) @(posedge clk);
+    ack(0, 801, 0);
+    while (m_retries[0] < 1) @(posedge clk);
+    idle(US);
+    ack(0, 802, 1);
+    ack(6, 901, 1);
+    idle(3 * US);
+    ack(0, 803, 2);
+    idle(40 * US);
+    checkpoint("timer of QP 0");
+    close_qp(0);
+    close_qp(6);
+
+    // QP 0 armed behind QP 6 in one slot, then moved before it expires.
+    // Eight phases against the microsecond put both arms in one slot at least once.
+    open_qp(0, 24'd1200, 4);
+    open_qp(6, 24'd1300, 4);
+    for (int phase = 0; phase < US; phase++) begin
+      idle(phase);
+      send_message(6, 1);
+      send_message(0, 2);
+      idle(US);
+      ack(0, 24'(m_una[0] + 24'd1), m_top[0]);
+      while (m_retries[6] < 1) @(posedge clk);
+      ack(6, m_next[6], m_top[6]);
+      ack(0, m_next[0], m_top[0]);
+    end
+    checkpoint("QP 0 moved out of a shared slot");
+    timing_check = 0;
+    close_qp(0);
+    close_qp(6);
+  endtask
+
   task automatic test_credit();
     timing_check = 1;
     open_qp(10, 24'd40, 3);
@@ -1285,6 +1327,7 @@ module tb_retx;
     test_pool();
     test_wrap();
     test_timeouts();
+    test_qp_zero();
     test_credit();
     test_race();
     test_nacks();

@@ -92,9 +92,10 @@ module tb_tx_build;
   endclass
 
   peer_t                    peers               [      PEERS];
-  logic        [MAC_DW-1:0] slot_data           [TXBUF_SLOTS] [16];
+  logic        [MAC_DW-1:0] slot_data           [TXBUF_SLOTS]                                 [16];
   bit                       slot_busy           [TXBUF_SLOTS];
-  pkt_c                     expect_q            [          4] [ $];
+  int                       slot_beats          [TXBUF_SLOTS];  // payload beats of its packet
+  pkt_c                     expect_q            [          4]                                 [ $];
   th_t                      loop_q              [          $];
   bit                       loop_hit            [          $];
   int                       frames = 0;
@@ -369,6 +370,8 @@ module tb_tx_build;
     txbuf_rd.rsp <= slot_data[rd_req_line[0].slot][rd_req_line[0].beat[3:0]];
     if (rst_n && txbuf_rd.req_valid && !slot_busy[txbuf_rd.req.slot])
       fail("read of a free slot", 0);
+    if (rst_n && txbuf_rd.req_valid && int'(txbuf_rd.req.beat) >= slot_beats[txbuf_rd.req.slot])
+      fail("read beyond the payload", int'(txbuf_rd.req.beat));
     if (rst_n && txbuf_free.valid) begin
       if (!slot_busy[txbuf_free.data]) fail("slot freed twice", int'(txbuf_free.data));
       slot_busy[txbuf_free.data] = 1'b0;
@@ -389,20 +392,25 @@ module tb_tx_build;
     endcase
     p.peer = ($urandom_range(9) == 0) ? PEER_W'($urandom_range(WRITTEN, PEERS + 20)) :
         PEER_W'($urandom_range(WRITTEN - 1));
-    p.has_payload = (source == 3) && (p.th.opcode != OP_READ_REQ);
-    if (p.has_payload) begin
+    p.has_payload = 1'b0;
+    if (source == 3) begin
       int slot;
       do slot = $urandom_range(TXBUF_SLOTS - 1); while (slot_busy[slot]);
       slot_busy[slot] = 1'b1;
       p.slot = SLOT_W'(slot);
-      case ($urandom_range(
-          4
-      ))
-        0: p.pay_len = 0;
-        1: p.pay_len = 4096;
-        2: p.pay_len = PAYLEN_W'($urandom_range(64));
-        default: p.pay_len = PAYLEN_W'($urandom_range(4096));
-      endcase
+      p.pay_len = '0;
+      if (p.th.opcode != OP_READ_REQ) begin
+        case ($urandom_range(
+            4
+        ))
+          0: p.pay_len = 0;
+          1: p.pay_len = 4096;
+          2: p.pay_len = PAYLEN_W'($urandom_range(64));
+          default: p.pay_len = PAYLEN_W'($urandom_range(4096));
+        endcase
+      end
+      p.has_payload = (p.pay_len != 0);
+      slot_beats[slot] = (int'(p.pay_len) + BEAT - 1) / BEAT;
       for (int b = 0; b < 16; b++) begin
         for (int w = 0; w < BEAT / 4; w++) slot_data[slot][b][32*w+:32] = $urandom;
       end

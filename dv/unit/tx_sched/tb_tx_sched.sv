@@ -175,6 +175,7 @@ module tb_tx_sched;
     int              npkts;
     int              last_psn;
     bit              running;
+    bit              empty;     // zero length, retired, freed without a READ_RESP
   } job_m;
 
   bit qp_live[QPS];
@@ -189,6 +190,7 @@ module tb_tx_sched;
   int qp_frozen[QPS];  // retransmissions still expected
   int qp_chunk[QPS];
   int qp_open[QPS];
+  int qp_reads[QPS];  // Reads sent and not retired
   wqe_m qp_wqe[QPS][int];
   int qp_msg_last[QPS][int];  // last PSN of a message, -1 until sent
   int qp_cnt_idx[QPS][int];
@@ -251,6 +253,7 @@ module tb_tx_sched;
     qp_frozen[qpn] = 0;
     qp_chunk[qpn] = -1;
     qp_open[qpn] = 0;
+    qp_reads[qpn] = 0;
     qp_open_msn[qpn] = 0;
     qp_wqe[qpn].delete();
     qp_msg_last[qpn].delete();
@@ -497,6 +500,9 @@ module tb_tx_sched;
         if (e.msn - qp_retired[q] >= MSG_WIN) begin
           fail($sformatf("qp %0d msn %0d beyond credit %0d", q, e.msn, qp_retired[q]));
         end
+        if (e.opcode == OP_READ_REQ && ++qp_reads[q] > MAX_RD) begin
+          fail($sformatf("qp %0d has %0d Reads open", q, qp_reads[q]));
+        end
         if (e.last) qp_msg_last[q][e.msn] = psn;
       end
       qp_by_psn[q][psn] = e;
@@ -665,6 +671,7 @@ module tb_tx_sched;
                          cnt_idx: CNT_IDX_W'(qp_cnt_idx[q][m]), opcode: qp_wqe[q][m].opcode,
                          status: ST_OK});
       qp_open[q]--;
+      if (qp_wqe[q][m].opcode == OP_READ_REQ) qp_reads[q]--;
       m++;
     end
     qp_retired[q] = m;
@@ -709,6 +716,7 @@ module tb_tx_sched;
     j.npkts = packets_of(mlen, qp_mtu_log2[q]);
     j.last_psn = -1;
     j.running = 1'b0;
+    j.empty = 1'b0;
     jobs[j.job] = j;
     jobs_started++;
     v = '0;
@@ -735,7 +743,8 @@ module tb_tx_sched;
     v.retire_opcode = OP_READ_REQ;
     v.retire_msn = MSN_W'(j.msn);
     verdict_q.push_back(v);
-    qp_jobs[q].push_back(j.job);
+    if (mlen == 0) jobs[j.job].empty = 1'b1;
+    else qp_jobs[q].push_back(j.job);
   endtask
 
   always @(posedge clk) begin
@@ -747,9 +756,9 @@ module tb_tx_sched;
               jb
           ) || op_job.data.qpn != QPN_W'(jobs[jb].qpn)) begin
         fail($sformatf("op_job for job %0d", jb));
-      end else if (jobs[jb].last_psn < 0 || psn_add(
+      end else if (!jobs[jb].empty && (jobs[jb].last_psn < 0 || psn_add(
               qp_una[jobs[jb].qpn], -jobs[jb].last_psn - 1
-          ) >= (1 << 23)) begin
+          ) >= (1 << 23))) begin
         fail($sformatf("job %0d freed before its PSNs were acknowledged", jb));
       end else begin
         jobs.delete(jb);
