@@ -280,7 +280,12 @@ def main():
     shuffled = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {args.seed})"],
                               input="\n".join(pool) + "\n", capture_output=True, text=True,
                               check=True).stdout.splitlines()
-    quota = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    # the whole table stays half control and half data, rows already in it included
+    total = len(rows) + args.count
+    held = {cls: sum(1 for r in rows if r["class"] == cls) for cls in ("control", "data")}
+    quota = {"control": max(0, (total + 1) // 2 - held["control"]), "data": max(0, total // 2 - held["data"])}
+    while sum(quota.values()) > args.count:
+        quota[max(quota, key=quota.get)] -= 1
     per_unit = math.ceil(args.count / len(units))
     drawn = {u: 0 for u in units}
     next_id = max((int(r["id"]) for r in rows), default=0) + 1
