@@ -1,0 +1,92 @@
+# Jaslo-RDMA
+
+A reliable RDMA transport for an AI-training NIC, written in SystemVerilog: requester and
+responder for Write, Write with immediate, Send and Read over Ethernet, IPv4 or IPv6 and UDP,
+for 4,096 queue pairs at one 400 Gb/s port. Packets of a queue pair are sprayed over up to 32
+fabric paths, every packet is placed on its own as it arrives, and loss is repaired by
+NACK-driven selective repeat. Stale, corrupted and hostile input is dropped and counted by cause.
+
+## Block diagram
+
+```
+             MAC RX 2,048-bit AXI4-Stream                     MAC TX 2,048-bit AXI4-Stream
+                        |                                                  ^
+                 +------v------+                                  +--------+-------+
+                 | rx_parse    |  RX buffer                       | tx_build       |  peer table
+                 +------+------+                                  +--^---^---^--^--+
+                        | descriptors                    ACK/NACK   |   |   |  | data packets
+                 +------v------+   check port   +----------+        |   |   |  |
+   commands ---->| qp_ctx      |<-------------->| place    |  +-----+-+ |   |  |
+   (csr)         |  + rx_psn   |                |  MR table|  | ack_gen| |   |  |
+                 +------+------+                +----+-----+  +----^---+ |   |  |
+                        | verdicts (broadcast)       | AXI writes      |   |   |  |
+        +---------------+------+--------+------------+-----------------+   |   |  |
+        |               |      |        |            |                     |   |  |
+   +----v----+   +------v-+ +--v-----+ +v---------+  |            +--------+-+ |  |
+   | cmpl    |   | retx   | |path_sel| | tx_sched |  |            | probes   | |  |
+   | CQEs    |   | timers | +--------+ | TX buffer|--+------------------------+--+
+   +----+----+   +--------+            +-----+----+  |
+        | CQE writes                         | WQE and payload reads
+   +----v------------------------------------v-------v----+
+   |           jsl_axi_port x2 (steered by address bit)   |     APB ---> csr (registers,
+   +-------------------+----------------------------------+               counters, irq)
+                       v
+            two 1,024-bit AXI4 managers to host memory
+```
+
+Units and their interfaces are described in `doc/architecture.rst`; everything seen at the ports
+and registers is specified in `doc/interface.rst`. The register header for software is
+`sw/include/jsl_regs.h`.
+
+## Features
+
+- Ethernet with one optional 802.1Q tag, IPv4 with header checksum or IPv6, UDP, and a
+  transport header with PSN, MSN, offset, length and QP generation in every packet, covered
+  by CRC-32C.
+- Receive context pipeline at one operation per cycle with forwarding, 256-PSN window per QP
+  with a pool of 512 out-of-order bitmaps, every check decided before commit.
+- Protection table of 16,384 keys; placement at any byte alignment over both host ports.
+- In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
+  with consumer index and full-CQ hold.
+- Send scheduler with WQE prefetch, MTU segmentation up to 4 KB, read responses outside the
+  message window, selective retransmission from host memory.
+- Retransmission tracker with SACK scoreboards, reorder-gap loss decision, a 1,024-slot timer
+  wheel (4 us to 1 ms), retry limit and credit recovery.
+- Path selection over a 32-path mask per QP, exclusion after loss or ECN, probes, rate hook.
+- APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
+
+What works end to end at this landing, and what does not, is listed below under results and in
+`doc/known_issues.rst`.
+
+## Build and test
+
+The project needs Verilator, slang, Python 3 and the team's simulator and synthesis tools (see
+`tools/README.rst`); `tshark` is installed by CI.
+
+| command | what it does |
+|---|---|
+| `make ci` | the CI checks: `lint`, `elab`, `test`, `mutants` |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
+| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects) |
+| `make mutants` | the mutant table's rows for units whose tests pass |
+| `make formal` | bounded proofs at small sizes (outside CI) |
+| `make model` | the Murphi protocol models (outside CI) |
+
+The test command is `make ci`; `.ci/run` installs packages and calls it.
+
+## Measured results
+
+RESULTS_TABLE
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | `jsl_top.f` file list, `common/` shared package, interfaces, RAM wrappers, FIFO, CRC, one folder per unit |
+| `dv/` | `tb/` top-level testbench and reference model, `tests/` top-level tests, `unit/` unit testbenches, `bind/` assertion binds, `model/` Murphi models, `mutants/` mutant table and scripts, `cases/` test inputs written by the project |
+| `formal/` | SymbiYosys jobs |
+| `doc/` | specification, architecture, design review, verification, known issues |
+| `syn/` | timing constraints |
+| `sw/include/` | register header |
+| `tools/` | everything specific to the team's tools |
