@@ -812,6 +812,8 @@ package jsl_tb_pkg;
     jsl_tb_frame window[$];
     int path_delay[PATH_NUM];
     longint budget;
+    longint line_steps;  // cycles of line credit since the last flush
+    longint wire_sent;  // millibytes put on the line since the last flush
     int unsigned next_id;
     bit [47:0] src_mac;
     bit [47:0] dst_mac;
@@ -835,6 +837,8 @@ package jsl_tb_pkg;
       held.delete();
       window.delete();
       budget = 0;
+      line_steps = 0;
+      wire_sent = 0;
     endfunction
 
     function void check_egress(jsl_tb_frame f);
@@ -920,6 +924,7 @@ package jsl_tb_pkg;
     function void step();
       int pick;
       int span;
+      longint line;
       jsl_tb_frame f;
 
       // ARRIVALS INTO THE REORDER WINDOW
@@ -939,8 +944,11 @@ package jsl_tb_pkg;
       end
 
       // LINE RATE
-      budget += cfg.line_millibytes;
-      if (budget > cfg.line_millibytes) budget = cfg.line_millibytes;
+      // Compare against a signed copy of the rate, because an unsigned compare reads a frame's debt as a full budget.
+      line = cfg.line_millibytes;
+      line_steps++;
+      budget += line;
+      if (budget > line) budget = line;
       if (budget <= 0 || window.size() == 0 || dst.rx_q.size() >= 2) return;
 
       // PICK
@@ -956,7 +964,11 @@ package jsl_tb_pkg;
       end
       f = window[pick];
       window.delete(pick);
+      if (wire_sent >= line * line_steps)
+        tb_fail($sformatf("fabric from %s", side_name(src_side)),
+                $sformatf("%0d millibytes sent in %0d cycles, above the line rate", wire_sent, line_steps));
       budget -= longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
+      wire_sent += longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
       dst.rx_q.push_back(f);
     endfunction
 

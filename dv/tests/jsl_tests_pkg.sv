@@ -375,7 +375,7 @@ package jsl_tests_pkg;
       end
       if (storm) begin
         for (int n = 0; n < 48; n++) begin
-          foreach (storm_qps[i]) env.post(m, 0, storm_qps[i].qpn, OP_WRITE_IMM, 1 + rnd(AXI_SW), rnd(AXI_SW), rnd(AXI_SW), 0);
+          foreach (storm_qps[i]) env.post(m, 0, storm_qps[i].qpn, OP_WRITE, 1 + rnd(AXI_SW), rnd(AXI_SW), rnd(AXI_SW), 0);
           foreach (storm_qps[i]) env.ring(0, storm_qps[i].qpn);
         end
       end
@@ -394,7 +394,7 @@ package jsl_tests_pkg;
     cqe_latency(env, 0);
   endtask
 
-  // a CQE waits for a write ID behind one-beat payload bursts
+  // CQE latency beside a storm of one-beat plain Writes
   task automatic test_cqe_latency_storm(jsl_tb_env env);
     cqe_latency(env, 1);
   endtask
