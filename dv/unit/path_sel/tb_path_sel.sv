@@ -396,6 +396,10 @@ module tb_path_sel;
     cmd.cmd = '0;
     path.req_valid = 1'b0;
     path.req = '0;
+    cmd_full.valid = 1'b0;
+    cmd_full.cmd = '0;
+    path_full.req_valid = 1'b0;
+    path_full.req = '0;
 
     reset_dut();
 
