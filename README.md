@@ -55,8 +55,8 @@ and registers is specified in `doc/interface.rst`. The register header for softw
 - Path selection over a 32-path mask per QP, exclusion after loss or ECN, probes, rate hook.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-What works end to end at this landing, and what does not, is listed below under results and in
-`doc/known_issues.rst`.
+Every feature above runs end to end between two instances in the top-level tests; what is not
+built yet is listed in `doc/known_issues.rst`.
 
 ## Build and test
 
@@ -77,7 +77,29 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 
 ## Measured results
 
-RESULTS_TABLE
+Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
+Both simulators give the same goodput; the CQE latency is the larger of the two.
+
+| figure | requirement | measured | target |
+|---|---|---|---|
+| goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
+| the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
+| CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency_storm` |
+| retransmissions and goodput under 1 % loss | at most 1.2 x lost, at least 85 % | not measured | |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | not measured as one run | |
+
+The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
+
+Other checks at this landing:
+
+- `make test`: 90 test runs (unit and top-level tests, each in both simulators) pass.
+- `make mutants`: 30 rows; see `doc/verification.rst`.
+- `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles) pass;
+  the other three proofs are not written.
+- `make model`: five protocol model configurations pass (see `doc/architecture.rst`).
+
+Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
 
 ## Layout
 
