@@ -194,4 +194,4 @@ whose own tests pass, which at this landing is every unit. In the first run
 three rows survived. Rows 1 and 12 are now killed by new unit tests (probe
 timing from reset, timer traffic on QP 0). Row 23 exposed a QPN hash that
 cancelled its own low bits, which was fixed, so its line is gone and row 31
-replaced it.
+replaced it. At this landing ``make mutants`` kills all 30 rows.

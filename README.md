@@ -94,7 +94,7 @@ The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 
 Other checks at this landing:
 
 - `make test`: 90 test runs (unit and top-level tests, each in both simulators) pass.
-- `make mutants`: 30 rows; see `doc/verification.rst`.
+- `make mutants`: all 30 rows are killed by their tests (see `doc/verification.rst`).
 - `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles) pass;
   the other three proofs are not written.
 - `make model`: five protocol model configurations pass (see `doc/architecture.rst`).
