@@ -11,6 +11,7 @@ rtl/common/jsl_axis_if.sv
 rtl/common/jsl_ram_1rw.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_reg_slice.sv
 rtl/common/jsl_crc32c.sv
 rtl/rx_parse/jsl_rx_parse_pkg.sv
@@ -28,14 +29,12 @@ rtl/place/jsl_place_prot.sv
 rtl/place/jsl_place_lane.sv
 rtl/place/jsl_place.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
-rtl/cmpl/jsl_ram_fifo.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv
 rtl/cmpl/jsl_cmpl.sv
 rtl/ack_gen/jsl_ack_gen.sv
 rtl/tx_sched/jsl_tx_sched_pkg.sv
-rtl/tx_sched/jsl_tx_sched_qfifo.sv
 rtl/tx_sched/jsl_tx_sched_rdyq.sv
 rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv

@@ -72,30 +72,39 @@ module jsl_tx_sched_rdyq
   end
 
   // QUEUES
-  jsl_tx_sched_qfifo #(
-      .DEPTH(QPS),
-      .WIDTH(QW)
+  // The in-queue bits keep each queue within QPS entries, so the counts are not used.
+  localparam int QCW = $clog2(QPS + 5);
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [QCW-1:0] own_count;
+  logic [QCW-1:0] wake_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jsl_ram_fifo #(
+      .T    (logic [QW-1:0]),
+      .DEPTH(QPS)
   ) u_own (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (push_own),
-      .push_data(requeue_qpn),
-      .pop_valid(own_valid),
-      .pop_ready(pop_ready && !pick_wake),
-      .pop_data (own_qpn)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_own),
+      .push_data (requeue_qpn),
+      .pop_valid (own_valid),
+      .pop_ready (pop_ready && !pick_wake),
+      .pop_data  (own_qpn),
+      .count     (own_count)
   );
 
-  jsl_tx_sched_qfifo #(
-      .DEPTH(QPS),
-      .WIDTH(QW)
+  jsl_ram_fifo #(
+      .T    (logic [QW-1:0]),
+      .DEPTH(QPS)
   ) u_wake (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (push_wake),
-      .push_data(wake_push_qpn),
-      .pop_valid(wake_valid),
-      .pop_ready(pop_ready && pick_wake),
-      .pop_data (wake_qpn)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_wake),
+      .push_data (wake_push_qpn),
+      .pop_valid (wake_valid),
+      .pop_ready (pop_ready && pick_wake),
+      .pop_data  (wake_qpn),
+      .count     (wake_count)
   );
 
   // ROUND ROBIN

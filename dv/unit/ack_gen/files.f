@@ -4,8 +4,8 @@ rtl/common/jsl_bcast_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv
-rtl/cmpl/jsl_ram_fifo.sv
 rtl/ack_gen/jsl_ack_gen.sv
 rtl/ack_gen/jsl_ack_gen_chk.sv
 dv/bind/jsl_ack_gen_bind.sv

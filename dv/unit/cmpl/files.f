@@ -6,9 +6,9 @@ rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_axi_wr_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
-rtl/cmpl/jsl_ram_fifo.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv

@@ -5,9 +5,9 @@ rtl/common/jsl_lookup_if.sv
 rtl/common/jsl_axis_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv
 rtl/common/jsl_crc32c.sv
-rtl/cmpl/jsl_ram_fifo.sv
 rtl/rx_parse/jsl_rx_parse_pkg.sv
 rtl/rx_parse/jsl_rx_parse_hdr.sv
 rtl/rx_parse/jsl_rx_parse.sv

@@ -6,9 +6,9 @@ rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_axis_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv
 rtl/common/jsl_crc32c.sv
-rtl/cmpl/jsl_ram_fifo.sv
 rtl/tx_build/jsl_tx_build_pkg.sv
 rtl/tx_build/jsl_tx_build_hdr.sv
 rtl/tx_build/jsl_tx_build_beatq.sv

@@ -7,8 +7,8 @@ rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_axi_rd_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/common/jsl_ram_fifo.sv
 rtl/tx_sched/jsl_tx_sched_pkg.sv
-rtl/tx_sched/jsl_tx_sched_qfifo.sv
 rtl/tx_sched/jsl_tx_sched_rdyq.sv
 rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv
