@@ -1,7 +1,6 @@
 module tb_top;
   import jsl_pkg::*;
   import jsl_tb_pkg::*;
-  import jsl_tests_pkg::*;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -215,6 +214,7 @@ module tb_top;
     jsl_tb_env env;
     string test_name;
     int unsigned seed;
+    bit found;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "write_single";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -230,7 +230,11 @@ module tb_top;
     env.axi_vif[1] = axi_a1;
     env.axi_vif[2] = axi_b0;
     env.axi_vif[3] = axi_b1;
-    run_test(env, test_name);
+    jsl_tests_pkg::run_test(env, test_name, found);
+    if (!found) jsl_tests_fail_pkg::run_test(env, test_name, found);
+    if (!found) jsl_tests_loss_pkg::run_test(env, test_name, found);
+    if (!found) jsl_tests_path_pkg::run_test(env, test_name, found);
+    if (!found) tb_fail("tb_top", $sformatf("unknown test %s", test_name));
   end
 
 endmodule

@@ -658,7 +658,8 @@ package jsl_tests_pkg;
   endtask
 
   // DISPATCH
-  task automatic run_test(jsl_tb_env env, string name);
+  task automatic run_test(jsl_tb_env env, string name, output bit found);
+    found = 1;
     case (name)
       "write_single": test_write_single(env);
       "sizes": test_sizes(env);
@@ -680,7 +681,7 @@ package jsl_tests_pkg;
       "defects": test_defects(env);
       "recreate": test_recreate(env);
       "hostile": test_hostile(env);
-      default: tb_fail("tb_top", $sformatf("unknown test %s", name));
+      default: found = 0;
     endcase
   endtask
 
