@@ -235,11 +235,19 @@ retry_recreate    both QPs destroyed and created with old          3,474,316
 retry_fail        the responder fails after accepting a Read       1,352,214
 ================  ===============================================  ==========
 
-``jsl_pipe.m`` runs the receive context pipeline cycle by cycle (read, data,
-check, modify, write-back) for two QPs, a window of 2 in a PSN space of 4, one
-bitmap in the pool and four operations (packets, retires and a generation
-command), and checks at the modify stage that the forwarded context and bitmap
-equal those of serial execution. It found 1,817,663 states.
+``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is
+built: the read, four stages before the modify stage, the two modify cycles
+and write-back, for two QPs, a window of 2 in a PSN space of 4, one bitmap in
+the pool and four operations (packets, retires and a generation command). The
+first modify cycle takes the write-back value of its QP and makes the checks.
+The second commits from that view and gets no forwarding, so the arbiter holds
+an operation of the QP that entered the pipeline in the previous cycle. A
+released bitmap is pushed to the free list in write-back and can be popped
+from the next cycle on. The model checks at the commit that the context and
+bitmap equal those of serial execution. It found 3,886,200 states in about
+90 seconds. With the one-cycle hold taken out (``HOLD`` false), it finds a
+context that differs from serial execution, because a follower in the first
+modify cycle misses the commit of the operation just ahead of it.
 
 Left out of the models:
 
@@ -264,8 +272,9 @@ Rules that the models settled:
 * A read job becomes runnable only when its READ_REQ retires in MSN order.
   Making it runnable at acceptance lets the Read run ahead of the Write when the
   message window is 2.
-* In the pipeline, the modify stage forwards its result to every younger
-  operation of the same QP, and the operation in write-back is forwarded into
-  a read issued in the same cycle, because the RAM returns the old word then.
-  Without the second bypass the model finds a context that differs from serial
-  execution.
+* In the pipeline, write-back forwards its result to every stage up to the
+  first modify cycle, and into a read issued in the same cycle, because the
+  RAM returns the old word then. An operation of the QP that entered the
+  pipeline in the previous cycle waits one cycle, because the second modify
+  cycle has no forwarding. Without the hold the model finds a context that
+  differs from serial execution.

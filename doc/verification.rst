@@ -178,9 +178,9 @@ No timer while a Read is unanswered                    not written (the rule is 
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
 =====================================================  ==========================================
 
-The pipeline model runs a single-cycle modify stage with forwarding to every
-younger operation. The RTL modifies over two cycles and holds a follower of
-the same QP for one cycle, which the model does not represent.
+The pipeline model follows the RTL cycle by cycle, with its two modify
+cycles, the one-cycle hold of a follower of the same QP and the forwarding
+from write-back. Taking the hold out of the model gives a counterexample.
 
 Mutants
 -------
