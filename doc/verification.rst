@@ -176,11 +176,15 @@ Read job runnable at acceptance                        top-level ``read_after_wr
 No credit recovery                                     unit ``retx`` (ACK_REQ on expiry)
 No timer while a Read is unanswered                    not written (the rule is not built)
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
+No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-back packets)
 =====================================================  ==========================================
 
 The pipeline model follows the RTL cycle by cycle, with its two modify
 cycles, the one-cycle hold of a follower of the same QP and the forwarding
-from write-back. Taking the hold out of the model gives a counterexample.
+from write-back. Taking the hold out of the model gives a counterexample. With the hold
+taken out of a copy of the arbiter, the ``qp_ctx`` unit test fails in both
+simulators (the checker's forwarding assertion and 14,754 mismatches against
+its model).
 
 Mutants
 -------
