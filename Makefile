@@ -47,11 +47,17 @@ mutants:
 	python3 dv/mutants/run.py --ci --out $(OUT)/mutants --jobs $(JOBS)
 
 # FORMAL PROOFS AT SMALL SIZES
-# Every job runs even after a failure, and the target fails on any job that fails or stays undecided.
+# The jobs run side by side, and the target fails on any job that fails or stays undecided.
 formal:
-	@status=0; \
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@mkdir -p $(OUT)/formal; status=0; pids=""; \
 	for job in $(notdir $(wildcard formal/*)); do \
-	  (cd formal/$$job && sby -f --prefix $(abspath $(OUT))/formal/$$job $$job.sby) || status=1; \
+	  (cd formal/$$job && sby -f --prefix $(abspath $(OUT))/formal/$$job $$job.sby \
+	    > $(abspath $(OUT))/formal/$$job.log 2>&1) & pids="$$pids $$!:$$job"; \
+	done; \
+	for entry in $$pids; do \
+	  if wait $${entry%%:*}; then echo "PASS  formal $${entry#*:}"; \
+	  else echo "FAIL  formal $${entry#*:}  log $(OUT)/formal/$${entry#*:}.log"; status=1; fi; \
 	done; \
 	exit $$status
 
