@@ -805,11 +805,11 @@ acts as follows.
 ====== ============= ===================================== ==========================================
 code   name          sent when                             requester action
 ====== ============= ===================================== ==========================================
-1      GAP           a new hole is at least the QP's        resends every hole at least the reorder gap
-                     reorder gap below the highest          below a SACKed PSN, once each
+1      GAP           a new hole is at least the QP's        runs the loss decision like any other ACK
+                     reorder gap below the highest
                      received PSN (once per hole)
-2      RESOURCE      bitmap pool, message window, chunk     resends the PSN at the next timeout,
-                     or read job record exhausted           retry count unchanged
+2      RESOURCE      bitmap pool, message window, chunk     remembers the PSN as refused (see Refused
+                     or read job record exhausted           PSNs)
 3      RNR           receive slot not posted                as RESOURCE
 4      PROT          protection failure, fatal              completes the WQE with REMOTE_PROT, ERROR
 5      INVALID       invalid request, fatal                 completes the WQE with REMOTE_INV, ERROR
@@ -821,15 +821,123 @@ the lowest hole for GAP. The reorder gap must be at most 7 for QPs whose
 messages are one packet long, because a sender can run at most 8 messages
 past a hole. With a larger gap such losses are repaired by the timeout.
 
+Loss decision
+~~~~~~~~~~~~~
+
+The requester keeps per QP ``una`` (the oldest unacknowledged PSN), ``next``
+(the next new PSN), a resend cursor and a scoreboard of the PSNs in
+``[una, next)`` that the peer has SACKed. The responder keeps the same state
+for its READ_RESP packets, which use its own send sequence. Every ACK runs
+the decision below, NACKs included, in the order the tracker takes them.
+
+* An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
+  (``ACK_WINDOW``) and changes nothing. Otherwise ``una`` moves to the
+  cumulative PSN and the SACK bitmap is merged into the scoreboard. SACK bits
+  for PSNs at or beyond ``next`` are ignored.
+* Let ``h`` be the highest SACKed PSN and ``g`` the QP's reorder gap (0 is
+  taken as 1). Every PSN from the cursor up to ``h - g`` that is neither
+  SACKed nor refused is declared lost and queued for resending, and the
+  cursor moves to ``h - g + 1``. The cursor never moves back, so a loss
+  decision never resends a PSN twice. Only a timeout resends it again.
+* Each PSN declared lost counts ``RETX_NACK`` (48) once and sends one rate
+  hook event of kind 1.
+* A resend by the loss decision restarts the QP's timer with its current
+  timeout (see Timeouts).
+
+A PSN that is overtaken by at most ``g`` later PSNs of its QP is therefore
+never declared lost, and the reorder gap is chosen from the reordering the
+fabric shows within one QP's sequence.
+
+Refused PSNs
+~~~~~~~~~~~~
+
+A RESOURCE or RNR NACK names one refused PSN. The requester remembers every
+refused PSN of the QP in ``[una, next)``, up to the whole window, and not
+only the last one.
+
+* A refused PSN is not declared lost by the loss decision.
+* It is forgotten when it is acknowledged, SACKed or resent by a timeout.
+* At the next expiry of the QP's timer, every refused PSN still remembered
+  is resent exactly once. That expiry counts ``RETX_NACK`` (48) for each of
+  them, restarts the timer with the current timeout, and is not a retry:
+  the retry count, the timeout, ``TIMEOUTS`` and the rate hook do not move,
+  and nothing else is resent.
+
+A peer that keeps refusing a PSN therefore sees it once per timeout for as
+long as the QP lives, and the QP never reaches its retry limit through
+refusals. The refused PSNs are kept in the QP's scoreboard. While the pool
+of 512 scoreboards is empty, a QP without one keeps only the last refused
+PSN, and earlier ones are recovered by a timeout, which counts a retry.
+
+Loss figure accounting
+~~~~~~~~~~~~~~~~~~~~~~
+
+For the loss figure (retransmitted packets at most 1.2 times the lost
+packets), both directions of the fabric are counted over the whole run.
+
+* Data packets are the frames with opcode WRITE, WRITE_IMM, SEND, READ_REQ
+  or READ_RESP. ACKs, NACKs, ACK_REQ and probes never count, although their
+  loss can cause resends.
+* Lost data packets are the data packets that the fabric model drops, first
+  sends and resends alike.
+* Retransmitted data packets are the data packets sent with flag bit 3
+  (retransmission), counted by the fabric model as they leave the sending
+  instance, before its loss decision.
+* ``RETX_NACK`` plus ``RETX_TIMEOUT`` of an instance counts the PSNs its
+  tracker queued for resending. The scheduler skips a queued PSN that has
+  been acknowledged in the meantime, so this sum is at least the instance's
+  retransmitted data packets.
+
 Timeouts
 ~~~~~~~~
 
-Each QP's initial timeout is ``timeout_us`` microseconds (4 to 1,000), on a
-wheel of 1 us slots derived from ``US_CYCLES``. A timeout resends every PSN
-in ``[una, next)`` that is not SACKed, doubles the timeout up to 1 ms and
-increments the retry count. Any forward move of ``una`` resets both. The
-eighth consecutive timeout without progress moves the QP to ERROR, and the
-open WQEs complete with status RETRY and then FLUSH.
+Each QP has one retransmission timer on a wheel of 1 us slots derived from
+``US_CYCLES``. Its initial timeout ``T0`` is ``timeout_us`` microseconds (4
+to 1,000). With ``k`` retries since the last progress, the timeout is
+``T(k) = min(T0 * 2^k, 1000)`` microseconds.
+
+The timer is armed while the QP is in RTS and any of these holds:
+
+* a PSN in ``[una, next)`` is unacknowledged,
+* every message the credit allows has been started (the highest MSN sent
+  is ``credit + 7``), so new work waits on message credit,
+* a Read of the QP has its READ_REQ PSN acknowledged but has not completed
+  (its response bytes are not all written).
+
+The timer is started when it becomes armed, and restarted with ``T(k)`` at
+every forward move of ``una``, at every ACK that answers (below), at every
+expiry and at every resend by the loss decision. Other events leave the
+deadline where it is. An expiry acts in this order, and the first case that
+applies is taken:
+
+1. Refused PSNs are remembered: they are resent as under Refused PSNs. This
+   is not a retry.
+2. The retry count is 7: the QP moves to ERROR. The open send WQEs complete
+   with status RETRY in MSN order, and the flush that follows completes the
+   WQEs not yet started with FLUSH. Nothing is sent.
+3. A PSN is unacknowledged: every PSN in ``[una, next)`` that is not SACKed
+   is resent once and counts ``RETX_TIMEOUT`` (49), the cursor moves to
+   ``next`` and the remembered refused PSNs are forgotten.
+4. Otherwise the QP waits for credit or for a Read: one ACK_REQ is sent to
+   the peer on the QP's lowest enabled path and counts ``ACK_REQ`` (51).
+
+Cases 2 to 4 are retries. Each one counts ``TIMEOUTS`` (50) once, sends one
+rate hook event of kind 2 (cases 2 and 3 only), increments the retry count
+and doubles the timeout up to 1 ms. ``TIMEOUTS`` therefore moves by exactly
+the number of retries, the last one included.
+
+The retry count returns to 0 and the timeout to ``T0`` at any forward move
+of ``una``, and, while every PSN is acknowledged, at any ACK of the QP in
+window. The peer answers an ACK_REQ with such an ACK, so a live peer never
+lets the count grow, and a QP waiting on a slow peer sends one ACK_REQ per
+``T0``.
+
+Without progress and without an answer, the QP sends seven retries and the
+eighth expiry moves it to ERROR. That expiry comes
+``sum(T(k), k = 0..7)`` microseconds after the last progress or answer, for
+example 5,500 us for ``T0`` = 100 and 1,020 us for ``T0`` = 4. Each interval
+may end up to 1 us early, because deadlines are kept in whole slots, and up
+to 64 cycles late while few timers expire together.
 
 The initial timeout should be longer than SACK-driven recovery takes, because
 every timeout resend of a PSN that was only late counts against the
@@ -837,10 +945,25 @@ retransmission figure. Under the figure's conditions (64 QPs, 16 paths,
 reordering up to 128 packets, 1 us host latency) recovery takes about 50 us,
 and we use 100 us.
 
-When a QP has work but no message credit and nothing unacknowledged, its
-timer stays armed, and on expiry the sender sends ACK_REQ. The peer answers
-with an ACK carrying its current credit. This does not count as a retry and
-repairs a lost credit-update ACK.
+Lost NACK against the timeout
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker takes the events of one QP one at a time. An expiry and an ACK
+offered to it in the same cycle are taken expiry first. Where an ACK that
+would declare PSN ``p`` lost meets the expiry of the same QP, ``p`` is resent
+exactly once, as follows.
+
+* The ACK is lost in the fabric before the expiry: the expiry resends ``p``
+  (case 3, one retry, ``TIMEOUTS`` and ``RETX_TIMEOUT`` count it). A later
+  ACK or GAP NACK naming ``p`` resends nothing, because ``p`` is below the
+  cursor.
+* The ACK arrives at the expiry and is taken second: as above.
+* The ACK is taken first: the loss decision resends ``p`` (``RETX_NACK``)
+  and restarts the timer, so the expiry that was due is dropped. The retry
+  count does not move, and ``TIMEOUTS`` does not count.
+
+In every order ``RETX_NACK + RETX_TIMEOUT`` counts ``p`` once and ``p``
+leaves the sender once more.
 
 Responder failure after acknowledgment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -852,14 +975,24 @@ these rules:
 * A Read is done only when its READ_REQ PSN is acknowledged and its
   READ_RESP bytes all have write responses.
 * The requester's timer stays armed while any Read of the QP is incomplete,
-  even when every PSN it sent is acknowledged. Each expiry sends ACK_REQ and
-  counts a retry.
-* A live responder resends missing READ_RESP packets on its own timeout,
-  because they belong to its send sequence. A failed responder sends
-  nothing, so after seven retries the requester QP moves to ERROR and the
-  Read completes with status RETRY.
+  even when every PSN it sent is acknowledged (see Timeouts). Each expiry
+  sends ACK_REQ and counts a retry.
+* A live responder answers every ACK_REQ and resends missing READ_RESP
+  packets on its own timeout, because they belong to its send sequence. A
+  failed responder drops the ACK_REQ (``QP_STATE`` or ``GEN``) and sends
+  nothing, so after seven retries the eighth expiry moves the requester QP
+  to ERROR and the Read completes with status RETRY.
 * READ_RESP packets for a Read that has completed or been flushed fail the
   read tag check and are dropped (``READ_TAG``).
+
+A responder QP can itself reach its retry limit while READ_RESP packets are
+unacknowledged, for example when the requester has failed. It then moves to
+ERROR like a requester (case 2 of Timeouts): its read jobs are abandoned,
+its own open send WQEs complete with RETRY, and it sends no further
+READ_RESP, ACK or NACK for the QP. The peer sees only silence. If the peer
+QP is still alive, its Read stays incomplete, its ACK_REQs are dropped at
+the responder (``QP_STATE``), and it moves to ERROR after its own eight
+expiries with the Read completing RETRY.
 
 Completion rules
 ----------------
