@@ -901,8 +901,8 @@ The timer is armed while the QP is in RTS and any of these holds:
 * a PSN in ``[una, next)`` is unacknowledged,
 * every message the credit allows has been started (the highest MSN sent
   is ``credit + 7``), so new work waits on message credit,
-* a Read of the QP has its READ_REQ PSN acknowledged but has not completed
-  (its response bytes are not all written).
+* a Read of the QP has its READ_REQ PSN acknowledged but has not retired
+  (its send CQE is not yet posted, see Completion rules).
 
 The timer is started when it becomes armed, and restarted with ``T(k)`` at
 every forward move of ``una``, at every ACK that answers (below), at every
