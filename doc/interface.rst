@@ -832,8 +832,9 @@ the decision below, NACKs included, in the order the tracker takes them.
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
   (``ACK_WINDOW``) and changes nothing. Otherwise ``una`` moves to the
-  cumulative PSN and the SACK bitmap is merged into the scoreboard. SACK bits
-  for PSNs at or beyond ``next`` are ignored.
+  cumulative PSN and the SACK bitmap is merged into the scoreboard. A SACK
+  bitmap that marks a PSN at or beyond ``next`` is ignored as a whole, and
+  the rest of the ACK is taken.
 * Let ``h`` be the highest SACKed PSN and ``g`` the QP's reorder gap (0 is
   taken as 1). Every PSN from the cursor up to ``h - g`` that is neither
   SACKed nor refused is declared lost and queued for resending, and the
@@ -887,6 +888,18 @@ packets), both directions of the fabric are counted over the whole run.
   tracker queued for resending. The scheduler skips a queued PSN that has
   been acknowledged in the meantime, so this sum is at least the instance's
   retransmitted data packets.
+
+Tracker event rate
+~~~~~~~~~~~~~~~~~~
+
+The retransmission tracker takes one event per cycle over all QPs (ACKs,
+sent packets, timer expiries and Read retirements together) and at most one
+event of one QP every three cycles. A QP sends a packet at most every 8
+cycles, and its peer sends at most one ACK per accepted packet (ACK
+coalescing makes ACKs rarer), so one QP needs at most two events every 8
+cycles and the tracker keeps up with every QP at full rate. A sent packet
+is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
+one another.
 
 Timeouts
 ~~~~~~~~
@@ -1088,7 +1101,3 @@ Limitations
   its queue. An assertion flags it in simulation and the silicon would lose
   the excess events, so those QPs stay in ERROR in their own unit without a
   ``QP_ERR`` record.
-* The requester rule for a Read whose responder fails after acknowledging it
-  is not built yet. Until it is, such a Read stays open and holds every later
-  send completion of its QP until software moves the QP to ERROR or destroys
-  it.

@@ -29,5 +29,7 @@ bind jsl_retx jsl_retx_chk u_retx_chk (
     .event_push       (event_push),
     .event_push_ready (event_push_ready),
     .link_push        (link_push),
-    .link_push_ready  (link_push_ready)
+    .link_push_ready  (link_push_ready),
+    .retire_push      (retire_push),
+    .retire_push_ready(retire_push_ready)
 );

@@ -15,6 +15,7 @@ module jsl_retx
           jsl_cmd_if.unit   cmd,
           jsl_bcast_if.dst  verdict,  // verdict_t
           jsl_stream_if.dst sent,     // sent_t
+          jsl_stream_if.mon tx_retire,  // retire_t, watched for Read retirements
           jsl_event_if.src  ackinfo,  // ackinfo_t
           jsl_stream_if.src rtq,      // rtq_t
           jsl_stream_if.src msgack,   // msgack_t
@@ -27,12 +28,15 @@ module jsl_retx
   localparam int SLOTS = TIMER_SLOTS;
   localparam int SWEEP_N = (QPS > SLOTS) ? ((QPS > BOARDS) ? QPS : BOARDS) :
       ((SLOTS > BOARDS) ? SLOTS : BOARDS);
+  // Every queue depth is a power of two, because the synthesis read cannot
+  // prove that a FIFO's read pointer stays below any other depth.
   localparam int ACK_DEPTH = 32;
-  localparam int RESEND_DEPTH = 6;
-  localparam int BATCH_DEPTH = 6;
+  localparam int RESEND_DEPTH = 8;
+  localparam int BATCH_DEPTH = 8;
   localparam int CTL_DEPTH = 4;
   localparam int EVENT_DEPTH = 4;
   localparam int LINK_DEPTH = 8;
+  localparam int RETIRE_DEPTH = 8;
   localparam int IN_FLIGHT = 3;  // operations admitted ahead of their pushes
   localparam int PEND_W = 20;
 
@@ -65,6 +69,7 @@ module jsl_retx
   logic                                batch_push_ready;
   logic                                ctl_push_ready;
   logic                                event_push_ready;
+  logic                                retire_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ACK VERDICTS
@@ -106,6 +111,38 @@ module jsl_retx
       .count     (ack_count)
   );
 
+  // READ RETIREMENTS
+  // The completion tracker retires at most one message per cycle and Reads
+  // are a fraction of them, while this queue drains at one per cycle, so it
+  // is not guarded by a ready.
+  logic                                   retire_push;
+  read_done_t                             retire_push_data;
+  logic                                   retire_valid;
+  logic                                   retire_ready;
+  read_done_t                             retire_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign retire_push = rst_n && !sweep && tx_retire.valid && tx_retire.ready &&
+      (tx_retire.data.opcode == OP_READ_REQ);
+  assign retire_push_data = '{qpn: tx_retire.data.qpn, gen: tx_retire.data.gen};
+
+  jsl_fifo #(
+      .T    (read_done_t),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_retire_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(retire_push),
+      .push_ready(retire_push_ready),
+      .push_data (retire_push_data),
+      .pop_valid (retire_valid),
+      .pop_ready (retire_ready),
+      .pop_data  (retire_data),
+      .count     (retire_count)
+  );
+
   // SEND WINDOW
   cmd_fields_t cmd_fields;
 
@@ -131,10 +168,10 @@ module jsl_retx
   expiry_t                     exp_data;
   logic                        board_rd_en;
   logic       [ BMP_IDX_W-1:0] board_rd_handle;
-  logic       [       WIN-1:0] board_rd_data;
+  board_t                      board_rd_data;
   logic                        board_wr_en;
   logic       [ BMP_IDX_W-1:0] board_wr_handle;
-  logic       [       WIN-1:0] board_wr_data;
+  board_t                      board_wr_data;
   logic                        alloc_avail;
   logic       [ BMP_IDX_W-1:0] alloc_handle;
   logic                        alloc_take;
@@ -181,6 +218,9 @@ module jsl_retx
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
       .exp_data       (exp_data),
+      .retire_valid   (retire_valid),
+      .retire_ready   (retire_ready),
+      .retire_data    (retire_data),
       .board_rd_en    (board_rd_en),
       .board_rd_handle(board_rd_handle),
       .board_rd_data  (board_rd_data),
@@ -454,7 +494,6 @@ module jsl_retx
   logic [PEND_W-1:0] pend_add[CNT_KINDS];
   logic [CNT_KINDS-1:0] pend_nz;
   logic [CNT_KINDS-1:0] pend_take;
-  logic [2:0] cnt_turn;
   cnt_id_t cnt_ids[CNT_KINDS];
 
   assign cnt_ids[0]  = cnt_id_t'(DROP_ACK_WINDOW);
@@ -469,24 +508,39 @@ module jsl_retx
   assign pend_add[3] = (add_valid && !add_timeout) ? PEND_W'(add_count) : '0;
   assign pend_add[4] = (add_valid && add_timeout) ? PEND_W'(add_count) : '0;
 
-  logic [2:0] cnt_pick;
+  logic [CNT_KINDS-1:0] cnt_after;  // kinds at or after the turn
+  logic [CNT_KINDS-1:0] cnt_next;
+  cnt_id_t cnt_id;
 
-  // round robin from the kind after the last one sent
+  // Round robin from the turn on. Every index is a loop constant, so no
+  // read can fall past the end of the five kinds.
   always_comb begin
+    logic found;
     pend_take = '0;
-    cnt_pick  = cnt_turn;
+    found = 1'b0;
     for (int i = 0; i < CNT_KINDS; i++) begin
       pend_nz[i] = (pend_cnt[i] != '0);
     end
-    for (int i = CNT_KINDS - 1; i >= 0; i--) begin
-      logic [2:0] idx;
-      idx = (32'(cnt_turn) + i >= CNT_KINDS) ? 3'(32'(cnt_turn) + i - CNT_KINDS) :
-          3'(32'(cnt_turn) + i);
-      if (pend_nz[idx]) begin
-        cnt_pick = idx;
+    for (int i = 0; i < CNT_KINDS; i++) begin
+      if (!found && pend_nz[i] && cnt_after[i]) begin
+        pend_take[i] = 1'b1;
+        found = 1'b1;
       end
     end
-    pend_take[cnt_pick] = pend_nz[cnt_pick];
+    for (int i = 0; i < CNT_KINDS; i++) begin
+      if (!found && pend_nz[i]) begin
+        pend_take[i] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    cnt_id = '0;
+    cnt_next = cnt_after;
+    for (int i = 0; i < CNT_KINDS; i++) begin
+      if (pend_take[i]) begin
+        cnt_id = cnt_ids[i];
+        cnt_next = (i == CNT_KINDS - 1) ? '1 : ~((CNT_KINDS'(1) << (i + 1)) - CNT_KINDS'(1));
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -494,18 +548,16 @@ module jsl_retx
       for (int i = 0; i < CNT_KINDS; i++) begin
         pend_cnt[i] <= '0;
       end
-      cnt_turn  <= '0;
+      cnt_after <= '1;
       cnt.valid <= 1'b0;
       cnt.data  <= '0;
     end else begin
       for (int i = 0; i < CNT_KINDS; i++) begin
         pend_cnt[i] <= pend_cnt[i] + pend_add[i] - PEND_W'(pend_take[i]);
       end
-      if (pend_take != '0) begin
-        cnt_turn <= (cnt_pick == 3'(CNT_KINDS - 1)) ? '0 : cnt_pick + 3'd1;
-      end
+      cnt_after <= cnt_next;
       cnt.valid <= (pend_take != '0);
-      cnt.data  <= cnt_ids[cnt_pick];
+      cnt.data  <= cnt_id;
     end
   end
 

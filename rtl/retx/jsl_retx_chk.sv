@@ -32,7 +32,9 @@ module jsl_retx_chk
     input logic    event_push,
     input logic    event_push_ready,
     input logic    link_push,
-    input logic    link_push_ready
+    input logic    link_push_ready,
+    input logic    retire_push,
+    input logic    retire_push_ready
 );
 
   // OUTPUT STREAMS HOLD UNTIL TAKEN
@@ -89,5 +91,7 @@ module jsl_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_push_ready);
   a_link_room :
   assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_push_ready);
+  a_retire_room :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_push_ready);
 
 endmodule

@@ -7,6 +7,13 @@ package jsl_retx_pkg;
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_MAX = 10'd1000;
   localparam int OFFSET_W = 8;  // PSN offset inside the send window
   localparam int COUNT_W = 9;  // PSNs in one run, 1 to 256
+  localparam int READS_W = 4;  // acknowledged Reads not yet retired
+
+  // scoreboard entry, both bitmaps relative to una
+  typedef struct packed {
+    logic [WIN-1:0] refused;  // named by a resource or RNR NACK
+    logic [WIN-1:0] sacked;
+  } board_t;
 
   // ACK verdict as kept in the input queue
   typedef struct packed {
@@ -21,6 +28,12 @@ package jsl_retx_pkg;
     logic              sack_present;
     logic [WIN-1:0]    sack;
   } ack_item_t;
+
+  // Read retirement from the completion tracker
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [GEN_W-1:0] gen;
+  } read_done_t;
 
   // command fields the window uses
   typedef struct packed {
@@ -41,7 +54,7 @@ package jsl_retx_pkg;
   typedef enum logic [1:0] {
     RS_LOSS    = 2'd0,  // holes declared lost by SACK
     RS_TIMEOUT = 2'd1,  // every unacknowledged PSN after a timeout
-    RS_NACK    = 2'd2   // PSN named by a resource or RNR NACK
+    RS_NACK    = 2'd2   // PSNs named by resource or RNR NACKs
   } resend_kind_e;
 
   typedef struct packed {
@@ -95,8 +108,11 @@ package jsl_retx_pkg;
     logic [PATH_W-1:0]     path;          // lowest enabled path
     logic                  board_valid;
     logic [BMP_IDX_W-1:0]  board;
-    logic                  pend;          // resend pend_psn at the next expiry
+    logic                  top_valid;     // some PSN is SACKed
+    logic [OFFSET_W-1:0]   board_top;     // highest SACKed offset
+    logic                  pend;          // refused PSN kept without a scoreboard
     logic [PSN_W-1:0]      pend_psn;
+    logic [READS_W-1:0]    reads;
     logic                  armed;
     logic [SLOT_IDX_W-1:0] slot;
     logic [WIRE_QPN_W-1:0] rqpn;
@@ -106,6 +122,7 @@ package jsl_retx_pkg;
 
   typedef struct packed {
     logic             known;
+    logic             read;
     logic [PSN_W-1:0] last;
   } msg_last_t;
 

@@ -1,6 +1,7 @@
 // Sender scoreboard pool with its free list.
 module jsl_retx_pool
   import jsl_pkg::*;
+  import jsl_retx_pkg::*;
 #(
     parameter int BOARDS = BMP_NUM,
     localparam int BW = $clog2(BOARDS)
@@ -12,10 +13,10 @@ module jsl_retx_pool
     input  logic                 sweep_last,
     input  logic                 rd_en,
     input  logic [BMP_IDX_W-1:0] rd_handle,
-    output logic [      WIN-1:0] rd_board,
+    output board_t               rd_board,
     input  logic                 wr_en,
     input  logic [BMP_IDX_W-1:0] wr_handle,
-    input  logic [      WIN-1:0] wr_board,
+    input  board_t               wr_board,
     output logic                 alloc_avail,
     output logic [BMP_IDX_W-1:0] alloc_handle,
     input  logic                 alloc_take,
@@ -29,7 +30,7 @@ module jsl_retx_pool
   // BOARDS
   jsl_ram_1r1w #(
       .DEPTH(BOARDS),
-      .WIDTH(WIN)
+      .WIDTH($bits(board_t))
   ) u_boards (
       .clk  (clk),
       .re   (rd_en),

@@ -27,13 +27,16 @@ module jsl_retx_win
     input  logic                         exp_valid,
     output logic                         exp_ready,
     input  expiry_t                      exp_data,
+    input  logic                         retire_valid,
+    output logic                         retire_ready,
+    input  read_done_t                   retire_data,
     // scoreboard pool
     output logic                         board_rd_en,
     output logic        [ BMP_IDX_W-1:0] board_rd_handle,
-    input  logic        [       WIN-1:0] board_rd_data,
+    input  board_t                       board_rd_data,
     output logic                         board_wr_en,
     output logic        [ BMP_IDX_W-1:0] board_wr_handle,
-    output logic        [       WIN-1:0] board_wr_data,
+    output board_t                       board_wr_data,
     input  logic                         alloc_avail,
     input  logic        [ BMP_IDX_W-1:0] alloc_handle,
     output logic                         alloc_take,
@@ -59,21 +62,53 @@ module jsl_retx_win
     output logic                         ack_req_sent
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OK_CMD,
     OK_ACK,
     OK_SENT,
-    OK_EXPIRY
+    OK_EXPIRY,
+    OK_RETIRE
   } op_kind_e;
 
   typedef struct packed {
     op_kind_e              kind;
     logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;   // of a Read retirement
     cmd_fields_t           cmd;
     ack_item_t             ack;
     sent_t                 sent;
     logic [SLOT_IDX_W-1:0] slot;
   } op_t;
+
+  // sequence arithmetic done in stage 1, one stage ahead of its use
+  typedef struct packed {
+    logic                span_zero;      // next == una
+    logic [OFFSET_W-1:0] span_last;      // next - una - 1
+    logic [MSN_W-1:0]    open_old;       // top - head
+    logic [OFFSET_W:0]   ack_adv;        // ack_psn - una
+    logic                ack_in_window;
+    logic                ack_all;        // ack_psn == next
+    logic                sack_ok;
+    logic [OFFSET_W-1:0] sack_top;
+    logic                credit_newer;
+    logic                blocked_old;
+    logic                blocked_ack;
+    logic [OFFSET_W:0]   cursor_off;
+    logic                cursor_behind;
+    logic                pend_acked;
+    logic                pend_in;
+    logic [OFFSET_W-1:0] pend_off;
+    logic                nack_refused;
+    logic [OFFSET_W-1:0] nack_off;
+    logic [3:0]          done_count;
+    logic [READS_W-1:0]  done_reads;
+    logic                hold_found;
+    logic [2:0]          hold_index;
+    logic                sent_extends;
+    logic                sent_opens;
+    logic                sent_marks;
+    logic                blocked_sent;
+  } pre_t;
 
   localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
 
@@ -82,6 +117,10 @@ module jsl_retx_win
     logic [PSN_W-1:0] distance;
     distance = later - earlier;
     return (distance != '0) && (distance < HALF);
+  endfunction
+
+  function automatic logic over_credit(logic [MSN_W-1:0] lead);
+    return (lead >= MSN_W'(MSG_WIN)) && (lead < HALF);
   endfunction
 
   function automatic logic [OFFSET_W-1:0] highest(logic [WIN-1:0] vec);
@@ -125,52 +164,71 @@ module jsl_retx_win
   op_t  cand_ack;
   op_t  cand_sent;
   op_t  cand_exp;
+  op_t  cand_retire;
   logic busy_cmd;
   logic busy_ack;
   logic busy_sent;
   logic busy_exp;
+  logic busy_retire;
   logic take_cmd;
   logic take_ack;
   logic take_sent;
   logic take_exp;
+  logic take_retire;
   logic take;
   op_t  s0_op;
 
   always_comb begin
-    cand_cmd       = '0;
-    cand_cmd.kind  = OK_CMD;
-    cand_cmd.qpn   = cmd_data.qpn;
-    cand_cmd.cmd   = cmd_data;
-    cand_ack       = '0;
-    cand_ack.kind  = OK_ACK;
-    cand_ack.qpn   = ack_data.qpn;
-    cand_ack.ack   = ack_data;
-    cand_sent      = '0;
-    cand_sent.kind = OK_SENT;
-    cand_sent.qpn  = sent_data.qpn;
-    cand_sent.sent = sent_data;
-    cand_exp       = '0;
-    cand_exp.kind  = OK_EXPIRY;
-    cand_exp.qpn   = exp_data.qpn;
-    cand_exp.slot  = exp_data.slot;
+    cand_cmd         = '0;
+    cand_cmd.kind    = OK_CMD;
+    cand_cmd.qpn     = cmd_data.qpn;
+    cand_cmd.cmd     = cmd_data;
+    cand_ack         = '0;
+    cand_ack.kind    = OK_ACK;
+    cand_ack.qpn     = ack_data.qpn;
+    cand_ack.ack     = ack_data;
+    cand_sent        = '0;
+    cand_sent.kind   = OK_SENT;
+    cand_sent.qpn    = sent_data.qpn;
+    cand_sent.sent   = sent_data;
+    cand_exp         = '0;
+    cand_exp.kind    = OK_EXPIRY;
+    cand_exp.qpn     = exp_data.qpn;
+    cand_exp.slot    = exp_data.slot;
+    cand_retire      = '0;
+    cand_retire.kind = OK_RETIRE;
+    cand_retire.qpn  = retire_data.qpn;
+    cand_retire.gen  = retire_data.gen;
   end
 
-  assign busy_cmd = (s1_valid && s1_op.qpn == cand_cmd.qpn) || (s2_valid && s2_op.qpn == cand_cmd.qpn);
-  assign busy_ack = (s1_valid && s1_op.qpn == cand_ack.qpn) || (s2_valid && s2_op.qpn == cand_ack.qpn);
-  assign busy_sent = (s1_valid && s1_op.qpn == cand_sent.qpn) || (s2_valid && s2_op.qpn == cand_sent.qpn);
-  assign busy_exp = (s1_valid && s1_op.qpn == cand_exp.qpn) || (s2_valid && s2_op.qpn == cand_exp.qpn);
+  function automatic logic in_flight(logic [QPN_W-1:0] qpn, logic valid1, logic [QPN_W-1:0] qpn1,
+                                     logic valid2, logic [QPN_W-1:0] qpn2);
+    return (valid1 && qpn1 == qpn) || (valid2 && qpn2 == qpn);
+  endfunction
 
+  assign busy_cmd = in_flight(cand_cmd.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
+  assign busy_ack = in_flight(cand_ack.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
+  assign busy_sent = in_flight(cand_sent.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
+  assign busy_exp = in_flight(cand_exp.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
+  assign busy_retire = in_flight(cand_retire.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
+
+  // An expiry goes ahead of an ACK offered in the same cycle, which the
+  // specification states as the order of a NACK racing the timeout.
   always_comb begin
-    take_cmd  = 1'b0;
-    take_exp  = 1'b0;
-    take_ack  = 1'b0;
-    take_sent = 1'b0;
-    // A sent packet pushes only a timer link, so it needs only that room.
-    // Holding it for the resend queue would close a loop through the
-    // scheduler, whose resends wait for packets that wait for this intake.
+    take_cmd    = 1'b0;
+    take_retire = 1'b0;
+    take_exp    = 1'b0;
+    take_ack    = 1'b0;
+    take_sent   = 1'b0;
+    // A sent packet or a Read retirement pushes only a timer link, so it
+    // needs only that room. Holding a sent packet for the resend queue would
+    // close a loop through the scheduler, whose resends wait for packets
+    // that wait for this intake.
     if (rst_n && !sweep) begin
       if (room && cmd_valid && !busy_cmd) begin
         take_cmd = 1'b1;
+      end else if (link_room && retire_valid && !busy_retire) begin
+        take_retire = 1'b1;
       end else if (room && exp_valid && !busy_exp) begin
         take_exp = 1'b1;
       end else if (room && ack_valid && !busy_ack && (fair || !sent_valid || busy_sent)) begin
@@ -181,8 +239,9 @@ module jsl_retx_win
     end
   end
 
-  assign take = take_cmd || take_exp || take_ack || take_sent;
+  assign take = take_cmd || take_retire || take_exp || take_ack || take_sent;
   assign cmd_ready = take_cmd;
+  assign retire_ready = take_retire;
   assign exp_ready = take_exp;
   assign ack_ready = take_ack;
   assign sent_ready = take_sent;
@@ -190,6 +249,8 @@ module jsl_retx_win
   always_comb begin
     if (take_cmd) begin
       s0_op = cand_cmd;
+    end else if (take_retire) begin
+      s0_op = cand_retire;
     end else if (take_exp) begin
       s0_op = cand_exp;
     end else if (take_ack) begin
@@ -202,6 +263,8 @@ module jsl_retx_win
   // PIPELINE REGISTERS
   window_t           s2_win;
   msg_row_t          s2_msgs;
+  pre_t              s2_pre;
+  pre_t              pre;
   window_t           win_rdata;
   msg_row_t          msg_rdata;
   logic              win_we;
@@ -234,6 +297,7 @@ module jsl_retx_win
     s2_op   <= s1_op;
     s2_win  <= win_rdata;
     s2_msgs <= msg_rdata;
+    s2_pre  <= pre;
   end
 
   // WINDOW AND MESSAGE RAMS
@@ -267,10 +331,98 @@ module jsl_retx_win
   assign board_rd_en = s1_valid && win_rdata.board_valid;
   assign board_rd_handle = win_rdata.board;
 
+  // STAGE 1
+  // Every PSN and MSN subtraction is done here from the RAM outputs, so
+  // stage 2 is left with the shift, the merge and short compares.
+  // Stage 1 reads only the sequence fields of the window, ACK and packet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_t   w1;
+  ack_item_t a1;
+  sent_t     t1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign w1 = win_rdata;
+  assign a1 = s1_op.ack;
+  assign t1 = s1_op.sent;
+
+  always_comb begin
+    logic [PSN_W-1:0] span_old;
+    logic [PSN_W-1:0] span_new;
+    logic [PSN_W-1:0] ack_adv;
+    logic [PSN_W-1:0] nack_dist;
+    logic [PSN_W-1:0] pend_dist;
+    logic [PSN_W-1:0] sent_dist;
+    logic [MSN_W-1:0] top_new;
+    logic [MSG_WIN-1:0] msg_done;
+    logic [MSG_WIN-1:0] msg_hold;
+
+    span_old = w1.next - w1.una;
+    span_new = w1.next - a1.ack_psn;
+    ack_adv = a1.ack_psn - w1.una;
+    nack_dist = a1.nack_psn - a1.ack_psn;
+    pend_dist = w1.pend_psn - ((s1_op.kind == OK_ACK) ? a1.ack_psn : w1.una);
+    sent_dist = t1.psn - w1.una;
+
+    pre = '0;
+    pre.span_zero = (span_old == '0);
+    pre.span_last = OFFSET_W'(span_old - PSN_W'(1));
+    pre.open_old = w1.top - w1.head;
+    pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
+    pre.ack_in_window = (ack_adv <= span_old);
+    pre.ack_all = (span_new == '0);
+    pre.sack_top = highest(a1.sack);
+    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(pre.sack_top) < span_new);
+    pre.credit_newer = precedes(w1.credit, a1.credit);
+    pre.blocked_old = over_credit(w1.top - w1.credit);
+    pre.blocked_ack = over_credit(w1.top - a1.credit);
+    pre.cursor_behind = precedes(w1.cursor, a1.ack_psn);
+    pre.cursor_off = pre.cursor_behind ? '0 : (OFFSET_W + 1)'(w1.cursor - a1.ack_psn);
+    pre.pend_acked = precedes(w1.pend_psn, a1.ack_psn);
+    pre.pend_in = w1.pend && (pend_dist < ((s1_op.kind == OK_ACK) ? span_new : span_old));
+    pre.pend_off = OFFSET_W'(pend_dist);
+    pre.nack_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (nack_dist < span_new);
+    pre.nack_off = OFFSET_W'(nack_dist);
+
+    // messages acknowledged by the new una, counted from the head
+    msg_done = '0;
+    msg_hold = '0;
+    for (int i = 0; i < MSG_WIN; i++) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) + 3'(i);
+      if (MSN_W'(i) < pre.open_old) begin
+        msg_done[i] = msg_rdata[idx].known && precedes(msg_rdata[idx].last, a1.ack_psn);
+        msg_hold[i] = !msg_rdata[idx].known || !precedes(msg_rdata[idx].last, a1.nack_psn);
+      end
+    end
+    for (int i = MSG_WIN - 1; i >= 0; i--) begin
+      if (msg_hold[i] && !msg_done[i]) begin
+        pre.hold_found = 1'b1;
+        pre.hold_index = 3'(i);
+      end
+    end
+    for (int i = 0; i < MSG_WIN; i++) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) + 3'(i);
+      if (msg_done[i] && (pre.done_count == 4'(i))) begin
+        pre.done_count = pre.done_count + 4'd1;
+        pre.done_reads = pre.done_reads + READS_W'(msg_rdata[idx].read);
+      end
+    end
+
+    // sent packet
+    pre.sent_extends = (sent_dist >= span_old) && (sent_dist < PSN_W'(WIN));
+    pre.sent_opens = (t1.msn == w1.top) && (pre.open_old < MSN_W'(MSG_WIN));
+    top_new = pre.sent_opens ? t1.msn + MSN_W'(1) : w1.top;
+    pre.sent_marks = (t1.msn - w1.head < top_new - w1.head) &&
+        (t1.last || t1.opcode == OP_READ_REQ);
+    pre.blocked_sent = over_credit(top_new - w1.credit);
+  end
+
   // STAGE 2
   window_t                    w;
   window_t                    nw;
   msg_row_t                   nm;
+  pre_t                       p;
   // The QPN of an operation travels in its header, so the copies inside
   // the ACK and sent fields stay unread, as does the send counter index.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -279,87 +431,64 @@ module jsl_retx_win
   cmd_fields_t                c;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       live;
-  logic        [   PSN_W-1:0] span_old;  // next - una before the operation
-  logic        [   PSN_W-1:0] span_new;
-  logic        [   MSN_W-1:0] open_old;
-  logic        [   PSN_W-1:0] ack_adv;
-  logic                       ack_in_window;
-  logic        [     WIN-1:0] board_old;
+  board_t                     board_old;
   logic        [     WIN-1:0] shifted;
-  logic        [     WIN-1:0] len_mask;
+  logic        [     WIN-1:0] refused_shifted;
+  logic        [     WIN-1:0] sack_in;
+  logic        [     WIN-1:0] nack_bit;
+  logic        [     WIN-1:0] pend_bit;
   logic        [     WIN-1:0] merged;
+  logic        [     WIN-1:0] refused;
+  logic        [     WIN-1:0] refused_due;  // resent at this expiry
+  logic                       board_top_live;
+  logic        [OFFSET_W-1:0] board_top_new;
   logic        [OFFSET_W-1:0] top_sacked;
-  logic        [OFFSET_W-1:0] cursor_off;
+  logic                       top_live;
   logic        [OFFSET_W-1:0] lost_high;
   logic        [         7:0] gap;
+  logic                       keep_board;
   logic                       progress;
+  logic                       answered;
   logic                       fatal;
   status_e                    fatal_status;
-  logic        [ MSG_WIN-1:0] msg_done;
-  logic        [ MSG_WIN-1:0] msg_hold;  // open message that holds the NACKed PSN
-  logic        [         3:0] done_count;
-  logic                       hold_found;
-  logic        [         2:0] hold_index;
   logic                       want_timer;
   logic                       restart_timer;
+  logic                       outstanding;  // nw.next != nw.una
+  logic                       blocked;
   logic                       to_error;
   logic                       release_board;
   logic        [ TIMEOUT_W:0] doubled;
+  logic        [TIMEOUT_W-1:0] backed_off;
   logic        [         2:0] slot_index;
 
-  logic        [   MSN_W-1:0] lead_old;
-  logic                       blocked_old;
-
   assign w = s2_win;
-  assign lead_old = w.top - w.credit;
-  assign blocked_old = (lead_old >= MSN_W'(MSG_WIN)) && (lead_old < HALF);
+  assign p = s2_pre;
   assign a = s2_op.ack;
   assign snt = s2_op.sent;
   assign c = s2_op.cmd;
   assign board_old = w.board_valid ? board_rd_data : '0;
-  assign span_old = w.next - w.una;
-  assign open_old = w.top - w.head;
   assign gap = (w.gap == '0) ? 8'd1 : w.gap;
-
-  // messages acknowledged by the new una, counted from the head
-  always_comb begin
-    msg_done   = '0;
-    msg_hold   = '0;
-    done_count = '0;
-    hold_found = 1'b0;
-    hold_index = '0;
-    for (int i = 0; i < MSG_WIN; i++) begin
-      logic [2:0] idx;
-      idx = 3'(w.head) + 3'(i);
-      if (MSN_W'(i) < open_old) begin
-        msg_done[i] = s2_msgs[idx].known && precedes(s2_msgs[idx].last, a.ack_psn);
-        msg_hold[i] = !s2_msgs[idx].known || !precedes(s2_msgs[idx].last, a.nack_psn);
-      end
-    end
-    for (int i = MSG_WIN - 1; i >= 0; i--) begin
-      if (msg_hold[i] && !msg_done[i]) begin
-        hold_found = 1'b1;
-        hold_index = 3'(i);
-      end
-    end
-    for (int i = 0; i < MSG_WIN; i++) begin
-      if (msg_done[i] && (done_count == 4'(i))) begin
-        done_count = done_count + 4'd1;
-      end
-    end
-  end
-
-  assign ack_adv = a.ack_psn - w.una;
-  assign ack_in_window = (ack_adv <= span_old);
-  assign shifted = board_old >> ack_adv[OFFSET_W:0];
-  assign span_new = w.next - a.ack_psn;
-  assign len_mask = (span_new >= PSN_W'(WIN)) ? '1 : ~({WIN{1'b1}} << span_new[OFFSET_W:0]);
-  assign merged = (shifted | (a.sack_present ? a.sack : '0)) & len_mask & ~WIN'(1);
-  assign top_sacked = highest(merged);
-  assign cursor_off = precedes(w.cursor, a.ack_psn) ? '0 : OFFSET_W'(w.cursor - a.ack_psn);
-  assign lost_high = top_sacked - gap;
   assign doubled = {w.timeout, 1'b0};
+  assign backed_off = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : TIMEOUT_W'(doubled);
   assign slot_index = 3'(snt.msn);
+
+  // scoreboard after the ACK
+  assign shifted = board_old.sacked >> p.ack_adv;
+  assign refused_shifted = board_old.refused >> p.ack_adv;
+  assign sack_in = p.sack_ok ? a.sack : '0;
+  assign nack_bit = p.nack_refused ? (WIN'(1) << p.nack_off) : '0;
+  assign pend_bit = p.pend_in ? (WIN'(1) << p.pend_off) : '0;
+  assign merged = (shifted | sack_in) & ~WIN'(1);
+  assign refused = (refused_shifted | nack_bit) & ~merged;
+  assign refused_due = board_old.refused | pend_bit;
+
+  // highest SACKed offset from the kept index, without a search
+  assign board_top_live = w.board_valid && w.top_valid && ({1'b0, w.board_top} > p.ack_adv);
+  assign board_top_new = w.board_top - p.ack_adv[OFFSET_W-1:0];
+  assign top_live = board_top_live || (p.sack_ok && p.sack_top != '0);
+  assign top_sacked = !board_top_live ? p.sack_top : (!p.sack_ok || board_top_new >= p.sack_top) ?
+      board_top_new : p.sack_top;
+  assign lost_high = top_sacked - gap;
 
   always_comb begin
     nw              = w;
@@ -367,10 +496,11 @@ module jsl_retx_win
     win_we          = 1'b0;
     msg_we          = 1'b0;
     board_wr_en     = 1'b0;
-    board_wr_data   = merged;
+    board_wr_data   = '{refused: refused, sacked: merged};
     board_wr_handle = w.board;
     alloc_take      = 1'b0;
     release_board   = 1'b0;
+    keep_board      = 1'b0;
     resend_push     = 1'b0;
     resend_data     = '0;
     batch_push      = 1'b0;
@@ -388,11 +518,14 @@ module jsl_retx_win
     ack_req_sent    = 1'b0;
     cmd_done        = 1'b0;
     progress        = 1'b0;
+    answered        = 1'b0;
     fatal           = 1'b0;
     fatal_status    = ST_REMOTE_ERR;
     to_error        = 1'b0;
     restart_timer   = 1'b0;
     live            = 1'b0;
+    outstanding     = !p.span_zero;
+    blocked         = p.blocked_old;
 
     if (s2_valid) begin
       case (s2_op.kind)
@@ -421,6 +554,8 @@ module jsl_retx_win
                 nw.peer         = c.peer;
                 nw.armed        = w.armed;
                 nw.slot         = w.slot;
+                outstanding     = 1'b0;
+                blocked         = 1'b0;
               end
             end
             CMD_QP_DESTROY: begin
@@ -447,61 +582,76 @@ module jsl_retx_win
           endcase
         end
 
+        OK_RETIRE: begin
+          live = (w.state == QPS_RTS) && (w.gen == s2_op.gen);
+          if (live && w.reads != '0) begin
+            win_we   = 1'b1;
+            nw.reads = w.reads - READS_W'(1);
+          end
+        end
+
         OK_SENT: begin
           live = (w.state == QPS_RTS) && (w.gen == snt.gen);
           if (live && !snt.resend) begin
             win_we = 1'b1;
-            if (snt.psn - w.una >= span_old && snt.psn - w.una < PSN_W'(WIN)) begin
-              nw.next = snt.psn + PSN_W'(1);
+            if (p.sent_extends) begin
+              nw.next     = snt.psn + PSN_W'(1);
+              outstanding = 1'b1;
             end
             if (!snt.read_resp) begin
               msg_we = 1'b1;
-              if (snt.msn == w.top && open_old < MSN_W'(MSG_WIN)) begin
+              if (p.sent_opens) begin
                 nw.top = snt.msn + MSN_W'(1);
                 nm[slot_index].known = 1'b0;
+                nm[slot_index].read = (snt.opcode == OP_READ_REQ);
+                blocked = p.blocked_sent;
               end
-              if ((snt.msn - w.head < nw.top - w.head) &&
-                  (snt.last || snt.opcode == OP_READ_REQ)) begin
-                nm[slot_index] = '{known: 1'b1, last: snt.psn};
+              if (p.sent_marks) begin
+                nm[slot_index].known = 1'b1;
+                nm[slot_index].last  = snt.psn;
               end
             end
-            restart_timer = (span_old == '0);
+            restart_timer = p.span_zero;
           end
         end
 
         OK_ACK: begin
           live = (w.state == QPS_RTS) && (w.gen == a.gen);
-          if (live && !ack_in_window) begin
+          if (live && !p.ack_in_window) begin
             drop_ack = 1'b1;
           end else if (live) begin
-            win_we   = 1'b1;
-            msg_we   = 1'b1;
-            progress = (ack_adv != '0);
-            nw.una   = a.ack_psn;
-            if (precedes(w.credit, a.credit)) begin
+            win_we      = 1'b1;
+            msg_we      = 1'b1;
+            progress    = (p.ack_adv != '0);
+            answered    = p.span_zero;
+            outstanding = !p.ack_all;
+            nw.una      = a.ack_psn;
+            if (p.credit_newer) begin
               nw.credit = a.credit;
+              blocked   = p.blocked_ack;
             end
-            if (precedes(w.cursor, a.ack_psn)) begin
+            if (p.cursor_behind) begin
               nw.cursor = a.ack_psn;
             end
-            if (progress) begin
+            if (progress || answered) begin
               nw.retries = '0;
               nw.timeout = w.base_timeout;
-              if (w.pend && precedes(w.pend_psn, a.ack_psn)) begin
-                nw.pend = 1'b0;
-              end
+            end
+            if (progress && w.pend && p.pend_acked) begin
+              nw.pend = 1'b0;
             end
 
             // acknowledged messages leave in MSN order
-            nw.head = w.head + MSN_W'(done_count);
-            if (done_count != '0) begin
+            nw.head  = w.head + MSN_W'(p.done_count);
+            nw.reads = w.reads + p.done_reads;
+            if (p.done_count != '0) begin
               batch_push = 1'b1;
             end
             batch_data = '{
                 qpn: s2_op.qpn,
                 gen: w.gen,
                 msn: w.head,
-                count: done_count,
+                count: p.done_count,
                 status: ST_OK,
                 extra: 1'b0,
                 extra_msn: '0,
@@ -514,27 +664,22 @@ module jsl_retx_win
                 fatal_status = (a.nack == NACK_PROT) ? ST_REMOTE_PROT :
                     (a.nack == NACK_INVALID) ? ST_REMOTE_INV : ST_REMOTE_ERR;
               end
-              NACK_RESOURCE, NACK_RNR: begin
-                if (a.nack_psn - a.ack_psn < span_new) begin
-                  nw.pend     = 1'b1;
-                  nw.pend_psn = a.nack_psn;
-                end
-              end
               default: begin
               end
             endcase
 
             if (fatal) begin
               to_error                = 1'b1;
-              batch_push              = (done_count != '0) || hold_found;
-              batch_data.extra        = hold_found;
-              batch_data.extra_msn    = w.head + MSN_W'(hold_index);
+              batch_push              = (p.done_count != '0) || p.hold_found;
+              batch_data.extra        = p.hold_found;
+              batch_data.extra_msn    = w.head + MSN_W'(p.hold_index);
               batch_data.extra_status = fatal_status;
               qp_err_valid            = 1'b1;
               qp_err_data.status      = fatal_status;
             end else begin
-              // scoreboard and loss decision
-              if (merged != '0) begin
+              // scoreboard, refused PSNs and loss decision
+              keep_board = (merged != '0) || (refused != '0);
+              if (keep_board) begin
                 if (w.board_valid) begin
                   board_wr_en = 1'b1;
                 end else if (alloc_avail) begin
@@ -544,22 +689,32 @@ module jsl_retx_win
                   nw.board_valid  = 1'b1;
                   nw.board        = alloc_handle;
                 end
-                if (top_sacked >= gap && cursor_off <= lost_high) begin
-                  resend_push = 1'b1;
-                  resend_data = '{
-                      qpn: s2_op.qpn,
-                      gen: w.gen,
-                      base: a.ack_psn,
-                      sacked: merged,
-                      low: cursor_off,
-                      high: lost_high,
-                      kind: RS_LOSS
-                  };
-                  nw.cursor = a.ack_psn + PSN_W'(lost_high) + PSN_W'(1);
-                end
               end else if (w.board_valid) begin
                 release_board  = 1'b1;
                 nw.board_valid = 1'b0;
+              end
+              nw.top_valid = nw.board_valid && top_live;
+              nw.board_top = top_sacked;
+
+              // without a scoreboard only the last refused PSN is kept
+              if (p.nack_refused && !nw.board_valid) begin
+                nw.pend     = 1'b1;
+                nw.pend_psn = a.nack_psn;
+              end
+
+              if (merged != '0 && top_sacked >= gap &&
+                  p.cursor_off <= {1'b0, lost_high}) begin
+                resend_push = 1'b1;
+                resend_data = '{
+                    qpn: s2_op.qpn,
+                    gen: w.gen,
+                    base: a.ack_psn,
+                    sacked: merged | refused | pend_bit,
+                    low: OFFSET_W'(p.cursor_off),
+                    high: lost_high,
+                    kind: RS_LOSS
+                };
+                nw.cursor = a.ack_psn + PSN_W'(lost_high) + PSN_W'(1);
               end
               if (a.ecn_echo) begin
                 event_push = 1'b1;
@@ -571,7 +726,7 @@ module jsl_retx_win
               ackinfo_valid = 1'b1;
               ackinfo_data  = '{qpn: s2_op.qpn, gen: w.gen, una: nw.una, credit: nw.credit};
             end
-            restart_timer = progress;
+            restart_timer = progress || answered || resend_push;
           end
         end
 
@@ -582,58 +737,66 @@ module jsl_retx_win
             win_we = 1'b1;
             nw.armed = 1'b0;
             restart_timer = 1'b1;
-            if (span_old != '0) begin
-              if (w.pend) begin
-                nw.pend = 1'b0;
-                resend_push = 1'b1;
-                resend_data = '{
-                    qpn: s2_op.qpn,
-                    gen: w.gen,
-                    base: w.pend_psn,
-                    sacked: '0,
-                    low: '0,
-                    high: '0,
-                    kind: RS_NACK
-                };
-              end else begin
-                timeout_seen = 1'b1;
-                event_push   = 1'b1;
-                event_data   = '{qpn: s2_op.qpn, psn: w.una, path: w.path, kind: RATE_TIMEOUT};
-                if (w.retries == 3'(RETRY_LIMIT)) begin
-                  to_error = 1'b1;
-                  qp_err_valid = 1'b1;
-                  qp_err_data.status = ST_RETRY;
-                  batch_push = (open_old != '0);
-                  batch_data = '{
-                      qpn: s2_op.qpn,
-                      gen: w.gen,
-                      msn: w.head,
-                      count: 4'(open_old),
-                      status: ST_RETRY,
-                      extra: 1'b0,
-                      extra_msn: '0,
-                      extra_status: ST_OK
-                  };
-                  nw.head = w.top;
-                end else begin
-                  resend_push = 1'b1;
-                  resend_data = '{
-                      qpn: s2_op.qpn,
-                      gen: w.gen,
-                      base: w.una,
-                      sacked: board_old,
-                      low: '0,
-                      high: OFFSET_W'(span_old - PSN_W'(1)),
-                      kind: RS_TIMEOUT
-                  };
-                  nw.cursor = w.next;
-                  nw.retries = w.retries + 3'd1;
-                  nw.timeout = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX :
-                      TIMEOUT_W'(doubled);
-                end
+            if (refused_due != '0) begin
+              // refused PSNs only, not a retry
+              nw.pend = 1'b0;
+              resend_push = 1'b1;
+              resend_data = '{
+                  qpn: s2_op.qpn,
+                  gen: w.gen,
+                  base: w.una,
+                  sacked: ~refused_due,
+                  low: '0,
+                  high: p.span_last,
+                  kind: RS_NACK
+              };
+              if (w.board_valid && board_old.sacked == '0) begin
+                release_board  = 1'b1;
+                nw.board_valid = 1'b0;
+                nw.top_valid   = 1'b0;
+              end else if (w.board_valid) begin
+                board_wr_en   = 1'b1;
+                board_wr_data = '{refused: '0, sacked: board_old.sacked};
               end
-            end else if (blocked_old) begin
-              // credit recovery
+            end else if (w.retries == 3'(RETRY_LIMIT)) begin
+              timeout_seen = 1'b1;
+              event_push = 1'b1;
+              event_data = '{qpn: s2_op.qpn, psn: w.una, path: w.path, kind: RATE_TIMEOUT};
+              to_error = 1'b1;
+              qp_err_valid = 1'b1;
+              qp_err_data.status = ST_RETRY;
+              batch_push = (p.open_old != '0);
+              batch_data = '{
+                  qpn: s2_op.qpn,
+                  gen: w.gen,
+                  msn: w.head,
+                  count: 4'(p.open_old),
+                  status: ST_RETRY,
+                  extra: 1'b0,
+                  extra_msn: '0,
+                  extra_status: ST_OK
+              };
+              nw.head = w.top;
+            end else if (!p.span_zero) begin
+              timeout_seen = 1'b1;
+              event_push = 1'b1;
+              event_data = '{qpn: s2_op.qpn, psn: w.una, path: w.path, kind: RATE_TIMEOUT};
+              resend_push = 1'b1;
+              resend_data = '{
+                  qpn: s2_op.qpn,
+                  gen: w.gen,
+                  base: w.una,
+                  sacked: board_old.sacked,
+                  low: '0,
+                  high: p.span_last,
+                  kind: RS_TIMEOUT
+              };
+              nw.cursor = w.next;
+              nw.retries = w.retries + 3'd1;
+              nw.timeout = backed_off;
+            end else if (p.blocked_old || w.reads != '0) begin
+              // credit or Read wait
+              timeout_seen       = 1'b1;
               ack_req_sent       = 1'b1;
               ctl_push           = 1'b1;
               ctl_data.th.opcode = OP_ACK_REQ;
@@ -642,6 +805,8 @@ module jsl_retx_win
               ctl_data.th.path   = w.path;
               ctl_data.peer      = w.peer;
               ctl_data.udp_sport = sport_of(w.path, s2_op.qpn);
+              nw.retries         = w.retries + 3'd1;
+              nw.timeout         = backed_off;
             end
           end
         end
@@ -652,6 +817,7 @@ module jsl_retx_win
         nw.state       = (s2_op.kind == OK_CMD && c.op == CMD_QP_DESTROY) ? QPS_NONE : QPS_ERROR;
         release_board  = w.board_valid;
         nw.board_valid = 1'b0;
+        nw.top_valid   = 1'b0;
         board_wr_en    = 1'b0;
         alloc_take     = 1'b0;
         resend_push    = 1'b0;
@@ -660,13 +826,9 @@ module jsl_retx_win
   end
 
   // TIMER DECISION
-  logic                  blocked;
-  logic [     MSN_W-1:0] credit_lead;
   logic [SLOT_IDX_W-1:0] deadline;
 
-  assign credit_lead = nw.top - nw.credit;
-  assign blocked = (credit_lead >= MSN_W'(MSG_WIN)) && (credit_lead < HALF);
-  assign want_timer = (nw.state == QPS_RTS) && ((nw.next != nw.una) || blocked);
+  assign want_timer = (nw.state == QPS_RTS) && (outstanding || blocked || nw.reads != '0);
   assign deadline = now_slot + SLOT_IDX_W'(nw.timeout);
 
   window_t final_win;

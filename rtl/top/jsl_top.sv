@@ -383,19 +383,20 @@ module jsl_top
       .QPS   (QP_NUM_P),
       .BOARDS(BMP_NUM_P)
   ) u_retx (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .cmd    (cmd_bus[CMDU_RETX]),
-      .verdict(v_retx),
-      .sent   (sent),
-      .ackinfo(ackinfo),
-      .rtq    (rtq),
-      .msgack (msgack),
-      .loss   (loss),
-      .ctl_pkt(ctl_pkt),
-      .cnt    (cnt[CNTS_RETX]),
-      .qp_err (qp_err[ERRS_RETX])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg),
+      .cmd      (cmd_bus[CMDU_RETX]),
+      .verdict  (v_retx),
+      .sent     (sent),
+      .tx_retire(tx_retire),
+      .ackinfo  (ackinfo),
+      .rtq      (rtq),
+      .msgack   (msgack),
+      .loss     (loss),
+      .ctl_pkt  (ctl_pkt),
+      .cnt      (cnt[CNTS_RETX]),
+      .qp_err   (qp_err[ERRS_RETX])
   );
 
   jsl_path_sel #(

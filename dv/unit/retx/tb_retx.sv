@@ -29,6 +29,7 @@ module tb_retx;
   jsl_cmd_if cmd ();
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_stream_if #(.T(sent_t)) sent ();
+  jsl_stream_if #(.T(retire_t)) tx_retire ();
   jsl_event_if #(.T(ackinfo_t)) ackinfo ();
   jsl_stream_if #(.T(rtq_t)) rtq ();
   jsl_stream_if #(.T(msgack_t)) msgack ();
@@ -46,7 +47,8 @@ module tb_retx;
       .cfg    (cfg),
       .cmd    (cmd),
       .verdict(verdict),
-      .sent   (sent),
+      .sent     (sent),
+      .tx_retire(tx_retire),
       .ackinfo(ackinfo),
       .rtq    (rtq),
       .msgack (msgack),
@@ -83,8 +85,11 @@ module tb_retx;
   int                m_path       [QPS];
   bit                m_has_board  [QPS];
   logic      [255:0] m_board      [QPS];
-  bit                m_pend       [QPS];
+  logic      [255:0] m_refused    [QPS];  // refused PSNs kept in the scoreboard
+  bit                m_pend       [QPS];  // refused PSN kept without a scoreboard
   logic      [ 23:0] m_pend_psn   [QPS];
+  int                m_reads      [QPS];
+  bit                m_read       [QPS] [8];
   bit                m_known      [QPS] [8];
   logic      [ 23:0] m_last       [QPS] [8];
   logic      [ 23:0] m_rqpn       [QPS];
@@ -95,6 +100,7 @@ module tb_retx;
   int                m_arm_us     [QPS];
   int                boards_used;
   bit                timing_check;
+  bit                model_off;  // outputs recorded, the model left alone
 
   // expected and observed results since the last checkpoint
   typedef struct packed {
@@ -141,7 +147,7 @@ module tb_retx;
 
   function automatic void m_timer(int q, bit restart);
     bit want;
-    want = (m_state[q] == QPS_RTS) && ((m_next[q] != m_una[q]) || blocked(q));
+    want = (m_state[q] == QPS_RTS) && ((m_next[q] != m_una[q]) || blocked(q) || m_reads[q] != 0);
     if (!want) begin
       m_armed[q] = 0;
     end else if (restart || !m_armed[q]) begin
@@ -157,6 +163,17 @@ module tb_retx;
     end
     m_has_board[q] = 0;
     m_board[q] = '0;
+    m_refused[q] = '0;
+  endfunction
+
+  // refused PSNs due at the next expiry, as offsets from una
+  function automatic logic [255:0] m_refused_due(int q);
+    logic [255:0] v;
+    logic [23:0] off;
+    v = m_has_board[q] ? m_refused[q] : '0;
+    off = 24'(m_pend_psn[q] - m_una[q]);
+    if (m_pend[q] && off < 24'(m_next[q] - m_una[q])) v[off[7:0]] = 1'b1;
+    return v;
   endfunction
 
   function automatic void m_init(int q, qp_state_e state, logic [7:0] gen, qp_cfg_t c);
@@ -175,6 +192,7 @@ module tb_retx;
     m_gap[q] = c.reorder_gap;
     m_path[q] = first_path(c.path_mask);
     m_pend[q] = 0;
+    m_reads[q] = 0;
     m_rqpn[q] = c.rqpn;
     m_rgen[q] = c.rgen;
     m_peer[q] = c.peer;
@@ -237,6 +255,7 @@ module tb_retx;
       if (s.msn == m_top[q] && 24'(m_top[q] - m_head[q]) < 24'd8) begin
         m_top[q] = 24'(s.msn + 24'd1);
         m_known[q][slot] = 0;
+        m_read[q][slot] = (s.opcode == OP_READ_REQ);
       end
       if (24'(s.msn - m_head[q]) < 24'(m_top[q] - m_head[q]) && (s.last || s.opcode == OP_READ_REQ)) begin
         m_known[q][slot] = 1;
@@ -269,13 +288,18 @@ module tb_retx;
     logic [23:0] old_credit;
     logic [23:0] span;
     logic [255:0] merged;
-    logic [255:0] len_mask;
+    logic [255:0] refused;
+    logic [255:0] pend_bit;
     int done;
     int hold;
     int open;
     int top_sacked;
     int cursor_off;
+    int g;
     bit fatal;
+    bit answered;
+    bit resent;
+    bit nack_refused;
     status_e fatal_status;
     q = int'(qpn);
     if (m_state[q] != QPS_RTS || m_gen[q] != gen) return;
@@ -287,6 +311,8 @@ module tb_retx;
     old_una = m_una[q];
     old_credit = m_credit[q];
     open = int'(24'(m_top[q] - m_head[q]));
+    answered = (m_next[q] == m_una[q]);
+    resent = 0;
 
     // messages
     done = 0;
@@ -296,7 +322,10 @@ module tb_retx;
       bit is_done;
       slot = (int'(m_head[q][2:0]) + i) % 8;
       is_done = m_known[q][slot] && precedes(m_last[q][slot], ack_psn);
-      if (is_done && done == i) done++;
+      if (is_done && done == i) begin
+        done++;
+        if (m_read[q][slot]) m_reads[q]++;
+      end
       if (hold < 0 && !is_done && (!m_known[q][slot] || !precedes(m_last[q][slot], nack_psn))) begin
         hold = i;
       end
@@ -308,21 +337,18 @@ module tb_retx;
     m_una[q] = ack_psn;
     if (precedes(m_credit[q], credit)) m_credit[q] = credit;
     if (precedes(m_cursor[q], ack_psn)) m_cursor[q] = ack_psn;
-    if (adv != 0) begin
+    if (adv != 0 || answered) begin
       m_retries[q] = 0;
       m_timeout[q] = m_base[q];
-      if (m_pend[q] && precedes(m_pend_psn[q], ack_psn)) m_pend[q] = 0;
     end
+    if (adv != 0 && m_pend[q] && precedes(m_pend_psn[q], ack_psn)) m_pend[q] = 0;
     m_head[q] = 24'(m_head[q] + 24'(done));
 
     fatal = (nack == NACK_PROT) || (nack == NACK_INVALID) || (nack == NACK_REMOTE);
     fatal_status = (nack == NACK_PROT) ? ST_REMOTE_PROT :
         (nack == NACK_INVALID) ? ST_REMOTE_INV : ST_REMOTE_ERR;
     span = 24'(m_next[q] - ack_psn);
-    if ((nack == NACK_RESOURCE || nack == NACK_RNR) && 24'(nack_psn - ack_psn) < span) begin
-      m_pend[q] = 1;
-      m_pend_psn[q] = nack_psn;
-    end
+    nack_refused = (nack == NACK_RESOURCE || nack == NACK_RNR) && 24'(nack_psn - ack_psn) < span;
 
     if (fatal) begin
       if (hold >= 0) begin
@@ -332,10 +358,14 @@ module tb_retx;
       exp_err.push_back('{qpn: qpn, gen: gen, status: fatal_status});
       m_fail_qp(q, QPS_ERROR);
     end else begin
-      len_mask = (span >= 24'd256) ? '1 : ~({256{1'b1}} << span);
-      merged = ((m_board[q] >> adv) | (sack_present ? sack : '0)) & len_mask;
+      // a SACK naming a PSN not yet sent is ignored as a whole
+      if (!sack_present || highest(sack) >= int'(span)) sack = '0;
+      merged = (m_board[q] >> adv) | sack;
       merged[0] = 1'b0;
-      if (merged != '0) begin
+      refused = (m_refused[q] >> adv);
+      if (nack_refused) refused[24'(nack_psn-ack_psn)] = 1'b1;
+      refused &= ~merged;
+      if (merged != '0 || refused != '0) begin
         if (!m_has_board[q] && boards_used < BOARDS) begin
           m_has_board[q] = 1;
           boards_used++;
@@ -343,22 +373,33 @@ module tb_retx;
       end else if (m_has_board[q]) begin
         m_release(q);
       end
+      // the last refused PSN kept without a scoreboard, before this NACK
+      pend_bit = '0;
+      if (m_pend[q] && 24'(m_pend_psn[q] - ack_psn) < span) begin
+        pend_bit[24'(m_pend_psn[q]-ack_psn)] = 1'b1;
+      end
+      if (nack_refused && !m_has_board[q]) begin
+        m_pend[q] = 1;
+        m_pend_psn[q] = nack_psn;
+      end
       top_sacked = highest(merged);
+      g = (m_gap[q] == 0) ? 1 : m_gap[q];
       cursor_off = precedes(m_cursor[q], ack_psn) ? 0 : int'(24'(m_cursor[q] - ack_psn));
-      if (top_sacked >= 0 && top_sacked >= (m_gap[q] == 0 ? 1 : m_gap[q]) &&
-          cursor_off <= top_sacked - (m_gap[q] == 0 ? 1 : m_gap[q])) begin
+      if (merged != '0 && top_sacked >= g && cursor_off <= top_sacked - g) begin
         int high;
-        high = top_sacked - (m_gap[q] == 0 ? 1 : m_gap[q]);
+        high = top_sacked - g;
         for (int i = cursor_off; i <= high; i++) begin
-          if (!merged[i]) begin
+          if (!merged[i] && !refused[i] && !pend_bit[i]) begin
             expect_rtq(q, 24'(ack_psn + 24'(i)), 0);
             exp_loss.push_back('{qpn: qpn, psn: 24'(ack_psn + 24'(i)), path: '0, kind: RATE_LOSS
                                });
+            resent = 1;
           end
         end
         m_cursor[q] = 24'(ack_psn + 24'(high + 1));
       end
       m_board[q] = m_has_board[q] ? merged : '0;
+      m_refused[q] = m_has_board[q] ? refused : '0;
       if (ecn) begin
         exp_loss.push_back('{qpn: qpn, psn: ack_psn, path: ecn_path, kind: RATE_ECN});
       end
@@ -366,7 +407,7 @@ module tb_retx;
     if (m_una[q] != old_una || m_credit[q] != old_credit) begin
       exp_info.push_back('{qpn: qpn, gen: gen, una: m_una[q], credit: m_credit[q]});
     end
-    m_timer(q, adv != 0);
+    m_timer(q, adv != 0 || answered || resent);
   endfunction
 
   function automatic void check_deadline(int q, string what);
@@ -378,18 +419,27 @@ module tb_retx;
     end
   endfunction
 
-  // timeout seen at the loss port
+  // a retry: the count and the back-off move, TIMEOUTS counts it
+  function automatic void m_retry(int q);
+    exp_cnt[CNT_TIMEOUTS]++;
+    m_retries[q]++;
+    m_timeout[q] = (2 * m_timeout[q] > 1000) ? 1000 : 2 * m_timeout[q];
+    m_armed[q]   = 0;
+    m_timer(q, 1);
+  endfunction
+
+  // timeout seen at the loss port: the retry limit or a resend of the window
   function automatic void m_timeout_seen(loss_t l);
     int q;
     q = int'(l.qpn);
-    if (!m_armed[q] || m_state[q] != QPS_RTS || m_next[q] == m_una[q] || m_pend[q]) begin
+    if (!m_armed[q] || m_state[q] != QPS_RTS || m_refused_due(q) != '0) begin
       fail($sformatf("unexpected timeout of QP %0d", q));
       return;
     end
     check_deadline(q, "timed out");
-    exp_cnt[CNT_TIMEOUTS]++;
     exp_loss.push_back('{qpn: l.qpn, psn: m_una[q], path: 5'(m_path[q]), kind: RATE_TIMEOUT});
     if (m_retries[q] == RETRY_LIMIT) begin
+      exp_cnt[CNT_TIMEOUTS]++;
       exp_err.push_back('{qpn: l.qpn, gen: m_gen[q], status: ST_RETRY});
       for (logic [23:0] m = m_head[q]; m != m_top[q]; m = 24'(m + 24'd1)) begin
         exp_msgack.push_back('{qpn: l.qpn, gen: m_gen[q], msn: m, status: ST_RETRY});
@@ -398,17 +448,18 @@ module tb_retx;
       m_fail_qp(q, QPS_ERROR);
       return;
     end
+    if (m_next[q] == m_una[q]) begin
+      fail($sformatf("QP %0d timed out with every PSN acknowledged", q));
+      return;
+    end
     for (int i = 0; i < int'(24'(m_next[q] - m_una[q])); i++) begin
       if (!m_board[q][i]) expect_rtq(q, 24'(m_una[q] + 24'(i)), 1);
     end
     m_cursor[q] = m_next[q];
-    m_retries[q]++;
-    m_timeout[q] = (2 * m_timeout[q] > 1000) ? 1000 : 2 * m_timeout[q];
-    m_armed[q]   = 0;
-    m_timer(q, 1);
+    m_retry(q);
   endfunction
 
-  // ACK_REQ seen at the control port
+  // ACK_REQ seen at the control port: a retry while waiting for credit or a Read
   function automatic void m_ack_req_seen(tx_pkt_t p);
     int q;
     tx_pkt_t e;
@@ -420,7 +471,8 @@ module tb_retx;
       fail("ACK_REQ for an unknown peer QP");
       return;
     end
-    if (!m_armed[q] || m_next[q] != m_una[q] || !blocked(q)) begin
+    if (!m_armed[q] || m_next[q] != m_una[q] || !(blocked(q) || m_reads[q] != 0) ||
+        m_retries[q] == RETRY_LIMIT || m_refused_due(q) != '0) begin
       fail($sformatf("unexpected ACK_REQ for QP %0d", q));
       return;
     end
@@ -434,22 +486,37 @@ module tb_retx;
     e.udp_sport = sport_of(5'(m_path[q]), 12'(q));
     exp_ctl.push_back(e);
     exp_cnt[CNT_ACK_REQ]++;
-    m_armed[q] = 0;
-    m_timer(q, 1);
+    m_retry(q);
   endfunction
 
-  // resend of a NACKed PSN at the expiry
-  function automatic bit m_pend_seen(rtq_t r);
+  // resend of the refused PSNs at the expiry, seen at its first run
+  function automatic bit m_refused_seen(rtq_t r);
     int q;
+    logic [255:0] due;
+    logic [23:0] off;
     q = int'(r.qpn);
-    if (r.timeout || !m_pend[q] || r.psn != m_pend_psn[q] || r.count != 1) return 0;
-    if (!m_armed[q]) fail($sformatf("NACK resend of QP %0d without a timer", q));
-    check_deadline(q, "resent a NACKed PSN");
-    expect_rtq(q, r.psn, 0);
-    m_pend[q]  = 0;
+    if (r.timeout || m_state[q] != QPS_RTS) return 0;
+    due = m_refused_due(q);
+    off = 24'(r.psn - m_una[q]);
+    if (due == '0 || off >= 24'd256 || !due[off[7:0]]) return 0;
+    if (!m_armed[q]) fail($sformatf("refused resend of QP %0d without a timer", q));
+    check_deadline(q, "resent refused PSNs");
+    for (int i = 0; i < 256; i++) begin
+      if (due[i]) expect_rtq(q, 24'(m_una[q] + 24'(i)), 0);
+    end
+    m_pend[q] = 0;
+    m_refused[q] = '0;
+    if (m_has_board[q] && m_board[q] == '0) m_release(q);
     m_armed[q] = 0;
     m_timer(q, 1);
     return 1;
+  endfunction
+
+  // a Read retired by the completion tracker
+  function automatic void m_retire(int q, logic [7:0] gen);
+    if (m_state[q] != QPS_RTS || m_gen[q] != gen || m_reads[q] == 0) return;
+    m_reads[q]--;
+    m_timer(q, 0);
   endfunction
 
   // MONITORS
@@ -457,7 +524,7 @@ module tb_retx;
     if (rst_n) begin
       if (rtq.valid && rtq.ready) begin
         last_output = cycle;
-        void'(m_pend_seen(rtq.data));
+        if (!model_off) void'(m_refused_seen(rtq.data));
         for (int i = 0; i < int'(rtq.data.count); i++) begin
           obs_rtq.push_back('{qpn: rtq.data.qpn, psn: rtq.data.psn + 24'(i),
                             timeout: rtq.data.timeout});
@@ -471,12 +538,12 @@ module tb_retx;
       if (loss.valid && loss.ready) begin
         last_output = cycle;
         obs_loss.push_back(loss.data);
-        if (loss.data.kind == RATE_TIMEOUT) m_timeout_seen(loss.data);
+        if (loss.data.kind == RATE_TIMEOUT && !model_off) m_timeout_seen(loss.data);
       end
       if (ctl_pkt.valid && ctl_pkt.ready) begin
         last_output = cycle;
         obs_ctl.push_back(ctl_pkt.data);
-        m_ack_req_seen(ctl_pkt.data);
+        if (!model_off) m_ack_req_seen(ctl_pkt.data);
       end
       if (qp_err.valid) begin
         last_output = cycle;
@@ -615,7 +682,7 @@ module tb_retx;
     v.desc.th.ecn_path = ecn_path;
     v.desc.th.sack_present = (sack != '0);
     v.desc.th.sack = sack;
-    clear_of_deadline(q);
+    if (!model_off) clear_of_deadline(q);
     @(negedge clk);
     #1;
     while (verdict.hold && hold_cycles >= hold_lag) begin
@@ -626,7 +693,25 @@ module tb_retx;
     verdict.data  = v;
     verdict_seq++;
     @(posedge clk);
-    m_ack(v.qpn, v.gen, ack_psn, credit, nack, nack_psn, sack != '0, sack, ecn, ecn_path);
+    if (!model_off) m_ack(v.qpn, v.gen, ack_psn, credit, nack, nack_psn, sack != '0, sack, ecn, ecn_path);
+  endtask
+
+  // a Read retirement on the completion tracker's stream, seen as it is taken
+  task automatic retire(int q, opcode_e opcode = OP_READ_REQ, int gen = -1);
+    retire_t r;
+    r = '0;
+    r.qpn = 12'(q);
+    r.gen = (gen < 0) ? m_gen[q] : 8'(gen);
+    r.opcode = opcode;
+    clear_of_deadline(q);
+    @(negedge clk);
+    tx_retire.valid = 1'b1;
+    tx_retire.ready = 1'b1;
+    tx_retire.data  = r;
+    @(posedge clk);
+    if (opcode == OP_READ_REQ) m_retire(q, r.gen);
+    @(negedge clk);
+    tx_retire.valid = 1'b0;
   endtask
 
   // a verdict the tracker must ignore
@@ -862,6 +947,8 @@ module tb_retx;
       m_board[q] = '0;
       m_armed[q] = 0;
       m_pend[q] = 0;
+      m_refused[q] = '0;
+      m_reads[q] = 0;
       m_una[q] = '0;
       m_next[q] = '0;
       m_top[q] = '0;
@@ -1094,7 +1181,7 @@ module tb_retx;
     send_message(12, 3);
     send_message(12, 3);
     ack(12, 61, 0, '0, NACK_RNR, 24'd62);
-    while (m_pend[12]) @(posedge clk);
+    while (m_refused_due(12) != '0) @(posedge clk);
     if (m_retries[12] != 0) fail("RNR resend counted as a retry");
     ack(12, 66, 2);
     checkpoint("receiver not ready");
@@ -1300,6 +1387,233 @@ module tb_retx;
     checkpoint("after reset");
   endtask
 
+  // every refused PSN is kept and resent at the next expiry, without a retry
+  task automatic test_refused();
+    logic [255:0] s;
+    timing_check = 1;
+    open_qp(7, 24'd400, 20, 2);
+    for (int m = 0; m < 4; m++) send_message(7, 3);
+    // 400 to 411 sent; 401 refused, 403 received
+    s = '0;
+    s[3] = 1;
+    ack(7, 400, 0, s, NACK_RNR, 24'd401);
+    s[6] = 1;
+    ack(7, 400, 0, s, NACK_RESOURCE, 24'd404);
+    s[7] = 1;
+    s[9] = 1;
+    ack(7, 400, 0, s, NACK_RESOURCE, 24'd408);
+    // 405 is refused and then received, so it is forgotten
+    ack(7, 400, 0, s, NACK_RNR, 24'd405);
+    s[5] = 1;
+    ack(7, 400, 0, s);
+    if (m_refused_due(7) == '0) fail("model kept no refused PSN");
+    while (m_refused_due(7) != '0) @(posedge clk);
+    if (m_retries[7] != 0) fail("refused resend counted as a retry");
+    checkpoint("refused PSNs resent at the expiry");
+    // the next expiry is a timeout of the holes left
+    while (m_retries[7] < 1) @(posedge clk);
+    ack(7, 412, 4);
+    checkpoint("timeout after the refused resend");
+    close_qp(7);
+    timing_check = 0;
+  endtask
+
+  // a refused PSN at the cumulative point, refused again on its resend
+  task automatic test_refused_again();
+    timing_check = 1;
+    open_qp(7, 24'd900, 6, 3);
+    send_message(7, 2);
+    for (int round = 0; round < 3; round++) begin
+      ack(7, 900, 0, '0, NACK_RNR, 24'd900);
+      while (m_refused_due(7) != '0) @(posedge clk);
+      quiet(12);
+    end
+    if (m_retries[7] != 0) fail("repeated refusals counted as retries");
+    ack(7, 902, 1);
+    checkpoint("repeated refusal");
+    close_qp(7);
+    timing_check = 0;
+  endtask
+
+  // an acknowledged Read keeps the timer armed until it retires
+  task automatic test_read_wait();
+    longint start;
+    longint total;
+    timing_check = 1;
+    open_qp(4, 24'd70, 4);
+    send(4, 70, 0, OP_READ_REQ, 0);
+    send_message(4, 2);
+    ack(4, 73, 2);
+    if (m_reads[4] != 1) fail("model does not count the acknowledged Read");
+    // two ACK_REQs, then an answer resets the count
+    while (m_retries[4] < 2) @(posedge clk);
+    ack(4, 73, 2);
+    if (m_retries[4] != 0) fail("answer did not reset the model's retry count");
+    // the Read retires: the timer stops, and a stale retirement is ignored
+    retire(4, OP_READ_REQ, int'(m_gen[4]) + 1);
+    retire(4, OP_WRITE);
+    retire(4);
+    if (m_armed[4]) fail("timer still armed in the model after the Read retired");
+    idle(40 * US);
+    checkpoint("Read wait ends at retirement");
+
+    // a responder that never answers: seven ACK_REQs, then ERROR
+    send(4, 73, 2, OP_READ_REQ, 0);
+    ack(4, 74, 2);
+    start = cycle;
+    while (m_state[4] == QPS_RTS) @(posedge clk);
+    total = 0;
+    for (int k = 0; k < 8; k++) total += longint'((4 << k) > 1000 ? 1000 : (4 << k));
+    if (cycle - start < (total - 8) * US || cycle - start > total * US + 8 * SLACK) begin
+      fail($sformatf("Read wait reached ERROR after %0d cycles, %0d us expected", cycle - start,
+                     total));
+    end
+    checkpoint("Read wait to the retry limit");
+    close_qp(4);
+    timing_check = 0;
+  endtask
+
+  // credit wait without an answer reaches the retry limit too
+  task automatic test_credit_limit();
+    timing_check = 1;
+    open_qp(10, 24'd500, 4);
+    for (int m = 0; m < 8; m++) send_message(10, 1);
+    ack(10, 508, 0);
+    while (m_state[10] == QPS_RTS) @(posedge clk);
+    begin
+      tx_pkt_t mine[$];
+      mine = exp_ctl.find(x) with (x.th.dqpn == m_rqpn[10]);
+      if (mine.size() != 7) fail($sformatf("%0d ACK_REQs before ERROR, 7 expected", mine.size()));
+    end
+    checkpoint("credit wait to the retry limit");
+    close_qp(10);
+    timing_check = 0;
+  endtask
+
+  // an ACK that declares the lowest PSN lost, offered around its expiry
+  int race_offers;  // expiry and ACK of one QP offered in one cycle
+  bit race_offer_now;
+
+  always @(posedge clk) begin
+    race_offer_now <= 1'b0;
+    if (rst_n && dut.u_win.exp_valid && dut.u_win.ack_valid &&
+        dut.u_win.exp_data.qpn == dut.u_win.ack_data.qpn) begin
+      race_offers <= race_offers + 1;
+      race_offer_now <= 1'b1;
+    end
+  end
+
+  task automatic test_race_sweep();
+    logic [255:0] s;
+    logic [23:0] base;
+    int by_timeout;
+    int by_loss;
+    int offers_before;
+    int timeouts_before;
+    int nacks_before;
+    rtq_item_t seen[$];
+    race_offers = 0;
+    by_timeout = 0;
+    by_loss = 0;
+    for (int phase = -14; phase <= 14; phase++) begin
+      base = 24'(3000 + (phase + 14) * 16);
+      open_qp(11, base, 4, 3);
+      send_message(11, 6);
+      model_off = 1;
+      s = '0;
+      for (int i = 1; i < 6; i++) s[i] = 1;
+      offers_before = race_offers;
+      timeouts_before = obs_cnt[CNT_TIMEOUTS];
+      nacks_before = obs_cnt[CNT_RETX_NACK];
+      while (cycle < m_arm_cycle[11] + longint'(4 * US + phase)) @(posedge clk);
+      ack(11, base, 0, s, NACK_GAP, base);
+      idle(12);
+      // the QP goes before a second expiry can fall due
+      model_off = 0;
+      close_qp(11);
+      quiet(20);
+      seen = obs_rtq.find(x) with (x.qpn == 12'd11 && x.psn == base);
+      if (seen.size() != 1) begin
+        fail($sformatf("phase %0d: PSN %06h resent %0d times", phase, base, seen.size()));
+      end else if (seen[0].timeout) begin
+        by_timeout++;
+        if (obs_cnt[CNT_TIMEOUTS] - timeouts_before != 1 || obs_cnt[CNT_RETX_NACK] != nacks_before) begin
+          fail($sformatf("phase %0d: timeout resend with wrong counts", phase));
+        end
+      end else begin
+        by_loss++;
+        if (obs_cnt[CNT_TIMEOUTS] != timeouts_before || obs_cnt[CNT_RETX_NACK] - nacks_before != 1) begin
+          fail($sformatf("phase %0d: loss resend with wrong counts", phase));
+        end
+        if (race_offers != offers_before) fail($sformatf("phase %0d: ACK taken before a same-cycle expiry", phase));
+      end
+      for (int i = 0; i < 64; i++) exp_cnt[i] = obs_cnt[i];
+      clear_results();
+    end
+    $display("%0t: race sweep, %0d by timeout, %0d by loss, %0d same-cycle offers", $time, by_timeout,
+             by_loss, race_offers);
+    if (by_timeout == 0 || by_loss == 0 || race_offers == 0) begin
+      fail("race sweep missed an order");
+    end
+  endtask
+
+  // one QP at one packet every 8 cycles with an ACK for every packet
+  task automatic test_rate();
+    int sent_wait_max;
+    int ack_depth_max;
+    bit done;
+    open_qp(13, 24'h10, 1000, 3);
+    sent_wait_max = 0;
+    ack_depth_max = 0;
+    done = 0;
+    fork
+      begin
+        for (int i = 0; i < 800; i++) begin
+          longint start;
+          sent_t t;
+          while (cycle % 8 != 0) @(posedge clk);
+          t = '0;
+          t.qpn = 12'd13;
+          t.gen = m_gen[13];
+          t.psn = m_next[13];
+          t.msn = m_top[13];
+          t.opcode = OP_WRITE;
+          t.last = 1'b1;
+          start = cycle;
+          @(negedge clk);
+          sent.valid = 1'b1;
+          sent.data  = t;
+          #1;
+          while (!sent.ready) begin
+            @(negedge clk);
+            #1;
+          end
+          @(posedge clk);
+          m_sent(t);
+          if (int'(cycle - start) > sent_wait_max) sent_wait_max = int'(cycle - start);
+          @(negedge clk);
+          sent.valid = 1'b0;
+          // ACK the packet four cycles later, crediting every message
+          while (cycle % 8 != 4) @(posedge clk);
+          ack(13, m_next[13], m_top[13]);
+        end
+        done = 1;
+      end
+      begin
+        while (!done) begin
+          @(posedge clk);
+          if (int'(dut.ack_count) > ack_depth_max) ack_depth_max = int'(dut.ack_count);
+        end
+      end
+    join
+    $display("%0t: rate test, sent wait at most %0d cycles, ACK queue at most %0d", $time,
+             sent_wait_max, ack_depth_max);
+    if (sent_wait_max > 3) fail($sformatf("sent packet waited %0d cycles", sent_wait_max));
+    if (ack_depth_max > 2) fail($sformatf("ACK queue grew to %0d", ack_depth_max));
+    checkpoint("one QP at the specified rate");
+    close_qp(13);
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -1311,10 +1625,14 @@ module tb_retx;
     cmd.cmd = '0;
     sent.valid = 1'b0;
     sent.data = '0;
+    tx_retire.valid = 1'b0;
+    tx_retire.ready = 1'b0;
+    tx_retire.data = '0;
     verdict.valid = 1'b0;
     verdict.data = '0;
     bp = 0;
     timing_check = 0;
+    model_off = 0;
     for (int i = 0; i < 64; i++) begin
       exp_cnt[i] = 0;
       obs_cnt[i] = 0;
@@ -1331,6 +1649,12 @@ module tb_retx;
     test_credit();
     test_race();
     test_nacks();
+    test_refused();
+    test_refused_again();
+    test_read_wait();
+    test_credit_limit();
+    test_race_sweep();
+    test_rate();
     test_burst();
     test_loop();
     test_reset();
