@@ -445,6 +445,8 @@ module jsl_retx_win
   logic        [OFFSET_W-1:0] top_sacked;
   logic                       top_live;
   logic        [OFFSET_W-1:0] lost_high;
+  logic        [     WIN-1:0] lost_range;
+  logic                       lost_any;  // the loss decision finds a PSN to resend
   logic        [         7:0] gap;
   logic                       keep_board;
   logic                       progress;
@@ -489,6 +491,9 @@ module jsl_retx_win
   assign top_sacked = !board_top_live ? p.sack_top : (!p.sack_ok || board_top_new >= p.sack_top) ?
       board_top_new : p.sack_top;
   assign lost_high = top_sacked - gap;
+  assign lost_range = ({WIN{1'b1}} << p.cursor_off[OFFSET_W-1:0]) &
+      ({WIN{1'b1}} >> (OFFSET_W'(WIN - 1) - lost_high));
+  assign lost_any = (lost_range & ~(merged | refused | pend_bit)) != '0;
 
   always_comb begin
     nw              = w;
@@ -704,7 +709,7 @@ module jsl_retx_win
 
               if (merged != '0 && top_sacked >= gap &&
                   p.cursor_off <= {1'b0, lost_high}) begin
-                resend_push = 1'b1;
+                resend_push = lost_any;
                 resend_data = '{
                     qpn: s2_op.qpn,
                     gen: w.gen,

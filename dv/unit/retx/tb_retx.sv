@@ -1421,10 +1421,13 @@ module tb_retx;
   // a refused PSN at the cumulative point, refused again on its resend
   task automatic test_refused_again();
     timing_check = 1;
-    open_qp(7, 24'd900, 6, 3);
+    // with a gap of 1 the SACK of 901 makes 900 a hole, but a refused one,
+    // so the loss decision resends nothing and leaves the timer alone
+    open_qp(7, 24'd900, 6, 1);
     send_message(7, 2);
     for (int round = 0; round < 3; round++) begin
-      ack(7, 900, 0, '0, NACK_RNR, 24'd900);
+      idle(2 * US);
+      ack(7, 900, 0, 256'h2, NACK_RNR, 24'd900);
       while (m_refused_due(7) != '0) @(posedge clk);
       quiet(12);
     end
