@@ -7,4 +7,6 @@ SIM2_INIT := --two-state=random:{seed} --two-state-module {module}
 ELAB_TOP  ?= jsl_top
 ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl_top.f
 
+SYNTH_RUN  = tools/synth.sh $(OUT)/synth
+
 TOOLS_REQUIRED := poppy gatesyn
