@@ -16,7 +16,7 @@ module jsl_fifo #(
     output logic [CW-1:0] count
 );
 
-  T mem[DEPTH];
+  T entry[DEPTH];
   logic [AW-1:0] wr_ptr;
   logic [AW-1:0] rd_ptr;
   logic push;
@@ -24,7 +24,6 @@ module jsl_fifo #(
 
   assign push_ready = (count != CW'(DEPTH));
   assign pop_valid = (count != '0);
-  assign pop_data = mem[rd_ptr];
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
 
@@ -50,9 +49,24 @@ module jsl_fifo #(
   end
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem[wr_ptr] <= push_data;
+  // One register per entry, so wide FIFOs stay flops and not a memory.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (push && (wr_ptr == AW'(i))) begin
+        entry[i] <= push_data;
+      end
+    end
+  end
+
+  // READ SELECT
+  // The pointer is compared with each entry in turn, because at a depth that is not a power of two
+  // an index into the array could reach past its end.
+  always_comb begin
+    pop_data = entry[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      if (rd_ptr == AW'(i)) begin
+        pop_data = entry[i];
+      end
     end
   end
 

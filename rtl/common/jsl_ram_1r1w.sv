@@ -13,16 +13,134 @@ module jsl_ram_1r1w #(
     input  logic [WIDTH-1:0] wdata
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Arrays above this size are built from register-file macros when JSL_RAM_MACROS is defined.
+`ifdef JSL_RAM_MACROS
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+`else
+  localparam bit MACROS = 1'b0;
+`endif
 
-  // A read of the address written in the same cycle returns the old word.
-  always_ff @(posedge clk) begin
-    if (re) begin
-      rdata <= mem[raddr];
+  // A read of the address written in the same cycle returns the old word, in both forms.
+  if (MACROS) begin : g_macro
+
+    // TILE GEOMETRY
+    localparam int TILE_DEPTH = (DEPTH > 64) ? 128 : (DEPTH > 32) ? 64 : 32;
+    localparam int TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+    localparam int TAW = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int RW = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PW = COLS * TILE_WIDTH;
+
+    logic [TAW-1:0] tile_raddr;
+    logic [TAW-1:0] tile_waddr;
+    logic [ RW-1:0] read_row;
+    logic [ RW-1:0] write_row;
+    logic [ RW-1:0] read_row_q;
+    logic [ PW-1:0] wdata_pad;
+    logic [ PW-1:0] row_rdata  [ROWS];
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ PW-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ADDRESS SPLIT
+    if (AW > TAW) begin : g_rows
+      assign tile_raddr = raddr[TAW-1:0];
+      assign tile_waddr = waddr[TAW-1:0];
+      assign read_row   = RW'(raddr[AW-1:TAW]);
+      assign write_row  = RW'(waddr[AW-1:TAW]);
+    end else begin : g_one_row
+      assign tile_raddr = TAW'(raddr);
+      assign tile_waddr = TAW'(waddr);
+      assign read_row   = '0;
+      assign write_row  = '0;
     end
-    if (we) begin
-      mem[waddr] <= wdata;
+
+    assign wdata_pad = PW'(wdata);
+
+    // TILES
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_re;
+      logic row_we;
+
+      assign row_re = re && (read_row == RW'(row));
+      assign row_we = we && (write_row == RW'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (TILE_DEPTH == 128) begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else if (TILE_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end else begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .ren_in   (row_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH]),
+              .wclk     (clk),
+              .wen_in   (row_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in ({TILE_WIDTH{1'b1}})
+          );
+        end
+      end
     end
+
+    // READ ROW SELECT
+    // Only the addressed row is read, and the others hold their word, so the row of the last
+    // read picks the output and keeps it until the next read.
+    always_ff @(posedge clk) begin
+      if (re) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    always_comb begin
+      rdata_pad = row_rdata[0];
+      for (int row = 1; row < ROWS; row++) begin
+        if (read_row_q == RW'(row)) begin
+          rdata_pad = row_rdata[row];
+        end
+      end
+    end
+
+    assign rdata = rdata_pad[WIDTH-1:0];
+
+  end else begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+
   end
 
 endmodule

@@ -1,0 +1,31 @@
+// Simulation model of the 32-word, 46-bit register-file macro of the ASAP7 platform.
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem[32];
+
+  // The read data holds while ren_in is low. A read and a write of one word on the same edge
+  // read the old word, which the wrapper relies on.
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+  // A mask bit of 1 writes its data bit.
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+endmodule
