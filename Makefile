@@ -11,7 +11,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test elab header formal model mutants check-tools clean
+.PHONY: all ci lint test elab synth header formal model mutants check-tools clean
 
 all: ci
 
@@ -41,6 +41,10 @@ test: check-tools
 elab: check-tools
 	mkdir -p $(OUT)/elab
 	$(ELAB_RUN) 2>&1 | tee $(OUT)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
+
+# SYNTHESIS AND TIMING AT FULL SIZE, outside CI
+synth: check-tools
+	$(SYNTH_RUN)
 
 # ONE-LINE RTL FAULTS OF THE UNITS IN CI
 mutants:
