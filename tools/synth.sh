@@ -40,7 +40,7 @@ done
 cd "$root"
 
 # LINT OF THE MACRO FORM OF THE RAM WRAPPERS
-verilator --lint-only -Wall --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f \
+verilator --lint-only -Wall --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f -f dv/bind/binds.f \
   > "$out/lint.log" 2>&1 || { tail -40 "$out/lint.log" >&2; echo "synth: lint of the macro form failed" >&2; exit 1; }
 
 # SYNTHESIS
@@ -50,6 +50,8 @@ gatesyn --top jsl_top \
   "${lib_args[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc syn/jsl_top.sdc \
+  --sdc syn/jsl_top_synth.sdc \
+  --figures 'pin_trees 16' \
   --same-polarity \
   --threads "$threads" \
   --profile \

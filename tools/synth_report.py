@@ -56,7 +56,9 @@ PATH_LINES = [
 def parse_timing(path):
     summary = {}
     units = {}
+    groups = []
     paths = {}
+    group_paths = []
     current = None
     for number, line in enumerate(open(path), 1):
         text = line.strip()
@@ -69,10 +71,19 @@ def parse_timing(path):
             units[match.group(1)] = {"slack": float(match.group(2)), "failing": int(match.group(3)),
                                      "endpoint": match.group(4)}
             continue
-        match = re.fullmatch(r"path_of_unit: (\w+)", text)
+        match = re.fullmatch(rf"group: (\w+) worst_slack_ps ({NUMBER}) failing (\d+) endpoint (\S+)", text)
+        if match and current is None:
+            groups.append({"unit": match.group(1), "slack": float(match.group(2)),
+                           "failing": int(match.group(3)), "endpoint": match.group(4)})
+            continue
+        match = re.fullmatch(r"path_of_(unit|group): (\w+)", text)
         if match:
-            current = match.group(1)
-            paths[current] = {"cells": [], "arrival": None, "slack": None, "start": None, "end": None}
+            current = {"unit": match.group(2), "cells": [], "arrival": None, "slack": None, "start": None,
+                       "end": None}
+            if match.group(1) == "unit":
+                paths[match.group(2)] = current
+            else:
+                group_paths.append(current)
             continue
         if current is None:
             raise ReportError(f"{path}:{number}: unparsed line: {text}")
@@ -80,7 +91,7 @@ def parse_timing(path):
             continue
         if not any(re.fullmatch(pattern, text) for pattern in PATH_LINES):
             raise ReportError(f"{path}:{number}: unparsed line: {text}")
-        record = paths[current]
+        record = current
         match = re.fullmatch(r"Startpoint: (\S+).*", text)
         if match:
             record["start"] = match.group(1)
@@ -102,10 +113,14 @@ def parse_timing(path):
     if not units:
         raise ReportError(f"{path}: no unit section")
     for unit in units:
-        record = paths.get(unit)
-        if record is None or None in (record["start"], record["end"], record["arrival"], record["slack"]):
-            raise ReportError(f"{path}: incomplete worst path of unit {unit}")
-    return summary, units, paths
+        if unit not in paths:
+            raise ReportError(f"{path}: no worst path of unit {unit}")
+    for record in list(paths.values()) + group_paths:
+        if None in (record["start"], record["end"], record["arrival"], record["slack"]):
+            raise ReportError(f"{path}: incomplete path report in unit {record['unit']}")
+    if sum(group["failing"] for group in groups) != summary["failing_endpoints"]:
+        raise ReportError(f"{path}: failing groups do not add up to the failing endpoints")
+    return summary, units, paths, groups
 
 
 def parse_log(path):
@@ -139,7 +154,7 @@ def main():
     args = parser.parse_args()
     try:
         (cell_count, area), cells = parse_stat(args.stat)
-        summary, units, paths = parse_timing(args.timing)
+        summary, units, paths, groups = parse_timing(args.timing)
         estimate, reads_past_end = parse_log(args.log)
     except (OSError, ReportError) as error:
         print(f"synth_report: {error}", file=sys.stderr)
@@ -170,6 +185,10 @@ def main():
         print(f"{unit:<10} {record['slack']:>9.1f} {record['failing']:>8} {path['arrival']:>8.1f}  "
               f"{path['start']} -> {path['end']}")
         print(f"{'':<39}{len(path['cells'])} cells: {logic_of(path['cells'])}")
+    print()
+    print(f"{len(groups)} failing register groups; the worst ten:")
+    for group in groups[:10]:
+        print(f"{group['unit']:<10} {group['slack']:>9.1f} {group['failing']:>8}  {group['endpoint']}")
     return 0
 
 
