@@ -228,9 +228,44 @@ so every burst goes whole to one manager.
   beats committed ahead of a waiting CQE.
 * Write clients are payload placement and CQE writes. Read clients are WQE
   fetch and payload reads (for sends, retransmissions and read responses).
-* An error response on a payload write completes its message with status
-  ``LOCAL_HOST`` and moves the QP to ERROR. An error response on a read fails
-  the WQE or the read response that it fed.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+A response with ``bresp`` or ``rresp`` other than OKAY (SLVERR or DECERR) is
+an error. Read data of an errored beat is never used, and a burst with an
+error on any beat counts as failed. Every error ends in one of the outcomes
+below. None of them stops the block or the other QPs.
+
+=================== ================================================================
+client              outcome
+=================== ================================================================
+placement write     The message of the burst completes with status ``LOCAL_HOST``
+                    and the QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``).
+                    On the responder, a SEND or WRITE_IMM posts its receive CQE
+                    with ``LOCAL_HOST`` and a plain WRITE posts none. On the
+                    requester (READ_RESP payload), the Read posts its send CQE
+                    with ``LOCAL_HOST``. Later messages of the QP are flushed.
+CQE write           The CQE is lost. ``CQE_ERR`` names the CQ and the entry,
+                    ``IRQ_STATUS[2]`` is set and ``CQE_ERRORS`` counts it. The CQ
+                    and its QPs carry on, and the producer index counts the lost
+                    entry.
+WQE fetch           The QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``). WQEs
+                    fetched before the failed one complete in order as usual or
+                    with FLUSH. The failed WQE and the ones after it post no CQE.
+payload read,       The packet is not sent and the QP moves to ERROR (``QP_ERR``
+requester           status ``LOCAL_HOST``). Every open WQE of the QP, the one
+                    whose payload failed included, completes with FLUSH.
+payload read,       The READ_RESP is not sent and the responder QP moves to ERROR
+responder           (``QP_ERR`` status ``LOCAL_HOST``). The requester's Read gets no
+                    more responses and completes with RETRY after the retry limit
+                    (Responder failure after acknowledgment).
+=================== ================================================================
+
+A placement write error does not reach the peer. Packets already acknowledged
+stay completed there, and the peer's later packets are dropped
+(``QP_STATE``), so the peer QP reaches ERROR through its retry limit unless
+software moves it first.
 
 Host memory formats
 -------------------
@@ -349,9 +384,10 @@ address      name           access fields and reset
 0x0044       RX_RESERVE     RW     [9:0] counter chunks kept for receive, reset 128
 0x0048       STRIKE_LIMIT   RW     [3:0] strikes that exclude a path, reset 4
 0x004C       PROBE_US       RW     [15:0] probe interval in microseconds, reset 100
-0x0050       IRQ_STATUS     W1C    [0] CQ event, [1] QP error, reset 0
-0x0054       IRQ_ENABLE     RW     [1:0] enables for IRQ_STATUS, reset 0
+0x0050       IRQ_STATUS     W1C    [0] CQ event, [1] QP error, [2] CQE write error, reset 0
+0x0054       IRQ_ENABLE     RW     [2:0] enables for IRQ_STATUS, reset 0
 0x0058       QP_ERR         RC     [11:0] QPN, [23:16] status, [31] valid, reset 0
+0x005C       CQE_ERR        RC     [7:0] CQ, [23:8] CQE index, [31] valid, reset 0
 0x0100+4*n   CMD_ARGn       RW     command argument n (0 to 31), reset 0
 0x0180       CMD            WO     [3:0] op, [29:16] QPN or table index
 0x0184       CMD_STATUS     RO     [0] busy, [7:4] result, [15:8] generation, reset 0
@@ -372,6 +408,8 @@ Notes on single registers:
 * ``QP_ERR`` holds the last QP moved to ERROR by the hardware. A read clears
   the valid bit (RC) and leaves the other fields. A new record in the cycle of
   the clearing read wins.
+* ``CQE_ERR`` holds the last CQE write answered with an error, as the CQ and
+  the index ``n`` of the lost entry. It clears like ``QP_ERR``.
 * ``QP_INFO`` is loaded from the QP table in the cycle after the
   ``QP_QUERY`` write, so the next APB access reads it. A QPN beyond the table
   reads state NONE and generation 0. It shows the state that the command
@@ -397,9 +435,11 @@ id name           counts
 53 TX_PKTS        packets sent
 54 QP_ERRORS      QPs moved to ERROR by the hardware
 55 CQ_FULL        retirements held by a full CQ
+56 CQE_ERRORS     CQE writes answered with an error
+57 CHUNK_WAITS    QP directions queued for a counter chunk
 == ============== ====================================================
 
-Ids 0, 36 to 47 and 56 to 63 have no source and read 0 unless a unit sends
+Ids 0, 36 to 47 and 58 to 63 have no source and read 0 unless a unit sends
 them. Several events on one counter in one cycle are all counted.
 
 Commands
@@ -555,9 +595,11 @@ reported, and only then does ``busy`` clear.
   jobs are abandoned, and pool chunks, bitmaps and records return to their
   pools. Packets to the QP are dropped from then on (``QP_STATE`` or
   ``GEN``).
-* MR_WRITE, QP_DESTROY and QP_ERROR are reported done only after every
-  placement write accepted before them has its write response, so no write
-  under an old key or to a destroyed QP is outstanding when ``busy`` clears.
+* MR_WRITE, QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR are reported done
+  only after every placement write accepted before them has its write
+  response, so no write under an old key or to a destroyed QP is outstanding
+  when ``busy`` clears. The flush CQEs wait in the same way (QP lifecycle and
+  flush).
 * MR_WRITE passes through the receive pipeline as an operation, so packets
   ahead of it are checked against the old entry and packets behind it
   against the new one.
@@ -569,12 +611,21 @@ Hardware errors
 
 A unit that moves a QP to ERROR (fatal NACK sent or received, retry limit,
 host write error, read failure) sends an error event with the QP, its
-generation and a status. The engine queues these events, up to 16 per
-source, and runs each as a QP_ERROR command when the QP's generation still
-matches and its state is neither ERROR nor NONE. Other events are discarded.
-A run records ``QP_ERR``, counts ``QP_ERRORS`` and sets ``IRQ_STATUS[1]``
-once it is done. Software commands and hardware errors take turns when both
-wait.
+generation and a status. The engine runs each event as a QP_ERROR command
+when the QP's generation still matches and its state is neither ERROR nor
+NONE. Other events are discarded. A run records ``QP_ERR``, counts
+``QP_ERRORS`` and sets ``IRQ_STATUS[1]`` once it is done. Software commands
+and hardware errors take turns when both wait.
+
+No event is lost, whatever the number. Each of the four sources (context
+pipeline, completion tracker, scheduler, retransmission tracker) can deliver
+one event per cycle, and the engine keeps one waiting entry per QP and
+source, in arrival order. An event for a QP that already waits from the same
+source replaces the waiting one (generation and status) and keeps its place.
+A peer that fails with every QP open therefore moves all of them to ERROR,
+and ``QP_ERRORS`` rises by exactly the number of QPs in RTR or RTS with that
+peer once their flushes are done. Events from different sources wait in
+separate queues served in turn, so their order across sources is free.
 
 Doorbells
 ---------
@@ -603,7 +654,8 @@ Interrupts
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. Bit 0 is set
 when a CQE is written to a CQ whose ``irq_en`` is set and which was armed by
 a ``CQ_DB`` write with bit 31 set. That CQE disarms the CQ. Bit 1 is set when
-a hardware error has been run. Writing 1 to a bit clears it, and a new event
+a hardware error has been run. Bit 2 is set when a CQE write is answered with
+an error (see Error responses). Writing 1 to a bit clears it, and a new event
 in the same cycle wins.
 
 Rate hook
@@ -884,6 +936,42 @@ Completion rules
   direction, until the consumer index moves. Each held retirement counts
   ``CQ_FULL`` once. Nothing is dropped.
 
+Counter chunks
+~~~~~~~~~~~~~~
+
+Each QP direction needs one chunk of 8 counters from a pool of 512 while it
+has open messages. The chunk is taken by the first message that opens an
+empty window and returned when the window empties again. A send allocation
+never takes the free count down to ``RX_RESERVE`` or below, so that many
+chunks are always left for receive windows.
+
+When a QP direction needs a chunk and none can be given, it is refused and
+joins the waiter queue of its direction, once, however often it is refused
+while it waits. A refused receive message drops its packet with cause
+``MSG_WINDOW`` (NACK RESOURCE), and the peer resends it at its next timeout.
+A refused send message is held by the scheduler. Each join counts
+``CHUNK_WAITS``.
+
+While either waiter queue is not empty, the pool is short and holders give
+their chunks back:
+
+* A QP that holds a send chunk starts no new send message. Messages already
+  started run to completion.
+* A QP that holds a receive chunk keeps advertising the MSN credit it had
+  when the shortage began, so the peer starts no message beyond the current
+  window. A QP without a receive chunk advertises its true credit.
+* Every chunk freed while a queue waits goes to the head of a queue, the
+  receive queue first. A send waiter is served only while the free count
+  is above ``RX_RESERVE``. The chunk is held for that QP direction and
+  taken by its next message. A grant not taken within 2 ms is withdrawn, the
+  QP leaves the queue and rejoins at the tail when it is refused again.
+
+A test can observe that no QP direction is refused for ever: a refused QP
+whose peer keeps resending gets its chunk once the chunks freed after its
+join reach it, which takes at most one window lifetime of the holders ahead
+of it. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
+``CHUNK_WAITS`` (joins), and they are never counted as retries.
+
 QP lifecycle and flush
 ----------------------
 
@@ -895,6 +983,15 @@ Because each of those commands bumps the generation, packets and write
 responses of the old incarnation are recognised and ignored. A QP recreated
 under the same number while old packets are in the fabric drops them with
 cause ``GEN``.
+
+A flush posts its CQEs only after placement of the QP has settled. Every FLUSH
+CQE of the QP, and the CQE of every Read that was open when the flush began
+(status ``LOCAL_HOST``, ``LOCAL_PROT``, RETRY or FLUSH), is written after the
+write response of every placement write of a packet that the receive pipeline
+accepted before the flushing command passed it. Packets behind the command are
+dropped. So, at the AW handshake of such a CQE, no placement write carrying
+payload of that QP is outstanding on either host port. A CQE with status OK
+that retires before the flush is not held.
 
 Reset behaviour
 ---------------
@@ -909,6 +1006,23 @@ is done. The APB port answers from the first cycle after reset, so registers
 can be read and written during the sweep. A command, a doorbell or a packet in
 flight at reset is lost, and the host memory models must drop any response to
 a request issued before it.
+
+In the first cycle after ``rst_n`` rises, an APB access is answered with
+``pready`` high and no wait state, and a write to an RW register takes effect
+as in any later cycle. A ``CMD`` write then gets result 2 because the sweep is
+busy. A MAC beat offered in that cycle is not taken, because ``rx_tready``
+stays low until the sweeps are done, and it is taken once ``rx_tready`` rises
+(the MAC holds it).
+
+One instance can be reset while its peer runs. Every QP of the reset instance
+is NONE after its sweep, so the peer's packets are dropped there
+(``QP_STATE``) without a reply. Each peer QP with work outstanding therefore
+times out, reaches its retry limit and moves to ERROR: open WQEs complete with
+RETRY and then FLUSH, and ``QP_ERRORS`` counts every such QP. A peer QP
+without outstanding work stays in RTS until software moves it. Traffic
+continues only after software recreates the QP on the reset instance and
+moves the peer QP to ERROR, RESET, RTR and RTS again with the new generations
+and PSNs exchanged out of band.
 
 Ordering
 --------
@@ -950,11 +1064,6 @@ Limitations
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.
-* The hardware error queues hold 16 events per source. A source that moves
-  more QPs to ERROR in a burst than the engine can run in that time overflows
-  its queue. An assertion flags it in simulation and the silicon would lose
-  the excess events, so those QPs stay in ERROR in their own unit without a
-  ``QP_ERR`` record.
 * The requester rule for a Read whose responder fails after acknowledging it
   is not built yet. Until it is, such a Read stays open and holds every later
   send completion of its QP until software moves the QP to ERROR or destroys
