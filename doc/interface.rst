@@ -242,10 +242,13 @@ client              outcome
 =================== ================================================================
 placement write     The message of the burst completes with status ``LOCAL_HOST``
                     and the QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``).
-                    On the responder, a SEND or WRITE_IMM posts its receive CQE
-                    with ``LOCAL_HOST`` and a plain WRITE posts none. On the
-                    requester (READ_RESP payload), the Read posts its send CQE
-                    with ``LOCAL_HOST``. Later messages of the QP are flushed.
+                    On the requester (READ_RESP payload), the Read posts its send
+                    CQE with ``LOCAL_HOST`` when the QP is flushed, and later
+                    WQEs post FLUSH. On the responder, a SEND or WRITE_IMM that
+                    reaches the head of the receive window before the flush posts
+                    its receive CQE with ``LOCAL_HOST``. Otherwise it is abandoned
+                    with the other open receive messages, and a plain WRITE never
+                    posts one.
 CQE write           The CQE is lost. ``CQE_ERR`` names the CQ and the entry,
                     ``IRQ_STATUS[2]`` is set and ``CQE_ERRORS`` counts it. The CQ
                     and its QPs carry on, and the producer index counts the lost
@@ -387,7 +390,7 @@ address      name           access fields and reset
 0x0050       IRQ_STATUS     W1C    [0] CQ event, [1] QP error, [2] CQE write error, reset 0
 0x0054       IRQ_ENABLE     RW     [2:0] enables for IRQ_STATUS, reset 0
 0x0058       QP_ERR         RC     [11:0] QPN, [23:16] status, [31] valid, reset 0
-0x005C       CQE_ERR        RC     [7:0] CQ, [23:8] CQE index, [31] valid, reset 0
+0x005C       CQE_ERR        RC     [7:0] CQ, [23:8] ring slot, [31] valid, reset 0
 0x0100+4*n   CMD_ARGn       RW     command argument n (0 to 31), reset 0
 0x0180       CMD            WO     [3:0] op, [29:16] QPN or table index
 0x0184       CMD_STATUS     RO     [0] busy, [7:4] result, [15:8] generation, reset 0
@@ -409,7 +412,9 @@ Notes on single registers:
   the valid bit (RC) and leaves the other fields. A new record in the cycle of
   the clearing read wins.
 * ``CQE_ERR`` holds the last CQE write answered with an error, as the CQ and
-  the index ``n`` of the lost entry. It clears like ``QP_ERR``.
+  the ring slot (``n mod 2^log2``) of the lost entry. When both host ports
+  report one in the same cycle, it holds the one of ``m1_``. It clears like
+  ``QP_ERR``.
 * ``QP_INFO`` is loaded from the QP table in the cycle after the
   ``QP_QUERY`` write, so the next APB access reads it. A QPN beyond the table
   reads state NONE and generation 0. It shows the state that the command
@@ -986,12 +991,18 @@ cause ``GEN``.
 
 A flush posts its CQEs only after placement of the QP has settled. Every FLUSH
 CQE of the QP, and the CQE of every Read that was open when the flush began
-(status ``LOCAL_HOST``, ``LOCAL_PROT``, RETRY or FLUSH), is written after the
-write response of every placement write of a packet that the receive pipeline
-accepted before the flushing command passed it. Packets behind the command are
-dropped. So, at the AW handshake of such a CQE, no placement write carrying
-payload of that QP is outstanding on either host port. A CQE with status OK
-that retires before the flush is not held.
+(status ``LOCAL_HOST``, ``LOCAL_PROT``, RETRY, a remote status or FLUSH), is
+written after the write response of every placement write of a packet that the
+receive pipeline accepted before the flushing command passed it. Packets behind
+the command are dropped. So, at the AW handshake of such a CQE, no placement
+write carrying payload of that QP is outstanding on either host port.
+
+A Read that fails at the requester (``LOCAL_HOST`` or ``LOCAL_PROT``) is held
+with every later WQE of its QP until that flush, and then posts its own status.
+A Read that is open at the flush posts the status it has (RETRY or a remote
+status from a fatal NACK), or FLUSH when it has none. CQEs that retire before
+the flush with status OK, and send CQEs of Writes and Sends completed by a
+fatal NACK, are not held.
 
 Reset behaviour
 ---------------

@@ -54,6 +54,7 @@ rtl/tx_build/jsl_tx_build_hdr.sv
 rtl/tx_build/jsl_tx_build_beatq.sv
 rtl/tx_build/jsl_tx_build_asm.sv
 rtl/tx_build/jsl_tx_build.sv
+rtl/csr/jsl_csr_err.sv
 rtl/csr/jsl_csr_cmd.sv
 rtl/csr/jsl_csr_db.sv
 rtl/csr/jsl_csr_cnt.sv

@@ -1,4 +1,6 @@
-bind jsl_csr jsl_csr_chk u_chk (
+bind jsl_csr jsl_csr_chk #(
+    .QPS(QPS)
+) u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .psel        (psel),
@@ -14,6 +16,5 @@ bind jsl_csr jsl_csr_chk u_chk (
     .port_done   (port_done),
     .port_waiting(port_waiting),
     .port_cmd    (port_cmd),
-    .err_valid   (err_valid),
-    .err_room    (err_room)
+    .err_count   (err_count)
 );

@@ -14,6 +14,7 @@ module jsl_cmpl
     input cfg_t                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit      cmd,
+    input logic                place_done,                 // placement finished the command
           jsl_bcast_if.dst     verdict,                    // verdict_t
           jsl_stream_if.dst    bytes,                      // bytes_t
           jsl_stream_if.dst    msgack,                     // msgack_t
@@ -28,6 +29,8 @@ module jsl_cmpl
           jsl_stream_if.dst    cq_db,                      // cq_db_t
           jsl_event_if.src     cq_irq,                     // logic [CQ_W-1:0]
           jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
+          jsl_event_if.src     cqe_err      [HOST_PORTS],  // cqe_err_t
+          jsl_event_if.src     cnt,                        // cnt_id_t
           jsl_event_if.src     qp_err                      // qp_err_t
 );
 
@@ -198,6 +201,7 @@ module jsl_cmpl
   logic refuse_void;
   logic refuse_done;
   logic [5:0] refuse_pending;
+  logic place_settled;
 
   // REFUSED READ_RESPONSES AHEAD OF A FLUSH
   // The verdict of a refused READ_RESP arrives before the QP_ERROR command that
@@ -208,6 +212,19 @@ module jsl_cmpl
       refuse_pending <= '0;
     end else begin
       refuse_pending <= refuse_pending + 6'(refuse_in) - 6'(refuse_void) - 6'(refuse_done);
+    end
+  end
+
+  // PLACEMENT SETTLED
+  // A flushing command is reported done by placement only once every write of a packet
+  // ahead of it has its response, so the flush CQEs wait for that report.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place_settled <= 1'b0;
+    end else if (cmd.valid && cmd.ready) begin
+      place_settled <= 1'b0;
+    end else if (place_done) begin
+      place_settled <= 1'b1;
     end
   end
 
@@ -281,7 +298,7 @@ module jsl_cmpl
           end
         end
         C_ORDER: begin
-          if (!cmd_flush || (refuse_pending == '0)) begin
+          if (!cmd_flush || ((refuse_pending == '0) && place_settled)) begin
             cmd_state <= C_EVENTS;
           end
         end
@@ -472,14 +489,37 @@ module jsl_cmpl
       .w_popped       (w_popped)
   );
 
+  // EVENT COUNTS
+  assign cnt.valid = 1'b0;
+  assign cnt.data  = cnt_id_t'(CNT_CHUNK_WAITS);
+
   // HOST PORTS
   for (genvar p = 0; p < HOST_PORTS; p++) begin : g_port
+    logic b_err;
+    cqe_err_t b_where;
+
     assign cqe_wr[p].aw_valid = aw_valid[p];
     assign cqe_wr[p].aw       = aw_data;
     assign aw_ready[p]        = cqe_wr[p].aw_ready;
     assign cqe_wr[p].w_valid  = w_valid[p];
     assign cqe_wr[p].w        = w_data[p];
     assign w_ready[p]         = cqe_wr[p].w_ready;
+
+    // CQE write errors
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        b_err <= 1'b0;
+      end else begin
+        b_err <= cqe_wr[p].b_valid && cqe_wr[p].b.err;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      b_where <= cqe_err_t'(cqe_wr[p].b.user[$bits(cqe_err_t)-1:0]);
+    end
+
+    assign cqe_err[p].valid = b_err;
+    assign cqe_err[p].data  = b_where;
   end
 
 endmodule

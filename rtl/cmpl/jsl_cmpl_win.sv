@@ -277,6 +277,7 @@ module jsl_cmpl_win
   logic retire;
   logic blocked;
   status_e head_status;
+  logic head_failed;
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
   assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
@@ -334,12 +335,6 @@ module jsl_cmpl_win
             ev_applied.status[s1_ev.slot] = 3'(s1_ev.status);
           end
         end
-        // A failed Read has already moved the QP to ERROR, so the flush
-        // starts here and no later message can retire as OK first.
-        if (gen_ok && cur.open[s1_ev.slot] && s1_ev.err && (s1_ev.dir == DIR_SEND) &&
-            (cur.state == WS_LIVE)) begin
-          ev_applied.state = WS_FLUSH;
-        end
       end
       WEV_ACK: begin
         if (gen_ok && cur.open[s1_ev.slot]) begin
@@ -360,8 +355,14 @@ module jsl_cmpl_win
   assign head_slot = ev_applied.head[2:0];
   assign head_done = ev_applied.open[head_slot] && ev_applied.ack[head_slot] &&
       ev_applied.data[head_slot];
-  assign can_retire = ((ev_applied.state == WS_LIVE) || (ev_applied.state == WS_FLUSH)) &&
-      ev_applied.open[head_slot] && (head_done || (ev_applied.state == WS_FLUSH));
+  // A Read that failed here (write error or refused response) has moved its QP to ERROR,
+  // so it waits for the flush with every later message, and its CQE follows the placement
+  // writes that the flush waits for.
+  assign head_failed = (s1_ev.dir == DIR_SEND) &&
+      ((ev_applied.status[head_slot] == 3'(ST_LOCAL_HOST)) ||
+       (ev_applied.status[head_slot] == 3'(ST_LOCAL_PROT)));
+  assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
+      head_done && !head_failed) || (ev_applied.state == WS_FLUSH));
   assign cq_sel = CQW'(ev_applied.cq);
   assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
   assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
@@ -369,8 +370,8 @@ module jsl_cmpl_win
   assign retire = s1_valid && can_retire && (!need_cqe || cq_room) && event_room;
   assign blocked = s1_valid && can_retire && !retire;
   // A flushed message keeps its own error, and every other one reports FLUSH.
-  assign head_status = (head_done && ((ev_applied.state == WS_LIVE) ||
-      (ev_applied.status[head_slot] != 3'(ST_OK)))) ? status_e'(ev_applied.status[head_slot]) :
+  assign head_status = ((ev_applied.state == WS_LIVE) ||
+      (ev_applied.status[head_slot] != 3'(ST_OK))) ? status_e'(ev_applied.status[head_slot]) :
       ST_FLUSH;
 
   always_comb begin

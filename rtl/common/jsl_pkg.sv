@@ -266,7 +266,8 @@ package jsl_pkg;
   localparam int CNTS_PARSE = 0;
   localparam int CNTS_RETX = 1;
   localparam int CNTS_BUILD = 2;
-  localparam int CNT_SOURCES = 3;
+  localparam int CNTS_CMPL = 3;
+  localparam int CNT_SOURCES = 4;
 
   // GLOBAL CONFIGURATION FROM REGISTERS
   typedef struct packed {
@@ -335,7 +336,9 @@ package jsl_pkg;
     CNT_RX_PKTS      = 6'd52,  // packets accepted
     CNT_TX_PKTS      = 6'd53,  // packets sent
     CNT_QP_ERRORS    = 6'd54,
-    CNT_CQ_FULL      = 6'd55   // retirements held by a full CQ
+    CNT_CQ_FULL      = 6'd55,  // retirements held by a full CQ
+    CNT_CQE_ERRORS   = 6'd56,  // CQE writes answered with an error
+    CNT_CHUNK_WAITS  = 6'd57   // QP directions queued for a counter chunk
   } cnt_extra_e;
 
   localparam int CNT_IDS = 64;
@@ -665,6 +668,11 @@ package jsl_pkg;
     logic [GEN_W-1:0] gen;
     status_e          status;
   } qp_err_t;
+
+  typedef struct packed {
+    logic [CQ_W-1:0] cq;
+    logic [15:0]     index;
+  } cqe_err_t;
 
   /* verilator lint_on UNUSEDPARAM */
 

@@ -24,7 +24,8 @@ module jsl_csr
            jsl_event_if.dst               qp_err [ERR_SOURCES],  // qp_err_t
            jsl_event_if.dst               cnt    [CNT_SOURCES],  // cnt_id_t
            jsl_bcast_if.dst               verdict,               // verdict_t
-           jsl_event_if.dst               cq_irq                 // logic [CQ_W-1:0]
+           jsl_event_if.dst               cq_irq,                // logic [CQ_W-1:0]
+           jsl_event_if.dst               cqe_err[ HOST_PORTS]   // cqe_err_t
 );
 
   // ADDRESSES
@@ -51,6 +52,7 @@ module jsl_csr
   localparam logic [APB_AW-1:0] A_IRQ_STATUS = 16'h0050;
   localparam logic [APB_AW-1:0] A_IRQ_ENABLE = 16'h0054;
   localparam logic [APB_AW-1:0] A_QP_ERR = 16'h0058;
+  localparam logic [APB_AW-1:0] A_CQE_ERR = 16'h005C;
   localparam logic [APB_AW-1:0] A_CMD_ARG0 = 16'h0100;
   localparam logic [APB_AW-1:0] A_CMD = 16'h0180;
   localparam logic [APB_AW-1:0] A_CMD_STATUS = 16'h0184;
@@ -89,7 +91,7 @@ module jsl_csr
     case (addr)
       A_ID, A_VERSION, A_CTRL, A_STATUS, A_UDP_DPORT, A_MAC_LO, A_MAC_HI, A_IP4, A_IP6_0,
       A_IP6_1, A_IP6_2, A_IP6_3, A_IP_TTL, A_STEER_BIT, A_ACK_COUNT, A_ACK_DELAY, A_US_CYCLES,
-      A_RX_RESERVE, A_STRIKE_LIMIT, A_PROBE_US, A_IRQ_STATUS, A_IRQ_ENABLE, A_QP_ERR, A_CMD,
+      A_RX_RESERVE, A_STRIKE_LIMIT, A_PROBE_US, A_IRQ_STATUS, A_IRQ_ENABLE, A_QP_ERR, A_CQE_ERR, A_CMD,
       A_CMD_STATUS, A_SQ_DB, A_RQ_DB, A_CQ_DB, A_QP_QUERY, A_QP_INFO, A_CNT_CLEAR: begin
         mapped = 1'b1;
       end
@@ -195,31 +197,31 @@ module jsl_csr
   end
 
   // COMMAND ENGINE
-  logic                        sweep_done;
-  logic                        busy;
-  logic                        epoch;
-  logic      [            3:0] cmd_result;
-  logic      [      GEN_W-1:0] cmd_gen;
-  qp_state_e                   info_state;
-  logic      [      GEN_W-1:0] info_gen;
-  logic                        old_pending;
-  logic                        rq_req;
-  logic      [      QPN_W-1:0] rq_qpn;
-  logic                        rq_grant;
-  logic      [      GEN_W-1:0] table_gen;
-  logic      [ERR_SOURCES-1:0] err_valid;
-  qp_err_t                     err_data                                   [ERR_SOURCES];
+  logic sweep_done;
+  logic busy;
+  logic epoch;
+  logic [3:0] cmd_result;
+  logic [GEN_W-1:0] cmd_gen;
+  qp_state_e info_state;
+  logic [GEN_W-1:0] info_gen;
+  logic old_pending;
+  logic rq_req;
+  logic [QPN_W-1:0] rq_qpn;
+  logic rq_grant;
+  logic [GEN_W-1:0] table_gen;
+  logic [ERR_SOURCES-1:0] err_valid;
+  qp_err_t err_data[ERR_SOURCES];
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [ERR_SOURCES-1:0] err_room;  // read by the bound checker
-  logic      [  CMD_UNITS-1:0] port_waiting;  // read by the bound checker
+  logic [$clog2(QPS+5)-1:0] err_count[ERR_SOURCES];  // read by the bound checker
+  logic [CMD_UNITS-1:0] port_waiting;  // read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        err_record;
-  logic      [      QPN_W-1:0] err_qpn;
-  status_e                     err_status;
-  logic      [  CMD_UNITS-1:0] port_valid;
-  logic      [  CMD_UNITS-1:0] port_ready;
-  logic      [  CMD_UNITS-1:0] port_done;
-  cmd_t                        port_cmd;
+  logic err_record;
+  logic [QPN_W-1:0] err_qpn;
+  status_e err_status;
+  logic [CMD_UNITS-1:0] port_valid;
+  logic [CMD_UNITS-1:0] port_ready;
+  logic [CMD_UNITS-1:0] port_done;
+  cmd_t port_cmd;
 
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
     assign err_valid[s] = qp_err[s].valid;
@@ -258,7 +260,7 @@ module jsl_csr
       .table_gen     (table_gen),
       .err_valid     (err_valid),
       .err_data      (err_data),
-      .err_room      (err_room),
+      .err_count     (err_count),
       .err_record    (err_record),
       .err_qpn       (err_qpn),
       .err_status    (err_status),
@@ -323,13 +325,16 @@ module jsl_csr
   assign pready = rst_n && !db_wait;
 
   // COUNTERS
-  localparam int EVENTS = CNT_SOURCES + 2;
+  localparam int EVENTS = CNT_SOURCES + 2 + HOST_PORTS;
   localparam int EV_VERDICT = CNT_SOURCES;
   localparam int EV_QP_ERR = CNT_SOURCES + 1;
+  localparam int EV_CQE_ERR = CNT_SOURCES + 2;
 
-  logic    [EVENTS-1:0] ev_valid;
-  cnt_id_t              ev_id    [EVENTS];
-  logic    [      31:0] cnt_data;
+  logic     [    EVENTS-1:0] ev_valid;
+  cnt_id_t                   ev_id      [    EVENTS];
+  logic     [          31:0] cnt_data;
+  logic     [HOST_PORTS-1:0] cqe_err_in;
+  cqe_err_t                  cqe_err_at [HOST_PORTS];
 
   for (genvar s = 0; s < CNT_SOURCES; s++) begin : g_cnt
     assign ev_valid[s] = cnt[s].valid;
@@ -346,6 +351,12 @@ module jsl_csr
   end
   assign ev_valid[EV_QP_ERR] = err_record;
   assign ev_id[EV_QP_ERR] = cnt_id_t'(CNT_QP_ERRORS);
+  for (genvar p = 0; p < HOST_PORTS; p++) begin : g_cqe_err
+    assign ev_valid[EV_CQE_ERR+p] = cqe_err[p].valid;
+    assign ev_id[EV_CQE_ERR+p]    = cnt_id_t'(CNT_CQE_ERRORS);
+    assign cqe_err_in[p]          = cqe_err[p].valid;
+    assign cqe_err_at[p]          = cqe_err[p].data;
+  end
 
   // Every verdict is taken in the cycle it arrives, so hold never rises.
   assign verdict.hold = 1'b0;
@@ -362,12 +373,14 @@ module jsl_csr
       .read_data(cnt_data)
   );
 
-  // INTERRUPT AND QP ERROR RECORD
-  logic    [      1:0] irq_status;
-  logic    [      1:0] irq_enable;
-  logic                qp_err_valid;
-  logic    [QPN_W-1:0] qp_err_qpn;
-  status_e             qp_err_status;
+  // INTERRUPT AND ERROR RECORDS
+  logic     [      2:0] irq_status;
+  logic     [      2:0] irq_enable;
+  logic                 qp_err_valid;
+  logic     [QPN_W-1:0] qp_err_qpn;
+  status_e              qp_err_status;
+  logic                 cqe_err_valid;
+  cqe_err_t             cqe_err_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,12 +389,24 @@ module jsl_csr
       qp_err_valid  <= 1'b0;
       qp_err_qpn    <= '0;
       qp_err_status <= ST_OK;
+      cqe_err_valid <= 1'b0;
+      cqe_err_last  <= '0;
     end else begin
       if (wr && addr == A_IRQ_ENABLE) begin
-        irq_enable <= 2'(merge(32'(irq_enable), pwdata, wmask));
+        irq_enable <= 3'(merge(32'(irq_enable), pwdata, wmask));
       end
-      irq_status <= (irq_status & ~((wr && addr == A_IRQ_STATUS) ? wvalue[1:0] : 2'b00)) |
-          {err_record, cq_irq.valid};
+      irq_status <= (irq_status & ~((wr && addr == A_IRQ_STATUS) ? wvalue[2:0] : 3'b000)) |
+          {|cqe_err_in, err_record, cq_irq.valid};
+      if (rd && addr == A_CQE_ERR) begin
+        cqe_err_valid <= 1'b0;
+      end
+      // port 1 wins a tie
+      for (int p = 0; p < HOST_PORTS; p++) begin
+        if (cqe_err_in[p]) begin
+          cqe_err_valid <= 1'b1;
+          cqe_err_last  <= cqe_err_at[p];
+        end
+      end
       if (rd && addr == A_QP_ERR) begin
         qp_err_valid <= 1'b0;
       end
@@ -422,6 +447,7 @@ module jsl_csr
       A_IRQ_STATUS: read_value = 32'(irq_status);
       A_IRQ_ENABLE: read_value = 32'(irq_enable);
       A_QP_ERR: read_value = {qp_err_valid, 7'd0, qp_err_status, 4'd0, qp_err_qpn};
+      A_CQE_ERR: read_value = {cqe_err_valid, 7'd0, cqe_err_last.index, cqe_err_last.cq};
       A_CMD_STATUS: read_value = {16'd0, cmd_gen, cmd_result, 3'd0, busy};
       A_QP_INFO: read_value = {16'd0, info_gen, 5'd0, info_state};
       default: begin

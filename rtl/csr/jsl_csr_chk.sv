@@ -1,24 +1,25 @@
 // Checker for the APB port, command ports and error queues of jsl_csr.
 module jsl_csr_chk
   import jsl_pkg::*;
-(
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   psel,
-    input logic                   penable,
-    input logic                   pwrite,
-    input logic [     APB_AW-1:0] paddr,
-    input logic [     APB_DW-1:0] pwdata,
-    input logic [            3:0] pstrb,
-    input logic                   pready,
-    input logic                   pslverr,
-    input logic [  CMD_UNITS-1:0] port_valid,
-    input logic [  CMD_UNITS-1:0] port_ready,
-    input logic [  CMD_UNITS-1:0] port_done,
-    input logic [  CMD_UNITS-1:0] port_waiting,
-    input cmd_t                   port_cmd,
-    input logic [ERR_SOURCES-1:0] err_valid,
-    input logic [ERR_SOURCES-1:0] err_room
+#(
+    parameter int QPS = QP_NUM
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pwrite,
+    input logic [       APB_AW-1:0] paddr,
+    input logic [       APB_DW-1:0] pwdata,
+    input logic [              3:0] pstrb,
+    input logic                     pready,
+    input logic                     pslverr,
+    input logic [    CMD_UNITS-1:0] port_valid,
+    input logic [    CMD_UNITS-1:0] port_ready,
+    input logic [    CMD_UNITS-1:0] port_done,
+    input logic [    CMD_UNITS-1:0] port_waiting,
+    input cmd_t                     port_cmd,
+    input logic [$clog2(QPS+5)-1:0] err_count   [ERR_SOURCES]
 );
 
   default clocking cb @(posedge clk);
@@ -56,9 +57,10 @@ module jsl_csr_chk
   end
 
   // ERROR QUEUES
+  // One entry per waiting QP, so the order FIFO never holds more than the QP count.
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
-    a_err_no_overflow :
-    assert property (err_valid[s] |-> err_room[s]);
+    a_err_bounded :
+    assert property (32'(err_count[s]) <= QPS);
   end
 
 endmodule

@@ -2,10 +2,10 @@
 module jsl_csr_cmd
   import jsl_pkg::*;
 #(
-    parameter int QPS = QP_NUM,
-    parameter int ERR_DEPTH = 16,
-    localparam int TW = (QPS > 1) ? $clog2(QPS) : 1,
-    localparam int SW = $clog2(ERR_SOURCES)
+    parameter  int QPS = QP_NUM,
+    localparam int TW  = (QPS > 1) ? $clog2(QPS) : 1,
+    localparam int SW  = $clog2(ERR_SOURCES),
+    localparam int ECW = $clog2(QPS + 5)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -32,7 +32,7 @@ module jsl_csr_cmd
     // hardware errors
     input  logic      [ERR_SOURCES-1:0] err_valid,
     input  qp_err_t                     err_data      [ERR_SOURCES],
-    output logic      [ERR_SOURCES-1:0] err_room,
+    output logic      [        ECW-1:0] err_count     [ERR_SOURCES],
     output logic                        err_record,
     output logic      [      QPN_W-1:0] err_qpn,
     output status_e                     err_status,
@@ -173,25 +173,20 @@ module jsl_csr_cmd
   logic    [ERR_SOURCES-1:0] err_grant;
   logic    [         SW-1:0] err_last;  // last source served
 
-  // The fill level is not needed, only the full flag.
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err
-    jsl_fifo #(
-        .T    (qp_err_t),
-        .DEPTH(ERR_DEPTH)
-    ) u_err_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(err_valid[s]),
-        .push_ready(err_room[s]),
-        .push_data (err_data[s]),
-        .pop_valid (err_head_valid[s]),
-        .pop_ready (err_pop[s]),
-        .pop_data  (err_head[s]),
-        .count     ()
+    jsl_csr_err #(
+        .QPS(QPS)
+    ) u_err (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (err_valid[s]),
+        .in_data  (err_data[s]),
+        .out_valid(err_head_valid[s]),
+        .out_ready(err_pop[s]),
+        .out_data (err_head[s]),
+        .count    (err_count[s])
     );
   end
-  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
     err_grant = '0;

@@ -95,29 +95,60 @@ module jsl_place
   end
 
   // COMMANDS
+  // A QP command leaves one CTX_CMD verdict in the receive pipeline. A draining QP command
+  // closes the epoch at its own verdict rather than when it is taken here, so the writes of
+  // packets still ahead of it in the pipeline are waited for as well.
   logic cmd_wait;
   logic cmd_fire;
+  logic cmd_is_qp;
   logic cmd_drains;
+  logic cmd_drains_qp;
+  logic [1:0] qp_cmds;
+  logic [1:0] qp_verdicts;
+  logic [1:0] qp_verdicts_next;
+  logic verdict_cmd;
+  logic close_pending;
+  logic close_now;
 
   assign cmd.ready = rst_n && prot_ready && !cmd_wait && !cmd.done;
   assign cmd_fire = cmd.valid && cmd.ready;
-  assign cmd_drains = (cmd.cmd.op == CMD_MR_WRITE) || (cmd.cmd.op == CMD_QP_DESTROY) ||
-      (cmd.cmd.op == CMD_QP_ERROR);
+  assign cmd_is_qp = cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR,
+                                         CMD_QP_ERROR};
+  assign cmd_drains_qp = (cmd.cmd.op == CMD_QP_DESTROY) || (cmd.cmd.op == CMD_QP_ERROR) ||
+      ((cmd.cmd.op == CMD_QP_MODIFY) && (cmd.cmd.cfg.state == QPS_ERROR));
+  assign cmd_drains = (cmd.cmd.op == CMD_MR_WRITE) || cmd_drains_qp;
   assign mr_we = cmd_fire && (cmd.cmd.op == CMD_MR_WRITE);
+  assign verdict_cmd = verdict.valid && (verdict.data.kind == CTX_CMD);
+  assign qp_verdicts_next = qp_verdicts + 2'(verdict_cmd);
+  assign close_now = close_pending && (qp_verdicts_next == qp_cmds);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       epoch <= 1'b0;
       cmd_wait <= 1'b0;
       cmd.done <= 1'b0;
+      qp_cmds <= '0;
+      qp_verdicts <= '0;
+      close_pending <= 1'b0;
     end else begin
       cmd.done <= 1'b0;
-      if (cmd_fire && cmd_drains) begin
+      qp_verdicts <= qp_verdicts_next;
+      if (cmd_fire && cmd_is_qp) begin
+        qp_cmds <= qp_cmds + 2'd1;
+      end
+      if (close_now) begin
+        epoch <= !epoch;
+        close_pending <= 1'b0;
+      end
+      if (cmd_fire && cmd_drains_qp) begin
+        close_pending <= 1'b1;
+        cmd_wait <= 1'b1;
+      end else if (cmd_fire && cmd_drains) begin
         epoch <= !epoch;
         cmd_wait <= 1'b1;
       end else if (cmd_fire) begin
         cmd.done <= 1'b1;
-      end else if (cmd_wait && tokens[!epoch] == '0) begin
+      end else if (cmd_wait && !close_pending && tokens[!epoch] == '0) begin
         cmd_wait <= 1'b0;
         cmd.done <= 1'b1;
       end

@@ -149,6 +149,7 @@ module jsl_top
   jsl_stream_if #(.T(retire_t)) tx_retire ();
   jsl_stream_if #(.T(cq_db_t)) cq_db ();
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
+  jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
   jsl_stream_if #(.T(sq_db_t)) sq_db ();
   jsl_lookup_if #(
       .REQ_T(path_req_t),
@@ -320,6 +321,7 @@ module jsl_top
       .rst_n        (rst_n),
       .cfg          (cfg),
       .cmd          (cmd_bus[CMDU_CMPL]),
+      .place_done   (cmd_bus[CMDU_PLACE].done),
       .verdict      (v_cmpl),
       .bytes        (bytes),
       .msgack       (msgack),
@@ -334,6 +336,8 @@ module jsl_top
       .cq_db        (cq_db),
       .cq_irq       (cq_irq),
       .cqe_wr       (cqe_wr),
+      .cqe_err      (cqe_err),
+      .cnt          (cnt[CNTS_CMPL]),
       .qp_err       (qp_err[ERRS_CMPL])
   );
 
@@ -452,7 +456,8 @@ module jsl_top
       .qp_err (qp_err),
       .cnt    (cnt),
       .verdict(v_csr),
-      .cq_irq (cq_irq)
+      .cq_irq (cq_irq),
+      .cqe_err(cqe_err)
   );
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_port

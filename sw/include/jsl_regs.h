@@ -26,6 +26,7 @@
 #define JSL_IRQ_STATUS      0x0050u
 #define JSL_IRQ_ENABLE      0x0054u
 #define JSL_QP_ERR          0x0058u
+#define JSL_CQE_ERR         0x005Cu
 #define JSL_CMD_ARG(n)      (0x0100u + 4u * (n))
 #define JSL_CMD_ARGS        32u
 #define JSL_CMD             0x0180u
@@ -71,12 +72,19 @@
 
 #define JSL_IRQ_CQ                0x1u
 #define JSL_IRQ_QP_ERR            0x2u
+#define JSL_IRQ_CQE_ERR           0x4u
 
 #define JSL_QP_ERR_QPN_SHIFT      0u
 #define JSL_QP_ERR_QPN_MASK       0xFFFu
 #define JSL_QP_ERR_STATUS_SHIFT   16u
 #define JSL_QP_ERR_STATUS_MASK    0xFFu
 #define JSL_QP_ERR_VALID          0x80000000u
+
+#define JSL_CQE_ERR_CQ_SHIFT      0u
+#define JSL_CQE_ERR_CQ_MASK       0xFFu
+#define JSL_CQE_ERR_SLOT_SHIFT    8u
+#define JSL_CQE_ERR_SLOT_MASK     0xFFFFu
+#define JSL_CQE_ERR_VALID         0x80000000u
 
 #define JSL_CMD_OP_SHIFT          0u
 #define JSL_CMD_OP_MASK           0xFu
@@ -288,7 +296,9 @@ enum jsl_cnt_id {
     JSL_CNT_RX_PKTS = 52,
     JSL_CNT_TX_PKTS = 53,
     JSL_CNT_QP_ERRORS = 54,
-    JSL_CNT_CQ_FULL = 55
+    JSL_CNT_CQ_FULL = 55,
+    JSL_CNT_CQE_ERRORS = 56,
+    JSL_CNT_CHUNK_WAITS = 57
 };
 
 /* HOST MEMORY FORMATS, little-endian */

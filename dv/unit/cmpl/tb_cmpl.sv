@@ -46,6 +46,10 @@ module tb_cmpl;
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_axi_wr_if cqe_wr[HOST_PORTS] ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
+  jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
+  jsl_event_if #(.T(cnt_id_t)) cnt ();
+
+  logic place_done;
 
   jsl_cmpl #(
       .CNTS(CNTS),
@@ -56,6 +60,7 @@ module tb_cmpl;
       .rst_n        (rst_n),
       .cfg          (cfg),
       .cmd          (cmd),
+      .place_done   (place_done),
       .verdict      (verdict),
       .bytes        (bytes),
       .msgack       (msgack),
@@ -70,6 +75,8 @@ module tb_cmpl;
       .cq_db        (cq_db),
       .cq_irq       (cq_irq),
       .cqe_wr       (cqe_wr),
+      .cqe_err      (cqe_err),
+      .cnt          (cnt),
       .qp_err       (qp_err)
   );
 
@@ -265,6 +272,32 @@ module tb_cmpl;
     end
   end
 
+  // Placement reports each command done a few cycles after it is taken, or after
+  // place_hold cycles when a test holds writes outstanding.
+  int place_hold;
+  int place_left;
+  bit place_busy;
+  int place_done_time;
+  int watch_qpn;
+
+  always @(posedge clk) begin
+    place_done <= 1'b0;
+    if (!rst_n) begin
+      place_busy = 0;
+    end else if (cmd.valid && cmd.ready) begin
+      place_busy = 1;
+      place_left = (place_hold > 0) ? place_hold : $urandom_range(1, 10);
+    end else if (place_busy) begin
+      if (place_left == 0) begin
+        place_done <= 1'b1;
+        place_done_time = cycle + 1;
+        place_busy = 0;
+      end else begin
+        place_left--;
+      end
+    end
+  end
+
   task automatic run_cmd(cmd_t c);
     int count_then;
     cmd.cmd   <= c;
@@ -450,6 +483,8 @@ module tb_cmpl;
       if (!w.last) fail("CQE W without last");
       if (w.strb != (AXI_SW'(32'hFFFF_FFFF) << (lane * 32))) fail("CQE strobes");
       e = cqe_t'(w.data >> (lane * 256));
+      if (watch_qpn >= 0 && int'(e.qpn) == watch_qpn && place_busy)
+        fail($sformatf("CQE of QP %0d msn %0d written before placement settled", e.qpn, e.msn));
       cq_mem[a.addr] = e;
       dir = !e.flags[CQE_FLAG_RECV];
       k = key_of(dir, int'(e.qpn), int'(e.msn));
@@ -1089,15 +1124,38 @@ module tb_cmpl;
       dq_verdict.push_back(open_verdict(k));
     end
     repeat (200) @(posedge clk);
+    // the Read's data write fails, which holds it and every later message for the flush
+    begin
+      bytes_t b;
+      k = key_of(1, q, base_msn);
+      b = '0;
+      b.cnt_idx = CNT_IDX_W'(msgs[k].cnt_idx);
+      b.qpn = QPN_W'(q);
+      b.gen = GEN_W'(gen[q]);
+      b.bytes = 13'd40;
+      b.err = 1'b1;
+      b.send_side = 1'b1;
+      msgs[k].status = ST_LOCAL_HOST;
+      msgs[k].done = 1;
+      dq_bytes.push_back(b);
+    end
+    repeat (200) @(posedge clk);
     if (head[1][q] != base_msn) fail("send messages retired before the flush");
     if (!msgs[key_of(1, q, base_msn+1)].done) fail("acknowledged Write not done");
     begin
       cmd_t x;
+      int   start;
       x = '0;
       x.op = CMD_QP_ERROR;
       x.qpn = QPN_W'(q);
       x.gen = GEN_W'(gen[q]);
+      watch_qpn = q;
+      place_hold = 300;
+      start = cycle;
       run_cmd(x);
+      place_hold = 0;
+      watch_qpn  = -1;
+      if (place_done_time - start < 300) fail("placement model did not hold the command");
     end
     if (head[1][q] != base_msn + 4) fail("flush did not retire every send message");
     for (int i = 0; i < 4; i++) begin
@@ -1166,6 +1224,8 @@ module tb_cmpl;
     err_seen = 0;
     retire_stall = 0;
     stall_time = -(1 << 20);
+    place_hold = 0;
+    watch_qpn = -1;
     pool_mode = 1;
     msg_limit = 1 << 20;
     axi_ready_pct = 75;

@@ -13,6 +13,7 @@ module tb_csr;
   localparam logic [15:0] A_IRQ_STATUS = 16'h0050;
   localparam logic [15:0] A_IRQ_ENABLE = 16'h0054;
   localparam logic [15:0] A_QP_ERR = 16'h0058;
+  localparam logic [15:0] A_CQE_ERR = 16'h005C;
   localparam logic [15:0] A_ARG0 = 16'h0100;
   localparam logic [15:0] A_CMD = 16'h0180;
   localparam logic [15:0] A_CMD_STATUS = 16'h0184;
@@ -52,6 +53,7 @@ module tb_csr;
   jsl_event_if #(.T(cnt_id_t)) cnt[CNT_SOURCES] ();
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
+  jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
 
   jsl_csr #(
       .QPS(QPS)
@@ -76,7 +78,8 @@ module tb_csr;
       .qp_err (qp_err),
       .cnt    (cnt),
       .verdict(verdict),
-      .cq_irq (cq_irq)
+      .cq_irq (cq_irq),
+      .cqe_err(cqe_err)
   );
 
   // FLAT VIEWS OF THE INTERFACE ARRAYS
@@ -102,6 +105,12 @@ module tb_csr;
   for (genvar s = 0; s < CNT_SOURCES; s++) begin : g_cnt
     assign cnt[s].valid = c_valid[s];
     assign cnt[s].data  = c_data[s];
+  end
+  logic     [HOST_PORTS-1:0] b_err_valid;
+  cqe_err_t                  b_err_data  [HOST_PORTS];
+  for (genvar p = 0; p < HOST_PORTS; p++) begin : g_cqe_err
+    assign cqe_err[p].valid = b_err_valid[p];
+    assign cqe_err[p].data  = b_err_data[p];
   end
 
   // Inputs change 1 ns after a rising edge and outputs are sampled on the
@@ -149,7 +158,13 @@ module tb_csr;
   int hw_run;
   logic [QPN_W-1:0] hw_last_qpn;
   status_e hw_last_status;
+  // A later event of one source replaces the waiting one, so the recorded
+  // status may be that of any event injected for the QP and generation run.
+  logic [7:0] hw_last_statuses[$];
   logic [11:0] hw_run_qpns[$];
+  // last event of each source per QP, the one that must survive while it waits
+  qp_err_t hw_last_ev[ERR_SOURCES][QPS];
+  logic hw_last_set[ERR_SOURCES][QPS];
 
   function automatic logic legal(cmd_op_e op, qp_state_e from, logic [2:0] target);
     case (op)
@@ -348,6 +363,10 @@ module tb_csr;
       else begin
         hw_last_qpn = c.qpn;
         hw_last_status = hw_pending[hit].status;
+        hw_last_statuses.delete();
+        foreach (hw_pending[i])
+        if (hw_pending[i].qpn == c.qpn && hw_pending[i].gen == c.gen)
+          hw_last_statuses.push_back(8'(hw_pending[i].status));
         hw_pending.delete(hit);
       end
       if (m_gen[int'(c.qpn)] != c.gen) fail("QP_ERROR with a stale generation");
@@ -383,6 +402,15 @@ module tb_csr;
         fail($sformatf("table command differs, op %0d", c.op));
       sw_seen_gen = 8'd0;
     end
+  endtask
+
+  task automatic check_qp_err(logic [31:0] value, string what);
+    logic [7:0] status;
+    status = value[23:16];
+    if (value[31] !== 1'b1 || value[11:0] !== hw_last_qpn || value[30:24] !== '0 ||
+        value[15:12] !== '0 || !(status inside {hw_last_statuses}))
+      fail($sformatf(
+           "%s: QP_ERR is %h, expected QP %0d with an injected status", what, value, hw_last_qpn));
   endtask
 
   // APB MANAGER
@@ -628,6 +656,10 @@ module tb_csr;
   logic [31:0] m_cnt[CNT_IDS];
   logic events_on;
   logic errors_on;
+  logic burst_on;
+  int burst_step;
+  logic [HOST_PORTS-1:0] b_err_next;
+  cqe_err_t b_err_next_data[HOST_PORTS];
   logic m_irq_cq;
   logic cq_pulse;
   int err_gap[ERR_SOURCES];
@@ -641,7 +673,11 @@ module tb_csr;
     cq_irq.data = '0;
     events_on = 1'b0;
     errors_on = 1'b0;
+    burst_on = 1'b0;
+    burst_step = 0;
+    b_err_next = '0;
     cq_pulse = 1'b0;
+    for (int s = 0; s < ERR_SOURCES; s++) for (int q = 0; q < QPS; q++) hw_last_set[s][q] = 1'b0;
     for (int s = 0; s < ERR_SOURCES; s++) begin
       e_data[s]  = '0;
       err_gap[s] = 0;
@@ -698,10 +734,32 @@ module tb_csr;
           e_valid[s] = 1'b1;
           e_data[s] = ev;
           hw_pending.push_back(ev);
+          hw_last_ev[s][q] = ev;
+          hw_last_set[s][q] = 1'b1;
           err_gap[s] = $urandom_range(40, 120);
         end
       end
     end
+    // every source, every cycle, cycling over the upper half
+    if (rst_n && burst_on) begin
+      for (int s = 0; s < ERR_SOURCES; s++) begin
+        qp_err_t ev;
+        int q;
+        q = HALF + ((burst_step + 5 * s) % HALF);
+        ev.qpn = 12'(q);
+        ev.gen = (s == 0 || $urandom_range(0, 1) == 0) ? m_gen[q] : m_gen[q] - 8'd1;
+        ev.status = status_e'($urandom_range(1, 7));
+        e_valid[s] = 1'b1;
+        e_data[s] = ev;
+        hw_pending.push_back(ev);
+        hw_last_ev[s][q]  = ev;
+        hw_last_set[s][q] = 1'b1;
+      end
+      burst_step++;
+    end
+    b_err_valid = b_err_next;
+    for (int p = 0; p < HOST_PORTS; p++) b_err_data[p] = b_err_next_data[p];
+    b_err_next = '0;
   end
 
   always @(negedge clk) begin
@@ -748,7 +806,7 @@ module tb_csr;
         '{16'h0044, 32'd128, 32'h3FF},
         '{16'h0048, 32'd4, 32'hF},
         '{16'h004C, 32'd100, 32'hFFFF},
-        '{16'h0054, 32'h0, 32'h3}
+        '{16'h0054, 32'h0, 32'h7}
     };
     for (int i = 0; i < 32; i++) rw_regs.push_back('{16'h0100 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF});
   end
@@ -786,7 +844,6 @@ module tb_csr;
     automatic
     logic [15:0]
     unmapped[] = '{
-        16'h005C,
         16'h0060,
         16'h00FC,
         16'h0188,
@@ -834,6 +891,7 @@ module tb_csr;
     wr(A_VERSION, 32'h1234_5678);
     wr(A_STATUS, 32'h0);
     wr(A_QP_ERR, 32'hFFFF_FFFF);
+    wr(A_CQE_ERR, 32'hFFFF_FFFF);
     wr(A_CMD_STATUS, 32'hFFFF_FFFF);
     wr(A_QP_INFO, 32'hFFFF_FFFF);
     wr(A_CNT0 + 16'd8, 32'h1234);
@@ -841,6 +899,7 @@ module tb_csr;
     rd_expect(A_VERSION, 32'h0001_0000, "VERSION after write");
     rd_expect(A_STATUS, 32'h1, "STATUS after write");
     rd_expect(A_QP_ERR, 32'h0, "QP_ERR after write");
+    rd_expect(A_CQE_ERR, 32'h0, "CQE_ERR after write");
     rd_expect(A_IRQ_STATUS, 32'h0, "IRQ_STATUS reset value");
     wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
     rd_expect(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after a clear");
@@ -1135,8 +1194,8 @@ module tb_csr;
         runs  = 0;
         foreach (hw_run_qpns[k]) if (hw_run_qpns[k] == 12'(i)) runs++;
         if (live_before[i]) begin
-          foreach (hw_pending[k])
-          if (hw_pending[k].qpn == 12'(i) && hw_pending[k].gen == m_gen[i]) named = 1'b1;
+          for (int s = 0; s < ERR_SOURCES; s++)
+          if (hw_last_set[s][i] && hw_last_ev[s][i].gen == m_gen[i]) named = 1'b1;
           if (runs > 1) fail($sformatf("QP %0d moved to ERROR %0d times", i, runs));
           if (named && runs == 0)
             fail($sformatf("error on live QP %0d with its generation was dropped", i));
@@ -1150,15 +1209,87 @@ module tb_csr;
     end
     check_counters("error phase");
     rd(A_QP_ERR, value);
-    if (value !== {1'b1, 7'h0, 8'(hw_last_status), 4'h0, hw_last_qpn})
-      fail($sformatf("QP_ERR is %h, expected QP %0d status %0d", value, hw_last_qpn, hw_last_status
-           ));
-    rd_expect(A_QP_ERR, {1'b0, 7'h0, 8'(hw_last_status), 4'h0, hw_last_qpn}, "QP_ERR after read");
+    check_qp_err(value, "error phase");
+    rd_expect(A_QP_ERR, {1'b0, value[30:0]}, "QP_ERR after read");
     for (q = 0; q < QPS; q++) query_check(q);
 
+    // a burst of one event per source per cycle, many for each QP
+    for (q = HALF; q < QPS; q++) begin
+      if (m_state[q] == QPS_ERROR) begin
+        c = random_cmd(CMD_QP_MODIFY, 14'(q));
+        c.args[0][2:0] = 3'd1;
+        run_cmd(c);
+      end
+      for (int s = 0; s < ERR_SOURCES; s++) hw_last_set[s][q] = 1'b0;
+    end
+    hw_run = 0;
+    hw_run_qpns.delete();
+    hw_pending.delete();
+    begin
+      logic live_before[QPS];
+      int   quiet;
+      int   last_run;
+      for (int i = 0; i < QPS; i++)
+      live_before[i] = (m_state[i] != QPS_NONE && m_state[i] != QPS_ERROR);
+      burst_step = 0;
+      burst_on   = 1'b1;
+      steps(3 * HALF);
+      burst_on = 1'b0;
+      quiet = 0;
+      last_run = -1;
+      while (quiet < 2000) begin
+        step();
+        if (hw_run == last_run) quiet++;
+        else quiet = 0;
+        last_run = hw_run;
+      end
+      for (int i = HALF; i < QPS; i++) begin
+        int   runs;
+        logic named;
+        runs  = 0;
+        named = 1'b0;
+        foreach (hw_run_qpns[k]) if (hw_run_qpns[k] == 12'(i)) runs++;
+        for (int s = 0; s < ERR_SOURCES; s++)
+        if (hw_last_set[s][i] && hw_last_ev[s][i].gen == m_gen[i]) named = 1'b1;
+        if (live_before[i] && named && runs != 1)
+          fail($sformatf("burst: live QP %0d moved to ERROR %0d times", i, runs));
+        if (!live_before[i] && runs != 0) fail($sformatf("burst: QP %0d not live but run", i));
+      end
+      $display("burst of %0d events: %0d run", 4 * burst_step, hw_run);
+      if (hw_run < HALF / 2) fail("burst: too few QPs were live");
+      m_cnt[CNT_QP_ERRORS] += 32'(hw_run);
+      check_counters("burst");
+    end
+    rd(A_QP_ERR, value);
+    check_qp_err(value, "burst");
+    for (q = 0; q < QPS; q++) query_check(q);
+
+    // CQE write errors, one port and then both in one cycle
+    rd_expect(A_CQE_ERR, 32'h0, "CQE_ERR before errors");
+    b_err_next_data[0] = '{cq: 8'h12, index: 16'h3456};
+    b_err_next[0] = 1'b1;
+    steps(4);
+    m_cnt[CNT_CQE_ERRORS]++;
+    rd_expect(A_CQE_ERR, {1'b1, 7'h0, 16'h3456, 8'h12}, "CQE_ERR on port 0");
+    rd_expect(A_CQE_ERR, {1'b0, 7'h0, 16'h3456, 8'h12}, "CQE_ERR after read");
+    b_err_next_data[0] = '{cq: 8'h21, index: 16'h0001};
+    b_err_next_data[1] = '{cq: 8'h43, index: 16'h00FF};
+    b_err_next = 2'b11;
+    steps(4);
+    m_cnt[CNT_CQE_ERRORS] += 2;
+    rd_expect(A_CQE_ERR, {1'b1, 7'h0, 16'h00FF, 8'h43}, "CQE_ERR on both ports");
+    check_counters("CQE errors");
+
     // interrupts
-    rd_expect(A_IRQ_STATUS, {30'h0, 1'b1, m_irq_cq}, "IRQ_STATUS");
+    rd_expect(A_IRQ_STATUS, {29'h0, 2'b11, m_irq_cq}, "IRQ_STATUS");
     if (irq !== 1'b0) fail("irq without enable");
+    wr(A_IRQ_ENABLE, 32'h4);
+    steps(1);
+    if (irq !== 1'b1) fail("irq not raised for a CQE write error");
+    wr(A_IRQ_STATUS, 32'h4);
+    steps(1);
+    if (irq !== 1'b0) fail("irq not cleared after a CQE write error");
+    wr(A_IRQ_ENABLE, 32'h0);
     wr(A_IRQ_ENABLE, 32'h2);
     steps(1);
     if (irq !== 1'b1) fail("irq not raised for a QP error");

@@ -408,11 +408,27 @@ module tb_place;
     endcase
   endfunction
 
+  // QP commands leave one CTX_CMD verdict in the pipeline; the traffic loop sends it when
+  // it runs, and the command task sends it otherwise.
+  bit traffic_on = 1'b0;
+  bit cmd_verdict_owed = 1'b0;
+  int unsigned cmd_verdict_vid;
+
+  task automatic send_cmd_verdict();
+    send_verdict(0, '0, OP_WRITE, VD_ACCEPT, CTX_CMD);
+    cmd_verdict_vid  = driven_vid;
+    cmd_verdict_owed = 1'b0;
+  endtask
+
   task automatic random_traffic(int count);
+    traffic_on = 1'b1;
     for (int n = 0; n < count; n++) begin
       int sel;
       opcode_e op;
       decision_e dec;
+      if (cmd_verdict_owed && $urandom_range(3) == 0) begin
+        send_cmd_verdict();
+      end
       sel = $urandom_range(99);
       case ($urandom_range(
           3
@@ -438,6 +454,9 @@ module tb_place;
       if ($urandom_range(9) == 0) begin
         repeat ($urandom_range(1, 20)) @(negedge clk);
       end
+      if (n == count - 1) begin
+        traffic_on = 1'b0;
+      end
     end
   endtask
 
@@ -446,29 +465,55 @@ module tb_place;
   int cmd_waits = 0;
   int cmd_long_waits = 0;
 
-  task automatic send_cmd(cmd_op_e op, int index, mr_t mr);
+  task automatic send_cmd(cmd_op_e op, int index, mr_t mr, qp_state_e state = QPS_RTS);
     int unsigned snapshot;
     longint unsigned start;
+    bit is_qp;
+    bit drains;
+    longint unsigned done_at;
+    is_qp = op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR, CMD_QP_ERROR};
+    drains = op inside {CMD_MR_WRITE, CMD_QP_DESTROY, CMD_QP_ERROR} ||
+        (op == CMD_QP_MODIFY && state == QPS_ERROR);
     @(negedge clk);
     cmd.valid = 1'b1;
     cmd.cmd = '0;
     cmd.cmd.op = op;
     cmd.cmd.index = MR_IDX_W'(index);
     cmd.cmd.mr = mr;
+    cmd.cmd.cfg.state = state;
     while (!cmd.ready) begin
       @(negedge clk);
     end
     snapshot = driven_vid;
     start = cycle;
+    cmd_verdict_owed = is_qp;
     @(negedge clk);
     cmd.valid = 1'b0;
     while (!cmd.done) begin
-      @(negedge clk);
+      if (cmd_verdict_owed && !traffic_on && $urandom_range(3) == 0) begin
+        send_cmd_verdict();
+      end else begin
+        @(negedge clk);
+      end
       if (cycle - start > 20000) begin
         $fatal(1, "command never answered");
       end
     end
-    if (op inside {CMD_MR_WRITE, CMD_QP_DESTROY, CMD_QP_ERROR}) begin
+    done_at = cycle;
+    if (drains && is_qp) begin
+      if (cmd_verdict_owed) begin
+        fail("draining QP command done before its verdict");
+      end
+      snapshot = cmd_verdict_vid;
+    end
+    while (cmd_verdict_owed) begin
+      if (!traffic_on) begin
+        send_cmd_verdict();
+      end else begin
+        @(negedge clk);
+      end
+    end
+    if (drains) begin
       cmd_waits++;
       if (cycle - start > 4) begin
         cmd_long_waits++;
@@ -478,7 +523,7 @@ module tb_place;
           fail($sformatf("done while message %h still waits for %0d bytes", v, vid_rem[v]));
         end
       end
-    end else if (cycle - start != 1) begin
+    end else if (done_at - start != 1) begin
       fail("ignored command not answered at once");
     end
     @(negedge clk);
@@ -913,7 +958,7 @@ module tb_place;
             i = $urandom_range(MRS - 1);
             send_cmd(op, i, mr_model[i]);
           end else begin
-            send_cmd(op, 0, '0);
+            send_cmd(op, 0, '0, $urandom_range(1) ? QPS_ERROR : QPS_RTS);
           end
         end
       end
