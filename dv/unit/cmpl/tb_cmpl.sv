@@ -437,6 +437,10 @@ module tb_cmpl;
 
   logic [HOST_PORTS-1:0] aw_vld;
   logic [HOST_PORTS-1:0] w_vld;
+  logic [HOST_PORTS-1:0] b_vld;
+  axi_b_t b_out[HOST_PORTS];
+  logic [HOST_PORTS-1:0] err_vld;
+  cqe_err_t err_at[HOST_PORTS];
   axi_req_t aw_req[HOST_PORTS];
   axi_w_t w_beat[HOST_PORTS];
 
@@ -447,9 +451,60 @@ module tb_cmpl;
     assign w_beat[p]          = cqe_wr[p].w;
     assign cqe_wr[p].aw_ready = aw_rdy[p];
     assign cqe_wr[p].w_ready  = w_rdy[p];
-    assign cqe_wr[p].b_valid  = 1'b0;
-    assign cqe_wr[p].b        = '0;
+    assign cqe_wr[p].b_valid  = b_vld[p];
+    assign cqe_wr[p].b        = b_out[p];
+    assign err_vld[p]         = cqe_err[p].valid;
+    assign err_at[p]          = cqe_err[p].data;
   end
+
+  // Write responses of CQEs, in W order per port, some answered with an error.
+  typedef struct {
+    int       due;
+    axi_req_t aw;
+    bit       err;
+    cqe_err_t where;
+  } bresp_t;
+
+  bresp_t b_q[HOST_PORTS][$];
+  cqe_err_t exp_err[HOST_PORTS][$];
+  int b_err_pct;
+  int b_err_sent;
+  int b_err_seen;
+
+  task automatic respond_port(int p);
+    if (b_q[p].size() > 0 && b_q[p][0].due <= cycle) begin
+      bresp_t r;
+      r = b_q[p].pop_front();
+      b_vld[p] <= 1'b1;
+      b_out[p].user <= r.aw.user;
+      b_out[p].err <= r.err;
+      if (r.err) begin
+        exp_err[p].push_back(r.where);
+        b_err_sent++;
+      end
+    end else begin
+      b_vld[p] <= 1'b0;
+    end
+  endtask
+
+  task automatic check_err_port(int p);
+    if (err_vld[p]) begin
+      if (exp_err[p].size() == 0) fail("CQE write error reported without an error response");
+      else begin
+        cqe_err_t e;
+        e = exp_err[p].pop_front();
+        if (err_at[p] !== e)
+          fail($sformatf(
+               "CQE write error names CQ %0d slot %0d, expected CQ %0d slot %0d",
+               err_at[p].cq,
+               err_at[p].index,
+               e.cq,
+               e.index
+               ));
+        b_err_seen++;
+      end
+    end
+  endtask
 
   function automatic int cq_of_addr(longint addr);
     for (int c = 0; c < CQS; c++) begin
@@ -483,6 +538,17 @@ module tb_cmpl;
       if (!w.last) fail("CQE W without last");
       if (w.strb != (AXI_SW'(32'hFFFF_FFFF) << (lane * 32))) fail("CQE strobes");
       e = cqe_t'(w.data >> (lane * 256));
+      begin
+        bresp_t r;
+        int c;
+        c = cq_of_addr(a.addr);
+        r.due = cycle + $urandom_range(2, 40);
+        r.aw = a;
+        r.err = ($urandom_range(0, 99) < b_err_pct);
+        r.where.cq = CQ_W'(c);
+        r.where.index = 16'((a.addr - cq_base[c]) >> 5);
+        b_q[p].push_back(r);
+      end
       if (watch_qpn >= 0 && int'(e.qpn) == watch_qpn && place_busy)
         fail($sformatf("CQE of QP %0d msn %0d written before placement settled", e.qpn, e.msn));
       cq_mem[a.addr] = e;
@@ -754,6 +820,11 @@ module tb_cmpl;
       tx_chunk_free.valid <= 1'b0;
       aw_rdy <= '0;
       w_rdy <= '0;
+      b_vld <= '0;
+      for (int p = 0; p < HOST_PORTS; p++) begin
+        b_q[p].delete();
+        exp_err[p].delete();
+      end
       bytes_busy = 0;
       open_busy = 0;
       ack_busy = 0;
@@ -762,6 +833,8 @@ module tb_cmpl;
       // handshakes of the cycle that ends now
       for (int p = 0; p < HOST_PORTS; p++) begin
         sink_port(p, aw_vld[p] && aw_rdy[p], aw_req[p], w_vld[p] && w_rdy[p], w_beat[p]);
+        check_err_port(p);
+        respond_port(p);
       end
       if (cq_irq.valid) begin
         int c;
@@ -1226,6 +1299,9 @@ module tb_cmpl;
     stall_time = -(1 << 20);
     place_hold = 0;
     watch_qpn = -1;
+    b_err_pct = 0;
+    b_err_sent = 0;
+    b_err_seen = 0;
     pool_mode = 1;
     msg_limit = 1 << 20;
     axi_ready_pct = 75;
@@ -1295,6 +1371,19 @@ module tb_cmpl;
     wait_idle(30000);
     if (err_seen != 1) fail("write error was not sent");
     $display("[%0d] write error completed its message", cycle);
+
+    // CQE write errors are reported with their CQ and slot, and the CQs carry on
+    b_err_pct = 10;
+    traffic   = 1;
+    repeat (3000) @(posedge clk);
+    b_err_pct = 0;
+    traffic   = 0;
+    wait_idle(30000);
+    repeat (100) @(posedge clk);
+    if (b_err_sent < 10) fail("too few CQE write errors were sent");
+    if (b_err_seen != b_err_sent)
+      fail($sformatf("%0d CQE write errors sent, %0d reported", b_err_sent, b_err_seen));
+    $display("[%0d] %0d CQE write errors reported", cycle, b_err_seen);
 
     flush_test(2);
     $display("[%0d] flush posted its CQEs in order", cycle);
