@@ -29,6 +29,7 @@ rtl/place/jsl_place_prot.sv
 rtl/place/jsl_place_lane.sv
 rtl/place/jsl_place.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
+rtl/cmpl/jsl_cmpl_pool.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv

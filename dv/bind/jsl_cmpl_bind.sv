@@ -1,19 +1,21 @@
 // Checker attachment for the completion tracker.
 bind jsl_cmpl jsl_cmpl_chk #(
     .CHUNKS(CHUNKS),
-    .KCW   (KCW)
+    .KCW   ($clog2(CHUNKS + 5))
 ) u_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .go                (go),
-    .rx_chunk_valid    (rx_out_valid),
+    .rx_chunk_valid    (rx_chunk.valid),
     .rx_chunk_ready    (rx_chunk.ready),
-    .rx_chunk_data     (rx_out),
-    .tx_chunk_valid    (tx_out_valid),
+    .rx_chunk_data     (rx_chunk.data),
+    .rx_chunk_owned    (rx_owner.valid),
+    .tx_chunk_valid    (tx_chunk.valid),
     .tx_chunk_ready    (tx_chunk.ready),
-    .tx_chunk_data     (tx_out),
-    .list_a_count      (list_a_count),
-    .list_b_count      (list_b_count),
+    .tx_chunk_data     (tx_chunk.data),
+    .tx_chunk_owned    (tx_owner.valid),
+    .list_a_count      (u_pool.list_a_count),
+    .list_b_count      (u_pool.list_b_count),
     .op_retire_valid   (op_retire.valid),
     .op_retire_ready   (op_retire.ready),
     .op_retire_data    (op_retire.data),

@@ -7,36 +7,39 @@ module jsl_cmpl
     parameter int CQS  = CQ_NUM,
     parameter int QPS  = QP_NUM
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    // Only the steering bit and the receive reserve are used.
+    input  logic                clk,
+    input  logic                rst_n,
+    // Only the steering bit, the receive reserve and the microsecond length are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                cfg,
+    input  cfg_t                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-          jsl_cmd_if.unit      cmd,
-    input logic                place_done,                 // placement finished the command
-          jsl_bcast_if.dst     verdict,                    // verdict_t
-          jsl_stream_if.dst    bytes,                      // bytes_t
-          jsl_stream_if.dst    msgack,                     // msgack_t
-          jsl_stream_if.dst    msgopen,                    // msgopen_t
-          jsl_stream_if.src    op_retire,                  // ctx_op_t
-          jsl_stream_if.src    tx_retire,                  // retire_t
-          jsl_stream_if.src    rx_chunk,                   // chunk_t
-          jsl_event_if.dst     rx_chunk_free,              // chunk_t
-          jsl_stream_if.src    tx_chunk,                   // chunk_t
-          jsl_event_if.dst     tx_chunk_free,              // chunk_t
-          jsl_event_if.src     rdtab_clr,                  // logic [CNT_IDX_W-1:0]
-          jsl_stream_if.dst    cq_db,                      // cq_db_t
-          jsl_event_if.src     cq_irq,                     // logic [CQ_W-1:0]
-          jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
-          jsl_event_if.src     cqe_err      [HOST_PORTS],  // cqe_err_t
-          jsl_event_if.src     cnt,                        // cnt_id_t
-          jsl_event_if.src     qp_err                      // qp_err_t
+           jsl_cmd_if.unit      cmd,
+    input  logic                place_done,                 // placement finished the command
+           jsl_bcast_if.dst     verdict,                    // verdict_t
+           jsl_stream_if.dst    bytes,                      // bytes_t
+           jsl_stream_if.dst    msgack,                     // msgack_t
+           jsl_stream_if.dst    msgopen,                    // msgopen_t
+           jsl_stream_if.src    op_retire,                  // ctx_op_t
+           jsl_stream_if.src    tx_retire,                  // retire_t
+           jsl_stream_if.src    rx_chunk,                   // chunk_t
+           jsl_event_if.dst     rx_chunk_free,              // chunk_t
+           jsl_stream_if.src    tx_chunk,                   // chunk_t
+           jsl_event_if.dst     tx_chunk_free,              // chunk_t
+           jsl_event_if.dst     rx_want,                    // logic [QPN_W-1:0]
+           jsl_event_if.dst     tx_want,                    // logic [QPN_W-1:0]
+           jsl_event_if.src     rx_owner,                   // logic [QPN_W-1:0], level
+           jsl_event_if.src     tx_owner,                   // logic [QPN_W-1:0], level
+    output logic                pool_short,
+           jsl_event_if.src     rdtab_clr,                  // logic [CNT_IDX_W-1:0]
+           jsl_stream_if.dst    cq_db,                      // cq_db_t
+           jsl_event_if.src     cq_irq,                     // logic [CQ_W-1:0]
+           jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
+           jsl_event_if.src     cqe_err      [HOST_PORTS],  // cqe_err_t
+           jsl_event_if.src     cnt,                        // cnt_id_t
+           jsl_event_if.src     qp_err                      // qp_err_t
 );
 
   localparam int CHUNKS = CNTS / MSG_WIN;
-  localparam int KAW = $clog2(CHUNKS);
-  localparam int KCW = $clog2(CHUNKS + 5);
 
   logic init_cnt;
   logic init_win;
@@ -46,111 +49,39 @@ module jsl_cmpl
   assign go = init_cnt && init_win && init_pool;
 
   // CHUNK POOL
-  logic [KAW:0] pool_sweep;
-  logic list_a_push;
-  chunk_t list_a_in;
-  logic list_a_valid;
-  logic list_a_pop;
-  chunk_t list_a_head;
-  logic [KCW-1:0] list_a_count;
-  logic list_b_valid;
-  logic list_b_pop;
-  chunk_t list_b_head;
-  logic [KCW-1:0] list_b_count;
-  logic rx_out_valid;
-  chunk_t rx_out;
-  logic tx_out_valid;
-  chunk_t tx_out;
-  logic rx_take;
-  logic tx_take;
-  logic rx_from_a;
-  logic rx_from_b;
-  logic tx_from_a;
-  logic tx_from_b;
-  logic [KCW:0] free_total;
-
-  assign init_pool = (pool_sweep == (KAW + 1)'(CHUNKS));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pool_sweep <= '0;
-    end else if (!init_pool) begin
-      pool_sweep <= pool_sweep + 1'b1;
-    end
-  end
-
-  // Receive frees and the sweep share list A, send frees go to list B, so
-  // both free events can arrive in one cycle.
-  assign list_a_push = !init_pool || rx_chunk_free.valid;
-  assign list_a_in   = init_pool ? rx_chunk_free.data : chunk_t'(pool_sweep);
-
-  jsl_ram_fifo #(
-      .T    (chunk_t),
-      .DEPTH(CHUNKS)
-  ) u_list_a (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(list_a_push),
-      .push_data (list_a_in),
-      .pop_valid (list_a_valid),
-      .pop_ready (list_a_pop),
-      .pop_data  (list_a_head),
-      .count     (list_a_count)
+  jsl_cmpl_pool #(
+      .CHUNKS(CHUNKS),
+      .QPS   (QPS)
+  ) u_pool (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .go           (go),
+      .init_done    (init_pool),
+      .rx_reserve   (cfg.rx_reserve),
+      .us_cycles    (cfg.us_cycles),
+      .rx_valid     (rx_chunk.valid),
+      .rx_ready     (rx_chunk.ready),
+      .rx_data      (rx_chunk.data),
+      .rx_owned     (rx_owner.valid),
+      .rx_owner     (rx_owner.data),
+      .rx_free_valid(rx_chunk_free.valid),
+      .rx_free_data (rx_chunk_free.data),
+      .rx_want_valid(rx_want.valid),
+      .rx_want_qpn  (rx_want.data),
+      .tx_valid     (tx_chunk.valid),
+      .tx_ready     (tx_chunk.ready),
+      .tx_data      (tx_chunk.data),
+      .tx_owned     (tx_owner.valid),
+      .tx_owner     (tx_owner.data),
+      .tx_free_valid(tx_chunk_free.valid),
+      .tx_free_data (tx_chunk_free.data),
+      .tx_want_valid(tx_want.valid),
+      .tx_want_qpn  (tx_want.data),
+      .pool_short   (pool_short),
+      .join_event   (cnt.valid)
   );
 
-  jsl_ram_fifo #(
-      .T    (chunk_t),
-      .DEPTH(CHUNKS)
-  ) u_list_b (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(tx_chunk_free.valid),
-      .push_data (tx_chunk_free.data),
-      .pop_valid (list_b_valid),
-      .pop_ready (list_b_pop),
-      .pop_data  (list_b_head),
-      .count     (list_b_count)
-  );
-
-  assign free_total = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) +
-      (KCW + 1)'(rx_out_valid);
-  assign rx_take = go && (!rx_out_valid || rx_chunk.ready);
-  assign tx_take = go && (!tx_out_valid || tx_chunk.ready) &&
-      (free_total > (KCW + 1)'(cfg.rx_reserve));
-  assign rx_from_a = rx_take && list_a_valid;
-  assign rx_from_b = rx_take && !list_a_valid && list_b_valid;
-  assign tx_from_b = tx_take && list_b_valid && !rx_from_b;
-  assign tx_from_a = tx_take && !tx_from_b && list_a_valid && !rx_from_a;
-  assign list_a_pop = rx_from_a || tx_from_a;
-  assign list_b_pop = rx_from_b || tx_from_b;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rx_out_valid <= 1'b0;
-      tx_out_valid <= 1'b0;
-    end else begin
-      if (rx_take) begin
-        rx_out_valid <= rx_from_a || rx_from_b;
-      end
-      if (go && (!tx_out_valid || tx_chunk.ready)) begin
-        tx_out_valid <= tx_from_a || tx_from_b;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rx_from_a || rx_from_b) begin
-      rx_out <= rx_from_a ? list_a_head : list_b_head;
-    end
-    if (tx_from_a || tx_from_b) begin
-      tx_out <= tx_from_b ? list_b_head : list_a_head;
-    end
-  end
-
-  assign rx_chunk.valid = rx_out_valid;
-  assign rx_chunk.data  = rx_out;
-  assign tx_chunk.valid = tx_out_valid;
-  assign tx_chunk.data  = tx_out;
+  assign cnt.data = cnt_id_t'(CNT_CHUNK_WAITS);
 
   // COMMANDS
   typedef enum logic [3:0] {
@@ -488,10 +419,6 @@ module jsl_cmpl
       .w_pushed       (w_pushed),
       .w_popped       (w_popped)
   );
-
-  // EVENT COUNTS
-  assign cnt.valid = 1'b0;
-  assign cnt.data  = cnt_id_t'(CNT_CHUNK_WAITS);
 
   // HOST PORTS
   for (genvar p = 0; p < HOST_PORTS; p++) begin : g_port

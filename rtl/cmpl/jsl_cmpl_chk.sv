@@ -11,9 +11,11 @@ module jsl_cmpl_chk
     input logic                      rx_chunk_valid,
     input logic                      rx_chunk_ready,
     input chunk_t                    rx_chunk_data,
+    input logic                      rx_chunk_owned,
     input logic                      tx_chunk_valid,
     input logic                      tx_chunk_ready,
     input chunk_t                    tx_chunk_data,
+    input logic                      tx_chunk_owned,
     input logic     [       KCW-1:0] list_a_count,
     input logic     [       KCW-1:0] list_b_count,
     input logic                      op_retire_valid,
@@ -79,6 +81,10 @@ module jsl_cmpl_chk
       !msgopen_ready && !bytes_ready && !msgack_ready);
 
   // POOLS AND QUEUES
+  a_rx_owned_valid :
+  assert property (rx_chunk_owned |-> rx_chunk_valid);
+  a_tx_owned_valid :
+  assert property (tx_chunk_owned |-> tx_chunk_valid);
   a_pool_bound :
   assert property ((KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) <= (KCW + 1)'(CHUNKS));
   a_verdict_queue :

@@ -140,6 +140,15 @@ module jsl_top
   jsl_event_if #(.T(chunk_t)) rx_chunk_free ();
   jsl_stream_if #(.T(chunk_t)) tx_chunk ();
   jsl_event_if #(.T(chunk_t)) tx_chunk_free ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
+  // The context pipeline and the scheduler do not yet report refused chunks or honour
+  // the owner of a grant, so no QP ever waits and every grant stays open to all.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pool_short;
+  /* verilator lint_on UNUSEDSIGNAL */
   jsl_stream_if #(.T(rdjob_t)) rdjob ();
   jsl_stream_if #(.T(bytes_t)) bytes ();
   jsl_event_if #(.T(rdtab_t)) rdtab_wr ();
@@ -150,6 +159,11 @@ module jsl_top
   jsl_stream_if #(.T(cq_db_t)) cq_db ();
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
+
+  assign rx_want.valid = 1'b0;
+  assign rx_want.data  = '0;
+  assign tx_want.valid = 1'b0;
+  assign tx_want.data  = '0;
   jsl_stream_if #(.T(sq_db_t)) sq_db ();
   jsl_lookup_if #(
       .REQ_T(path_req_t),
@@ -332,6 +346,11 @@ module jsl_top
       .rx_chunk_free(rx_chunk_free),
       .tx_chunk     (tx_chunk),
       .tx_chunk_free(tx_chunk_free),
+      .rx_want      (rx_want),
+      .tx_want      (tx_want),
+      .rx_owner     (rx_owner),
+      .tx_owner     (tx_owner),
+      .pool_short   (pool_short),
       .rdtab_clr    (rdtab_clr),
       .cq_db        (cq_db),
       .cq_irq       (cq_irq),

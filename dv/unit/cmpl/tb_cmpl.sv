@@ -50,6 +50,11 @@ module tb_cmpl;
   jsl_event_if #(.T(cnt_id_t)) cnt ();
 
   logic place_done;
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
+  logic pool_short;
 
   jsl_cmpl #(
       .CNTS(CNTS),
@@ -71,6 +76,11 @@ module tb_cmpl;
       .rx_chunk_free(rx_chunk_free),
       .tx_chunk     (tx_chunk),
       .tx_chunk_free(tx_chunk_free),
+      .rx_want      (rx_want),
+      .tx_want      (tx_want),
+      .rx_owner     (rx_owner),
+      .tx_owner     (tx_owner),
+      .pool_short   (pool_short),
       .rdtab_clr    (rdtab_clr),
       .cq_db        (cq_db),
       .cq_irq       (cq_irq),
@@ -821,6 +831,8 @@ module tb_cmpl;
       aw_rdy <= '0;
       w_rdy <= '0;
       b_vld <= '0;
+      rx_want.valid <= 1'b0;
+      tx_want.valid <= 1'b0;
       for (int p = 0; p < HOST_PORTS; p++) begin
         b_q[p].delete();
         exp_err[p].delete();
@@ -844,8 +856,38 @@ module tb_cmpl;
         cq_armed[c] = 0;
         irq_count++;
       end
-      if (rx_chunk.valid && rx_chunk.ready) stash[0].push_back(rx_chunk.data);
-      if (tx_chunk.valid && tx_chunk.ready) stash[1].push_back(tx_chunk.data);
+      if (rx_chunk.valid && rx_chunk.ready) begin
+        stash[0].push_back(rx_chunk.data);
+        if (pool_mode == 4) begin
+          if (!rx_owner.valid || int'(rx_owner.data) != take_for[0])
+            fail("receive chunk taken for a QP that does not own it");
+          got_for[0].push_back(take_for[0]);
+          take_for[0] = -1;
+        end
+      end
+      if (tx_chunk.valid && tx_chunk.ready) begin
+        stash[1].push_back(tx_chunk.data);
+        if (pool_mode == 4) begin
+          if (!tx_owner.valid || int'(tx_owner.data) != take_for[1])
+            fail("send chunk taken for a QP that does not own it");
+          got_for[1].push_back(take_for[1]);
+          take_for[1] = -1;
+        end
+      end
+      if (cnt.valid) begin
+        if (cnt.data != cnt_id_t'(CNT_CHUNK_WAITS)) fail("count event of another id");
+        waits_counted++;
+      end
+      rx_want.valid <= 1'b0;
+      tx_want.valid <= 1'b0;
+      if (want_q[0].size() > 0) begin
+        rx_want.valid <= 1'b1;
+        rx_want.data  <= QPN_W'(want_q[0].pop_front());
+      end
+      if (want_q[1].size() > 0) begin
+        tx_want.valid <= 1'b1;
+        tx_want.data  <= QPN_W'(want_q[1].pop_front());
+      end
       if (bytes.valid && bytes.ready) begin
         int k;
         bytes_busy = 0;
@@ -1037,6 +1079,14 @@ module tb_cmpl;
           rx_chunk.ready <= 1'b1;
           tx_chunk.ready <= 1'b0;
         end
+        4: begin
+          rx_chunk.ready <= rx_owner.valid && (int'(rx_owner.data) == take_for[0]);
+          tx_chunk.ready <= tx_owner.valid && (int'(tx_owner.data) == take_for[1]);
+        end
+        5: begin
+          rx_chunk.ready <= 1'b1;
+          tx_chunk.ready <= 1'b1;
+        end
         default: begin
           rx_chunk.ready <= (stash[0].size() < 3);
           tx_chunk.ready <= (stash[1].size() < 3);
@@ -1152,6 +1202,98 @@ module tb_cmpl;
     stash[1].delete();
     repeat (CHUNKS + 10) @(posedge clk);
     pool_mode = 0;
+  endtask
+
+  // CHUNK WAITERS
+  int take_for[2];
+  int got_for[2][$];
+  int want_q[2][$];
+  int waits_counted;
+
+  task automatic expect_grant(bit dir, int q);
+    int start;
+    start = cycle;
+    take_for[dir] = q;
+    while (take_for[dir] >= 0) begin
+      @(posedge clk);
+      if (cycle - start > 200) begin
+        fail($sformatf("no %s grant for QP %0d", dir ? "send" : "receive", q));
+        take_for[dir] = -1;
+      end
+    end
+  endtask
+
+  task automatic free_chunks(int n);
+    for (int i = 0; i < n; i++) begin
+      free_q[0].push_back(stash[0].pop_front());
+    end
+    repeat (n + 10) @(posedge clk);
+  endtask
+
+  // With the pool empty, refused QPs queue per direction and freed chunks go to them in
+  // order. Send waiters are served only above the receive reserve, and a grant that is
+  // not taken passes to the next waiter after 2 ms.
+  task automatic waiter_test();
+    int mark;
+    pool_mode = 5;
+    repeat (CHUNKS * 3 + 50) @(posedge clk);
+    if (stash[0].size() + stash[1].size() != CHUNKS) fail("pool not emptied for the waiter test");
+    if (pool_short) fail("pool short without waiters");
+    pool_mode = 4;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    mark = waits_counted;
+    want_q[0] = '{5, 9, 5, 3};
+    want_q[1] = '{7, 7, 11};
+    repeat (20) @(posedge clk);
+    if (waits_counted - mark != 5)
+      fail($sformatf("%0d joins counted, expected 5", waits_counted - mark));
+    if (!pool_short) fail("pool not short with waiters");
+
+    // receive waiters take chunks of the reserve, send waiters only those above it
+    free_chunks(RESERVE);
+    expect_grant(0, 5);
+    expect_grant(0, 9);
+    expect_grant(0, 3);
+    repeat (100) @(posedge clk);
+    if (tx_owner.valid || tx_chunk.valid) fail("send grant below the receive reserve");
+    if (!pool_short) fail("pool not short while send waiters wait");
+    free_chunks(4);
+    expect_grant(1, 7);
+    repeat (50) @(posedge clk);
+    if (tx_chunk.valid) fail("send chunk handed out at the reserve");
+    free_chunks(1);
+    expect_grant(1, 11);
+    repeat (20) @(posedge clk);
+    if (tx_chunk.valid) fail("send chunk handed out at the reserve");
+    if (pool_short) fail("pool short after every waiter was served");
+
+    // an unclaimed grant passes on after 2 ms
+    cfg.us_cycles = 10'd2;
+    want_q[0] = '{12, 13};
+    repeat (10) @(posedge clk);
+    if (!rx_owner.valid || rx_owner.data != QPN_W'(12)) fail("grant not given to the first waiter");
+    mark = cycle;
+    take_for[0] = 13;
+    while (take_for[0] >= 0 && cycle - mark < 6000) @(posedge clk);
+    if (take_for[0] >= 0) fail("grant never passed to the second waiter");
+    else if (cycle - mark < 2000 * 2 - 20)
+      fail($sformatf("grant passed on after %0d cycles, before 2 ms", cycle - mark));
+    take_for[0] = -1;
+    repeat (20) @(posedge clk);
+    if (pool_short) fail("pool short after the grant passed on");
+    cfg.us_cycles = 10'd0;
+
+    // every chunk back to the pool
+    pool_mode = 3;
+    for (int d = 0; d < 2; d++) begin
+      while (stash[d].size() > 0) free_q[d].push_back(stash[d].pop_front());
+    end
+    repeat (CHUNKS + 20) @(posedge clk);
+    stash[0].delete();
+    stash[1].delete();
+    pool_mode = 0;
+    repeat (CHUNKS + 20) @(posedge clk);
   endtask
 
   // Flush: open send messages post FLUSH CQEs in order, receive messages are abandoned.
@@ -1299,6 +1441,9 @@ module tb_cmpl;
     stall_time = -(1 << 20);
     place_hold = 0;
     watch_qpn = -1;
+    waits_counted = 0;
+    take_for[0] = -1;
+    take_for[1] = -1;
     b_err_pct = 0;
     b_err_sent = 0;
     b_err_seen = 0;
@@ -1411,6 +1556,8 @@ module tb_cmpl;
     traffic = 0;
     wait_idle(40000);
     $display("[%0d] traffic after reset drained", cycle);
+    waiter_test();
+    $display("[%0d] chunk waiters served in order, reserve kept, unclaimed grant passed on", cycle);
 
     foreach (rd_pending[i]) if (rd_pending[i] != 0) fail("Read retired without rdtab_clr");
     if (lat_checked < 100) fail("too few CQE latencies measured");

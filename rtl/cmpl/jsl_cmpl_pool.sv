@@ -1,0 +1,272 @@
+// Counter chunk pool with waiter queues and grants held for their QP.
+module jsl_cmpl_pool
+  import jsl_pkg::*;
+#(
+    parameter int CHUNKS = CNT_NUM / MSG_WIN,
+    parameter int QPS = QP_NUM,
+    parameter int GRANT_US = 2000,
+    localparam int KCW = $clog2(CHUNKS + 5)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               go,
+    output logic               init_done,
+    input  logic   [CHUNK_W:0] rx_reserve,
+    input  logic   [      9:0] us_cycles,
+    // receive side
+    output logic               rx_valid,
+    input  logic               rx_ready,
+    output chunk_t             rx_data,
+    output logic               rx_owned,
+    output logic   [QPN_W-1:0] rx_owner,
+    input  logic               rx_free_valid,
+    input  chunk_t             rx_free_data,
+    input  logic               rx_want_valid,
+    input  logic   [QPN_W-1:0] rx_want_qpn,
+    // send side
+    output logic               tx_valid,
+    input  logic               tx_ready,
+    output chunk_t             tx_data,
+    output logic               tx_owned,
+    output logic   [QPN_W-1:0] tx_owner,
+    input  logic               tx_free_valid,
+    input  chunk_t             tx_free_data,
+    input  logic               tx_want_valid,
+    input  logic   [QPN_W-1:0] tx_want_qpn,
+    // shortage
+    output logic               pool_short,
+    output logic               join_event
+);
+
+  localparam int KAW = $clog2(CHUNKS);
+  localparam int TW = (QPS > 1) ? $clog2(QPS) : 1;
+  localparam int QCW = $clog2(QPS + 5);
+  localparam int GW = $clog2(GRANT_US + 1);
+
+  // FREE LISTS
+  logic [KAW:0] sweep;
+  logic list_a_push;
+  chunk_t list_a_in;
+  logic list_a_valid;
+  logic list_a_pop;
+  chunk_t list_a_head;
+  logic [KCW-1:0] list_a_count;
+  logic list_b_valid;
+  logic list_b_pop;
+  chunk_t list_b_head;
+  logic [KCW-1:0] list_b_count;
+
+  assign init_done = (sweep == (KAW + 1)'(CHUNKS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep <= '0;
+    end else if (!init_done) begin
+      sweep <= sweep + 1'b1;
+    end
+  end
+
+  // Receive frees and the sweep share list A, send frees go to list B, so
+  // both free events can arrive in one cycle.
+  assign list_a_push = !init_done || rx_free_valid;
+  assign list_a_in   = init_done ? rx_free_data : chunk_t'(sweep);
+
+  jsl_ram_fifo #(
+      .T    (chunk_t),
+      .DEPTH(CHUNKS)
+  ) u_list_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(list_a_push),
+      .push_data (list_a_in),
+      .pop_valid (list_a_valid),
+      .pop_ready (list_a_pop),
+      .pop_data  (list_a_head),
+      .count     (list_a_count)
+  );
+
+  jsl_ram_fifo #(
+      .T    (chunk_t),
+      .DEPTH(CHUNKS)
+  ) u_list_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tx_free_valid),
+      .push_data (tx_free_data),
+      .pop_valid (list_b_valid),
+      .pop_ready (list_b_pop),
+      .pop_data  (list_b_head),
+      .count     (list_b_count)
+  );
+
+  // WAITER QUEUES
+  // One pending bit per QP and direction, so a QP waits at most once in each queue.
+  logic [1:0] want_valid;
+  logic [1:0][TW-1:0] want_qpn;
+  logic [1:0] enter;
+  logic [1:0] wait_valid;
+  logic [1:0] wait_pop;
+  logic [1:0][TW-1:0] wait_head;
+  logic [1:0][QCW-1:0] wait_count;
+  logic [1:0][QPS-1:0] pending;
+  logic [1:0] out_valid;
+  logic [1:0] out_owned;
+  logic [1:0][TW-1:0] out_owner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      want_valid <= '0;
+    end else begin
+      want_valid <= {
+        tx_want_valid && (32'(tx_want_qpn) < QPS), rx_want_valid && (32'(rx_want_qpn) < QPS)
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    want_qpn <= {TW'(tx_want_qpn), TW'(rx_want_qpn)};
+  end
+
+  for (genvar d = 0; d < 2; d++) begin : g_wait
+    // A want from the QP that already holds the grant is not queued again.
+    assign enter[d] = want_valid[d] && !pending[d][want_qpn[d]] && go &&
+        !(out_valid[d] && out_owned[d] && (out_owner[d] == want_qpn[d]));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending[d] <= '0;
+      end else begin
+        if (wait_pop[d]) begin
+          pending[d][wait_head[d]] <= 1'b0;
+        end
+        if (enter[d]) begin
+          pending[d][want_qpn[d]] <= 1'b1;
+        end
+      end
+    end
+
+    jsl_ram_fifo #(
+        .T    (logic [TW-1:0]),
+        .DEPTH(QPS)
+    ) u_waiters (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(enter[d]),
+        .push_data (want_qpn[d]),
+        .pop_valid (wait_valid[d]),
+        .pop_ready (wait_pop[d]),
+        .pop_data  (wait_head[d]),
+        .count     (wait_count[d])
+    );
+  end
+
+  // Joins are counted one per cycle, so a cycle with two leaves one for later.
+  logic [QCW:0] join_backlog;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_backlog <= '0;
+    end else begin
+      join_backlog <= join_backlog + (QCW + 1)'(enter[0]) + (QCW + 1)'(enter[1]) -
+          (QCW + 1)'(join_backlog != '0);
+    end
+  end
+
+  assign join_event = (join_backlog != '0);
+
+  // GRANT TIMERS
+  logic [9:0] us_count;
+  logic us_tick;
+  logic [1:0][GW-1:0] grant_age;
+  logic [1:0] expire;
+
+  assign us_tick = (us_count + 10'd1 >= us_cycles);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      us_count <= '0;
+    end else begin
+      us_count <= us_tick ? '0 : us_count + 10'd1;
+    end
+  end
+
+  // OUTPUT REGISTERS
+  // A loaded chunk goes to the head waiter of its direction. An unowned chunk is taken over
+  // by a waiter that joins later, and a grant not taken in time passes to the next waiter.
+  logic [1:0] out_take;
+  logic [1:0] vacate;
+  logic [1:0] load;
+  logic [KCW:0] free_count;
+  logic [1:0] from_a;
+  logic [1:0] from_b;
+  logic [1:0] claim;
+  logic tx_room;
+  chunk_t [1:0] out_chunk;
+
+  assign out_take = {tx_valid && tx_ready, rx_valid && rx_ready};
+  assign free_count = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) +
+      (KCW + 1)'(out_valid[0]);
+  assign tx_room = free_count > (KCW + 1)'(rx_reserve);
+
+  assign vacate = {2{go}} & (~out_valid | out_take);
+  assign load[0] = vacate[0];
+  assign load[1] = vacate[1] && tx_room;
+  assign from_a[0] = load[0] && list_a_valid;
+  assign from_b[0] = load[0] && !list_a_valid && list_b_valid;
+  assign from_b[1] = load[1] && list_b_valid && !from_b[0];
+  assign from_a[1] = load[1] && !from_b[1] && list_a_valid && !from_a[0];
+  assign list_a_pop = from_a[0] || from_a[1];
+  assign list_b_pop = from_b[0] || from_b[1];
+
+  for (genvar d = 0; d < 2; d++) begin : g_out
+    logic fill;
+
+    assign fill = from_a[d] || from_b[d];
+    assign expire[d] = out_valid[d] && out_owned[d] && !out_take[d] &&
+        (grant_age[d] == GW'(GRANT_US));
+    assign claim[d] = out_valid[d] && !out_take[d] && (!out_owned[d] || expire[d]);
+    assign wait_pop[d] = wait_valid[d] && (fill || claim[d]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_valid[d] <= 1'b0;
+        out_owned[d] <= 1'b0;
+        grant_age[d] <= '0;
+      end else begin
+        if (vacate[d]) begin
+          out_valid[d] <= fill;
+        end
+        if (fill || claim[d]) begin
+          out_owned[d] <= wait_valid[d];
+          grant_age[d] <= '0;
+        end else if (vacate[d]) begin
+          out_owned[d] <= 1'b0;
+        end else if (us_tick && out_owned[d]) begin
+          grant_age[d] <= grant_age[d] + GW'(1);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (wait_pop[d]) begin
+        out_owner[d] <= wait_head[d];
+      end
+      if (fill) begin
+        out_chunk[d] <= from_a[d] ? list_a_head : list_b_head;
+      end
+    end
+  end
+
+  assign rx_valid = out_valid[0];
+  assign rx_data = out_chunk[0];
+  assign rx_owned = out_owned[0];
+  assign rx_owner = QPN_W'(out_owner[0]);
+  assign tx_valid = out_valid[1];
+  assign tx_data = out_chunk[1];
+  assign tx_owned = out_owned[1];
+  assign tx_owner = QPN_W'(out_owner[1]);
+
+  assign pool_short = (wait_count[0] != '0) || (wait_count[1] != '0) ||
+      (out_valid[0] && out_owned[0]) || (out_valid[1] && out_owned[1]);
+
+endmodule
