@@ -29,6 +29,7 @@ rtl/place/jsl_place_prot.sv
 rtl/place/jsl_place_lane.sv
 rtl/place/jsl_place.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
+rtl/cmpl/jsl_cmpl_pool.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv
@@ -54,6 +55,7 @@ rtl/tx_build/jsl_tx_build_hdr.sv
 rtl/tx_build/jsl_tx_build_beatq.sv
 rtl/tx_build/jsl_tx_build_asm.sv
 rtl/tx_build/jsl_tx_build.sv
+rtl/csr/jsl_csr_err.sv
 rtl/csr/jsl_csr_cmd.sv
 rtl/csr/jsl_csr_db.sv
 rtl/csr/jsl_csr_cnt.sv

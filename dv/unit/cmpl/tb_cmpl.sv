@@ -46,6 +46,15 @@ module tb_cmpl;
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_axi_wr_if cqe_wr[HOST_PORTS] ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
+  jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
+  jsl_event_if #(.T(cnt_id_t)) cnt ();
+
+  logic place_done;
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
+  logic pool_short;
 
   jsl_cmpl #(
       .CNTS(CNTS),
@@ -56,6 +65,7 @@ module tb_cmpl;
       .rst_n        (rst_n),
       .cfg          (cfg),
       .cmd          (cmd),
+      .place_done   (place_done),
       .verdict      (verdict),
       .bytes        (bytes),
       .msgack       (msgack),
@@ -66,10 +76,17 @@ module tb_cmpl;
       .rx_chunk_free(rx_chunk_free),
       .tx_chunk     (tx_chunk),
       .tx_chunk_free(tx_chunk_free),
+      .rx_want      (rx_want),
+      .tx_want      (tx_want),
+      .rx_owner     (rx_owner),
+      .tx_owner     (tx_owner),
+      .pool_short   (pool_short),
       .rdtab_clr    (rdtab_clr),
       .cq_db        (cq_db),
       .cq_irq       (cq_irq),
       .cqe_wr       (cqe_wr),
+      .cqe_err      (cqe_err),
+      .cnt          (cnt),
       .qp_err       (qp_err)
   );
 
@@ -265,6 +282,32 @@ module tb_cmpl;
     end
   end
 
+  // Placement reports each command done a few cycles after it is taken, or after
+  // place_hold cycles when a test holds writes outstanding.
+  int place_hold;
+  int place_left;
+  bit place_busy;
+  int place_done_time;
+  int watch_qpn;
+
+  always @(posedge clk) begin
+    place_done <= 1'b0;
+    if (!rst_n) begin
+      place_busy = 0;
+    end else if (cmd.valid && cmd.ready) begin
+      place_busy = 1;
+      place_left = (place_hold > 0) ? place_hold : $urandom_range(1, 10);
+    end else if (place_busy) begin
+      if (place_left == 0) begin
+        place_done <= 1'b1;
+        place_done_time = cycle + 1;
+        place_busy = 0;
+      end else begin
+        place_left--;
+      end
+    end
+  end
+
   task automatic run_cmd(cmd_t c);
     int count_then;
     cmd.cmd   <= c;
@@ -404,6 +447,10 @@ module tb_cmpl;
 
   logic [HOST_PORTS-1:0] aw_vld;
   logic [HOST_PORTS-1:0] w_vld;
+  logic [HOST_PORTS-1:0] b_vld;
+  axi_b_t b_out[HOST_PORTS];
+  logic [HOST_PORTS-1:0] err_vld;
+  cqe_err_t err_at[HOST_PORTS];
   axi_req_t aw_req[HOST_PORTS];
   axi_w_t w_beat[HOST_PORTS];
 
@@ -414,9 +461,60 @@ module tb_cmpl;
     assign w_beat[p]          = cqe_wr[p].w;
     assign cqe_wr[p].aw_ready = aw_rdy[p];
     assign cqe_wr[p].w_ready  = w_rdy[p];
-    assign cqe_wr[p].b_valid  = 1'b0;
-    assign cqe_wr[p].b        = '0;
+    assign cqe_wr[p].b_valid  = b_vld[p];
+    assign cqe_wr[p].b        = b_out[p];
+    assign err_vld[p]         = cqe_err[p].valid;
+    assign err_at[p]          = cqe_err[p].data;
   end
+
+  // Write responses of CQEs, in W order per port, some answered with an error.
+  typedef struct {
+    int       due;
+    axi_req_t aw;
+    bit       err;
+    cqe_err_t where;
+  } bresp_t;
+
+  bresp_t b_q[HOST_PORTS][$];
+  cqe_err_t exp_err[HOST_PORTS][$];
+  int b_err_pct;
+  int b_err_sent;
+  int b_err_seen;
+
+  task automatic respond_port(int p);
+    if (b_q[p].size() > 0 && b_q[p][0].due <= cycle) begin
+      bresp_t r;
+      r = b_q[p].pop_front();
+      b_vld[p] <= 1'b1;
+      b_out[p].user <= r.aw.user;
+      b_out[p].err <= r.err;
+      if (r.err) begin
+        exp_err[p].push_back(r.where);
+        b_err_sent++;
+      end
+    end else begin
+      b_vld[p] <= 1'b0;
+    end
+  endtask
+
+  task automatic check_err_port(int p);
+    if (err_vld[p]) begin
+      if (exp_err[p].size() == 0) fail("CQE write error reported without an error response");
+      else begin
+        cqe_err_t e;
+        e = exp_err[p].pop_front();
+        if (err_at[p] !== e)
+          fail($sformatf(
+               "CQE write error names CQ %0d slot %0d, expected CQ %0d slot %0d",
+               err_at[p].cq,
+               err_at[p].index,
+               e.cq,
+               e.index
+               ));
+        b_err_seen++;
+      end
+    end
+  endtask
 
   function automatic int cq_of_addr(longint addr);
     for (int c = 0; c < CQS; c++) begin
@@ -450,6 +548,19 @@ module tb_cmpl;
       if (!w.last) fail("CQE W without last");
       if (w.strb != (AXI_SW'(32'hFFFF_FFFF) << (lane * 32))) fail("CQE strobes");
       e = cqe_t'(w.data >> (lane * 256));
+      begin
+        bresp_t r;
+        int c;
+        c = cq_of_addr(a.addr);
+        r.due = cycle + $urandom_range(2, 40);
+        r.aw = a;
+        r.err = ($urandom_range(0, 99) < b_err_pct);
+        r.where.cq = CQ_W'(c);
+        r.where.index = 16'((a.addr - cq_base[c]) >> 5);
+        b_q[p].push_back(r);
+      end
+      if (watch_qpn >= 0 && int'(e.qpn) == watch_qpn && place_busy)
+        fail($sformatf("CQE of QP %0d msn %0d written before placement settled", e.qpn, e.msn));
       cq_mem[a.addr] = e;
       dir = !e.flags[CQE_FLAG_RECV];
       k = key_of(dir, int'(e.qpn), int'(e.msn));
@@ -719,6 +830,13 @@ module tb_cmpl;
       tx_chunk_free.valid <= 1'b0;
       aw_rdy <= '0;
       w_rdy <= '0;
+      b_vld <= '0;
+      rx_want.valid <= 1'b0;
+      tx_want.valid <= 1'b0;
+      for (int p = 0; p < HOST_PORTS; p++) begin
+        b_q[p].delete();
+        exp_err[p].delete();
+      end
       bytes_busy = 0;
       open_busy = 0;
       ack_busy = 0;
@@ -727,6 +845,8 @@ module tb_cmpl;
       // handshakes of the cycle that ends now
       for (int p = 0; p < HOST_PORTS; p++) begin
         sink_port(p, aw_vld[p] && aw_rdy[p], aw_req[p], w_vld[p] && w_rdy[p], w_beat[p]);
+        check_err_port(p);
+        respond_port(p);
       end
       if (cq_irq.valid) begin
         int c;
@@ -736,8 +856,38 @@ module tb_cmpl;
         cq_armed[c] = 0;
         irq_count++;
       end
-      if (rx_chunk.valid && rx_chunk.ready) stash[0].push_back(rx_chunk.data);
-      if (tx_chunk.valid && tx_chunk.ready) stash[1].push_back(tx_chunk.data);
+      if (rx_chunk.valid && rx_chunk.ready) begin
+        stash[0].push_back(rx_chunk.data);
+        if (pool_mode == 4) begin
+          if (!rx_owner.valid || int'(rx_owner.data) != take_for[0])
+            fail("receive chunk taken for a QP that does not own it");
+          got_for[0].push_back(take_for[0]);
+          take_for[0] = -1;
+        end
+      end
+      if (tx_chunk.valid && tx_chunk.ready) begin
+        stash[1].push_back(tx_chunk.data);
+        if (pool_mode == 4) begin
+          if (!tx_owner.valid || int'(tx_owner.data) != take_for[1])
+            fail("send chunk taken for a QP that does not own it");
+          got_for[1].push_back(take_for[1]);
+          take_for[1] = -1;
+        end
+      end
+      if (cnt.valid) begin
+        if (cnt.data != cnt_id_t'(CNT_CHUNK_WAITS)) fail("count event of another id");
+        waits_counted++;
+      end
+      rx_want.valid <= 1'b0;
+      tx_want.valid <= 1'b0;
+      if (want_q[0].size() > 0) begin
+        rx_want.valid <= 1'b1;
+        rx_want.data  <= QPN_W'(want_q[0].pop_front());
+      end
+      if (want_q[1].size() > 0) begin
+        tx_want.valid <= 1'b1;
+        tx_want.data  <= QPN_W'(want_q[1].pop_front());
+      end
       if (bytes.valid && bytes.ready) begin
         int k;
         bytes_busy = 0;
@@ -929,6 +1079,14 @@ module tb_cmpl;
           rx_chunk.ready <= 1'b1;
           tx_chunk.ready <= 1'b0;
         end
+        4: begin
+          rx_chunk.ready <= rx_owner.valid && (int'(rx_owner.data) == take_for[0]);
+          tx_chunk.ready <= tx_owner.valid && (int'(tx_owner.data) == take_for[1]);
+        end
+        5: begin
+          rx_chunk.ready <= 1'b1;
+          tx_chunk.ready <= 1'b1;
+        end
         default: begin
           rx_chunk.ready <= (stash[0].size() < 3);
           tx_chunk.ready <= (stash[1].size() < 3);
@@ -1046,6 +1204,98 @@ module tb_cmpl;
     pool_mode = 0;
   endtask
 
+  // CHUNK WAITERS
+  int take_for[2];
+  int got_for[2][$];
+  int want_q[2][$];
+  int waits_counted;
+
+  task automatic expect_grant(bit dir, int q);
+    int start;
+    start = cycle;
+    take_for[dir] = q;
+    while (take_for[dir] >= 0) begin
+      @(posedge clk);
+      if (cycle - start > 200) begin
+        fail($sformatf("no %s grant for QP %0d", dir ? "send" : "receive", q));
+        take_for[dir] = -1;
+      end
+    end
+  endtask
+
+  task automatic free_chunks(int n);
+    for (int i = 0; i < n; i++) begin
+      free_q[0].push_back(stash[0].pop_front());
+    end
+    repeat (n + 10) @(posedge clk);
+  endtask
+
+  // With the pool empty, refused QPs queue per direction and freed chunks go to them in
+  // order. Send waiters are served only above the receive reserve, and a grant that is
+  // not taken passes to the next waiter after 2 ms.
+  task automatic waiter_test();
+    int mark;
+    pool_mode = 5;
+    repeat (CHUNKS * 3 + 50) @(posedge clk);
+    if (stash[0].size() + stash[1].size() != CHUNKS) fail("pool not emptied for the waiter test");
+    if (pool_short) fail("pool short without waiters");
+    pool_mode = 4;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    mark = waits_counted;
+    want_q[0] = '{5, 9, 5, 3};
+    want_q[1] = '{7, 7, 11};
+    repeat (20) @(posedge clk);
+    if (waits_counted - mark != 5)
+      fail($sformatf("%0d joins counted, expected 5", waits_counted - mark));
+    if (!pool_short) fail("pool not short with waiters");
+
+    // receive waiters take chunks of the reserve, send waiters only those above it
+    free_chunks(RESERVE);
+    expect_grant(0, 5);
+    expect_grant(0, 9);
+    expect_grant(0, 3);
+    repeat (100) @(posedge clk);
+    if (tx_owner.valid || tx_chunk.valid) fail("send grant below the receive reserve");
+    if (!pool_short) fail("pool not short while send waiters wait");
+    free_chunks(4);
+    expect_grant(1, 7);
+    repeat (50) @(posedge clk);
+    if (tx_chunk.valid) fail("send chunk handed out at the reserve");
+    free_chunks(1);
+    expect_grant(1, 11);
+    repeat (20) @(posedge clk);
+    if (tx_chunk.valid) fail("send chunk handed out at the reserve");
+    if (pool_short) fail("pool short after every waiter was served");
+
+    // an unclaimed grant passes on after 2 ms
+    cfg.us_cycles = 10'd2;
+    want_q[0] = '{12, 13};
+    repeat (10) @(posedge clk);
+    if (!rx_owner.valid || rx_owner.data != QPN_W'(12)) fail("grant not given to the first waiter");
+    mark = cycle;
+    take_for[0] = 13;
+    while (take_for[0] >= 0 && cycle - mark < 6000) @(posedge clk);
+    if (take_for[0] >= 0) fail("grant never passed to the second waiter");
+    else if (cycle - mark < 2000 * 2 - 20)
+      fail($sformatf("grant passed on after %0d cycles, before 2 ms", cycle - mark));
+    take_for[0] = -1;
+    repeat (20) @(posedge clk);
+    if (pool_short) fail("pool short after the grant passed on");
+    cfg.us_cycles = 10'd0;
+
+    // every chunk back to the pool
+    pool_mode = 3;
+    for (int d = 0; d < 2; d++) begin
+      while (stash[d].size() > 0) free_q[d].push_back(stash[d].pop_front());
+    end
+    repeat (CHUNKS + 20) @(posedge clk);
+    stash[0].delete();
+    stash[1].delete();
+    pool_mode = 0;
+    repeat (CHUNKS + 20) @(posedge clk);
+  endtask
+
   // Flush: open send messages post FLUSH CQEs in order, receive messages are abandoned.
   task automatic flush_test(int q);
     int k;
@@ -1089,15 +1339,38 @@ module tb_cmpl;
       dq_verdict.push_back(open_verdict(k));
     end
     repeat (200) @(posedge clk);
+    // the Read's data write fails, which holds it and every later message for the flush
+    begin
+      bytes_t b;
+      k = key_of(1, q, base_msn);
+      b = '0;
+      b.cnt_idx = CNT_IDX_W'(msgs[k].cnt_idx);
+      b.qpn = QPN_W'(q);
+      b.gen = GEN_W'(gen[q]);
+      b.bytes = 13'd40;
+      b.err = 1'b1;
+      b.send_side = 1'b1;
+      msgs[k].status = ST_LOCAL_HOST;
+      msgs[k].done = 1;
+      dq_bytes.push_back(b);
+    end
+    repeat (200) @(posedge clk);
     if (head[1][q] != base_msn) fail("send messages retired before the flush");
     if (!msgs[key_of(1, q, base_msn+1)].done) fail("acknowledged Write not done");
     begin
       cmd_t x;
+      int   start;
       x = '0;
       x.op = CMD_QP_ERROR;
       x.qpn = QPN_W'(q);
       x.gen = GEN_W'(gen[q]);
+      watch_qpn = q;
+      place_hold = 300;
+      start = cycle;
       run_cmd(x);
+      place_hold = 0;
+      watch_qpn  = -1;
+      if (place_done_time - start < 300) fail("placement model did not hold the command");
     end
     if (head[1][q] != base_msn + 4) fail("flush did not retire every send message");
     for (int i = 0; i < 4; i++) begin
@@ -1166,6 +1439,14 @@ module tb_cmpl;
     err_seen = 0;
     retire_stall = 0;
     stall_time = -(1 << 20);
+    place_hold = 0;
+    watch_qpn = -1;
+    waits_counted = 0;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    b_err_pct = 0;
+    b_err_sent = 0;
+    b_err_seen = 0;
     pool_mode = 1;
     msg_limit = 1 << 20;
     axi_ready_pct = 75;
@@ -1236,6 +1517,19 @@ module tb_cmpl;
     if (err_seen != 1) fail("write error was not sent");
     $display("[%0d] write error completed its message", cycle);
 
+    // CQE write errors are reported with their CQ and slot, and the CQs carry on
+    b_err_pct = 10;
+    traffic   = 1;
+    repeat (3000) @(posedge clk);
+    b_err_pct = 0;
+    traffic   = 0;
+    wait_idle(30000);
+    repeat (100) @(posedge clk);
+    if (b_err_sent < 10) fail("too few CQE write errors were sent");
+    if (b_err_seen != b_err_sent)
+      fail($sformatf("%0d CQE write errors sent, %0d reported", b_err_sent, b_err_seen));
+    $display("[%0d] %0d CQE write errors reported", cycle, b_err_seen);
+
     flush_test(2);
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
@@ -1262,6 +1556,8 @@ module tb_cmpl;
     traffic = 0;
     wait_idle(40000);
     $display("[%0d] traffic after reset drained", cycle);
+    waiter_test();
+    $display("[%0d] chunk waiters served in order, reserve kept, unclaimed grant passed on", cycle);
 
     foreach (rd_pending[i]) if (rd_pending[i] != 0) fail("Read retired without rdtab_clr");
     if (lat_checked < 100) fail("too few CQE latencies measured");
