@@ -229,8 +229,8 @@ so every burst goes whole to one manager.
 * Write clients are payload placement and CQE writes. Read clients are WQE
   fetch and payload reads (for sends, retransmissions and read responses).
 * An error response on a payload write completes its message with status
-  ``LOCAL_HOST`` and moves the QP to ERROR. An error response on a read fails
-  the WQE or the read response that it fed.
+  ``LOCAL_HOST`` and moves the QP to ERROR. An error response (SLVERR or
+  DECERR) on a read is handled as stated under Host read errors.
 
 Host memory formats
 -------------------
@@ -555,6 +555,10 @@ reported, and only then does ``busy`` clear.
   jobs are abandoned, and pool chunks, bitmaps and records return to their
   pools. Packets to the QP are dropped from then on (``QP_STATE`` or
   ``GEN``).
+* A QP in ERROR sends nothing but keeps fetching its send ring up to the
+  producer index, and every WQE fetched then completes with FLUSH, so every
+  WQE that software posts gets a CQE. Doorbells written in ERROR are served
+  the same way. A move to RESET or NONE stops the fetch.
 * MR_WRITE, QP_DESTROY and QP_ERROR are reported done only after every
   placement write accepted before them has its write response, so no write
   under an old key or to a destroyed QP is outstanding when ``busy`` clears.
@@ -883,6 +887,59 @@ Completion rules
 * A full CQ holds the retirement, and every later one of that QP and
   direction, until the consumer index moves. Each held retirement counts
   ``CQ_FULL`` once. Nothing is dropped.
+
+Host read errors
+~~~~~~~~~~~~~~~~
+
+A read burst answered with SLVERR or DECERR on any beat never feeds a packet
+or a completion with the data of that beat. The outcome depends on the
+client that issued the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - read
+     - local outcome
+     - what the peer sees
+   * - WQE fetch
+     - The first WQE held in a failed beat completes with ``LOCAL_HOST``.
+       Every later WQE of the QP completes with FLUSH. The QP moves to ERROR
+       with ``QP_ERR`` status ``LOCAL_HOST``.
+     - No packet of the failed WQE or of any later WQE.
+   * - payload of a WRITE, WRITE_IMM or SEND (first send or resend)
+     - The packet is not sent. Its WQE completes with ``LOCAL_HOST`` and the
+       QP moves to ERROR with ``QP_ERR`` status ``LOCAL_HOST``. Later WQEs
+       complete with FLUSH.
+     - The failed packet never arrives, so the message stays open at the
+       peer and posts no receive CQE. No NACK or other notice is sent.
+   * - payload of a READ_RESP (responder)
+     - The packet is not sent. The responder QP moves to ERROR with
+       ``QP_ERR`` status ``LOCAL_HOST``. There is no responder CQE, because
+       the READ_REQ has already retired.
+     - The requester's Read never gets its data. The requester acts as under
+       Responder failure after acknowledgment: after seven retries its QP
+       moves to ERROR, the Read completes with RETRY and every later WQE with
+       FLUSH.
+
+Further rules:
+
+* WQEs are fetched in bursts of up to eight, and beats are taken in ring
+  order. A WQE fails when its own beat or an earlier beat of the same burst
+  carries an error. WQEs in earlier beats are fetched normally.
+* The CQE of a WQE whose fetch failed carries its QPN, MSN, generation and
+  status. ``wr_id``, ``byte_len``, ``imm`` and ``opcode`` are zero, because
+  the WQE was never read. The MSN counts the WQEs fetched since the QP's
+  last move to RTR, so the WQE sits at ring index MSN mod ``2^sq_log2``.
+* Earlier WQEs of the QP that are not done when the QP enters ERROR complete
+  with FLUSH (see Execution).
+* Packets of the QP that were scheduled before the failure was seen may
+  still be sent after the failed packet's PSN is skipped, until the QP
+  enters ERROR. The peer may therefore see a hole, which it reports with
+  NACKs that the requester drops (``QP_STATE``).
+* No retry is made for a host read error. The same rules hold for a fetch
+  or payload read that the scheduler issues during a flush, except that the
+  WQE then completes with FLUSH.
 
 QP lifecycle and flush
 ----------------------
