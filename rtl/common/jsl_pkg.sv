@@ -563,6 +563,8 @@ package jsl_pkg;
     logic [31:0]          len;
     logic [63:0]          wr_id;
     logic [15:0]          wqe_idx;
+    status_e              status;   // not ST_OK: the message is done with this status
+    logic                 mark;     // only puts status on an open message
   } msgopen_t;
 
   // read placement table entry, one per send counter

@@ -39,6 +39,10 @@ module jsl_tx_sched
   localparam int CHUNKS = CHUNK_NUM;
 
   // ENGINE
+  logic                halt_clr;
+  logic       [QW-1:0] halt_clr_qpn;
+  logic                fetch_err_valid;
+  qp_err_t             fetch_err;
   logic                jobs_ready;
   logic                pkt_ready;
   logic                pop_valid;
@@ -101,6 +105,9 @@ module jsl_tx_sched
       .fetch_room    (fetch_room),
       .fetch_done    (done_valid && done_ready),
       .fetch_done_qpn(done_qpn),
+      .fetch_done_err(fetch_err_valid),
+      .halt_clr      (halt_clr),
+      .halt_clr_qpn  (halt_clr_qpn),
       .lane_wr_valid (wqe_wr_valid),
       .lane_wr_idx   (wqe_wr.cnt_idx),
       .lane_wr       (wqe_wr.lane)
@@ -125,8 +132,7 @@ module jsl_tx_sched
   );
 
   // WQE FETCH
-  logic    fetch_err_valid;
-  qp_err_t fetch_err;
+  jsl_stream_if #(.T(msgopen_t)) fetch_open ();
 
   jsl_tx_sched_fetch #(
       .QPS(QPS)
@@ -140,7 +146,7 @@ module jsl_tx_sched
       .wqe_rd      (wqe_rd),
       .wqe_wr_valid(wqe_wr_valid),
       .wqe_wr      (wqe_wr),
-      .msgopen     (msgopen),
+      .msgopen     (fetch_open),
       .rdtab_wr    (rdtab_wr),
       .done_valid  (done_valid),
       .done_qpn    (done_qpn),
@@ -175,10 +181,14 @@ module jsl_tx_sched
   );
 
   // PACKETS
-  logic    pkt_err_valid;
-  qp_err_t pkt_err;
+  logic     pkt_err_valid;
+  qp_err_t  pkt_err;
+  logic     mark_valid;
+  msgopen_t mark;
+  logic     mark_ready;
 
   jsl_tx_sched_pkt #(
+      .QPS   (QPS),
       .SLOTS (SLOTS),
       .CHUNKS(CHUNKS),
       .RDJOBS(RDJOBS)
@@ -204,8 +214,35 @@ module jsl_tx_sched
       .sent        (sent),
       .err_valid   (pkt_err_valid),
       .err         (pkt_err),
-      .err_ready   (!fetch_err_valid)
+      .err_ready   (!fetch_err_valid),
+      .halt_clr    (halt_clr),
+      .halt_clr_qpn(halt_clr_qpn),
+      .mark_valid  (mark_valid),
+      .mark        (mark),
+      .mark_ready  (mark_ready)
   );
+
+  // MESSAGE OPENS AND MARKS
+  // A mark waits behind an open already offered, so the stream holds.
+  logic offer_held;
+  logic held_mark;
+  logic pick_mark;
+
+  assign pick_mark = offer_held ? held_mark : mark_valid;
+  assign msgopen.valid = pick_mark ? mark_valid : fetch_open.valid;
+  assign msgopen.data = pick_mark ? mark : fetch_open.data;
+  assign mark_ready = pick_mark && msgopen.ready;
+  assign fetch_open.ready = !pick_mark && msgopen.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_held <= 1'b0;
+      held_mark  <= 1'b0;
+    end else begin
+      offer_held <= msgopen.valid && !msgopen.ready;
+      held_mark  <= pick_mark;
+    end
+  end
 
   // ERROR EVENTS
   assign qp_err.valid = fetch_err_valid || pkt_err_valid;

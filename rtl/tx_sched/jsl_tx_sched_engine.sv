@@ -42,6 +42,9 @@ module jsl_tx_sched_engine
     input  logic                             fetch_room,
     input  logic                             fetch_done,
     input  logic             [       QW-1:0] fetch_done_qpn,
+    input  logic                             fetch_done_err,
+    output logic                             halt_clr,
+    output logic             [       QW-1:0] halt_clr_qpn,
     input  logic                             lane_wr_valid,
     input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
     input  smt_lane_t                        lane_wr
@@ -366,6 +369,7 @@ module jsl_tx_sched_engine
   // lane read which sees the flag also sees the data.
   logic [CHUNKS*MSN_LANES-1:0] loaded;
   logic [             QPS-1:0] fetching;
+  logic [             QPS-1:0] halted;  // a fetch failed, no further fetch until a command
   logic                        loaded_set;
   logic [       CNT_IDX_W-1:0] loaded_idx;
   logic                        loaded_clr;
@@ -377,6 +381,7 @@ module jsl_tx_sched_engine
       loaded_set <= 1'b0;
       loaded     <= '0;
       fetching   <= '0;
+      halted     <= '0;
     end else begin
       loaded_set <= lane_wr_valid;
       if (loaded_set) begin
@@ -390,6 +395,12 @@ module jsl_tx_sched_engine
       end
       if (fetch_set) begin
         fetching[op_s2.qpn] <= 1'b1;
+      end
+      if (fetch_done && fetch_done_err) begin
+        halted[fetch_done_qpn] <= 1'b1;
+      end
+      if (op_s2.kind == OP_CMD) begin
+        halted[op_s2.qpn] <= 1'b0;
       end
     end
   end
@@ -532,8 +543,8 @@ module jsl_tx_sched_engine
     if ({1'b0, pending} < batch) batch = {1'b0, pending};
     if (ring_left < batch) batch = ring_left;
     if ({10'd0, page_left} < batch) batch = {10'd0, page_left};
-    can_fetch = qp_s2.state == QPS_RTS && !fetching[op_s2.qpn] && pending != '0 &&
-        free_records != '0;
+    can_fetch = (qp_s2.state == QPS_RTS && !halted[op_s2.qpn] || qp_s2.state == QPS_ERROR) &&
+        !fetching[op_s2.qpn] && pending != '0 && free_records != '0;
 
     job_pending = qp_s2.jcount > qp_s2.jdone;
     job_slot = qp_s2.jhead + qp_s2.jdone[1:0];
@@ -614,7 +625,7 @@ module jsl_tx_sched_engine
           cmd_again     = qp_s2.jcount != 3'd1;
         end
         cmd_finish   = !cmd_again;
-        want_requeue = qp_new.state == QPS_RTS;
+        want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR;
       end
 
       OP_RETIRE: begin
@@ -630,7 +641,7 @@ module jsl_tx_sched_engine
             qp_new.chunk_valid = 1'b0;
           end
         end
-        want_requeue = qp_s2.state == QPS_RTS;
+        want_requeue = qp_s2.state == QPS_RTS || qp_s2.state == QPS_ERROR;
       end
 
       OP_RUN: begin
@@ -656,7 +667,7 @@ module jsl_tx_sched_engine
 
       OP_DB: begin
         qp_new.pi    = op_s2.pi;
-        want_requeue = qp_s2.state == QPS_RTS;
+        want_requeue = qp_s2.state == QPS_RTS || qp_s2.state == QPS_ERROR;
       end
 
       OP_RETX: begin
@@ -758,7 +769,7 @@ module jsl_tx_sched_engine
           end
         end
 
-        if (qp_s2.state == QPS_RTS && can_fetch && (qp_s2.chunk_valid || tx_chunk.valid)) begin
+        if (can_fetch && (qp_s2.chunk_valid || tx_chunk.valid)) begin
           fetch_valid        = 1'b1;
           fetch_set          = 1'b1;
           fetch.qpn          = QPN_W'(op_s2.qpn);
@@ -769,12 +780,13 @@ module jsl_tx_sched_engine
           fetch.addr         = sq_addr;
           fetch.count        = 4'(batch);
           fetch.mtu_log2     = qp_s2.mtu_log2;
+          fetch.flush        = qp_s2.state == QPS_ERROR;
           chunk_take         = !qp_s2.chunk_valid;
           qp_new.chunk       = fetch.chunk;
           qp_new.chunk_valid = 1'b1;
           qp_new.ci          = qp_s2.ci + 16'(batch);
           qp_new.msn_fetch   = qp_s2.msn_fetch + MSN_W'(batch);
-        end else if (qp_s2.state == QPS_RTS && can_fetch && !emit) begin
+        end else if (can_fetch && !emit) begin
           // waiting for a send chunk, so poll again
           want_requeue = 1'b1;
         end
@@ -811,6 +823,11 @@ module jsl_tx_sched_engine
   assign tx_chunk.ready = chunk_take;
   assign tx_chunk_free.valid = chunk_release;
   assign tx_chunk_free.data = qp_s2.chunk;
+
+  // payload failures stop the QP's packets until it is reset or destroyed
+  assign halt_clr = op_s2.kind == OP_CMD && (qp_new.state == QPS_RESET ||
+      qp_new.state == QPS_NONE || cmd_q.op == CMD_QP_CREATE);
+  assign halt_clr_qpn = op_s2.qpn;
 
   // ACK STATE
   logic          ack_pend;

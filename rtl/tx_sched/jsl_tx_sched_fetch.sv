@@ -32,7 +32,6 @@ module jsl_tx_sched_fetch
     fetch_req_t req;
     logic       half;      // first WQE sits in the upper half of beat 0
     logic [5:0] received;
-    logic       err;
   } tag_t;
 
   typedef struct packed {
@@ -195,16 +194,30 @@ module jsl_tx_sched_fetch
       if (r_valid[port]) begin
         tags[r_beat[port].user[TAG_W-1:0]].received <= tags[r_beat[port].user[TAG_W-1:0]].received +
             1'b1;
-        if (r_beat[port].err) begin
-          tags[r_beat[port].user[TAG_W-1:0]].err <= 1'b1;
-        end
       end
     end
     if (head_take) begin
       tags[free_tag].req      <= head;
       tags[free_tag].half     <= head.addr[6];
       tags[free_tag].received <= '0;
-      tags[free_tag].err      <= 1'b0;
+    end
+  end
+
+  // A batch fails from the first WQE the serializer sees in a failed beat,
+  // so the outcome does not depend on when later beats arrive.
+  logic [TAGS-1:0] tag_failed;
+  logic            fail_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_failed <= '0;
+    end else begin
+      if (fail_now) begin
+        tag_failed[beat.tag] <= 1'b1;
+      end
+      if (head_take) begin
+        tag_failed[free_tag] <= 1'b0;
+      end
     end
   end
 
@@ -237,7 +250,7 @@ module jsl_tx_sched_fetch
   assign beat = bq_head[port_sel];
   assign entry = tags[beat.tag].req;
   assign entry_half = tags[beat.tag].half;
-  assign entry_err = tags[beat.tag].err;
+  assign entry_err = tag_failed[beat.tag];
   assign position = {beat.beat, half};
   assign index = $signed({1'b0, position}) - $signed({7'd0, entry_half});
   assign in_batch = index >= 0 && index < $signed({4'd0, entry.count});
@@ -253,6 +266,10 @@ module jsl_tx_sched_fetch
     logic [GEN_W-1:0] gen;
   } end_t;
 
+  logic failed;
+
+  assign failed = entry_err || beat.err;
+
   logic end_push;
   logic end_space;
   logic end_valid;
@@ -266,7 +283,7 @@ module jsl_tx_sched_fetch
       .rst_n     (rst_n),
       .push_valid(end_push),
       .push_ready(end_space),
-      .push_data ('{qpn: entry.qpn[QW-1:0], err: entry_err || beat.err, gen: entry.gen}),
+      .push_data ('{qpn: entry.qpn[QW-1:0], err: failed && !entry.flush, gen: entry.gen}),
       .pop_valid (end_valid),
       .pop_ready (done_ready),
       .pop_data  (end_head),
@@ -281,19 +298,19 @@ module jsl_tx_sched_fetch
     msgopen.valid  = 1'b0;
     rdtab_wr.valid = 1'b0;
     end_push       = 1'b0;
+    fail_now       = 1'b0;
     if (bq_valid[port_sel]) begin
       if (!in_batch) begin
         advance = 1'b1;
-      end else if (entry_err || beat.err) begin
-        // a failed read opens nothing and moves the QP to ERROR
-        advance  = !batch_last || end_space;
-        end_push = batch_last && end_space;
       end else begin
+        // A failed or flushed WQE is opened as done and never loaded, so it
+        // sends nothing and completes in its MSN order.
         msgopen.valid  = end_space;
         advance        = msgopen.ready && end_space;
-        wqe_wr_valid   = advance;
-        rdtab_wr.valid = advance && wqe.opcode[3:0] == 4'(OP_READ_REQ);
+        wqe_wr_valid   = advance && !failed && !entry.flush;
+        rdtab_wr.valid = wqe_wr_valid && wqe.opcode[3:0] == 4'(OP_READ_REQ);
         end_push       = batch_last && advance;
+        fail_now       = advance && failed;
       end
     end
   end
@@ -356,15 +373,29 @@ module jsl_tx_sched_fetch
           )
       };
 
+  // OPEN STATUS
+  status_e open_status;
+
+  always_comb begin
+    open_status = ST_OK;
+    if (failed) begin
+      open_status = (entry.flush || entry_err) ? ST_FLUSH : ST_LOCAL_HOST;
+    end else if (entry.flush) begin
+      open_status = ST_FLUSH;
+    end
+  end
+
   assign msgopen.data = '{
           qpn: entry.qpn,
           gen: entry.gen,
           msn: msn,
           cnt_idx: cnt_idx,
-          opcode: opcode_e'(wqe.opcode[3:0]),
-          len: wqe.length,
-          wr_id: wqe.wr_id,
-          wqe_idx: entry.wqe_idx + 16'(index)
+          opcode: failed ? OP_WRITE : opcode_e'(wqe.opcode[3:0]),
+          len: failed ? '0 : wqe.length,
+          wr_id: failed ? '0 : wqe.wr_id,
+          wqe_idx: entry.wqe_idx + 16'(index),
+          status: open_status,
+          mark: 1'b0
       };
 
   assign rdtab_wr.data = '{

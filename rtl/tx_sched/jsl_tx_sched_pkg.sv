@@ -35,6 +35,7 @@ package jsl_tx_sched_pkg;
     logic [63:0]        addr;
     logic [3:0]         count;
     logic [3:0]         mtu_log2;
+    logic               flush;     // QP in ERROR, every WQE completes with FLUSH
   } fetch_req_t;
 
   // WQE fields kept per send record

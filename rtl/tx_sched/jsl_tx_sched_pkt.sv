@@ -3,9 +3,11 @@ module jsl_tx_sched_pkt
   import jsl_pkg::*;
   import jsl_tx_sched_pkg::*;
 #(
+    parameter int QPS = QP_NUM,
     parameter int SLOTS = TXBUF_SLOTS,
     parameter int CHUNKS = CHUNK_NUM,
     parameter int RDJOBS = RDJOB_NUM,
+    localparam int QW = $clog2(QPS),
     localparam int SW = $clog2(SLOTS),
     localparam int JW = $clog2(RDJOBS),
     localparam int IW = $clog2(CHUNKS * SMT_PER_QP)
@@ -31,7 +33,12 @@ module jsl_tx_sched_pkt
     jsl_stream_if.src sent,  // sent_t
     output logic err_valid,
     output qp_err_t err,
-    input logic err_ready
+    input logic err_ready,
+    input logic halt_clr,
+    input logic [QW-1:0] halt_clr_qpn,
+    output logic mark_valid,
+    output msgopen_t mark,
+    input logic mark_ready
 );
 
   localparam int JOBQ = 8;
@@ -553,20 +560,76 @@ module jsl_tx_sched_pkt
   );
 
   // OUTPUT
-  logic sent_space;
+  logic           sent_space;
+  logic [QPS-1:0] halted;
+  logic           head_halted;
+  logic           head_drop;
+  logic           first_fail;
 
-  assign tx_pkt.valid = out_valid && !out_head.failed && sent_space;
+  // After a failed payload read the QP sends nothing more, so the peer
+  // never sees a packet behind the one that failed.
+  assign head_halted = halted[out_head.desc.info.qpn[QW-1:0]];
+  assign head_drop = out_head.failed || head_halted;
+  assign first_fail = out_head.failed && !head_halted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halted <= '0;
+    end else begin
+      if (halt_clr) begin
+        halted[halt_clr_qpn] <= 1'b0;
+      end
+      if (drop_free && first_fail) begin
+        halted[out_head.desc.info.qpn[QW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign tx_pkt.valid = out_valid && !head_drop && sent_space;
   assign tx_pkt.data = out_head.desc.pkt;
 
-  // a packet whose payload read failed is dropped and its QP reported
+  // the first failed packet of a QP fails its WQE and reports the QP
   assign drop_slot = out_head.desc.pkt.slot[SW-1:0];
-  assign drop_free = out_valid && out_head.failed && err_ready && !txbuf_free.valid;
-  assign err_valid = drop_free;
+  logic     mark_space;
+  msgopen_t mark_in;
+
+  assign drop_free = out_valid && head_drop && !txbuf_free.valid &&
+      (!first_fail || err_ready && mark_space);
+  assign err_valid = drop_free && first_fail;
   assign err = '{
           qpn: out_head.desc.info.qpn,
           gen: out_head.desc.info.gen,
           status: ST_LOCAL_HOST
       };
+
+  always_comb begin
+    mark_in         = '0;
+    mark_in.qpn     = out_head.desc.info.qpn;
+    mark_in.gen     = out_head.desc.info.gen;
+    mark_in.msn     = out_head.desc.info.msn;
+    mark_in.cnt_idx = out_head.desc.info.cnt_idx;
+    mark_in.opcode  = out_head.desc.info.opcode;
+    mark_in.status  = ST_LOCAL_HOST;
+    mark_in.mark    = 1'b1;
+  end
+
+  // a READ_RESP has no WQE here, only the QP error
+  jsl_fifo #(
+      .T    (msgopen_t),
+      .DEPTH(2)
+  ) u_mark (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(err_valid && !out_head.desc.info.read_resp),
+      .push_ready(mark_space),
+      .push_data (mark_in),
+      .pop_valid (mark_valid),
+      .pop_ready (mark_ready),
+      .pop_data  (mark),
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
   assign out_pop = tx_pkt.valid && tx_pkt.ready || drop_free;
 
   jsl_fifo #(

@@ -15,7 +15,6 @@ module tb_tx_sched;
   cfg_t cfg;
   int   errors = 0;
   int   cycle = 0;
-  int   watchdog = 0;
 
   always #1 clk = ~clk;
 
@@ -102,8 +101,14 @@ module tb_tx_sched;
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    watchdog <= watchdog + 1;
-    if (watchdog > 60000) begin
+    if (cycle - last_packet_cycle > 60000) begin
+      foreach (qp_live[q]) begin
+        if (qp_live[q]) begin
+          $display("qp %0d: %0d packets expected, %0d jobs, %0d of %0d retired, %0d opened", q,
+                   qp_expect[q].size(), qp_jobs[q].size(), qp_retired[q], qp_posted[q],
+                   qp_open_msn[q]);
+        end
+      end
       $fatal(1, "watchdog expired at cycle %0d", cycle);
     end
   end
@@ -176,6 +181,7 @@ module tb_tx_sched;
     int              last_psn;
     bit              running;
     bit              empty;     // zero length, retired, freed without a READ_RESP
+    bit              flushed;   // freed by a move to ERROR
   } job_m;
 
   bit qp_live[QPS];
@@ -197,6 +203,15 @@ module tb_tx_sched;
   pkt_m qp_expect[QPS][$];
   pkt_m qp_by_psn[QPS][int];
   int qp_open_msn[QPS];  // next msgopen expected
+  // host read errors
+  int qp_fail_msn[QPS];  // first WQE whose fetch fails, -1 for none
+  int qp_cut_msn[QPS];  // message whose payload read fails, -1 for none
+  int qp_cut_moff[QPS];
+  bit qp_flushing[QPS];  // in ERROR, every open message retires
+  bit qp_err_expect[QPS];
+  int qp_err_seen[QPS];
+  int qp_marks[QPS];
+  bit qp_open_done[QPS][int];  // opened as done
   job_m jobs[int];
   int qp_jobs[QPS][$];  // runnable jobs in send order
   int jobs_started;
@@ -204,7 +219,7 @@ module tb_tx_sched;
   int packets;
   int retx_packets;
   int payload_bytes;
-  int last_packet_cycle;
+  int last_packet_cycle = 0;
 
   function automatic int packets_of(int unsigned len, int mtu_log2);
     return (len == 0) ? 1 : int'((longint'(len) + (1 << mtu_log2) - 1) >> mtu_log2);
@@ -220,7 +235,7 @@ module tb_tx_sched;
     c = '0;
     c.op = op;
     c.qpn = QPN_W'(qpn);
-    c.gen = GEN_W'(qp_gen[qpn] + 1);
+    c.gen = GEN_W'((op == CMD_QP_ERROR) ? qp_gen[qpn] : qp_gen[qpn] + 1);
     c.cfg.state = state;
     c.cfg.peer = PEER_W'(qpn + 3);
     c.cfg.rqpn = WIRE_QPN_W'(RQPN_BASE + qpn);
@@ -235,7 +250,7 @@ module tb_tx_sched;
     do @(posedge clk); while (!cmd.ready);
     cmd.valid <= 1'b0;
     while (!cmd.done) @(posedge clk);
-    qp_gen[qpn] = (qp_gen[qpn] + 1) & 255;
+    if (op != CMD_QP_ERROR) qp_gen[qpn] = (qp_gen[qpn] + 1) & 255;
   endtask
 
   task automatic open_qp(int qpn, int send_psn, int mtu_log2);
@@ -255,6 +270,14 @@ module tb_tx_sched;
     qp_open[qpn] = 0;
     qp_reads[qpn] = 0;
     qp_open_msn[qpn] = 0;
+    qp_fail_msn[qpn] = -1;
+    qp_cut_msn[qpn] = -1;
+    qp_cut_moff[qpn] = 0;
+    qp_flushing[qpn] = 1'b0;
+    qp_err_expect[qpn] = 1'b0;
+    qp_err_seen[qpn] = 0;
+    qp_marks[qpn] = 0;
+    qp_open_done[qpn].delete();
     qp_wqe[qpn].delete();
     qp_msg_last[qpn].delete();
     qp_cnt_idx[qpn].delete();
@@ -332,12 +355,94 @@ module tb_tx_sched;
         p.recv_idx = (w.opcode == OP_SEND) ? qp_sends[qpn] : 0;
         p.haddr = w.local_va + moff;
         p.peer = qpn + 3;
-        qp_expect[qpn].push_back(p);
+        if (qp_cut_msn[qpn] < 0 || msn < qp_cut_msn[qpn] ||
+            msn == qp_cut_msn[qpn] && moff < qp_cut_moff[qpn]) begin
+          qp_expect[qpn].push_back(p);
+        end
       end
       if (w.opcode == OP_SEND) qp_sends[qpn]++;
       qp_posted[qpn]++;
     end
     db_q.push_back('{qpn: QPN_W'(qpn), pi: 16'(qp_posted[qpn])});
+  endtask
+
+  // one-beat Writes, so that payload reads never limit the packet rate
+  task automatic post_short(int qpn, int count);
+    for (int i = 0; i < count; i++) begin
+      wqe_m w;
+      pkt_m p;
+      int   msn = qp_posted[qpn];
+      w.opcode = OP_WRITE;
+      w.len = 64;
+      w.local_va = 64'h2_0000_0000 + 64'($urandom_range(0, 1 << 13)) * 128;
+      w.remote_va = {$urandom, $urandom};
+      w.rkey = $urandom;
+      w.imm = $urandom;
+      w.lkey = $urandom;
+      w.wr_id = {$urandom, $urandom};
+      write_wqe(qpn, msn, w);
+      qp_wqe[qpn][msn] = w;
+      qp_msg_last[qpn][msn] = -1;
+      p = pkt_zero;
+      p.msn = msn;
+      p.opcode = OP_WRITE;
+      p.mlen = w.len;
+      p.pay_len = w.len;
+      p.last = 1'b1;
+      p.va = w.remote_va;
+      p.rkey = w.rkey;
+      p.haddr = w.local_va;
+      p.peer = qpn + 3;
+      qp_expect[qpn].push_back(p);
+      qp_posted[qpn]++;
+    end
+    db_q.push_back('{qpn: QPN_W'(qpn), pi: 16'(qp_posted[qpn])});
+  endtask
+
+  // one Write from a 128-byte aligned buffer
+  task automatic post_write(int qpn, int len, longint unsigned va);
+    int saved = qp_posted[qpn];
+    post(qpn, 1, 4096, 1'b0);
+    qp_wqe[qpn][saved].opcode = OP_WRITE;
+    qp_wqe[qpn][saved].len = len;
+    qp_wqe[qpn][saved].local_va = va;
+    write_wqe(qpn, saved, qp_wqe[qpn][saved]);
+    qp_expect[qpn].delete();
+    for (int k = 0; k < packets_of(len, qp_mtu_log2[qpn]); k++) begin
+      pkt_m p;
+      int unsigned moff = k << qp_mtu_log2[qpn];
+      if (qp_cut_msn[qpn] >= 0 && (saved > qp_cut_msn[qpn] ||
+          saved == qp_cut_msn[qpn] && moff >= qp_cut_moff[qpn])) break;
+      p = pkt_zero;
+      p.msn = saved;
+      p.opcode = OP_WRITE;
+      p.moff = moff;
+      p.mlen = len;
+      p.pay_len = (len - moff > (1 << qp_mtu_log2[qpn])) ? (1 << qp_mtu_log2[qpn]) :
+          int'(len - moff);
+      p.last = k == packets_of(len, qp_mtu_log2[qpn]) - 1;
+      p.va = qp_wqe[qpn][saved].remote_va;
+      p.rkey = qp_wqe[qpn][saved].rkey;
+      p.haddr = va + moff;
+      p.peer = qpn + 3;
+      qp_expect[qpn].push_back(p);
+    end
+  endtask
+
+  function automatic bit errors_seen();
+    return qp_err_seen[12] != 0 && qp_err_seen[13] != 0 && qp_err_seen[14] != 0 &&
+        qp_marks[13] != 0;
+  endfunction
+
+  task automatic flush_qp(int q);
+    int guard = 0;
+    while (qp_expect[q].size() != 0 && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (40) @(posedge clk);
+    command(CMD_QP_ERROR, q, QPS_ERROR, 0, qp_mtu_log2[q]);
+    qp_flushing[q] = 1'b1;
   endtask
 
   // MESSAGE OPENS
@@ -348,16 +453,42 @@ module tb_tx_sched;
       int m;
       q = int'(msgopen.data.qpn);
       m = int'(msgopen.data.msn);
-      if (!qp_live[q] || m != qp_open_msn[q] || !qp_wqe[q].exists(m)) begin
+      if (msgopen.data.mark) begin
+        if (!qp_live[q] || m != qp_cut_msn[q] || msgopen.data.status != ST_LOCAL_HOST ||
+            msgopen.data.gen != GEN_W'(qp_gen[q]) || !qp_cnt_idx[q].exists(m) ||
+            msgopen.data.cnt_idx != CNT_IDX_W'(qp_cnt_idx[q][m])) begin
+          fail($sformatf("mark of qp %0d msn %0d status %0d", q, m, msgopen.data.status));
+        end
+        qp_marks[q]++;
+      end else if (!qp_live[q] || m != qp_open_msn[q] || !qp_wqe[q].exists(m)) begin
         fail($sformatf("msgopen qp %0d msn %0d, expected msn %0d", q, m, qp_open_msn[q]));
       end else begin
-        wqe_m w;
+        wqe_m    w;
+        status_e want;
+        bit      zero;
         w = qp_wqe[q][m];
-        if (msgopen.data.opcode != w.opcode || msgopen.data.len != w.len ||
-            msgopen.data.wr_id != w.wr_id || msgopen.data.gen != GEN_W'(qp_gen[q]) ||
+        want = ST_OK;
+        if (qp_fail_msn[q] >= 0 && m == qp_fail_msn[q]) want = ST_LOCAL_HOST;
+        else if (qp_fail_msn[q] >= 0 && m > qp_fail_msn[q] || qp_flushing[q]) want = ST_FLUSH;
+        zero = msgopen.data.opcode == OP_WRITE && msgopen.data.len == 0 &&
+            msgopen.data.wr_id == 0;
+        if (msgopen.data.status != want || msgopen.data.gen != GEN_W'(qp_gen[q]) ||
             msgopen.data.wqe_idx != 16'(m % (1 << RING_LOG2)) ||
-            msgopen.data.cnt_idx[2:0] != 3'(m)) begin
-          fail($sformatf("msgopen fields of qp %0d msn %0d", q, m));
+            msgopen.data.cnt_idx[2:0] != 3'(m) ||
+            want == ST_LOCAL_HOST && !zero || (want == ST_OK || !zero) && (
+            msgopen.data.opcode != w.opcode || msgopen.data.len != w.len ||
+            msgopen.data.wr_id != w.wr_id)) begin
+          fail($sformatf("msgopen fields of qp %0d msn %0d, status %0d expected %0d", q, m,
+                         msgopen.data.status, want));
+        end
+        if (msgopen.data.status != ST_OK) begin
+          pkt_m keep[$];
+          qp_open_done[q][m] = 1'b1;
+          keep.delete();
+          foreach (qp_expect[q][k]) begin
+            if (qp_expect[q][k].msn != m) keep.push_back(qp_expect[q][k]);
+          end
+          qp_expect[q] = keep;
         end
         if (qp_open[q] == 0) begin
           qp_chunk[q] = int'(msgopen.data.cnt_idx >> 3);
@@ -436,7 +567,6 @@ module tb_tx_sched;
     bit   retx = p.th.flags[FLAG_RETX];
     pkt_m e;
     packets++;
-    watchdog = 0;
     last_packet_cycle = cycle;
     if (q < 0 || q >= QPS || !qp_live[q]) begin
       fail($sformatf("packet to unknown QP %0d", q));
@@ -660,13 +790,15 @@ module tb_tx_sched;
     if (!qp_live[q] || qp_frozen[q] > 0) return;
     qp_una[q] = qp_next_psn[q];
     m = qp_retired[q];
-    while (m < qp_posted[q] && qp_msg_last[q].exists(
+    while (m < qp_posted[q] && qp_cnt_idx[q].exists(
+        m
+    ) && (qp_flushing[q] || qp_open_done[q].exists(
+        m
+    ) || qp_msg_last[q].exists(
         m
     ) && qp_msg_last[q][m] >= 0 && psn_add(
         qp_una[q], -qp_msg_last[q][m] - 1
-    ) < (1 << 23) && qp_cnt_idx[q].exists(
-        m
-    )) begin
+    ) < (1 << 23))) begin
       retire_q.push_back('{qpn: QPN_W'(q), gen: GEN_W'(qp_gen[q]), msn: MSN_W'(m),
                          cnt_idx: CNT_IDX_W'(qp_cnt_idx[q][m]), opcode: qp_wqe[q][m].opcode,
                          status: ST_OK});
@@ -702,7 +834,7 @@ module tb_tx_sched;
     if (!rst_n) job_q.delete();
   end
 
-  task automatic start_job(int q, int unsigned mlen);
+  task automatic start_job(int q, int unsigned mlen, bit fail_read = 1'b0);
     verdict_t v;
     job_m     j;
     while (job_q.size() == 0) @(posedge clk);
@@ -717,6 +849,8 @@ module tb_tx_sched;
     j.last_psn = -1;
     j.running = 1'b0;
     j.empty = 1'b0;
+    j.flushed = fail_read;
+    if (fail_read) err_beat[j.haddr & ~64'd127] = 1'b1;
     jobs[j.job] = j;
     jobs_started++;
     v = '0;
@@ -744,7 +878,7 @@ module tb_tx_sched;
     v.retire_msn = MSN_W'(j.msn);
     verdict_q.push_back(v);
     if (mlen == 0) jobs[j.job].empty = 1'b1;
-    else qp_jobs[q].push_back(j.job);
+    else if (!fail_read) qp_jobs[q].push_back(j.job);
   endtask
 
   always @(posedge clk) begin
@@ -756,7 +890,7 @@ module tb_tx_sched;
               jb
           ) || op_job.data.qpn != QPN_W'(jobs[jb].qpn)) begin
         fail($sformatf("op_job for job %0d", jb));
-      end else if (!jobs[jb].empty && (jobs[jb].last_psn < 0 || psn_add(
+      end else if (!jobs[jb].empty && !jobs[jb].flushed && (jobs[jb].last_psn < 0 || psn_add(
               qp_una[jobs[jb].qpn], -jobs[jb].last_psn - 1
           ) >= (1 << 23))) begin
         fail($sformatf("job %0d freed before its PSNs were acknowledged", jb));
@@ -796,7 +930,14 @@ module tb_tx_sched;
   // QP ERRORS
   always @(posedge clk) begin
     if (rst_n && qp_err.valid) begin
-      fail($sformatf("unexpected qp_err for qp %0d", qp_err.data.qpn));
+      int q;
+      q = int'(qp_err.data.qpn);
+      if (q >= QPS || !qp_err_expect[q] || qp_err.data.status != ST_LOCAL_HOST ||
+          qp_err.data.gen != GEN_W'(qp_gen[q])) begin
+        fail($sformatf("unexpected qp_err for qp %0d status %0d", q, qp_err.data.status));
+      end else begin
+        qp_err_seen[q]++;
+      end
     end
   end
 
@@ -951,6 +1092,19 @@ module tb_tx_sched;
              real'(packets - start_packets) / real'(last_packet_cycle - start_cycle),
              real'(payload_bytes - start_bytes) / real'(last_packet_cycle - start_cycle));
 
+    // one-beat packets over every QP
+    start_packets = packets;
+    for (int q = 0; q < QPS; q++) begin
+      if (qp_live[q]) post_short(q, 8);
+    end
+    while (packets == start_packets) @(posedge clk);
+    start_cycle   = cycle;
+    start_packets = packets;
+    drain();
+    $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
+             last_packet_cycle - start_cycle,
+             real'(packets - start_packets) / real'(last_packet_cycle - start_cycle));
+
     // one QP alone keeps at least one packet every 8 cycles
     start_packets = packets;
     post(8, 2, 0, 1'b0);
@@ -963,6 +1117,50 @@ module tb_tx_sched;
     if ((last_packet_cycle - start_cycle) > 8 * (packets - start_packets)) begin
       fail("one QP sends less than one packet every 8 cycles");
     end
+
+    // host read errors on the WQE fetch, a Write payload and a READ_RESP payload
+    ready_random = 1'b1;
+    max_latency  = 40;
+    open_qp(12, 5000, 8);
+    open_qp(13, 6000, 8);
+    open_qp(14, 7000, 8);
+    begin
+      longint unsigned bad;
+      bad = (qp_sq_base[12] + 2 * 64) & ~64'd127;
+      err_beat[bad] = 1'b1;
+      qp_fail_msn[12] = (((qp_sq_base[12] + 64) & ~64'd127) == bad) ? 1 : 2;
+      qp_err_expect[12] = 1'b1;
+      post(12, 6, 1000, 1'b0);
+    end
+    qp_cut_msn[13] = 0;
+    qp_cut_moff[13] = 256;
+    qp_err_expect[13] = 1'b1;
+    err_beat[64'h2_4000_0000+256] = 1'b1;
+    post_write(13, 768, 64'h2_4000_0000);
+    post(13, 2, 1000, 1'b0);
+    qp_err_expect[14] = 1'b1;
+    start_job(14, 1000, 1'b1);
+    begin
+      int guard = 0;
+      while (!errors_seen() && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (!errors_seen()) fail("a host read error was not reported");
+    end
+    flush_qp(12);
+    flush_qp(13);
+    flush_qp(14);
+    post(12, 3, 1000, 1'b0);
+    drain();
+    if (qp_err_seen[12] != 1 || qp_err_seen[13] != 1 || qp_err_seen[14] != 1 ||
+        qp_marks[13] != 1 || qp_marks[12] != 0 || qp_marks[14] != 0) begin
+      fail($sformatf("read errors: %0d %0d %0d errors, %0d marks", qp_err_seen[12],
+                     qp_err_seen[13], qp_err_seen[14], qp_marks[13]));
+    end
+    $display("host read errors: fetch from msn %0d, payload and read response failed",
+             qp_fail_msn[12]);
+    err_beat.delete();
 
     foreach (violations[i]) begin
       if (violations[i] != 0) fail("host read rule broken");

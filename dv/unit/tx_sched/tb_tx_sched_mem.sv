@@ -64,7 +64,7 @@ module tb_tx_sched_mem
                 mem_byte(bursts[pick].addr + 64'(bursts[pick].sent * AXI_BEAT_BYTES + k));
           end
           rd.r.user <= bursts[pick].user;
-          rd.r.err  <= 1'b0;
+          rd.r.err  <= err_beat.exists(bursts[pick].addr + 64'(bursts[pick].sent * AXI_BEAT_BYTES));
           rd.r.last <= bursts[pick].sent + 1 == bursts[pick].beats;
           bursts[pick].sent++;
           if (bursts[pick].sent == bursts[pick].beats) begin
