@@ -235,7 +235,8 @@ Error responses
 A response with ``bresp`` or ``rresp`` other than OKAY (SLVERR or DECERR) is
 an error. Read data of an errored beat is never used, and a burst with an
 error on any beat counts as failed. Every error ends in one of the outcomes
-below. None of them stops the block or the other QPs.
+below. None of them stops the block or the other QPs, and none is retried.
+The read rows are detailed under Host read errors.
 
 =================== ================================================================
 client              outcome
@@ -253,16 +254,21 @@ CQE write           The CQE is lost. ``CQE_ERR`` names the CQ and the entry,
                     ``IRQ_STATUS[2]`` is set and ``CQE_ERRORS`` counts it. The CQ
                     and its QPs carry on, and the producer index counts the lost
                     entry.
-WQE fetch           The QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``). WQEs
-                    fetched before the failed one complete in order as usual or
-                    with FLUSH. The failed WQE and the ones after it post no CQE.
-payload read,       The packet is not sent and the QP moves to ERROR (``QP_ERR``
-requester           status ``LOCAL_HOST``). Every open WQE of the QP, the one
-                    whose payload failed included, completes with FLUSH.
-payload read,       The READ_RESP is not sent and the responder QP moves to ERROR
-responder           (``QP_ERR`` status ``LOCAL_HOST``). The requester's Read gets no
-                    more responses and completes with RETRY after the retry limit
-                    (Responder failure after acknowledgment).
+WQE fetch           The first WQE held in a failed beat completes with
+                    ``LOCAL_HOST`` and every later WQE of the QP with FLUSH. The
+                    QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``). The peer
+                    gets no packet of the failed WQE or of any later one.
+payload read,       The packet is not sent, and neither is any later packet of
+requester           the QP. Its WQE completes with ``LOCAL_HOST`` and every later
+                    WQE with FLUSH. The QP moves to ERROR (``QP_ERR`` status
+                    ``LOCAL_HOST``). The message stays open at the peer and posts
+                    no receive CQE there. No NACK or other notice is sent.
+payload read,       The READ_RESP is not sent, and neither is any later packet of
+responder           the QP. The responder QP moves to ERROR (``QP_ERR`` status
+                    ``LOCAL_HOST``) and posts no CQE, because the READ_REQ has
+                    already retired. The requester's Read gets no more responses
+                    and completes with RETRY after the retry limit (Responder
+                    failure after acknowledgment), and every later WQE with FLUSH.
 =================== ================================================================
 
 A placement write error does not reach the peer. Packets already acknowledged
@@ -600,6 +606,10 @@ reported, and only then does ``busy`` clear.
   jobs are abandoned, and pool chunks, bitmaps and records return to their
   pools. Packets to the QP are dropped from then on (``QP_STATE`` or
   ``GEN``).
+* A QP in ERROR sends nothing but keeps fetching its send ring up to the
+  producer index, and every WQE fetched then completes with FLUSH, so every
+  WQE that software posts gets a CQE. Doorbells written in ERROR are served
+  the same way. A move to RESET or NONE stops the fetch.
 * MR_WRITE, QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR are reported done
   only after every placement write accepted before them has its write
   response, so no write under an old key or to a destroyed QP is outstanding
@@ -1122,6 +1132,32 @@ whose peer keeps resending gets its chunk once the chunks freed after its
 join reach it, which takes at most one window lifetime of the holders ahead
 of it. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
 ``CHUNK_WAITS`` (joins), and they are never counted as retries.
+
+Send side
+---------
+
+Host read errors
+~~~~~~~~~~~~~~~~
+
+The outcomes of a failed WQE fetch or payload read are listed under Error
+responses. The scheduler applies them as follows.
+
+* WQEs are fetched in bursts of up to eight and taken in ring order. A WQE
+  fails when its own beat or an earlier beat of the same burst carries an
+  error. WQEs in earlier beats are fetched normally and their packets are
+  sent until the QP enters ERROR.
+* The CQE of a WQE whose fetch failed carries its QPN, MSN, generation and
+  status. ``wr_id``, ``byte_len``, ``imm`` and ``opcode`` are zero, because
+  the WQE was never read. The MSN counts the WQEs fetched since the QP's
+  last move to RTR, so the WQE sits at ring index MSN mod ``2^sq_log2``.
+* After a failed payload read, no further packet of the QP leaves the
+  scheduler, first sends, resends and READ_RESPs alike, until the QP is
+  moved to RESET or destroyed. Only the first failed packet of a QP gives
+  ``LOCAL_HOST`` to its WQE.
+* Earlier WQEs of the QP that are not done when the QP enters ERROR complete
+  with FLUSH.
+* A fetch issued while the QP is in ERROR opens every WQE with FLUSH, and a
+  failed beat there changes nothing else.
 
 QP lifecycle and flush
 ----------------------
