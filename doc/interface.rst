@@ -121,6 +121,21 @@ cycle where valid and ready are both high.
 * The transmit side never starts a frame that it cannot finish without a gap,
   and holds ``tx_tvalid`` and the beat while ``tx_tready`` is low.
 
+``CTRL.enable`` (reset 0) gates both MAC streams at frame boundaries.
+
+* Receive: ``rx_tready`` stays high, so the MAC is never held. A frame whose
+  first beat is taken while ``enable`` is clear is dropped whole with cause
+  ``DISABLED`` and reaches no other check. A frame that started while
+  ``enable`` was set is finished and checked as usual.
+* Transmit: the builder starts no frame while ``enable`` is clear and
+  finishes the frame it is sending. Packets of every source (ACKs, probes,
+  ACK_REQ, data) wait in their units and leave in the usual order once
+  ``enable`` is set. Nothing is discarded.
+* Commands, doorbells, host traffic and timers are not gated. A QP with
+  unacknowledged packets can therefore time out, and eventually reach ERROR,
+  while the block is disabled. Probes are not scheduled while ``enable`` is
+  clear.
+
 Wire format
 -----------
 
@@ -146,7 +161,8 @@ address as destination, and its IP and UDP lengths must agree with the frame
 length. An ECN-CE mark on a received packet is echoed to the sender.
 
 The UDP source port is ``{2'b11, qpn[8:0], path[4:0]}``. The fabric steers on
-bits 4:0, so each of the 32 paths is one source port value.
+bits 4:0, so each of the 32 paths is one source port value. How a path is
+chosen is given under Path selection.
 
 Transport header
 ~~~~~~~~~~~~~~~~
@@ -384,7 +400,7 @@ Notes on single registers:
 Counter ids
 ~~~~~~~~~~~
 
-Ids 1 to 35 count drops by cause (table below). The others are:
+Ids 1 to 36 count drops by cause (see Drop causes). The others are:
 
 == ============== ====================================================
 id name           counts
@@ -397,9 +413,10 @@ id name           counts
 53 TX_PKTS        packets sent
 54 QP_ERRORS      QPs moved to ERROR by the hardware
 55 CQ_FULL        retirements held by a full CQ
+56 RATE_DROP      rate hook events discarded on a full queue
 == ============== ====================================================
 
-Ids 0, 36 to 47 and 56 to 63 have no source and read 0 unless a unit sends
+Ids 0, 37 to 47 and 57 to 63 have no source and read 0 unless a unit sends
 them. Several events on one counter in one cycle are all counted.
 
 Commands
@@ -609,12 +626,42 @@ in the same cycle wins.
 Rate hook
 ---------
 
-The rate hook reports events for a congestion-control engine outside the
-block: ECN echo received (kind 0, with the path the ECN mark was seen on),
-packet declared lost (kind 1) and timeout (kind 2), each with its QP and
-path. It is a valid-ready stream with one output register. An event that
-finds the register still full is discarded, so a slow consumer never stalls
-the transport.
+The rate hook reports events of the sending side for a congestion-control
+engine outside the block. Every event carries the local QP, a path and a
+kind.
+
+==== ========= ================================================ ===================================
+kind name      raised when                                      path
+==== ========= ================================================ ===================================
+0    ECN       an ACK with the ECN echo flag passes the ACK     the ACK's ECN path field
+               window check
+1    LOSS      a PSN is declared lost (NACK GAP or SACK)        the path of the PSN (Exclusion)
+2    TIMEOUT   a retransmission timeout of the QP               the path of ``una`` (Exclusion)
+==== ========= ================================================ ===================================
+
+Every event is also a strike against its QP and path (Path selection),
+whether or not it reaches the port.
+
+The port is a valid-ready stream behind a queue of 16 events. Events leave in
+the order they were raised, one per cycle while ``rate_ready`` is high. The
+consumer may hold ``rate_ready`` low for any time. Events raised while the
+queue holds 16 are discarded and each is counted in ``RATE_DROP`` (counter
+56), so the number of events presented plus ``RATE_DROP`` equals the number
+raised. No event is merged, and nothing upstream waits on the hook: the
+receive path, ACK processing and retransmission run at full rate whatever
+``rate_ready`` does.
+
+ECN
+~~~
+
+Every accepted data packet (WRITE, WRITE_IMM, SEND, READ_REQ, READ_RESP)
+that arrives with ECN-CE (IP ECN bits 11) is answered at once by an ACK with
+the ECN echo flag (flags bit 2) set and the packet's path in the ECN path
+field. One CE mark gives one echo, and one echo gives one ECN event at the
+sender. Only when the ACK output queue of the receiver is full (4 packets
+waiting for the builder) is the echo left pending. CE marks that arrive
+before that pending ACK is sent are then carried by it as one echo, with the
+path of the latest mark. Duplicates and dropped packets are not echoed.
 
 Drop causes
 -----------
@@ -624,6 +671,14 @@ the counter with the id of its cause. Parser checks run on every frame.
 Pipeline checks run in the order of the table for the frames that passed the
 parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
 
+The Ethernet header decides ``ETHERTYPE`` and ``VLAN`` on its own. A frame
+that holds its Ethernet header (14 bytes, or 18 when the first EtherType is
+0x8100 or 0x88A8) but whose EtherType is neither IPv4 nor IPv6, or which
+carries a second tag, is counted under ``ETHERTYPE`` or ``VLAN`` however
+short it is. ``RUNT`` counts a frame that is shorter than its Ethernet
+header, and an IPv4 or IPv6 frame that is too short for the rest of its
+headers and the CRC.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 16 56 22
@@ -632,13 +687,17 @@ parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
      - cause
      - check
      - reply
+   * - 36
+     - DISABLED
+     - first beat taken while ``CTRL.enable`` is clear
+     - none
    * - 1
      - MAC_ERR
      - ``rx_tuser`` on the last beat
      - none
    * - 2
      - RUNT
-     - frame or UDP datagram too short for its headers (the transport header of its opcode included) and the CRC, or truncated
+     - frame shorter than its Ethernet header, or an IP frame or UDP datagram too short for its headers (the transport header of its opcode included) and the CRC, or truncated
      - none
    * - 3
      - ETHERTYPE
@@ -860,6 +919,65 @@ these rules:
   Read completes with status RETRY.
 * READ_RESP packets for a Read that has completed or been flushed fail the
   read tag check and are dropped (``READ_TAG``).
+
+Path selection
+--------------
+
+Each data packet of a QP is sent on one of the QP's usable paths: those set
+in its ``path_mask`` and not excluded. The choice is a fixed function of the
+PSN, the QPN and the usable set, so no per-packet state is kept.
+
+* The key is ``bitrev10(psn[9:0]) ^ hash[9:0]``, where ``bitrev10`` reverses
+  the order of ten bits and ``hash = ((qpn * 917) mod 4096) >> 2``.
+* The usable paths are listed in increasing index, ``u`` of them. The packet
+  goes on entry ``(key * u) >> 10`` of the list.
+* A retransmission goes on the entry after that one (the first entry after
+  the last).
+* A QP whose every enabled path is excluded uses all its enabled paths as if
+  none were excluded. A QP with an empty mask sends on path 0.
+
+In any aligned run of 32 PSNs every usable path carries ``floor(32/u)`` or
+``ceil(32/u)`` of the first transmissions, and in an aligned run of 1,024
+PSNs ``floor(1024/u)`` or ``ceil(1024/u)``. The hash spreads QPs of any
+stride. For 64 QPs numbered ``q0 + s*k`` (``k`` from 0 to 63, ``s`` 1, 32,
+33 or 64) that each send ``n`` packets from one common first PSN over the
+same 32 usable paths, every path carries at least ``n`` and at most ``3n`` of
+the ``64n`` packets. Over the same 16 usable paths every path carries at
+least ``3n`` and at most ``5n``.
+
+Exclusion
+~~~~~~~~~
+
+Every rate hook event is a strike against its QP and path. A LOSS or TIMEOUT
+event is charged to the path that the PSN maps to under the QP's usable set
+at the time of the charge. The probe timer ticks every ``PROBE_US``
+microseconds, and at each tick a scan visits every QP in turn, one per cycle
+(4,096 cycles), and clears the strikes of its paths that are not excluded.
+
+* A path is excluded when its strike count reaches ``STRIKE_LIMIT`` (reset
+  4) between two scans of its QP. ``2 * STRIKE_LIMIT - 1`` strikes within one
+  probe interval therefore always exclude it.
+* From the cycle the excluding event is presented on the rate hook, no data
+  packet of the QP is given the path. Packets that already hold a TX buffer
+  slot are still sent, at most 64.
+* The excluded path's share is spread over the remaining usable paths by
+  the rule above, so each carries ``floor(32/u)`` or ``ceil(32/u)`` of every
+  aligned run of 32 PSNs.
+* ACKs, NACKs and PROBE_REPLY go back on the path of the packet that caused
+  them and are not affected by exclusion.
+
+Probes
+~~~~~~
+
+At every scan, a QP in RTS with excluded paths sends one PROBE (transport
+header only, ``dqpn`` and ``dgen`` of the peer QP) on the next excluded path
+after the one it probed last, in increasing index with wrap. The peer
+answers a PROBE in RTS at once with a PROBE_REPLY on the same path. A
+PROBE_REPLY for the QP's current generation clears the path's exclusion and
+strikes, and data uses the path again from then on. A healed path of a QP
+with ``k`` excluded paths is therefore reinstated within ``k`` probe
+intervals plus the scan (4,096 cycles) and the round trip. A QP never waits
+for a probe, because a fully excluded QP sends on every enabled path.
 
 Completion rules
 ----------------
