@@ -127,9 +127,10 @@ cycle where valid and ready are both high.
   first beat is taken while ``enable`` is clear is dropped whole with cause
   ``DISABLED`` and reaches no other check. A frame that started while
   ``enable`` was set is finished and checked as usual.
-* Transmit: the builder starts no frame while ``enable`` is clear and
-  finishes the frame it is sending. Packets of every source (ACKs, probes,
-  ACK_REQ, data) wait in their units and leave in the usual order once
+* Transmit: no frame starts on ``tx_tvalid`` later than the cycle after
+  the APB write that clears ``enable``, and the frame being sent is
+  finished. Packets of every source (ACKs, probes, ACK_REQ, data) wait in
+  the builder and in their units, and leave in the usual order once
   ``enable`` is set. Nothing is discarded.
 * Commands, doorbells, host traffic and timers are not gated. A QP with
   unacknowledged packets can therefore time out, and eventually reach ERROR,
@@ -928,7 +929,7 @@ in its ``path_mask`` and not excluded. The choice is a fixed function of the
 PSN, the QPN and the usable set, so no per-packet state is kept.
 
 * The key is ``bitrev10(psn[9:0]) ^ hash[9:0]``, where ``bitrev10`` reverses
-  the order of ten bits and ``hash = ((qpn * 917) mod 4096) >> 2``.
+  the order of ten bits and ``hash = ((qpn * 1673) mod 4096) >> 2``.
 * The usable paths are listed in increasing index, ``u`` of them. The packet
   goes on entry ``(key * u) >> 10`` of the list.
 * A retransmission goes on the entry after that one (the first entry after
@@ -943,7 +944,7 @@ stride. For 64 QPs numbered ``q0 + s*k`` (``k`` from 0 to 63, ``s`` 1, 32,
 33 or 64) that each send ``n`` packets from one common first PSN over the
 same 32 usable paths, every path carries at least ``n`` and at most ``3n`` of
 the ``64n`` packets. Over the same 16 usable paths every path carries at
-least ``3n`` and at most ``5n``.
+least ``2n`` and at most ``5n``.
 
 Exclusion
 ~~~~~~~~~
@@ -976,8 +977,10 @@ answers a PROBE in RTS at once with a PROBE_REPLY on the same path. A
 PROBE_REPLY for the QP's current generation clears the path's exclusion and
 strikes, and data uses the path again from then on. A healed path of a QP
 with ``k`` excluded paths is therefore reinstated within ``k`` probe
-intervals plus the scan (4,096 cycles) and the round trip. A QP never waits
-for a probe, because a fully excluded QP sends on every enabled path.
+intervals plus the scan (4,096 cycles) and the round trip. A lost PROBE or
+PROBE_REPLY strikes nothing, and the path is probed again in its turn. A QP
+never waits for a probe, because a fully excluded QP sends on every enabled
+path.
 
 Completion rules
 ----------------

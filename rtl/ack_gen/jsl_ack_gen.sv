@@ -282,7 +282,8 @@ module jsl_ack_gen
               counted.ecn      = 1'b1;
               counted.ecn_path = s1_ev.path;
             end
-            trigger = (counted.count >= cfg.ack_count) || s1_ev.ackreq || (s1_ev.nack != NACK_NONE);
+            trigger = (counted.count >= cfg.ack_count) || s1_ev.ackreq ||
+                (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce;
           end else begin
             trigger = (s1_ev.decision == VD_DUP) || (s1_ev.nack != NACK_NONE) ||
                 ((s1_ev.decision == VD_ACCEPT) && (s1_ev.opcode == OP_ACK_REQ));

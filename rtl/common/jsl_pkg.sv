@@ -266,7 +266,8 @@ package jsl_pkg;
   localparam int CNTS_PARSE = 0;
   localparam int CNTS_RETX = 1;
   localparam int CNTS_BUILD = 2;
-  localparam int CNT_SOURCES = 3;
+  localparam int CNTS_PATH = 3;
+  localparam int CNT_SOURCES = 4;
 
   // GLOBAL CONFIGURATION FROM REGISTERS
   typedef struct packed {
@@ -322,10 +323,11 @@ package jsl_pkg;
     DROP_READ_JOBS   = 6'd32,
     DROP_ACK_WINDOW  = 6'd33,
     DROP_OPCODE_ROLE = 6'd34,  // opcode not valid for the QP or message
-    DROP_MSG_RANGE   = 6'd35   // offset and payload outside the message length
+    DROP_MSG_RANGE   = 6'd35,  // offset and payload outside the message length
+    DROP_DISABLED    = 6'd36   // frame started while CTRL.enable was clear
   } drop_e;
 
-  localparam int DROP_CAUSES = 36;
+  localparam int DROP_CAUSES = 37;
 
   typedef enum logic [5:0] {
     CNT_RETX_NACK    = 6'd48,  // packets resent after loss detection
@@ -335,7 +337,8 @@ package jsl_pkg;
     CNT_RX_PKTS      = 6'd52,  // packets accepted
     CNT_TX_PKTS      = 6'd53,  // packets sent
     CNT_QP_ERRORS    = 6'd54,
-    CNT_CQ_FULL      = 6'd55   // retirements held by a full CQ
+    CNT_CQ_FULL      = 6'd55,  // retirements held by a full CQ
+    CNT_RATE_DROP    = 6'd56   // rate hook events lost on a full queue
   } cnt_extra_e;
 
   localparam int CNT_IDS = 64;

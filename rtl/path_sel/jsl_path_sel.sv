@@ -14,12 +14,16 @@ module jsl_path_sel
           jsl_stream_if.dst    loss,       // loss_t
           jsl_bcast_if.dst     verdict,    // verdict_t
           jsl_stream_if.src    probe_pkt,  // tx_pkt_t
-          jsl_stream_if.src    rate        // rate_t
+          jsl_stream_if.src    rate,       // rate_t
+          jsl_event_if.src     cnt         // cnt_id_t
 );
 
   localparam int QW = $clog2(QPS);
   localparam int VQ_DEPTH = 32;
   localparam int PROBE_DEPTH = 8;
+  localparam int RATE_DEPTH = 16;
+  localparam int PATH_KEY_W = 10;  // PSN bits in the path key
+  localparam logic [11:0] HASH_MULT = 12'd1673;
 
   typedef logic [PATH_NUM-1:0][PATH_W-1:0] path_list_t;
 
@@ -52,12 +56,12 @@ module jsl_path_sel
   } op_e;
 
   typedef struct packed {
-    op_e               kind;
-    logic [QW-1:0]     qpn;
-    logic [GEN_W-1:0]  gen;
-    logic [PSN_W-1:0]  psn;
-    logic [PATH_W-1:0] path;
-    rate_kind_e        rate_kind;
+    op_e                   kind;
+    logic [QW-1:0]         qpn;
+    logic [GEN_W-1:0]      gen;
+    logic [PATH_KEY_W-1:0] key;
+    logic [PATH_W-1:0]     path;
+    rate_kind_e            rate_kind;
   } op_t;
 
   typedef struct packed {
@@ -77,23 +81,32 @@ module jsl_path_sel
   } vd_t;
 
   // PATH FUNCTION
-  function automatic logic [PATH_W-1:0] qpn_hash(logic [QPN_W-1:0] qpn);
-    return qpn[4:0] ^ qpn[9:5] ^ {3'b000, qpn[11:10]};
+  // The multiplier was picked by a search over odd constants. At one PSN it
+  // puts at most two of 32 consecutive QPs on a path, and one to three of 64
+  // QPs at strides 1, 32, 33 and 64.
+  function automatic logic [PATH_KEY_W-1:0] qpn_hash(logic [QPN_W-1:0] qpn);
+    logic [11:0] product;
+    product = 12'(qpn) * HASH_MULT;
+    return product[11:2];
   endfunction
 
-  function automatic logic [PATH_W-1:0] psn_key(logic [PSN_W-1:0] psn, logic [QPN_W-1:0] qpn);
-    logic [PATH_W-1:0] reversed;
-    for (int i = 0; i < PATH_W; i++) begin
-      reversed[i] = psn[PATH_W-1-i];
+  // The low PSN bits are reversed into the top of the key, so every aligned
+  // run of 32 PSNs takes all 32 top-bit values.
+  function automatic logic [PATH_KEY_W-1:0] psn_key(logic [PSN_W-1:0] psn, logic [QPN_W-1:0] qpn);
+    logic [PATH_KEY_W-1:0] reversed;
+    for (int i = 0; i < PATH_KEY_W; i++) begin
+      reversed[i] = psn[PATH_KEY_W-1-i];
     end
     return reversed ^ qpn_hash(qpn);
   endfunction
 
-  // Scales the 5-bit key by the path count, so a full run of 32 PSNs puts
-  // either floor or ceil of 32/count packets on every usable path.
-  function automatic logic [PATH_W-1:0] pick(logic [PATH_W-1:0] key, spread_t spread, logic resend);
+  // Scales the key by the path count, so an aligned run of 32 PSNs puts
+  // either floor or ceil of 32/count packets on every usable path, and a run
+  // of 1,024 floor or ceil of 1024/count.
+  function automatic logic [PATH_W-1:0] pick(logic [PATH_KEY_W-1:0] key, spread_t spread,
+                                             logic resend);
     logic [PATH_W:0] rank;
-    rank = (PATH_W + 1)'(({{(PATH_W + 1) {1'b0}}, key} * {{PATH_W{1'b0}}, spread.count}) >> PATH_W);
+    rank = (PATH_W + 1)'(({{(PATH_W + 1) {1'b0}}, key} * {{PATH_KEY_W{1'b0}}, spread.count}) >> PATH_KEY_W);
     if (resend) begin
       rank = (rank + 1'b1 >= spread.count) ? '0 : rank + 1'b1;
     end
@@ -277,7 +290,7 @@ module jsl_path_sel
       if (!busy_qpn) begin
         op_next.kind      = OP_LOSS;
         op_next.qpn       = loss.data.qpn[QW-1:0];
-        op_next.psn       = loss.data.psn;
+        op_next.key       = psn_key(loss.data.psn, loss.data.qpn);
         op_next.path      = loss.data.path;
         op_next.rate_kind = loss.data.kind;
         loss_take         = 1'b1;
@@ -345,11 +358,11 @@ module jsl_path_sel
   );
 
   // LOOKUP
-  logic              look_valid;
-  logic [PATH_W-1:0] look_key;
-  logic              look_resend;
-  logic [ QPN_W-1:0] look_qpn;
-  logic [PATH_W-1:0] look_path;
+  logic                  look_valid;
+  logic [PATH_KEY_W-1:0] look_key;
+  logic                  look_resend;
+  logic [     QPN_W-1:0] look_qpn;
+  logic [    PATH_W-1:0] look_path;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -421,7 +434,7 @@ module jsl_path_sel
       end
       OP_LOSS: begin
         if (op_m.rate_kind != RATE_ECN) begin
-          charged_path = pick(psn_key(op_m.psn, QPN_W'(op_m.qpn)), qp_rdata.spread, 1'b0);
+          charged_path = pick(op_m.key, qp_rdata.spread, 1'b0);
         end
         if (qp_rdata.strikes[charged_path] != 4'hf) begin
           qp_new.strikes[charged_path] = qp_rdata.strikes[charged_path] + 1'b1;
@@ -437,6 +450,13 @@ module jsl_path_sel
         end
       end
       OP_SCAN: begin
+        // strikes of paths in use count within one probe interval
+        for (int i = 0; i < PATH_NUM; i++) begin
+          if (!qp_rdata.excluded[i]) begin
+            qp_new.strikes[i] = '0;
+          end
+        end
+
         // next excluded path after the last one probed
         rotated = (qp_rdata.excluded >> (qp_rdata.probe_ptr + 1'b1)) |
             (qp_rdata.excluded << (PATH_NUM - 1 - int'(qp_rdata.probe_ptr)));
@@ -525,7 +545,7 @@ module jsl_path_sel
     qp_wdata.spread = spread_wdata;
   end
 
-  assign qp_we = op_w.kind != OP_NONE && op_w.kind != OP_SCAN || (op_w.kind == OP_SCAN && probe_w);
+  assign qp_we = op_w.kind != OP_NONE;
   assign cmd.done = op_w.kind == OP_CMD;
 
   // PROBES
@@ -571,24 +591,42 @@ module jsl_path_sel
   );
 
   // RATE HOOK
-  // A loss event is forwarded only when the output register is free, and is
-  // dropped otherwise, so a slow rate hook never stalls the loss stream.
+  // An event that finds the queue full is counted and dropped, so a slow rate
+  // hook never stalls the loss stream.
+  rate_t                            rate_in;
+  logic                             rate_space;
+  logic                             drop_valid;
+  // The queue reports room through its push_ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [$clog2(RATE_DEPTH+1)-1:0] rate_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rate_in = '{qpn: QPN_W'(op_w.qpn), path: rate_path_w, kind: op_w.rate_kind};
+
+  jsl_fifo #(
+      .T    (rate_t),
+      .DEPTH(RATE_DEPTH)
+  ) u_rate_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rate_w && rate_space),
+      .push_ready(rate_space),
+      .push_data (rate_in),
+      .pop_valid (rate.valid),
+      .pop_ready (rate.ready),
+      .pop_data  (rate.data),
+      .count     (rate_count)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rate.valid <= 1'b0;
-    end else if (rate_w && (!rate.valid || rate.ready)) begin
-      rate.valid <= 1'b1;
-    end else if (rate.ready) begin
-      rate.valid <= 1'b0;
+      drop_valid <= 1'b0;
+    end else begin
+      drop_valid <= rate_w && !rate_space;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rate_w && (!rate.valid || rate.ready)) begin
-      rate.data.qpn  <= QPN_W'(op_w.qpn);
-      rate.data.path <= rate_path_w;
-      rate.data.kind <= op_w.rate_kind;
-    end
-  end
+  assign cnt.valid = drop_valid;
+  assign cnt.data  = cnt_id_t'(CNT_RATE_DROP);
 
 endmodule

@@ -12,6 +12,12 @@ module jsl_path_sel_chk
     input logic    rate_valid,
     input logic    rate_ready,
     input rate_t   rate_data,
+    input logic    rate_push,
+    input logic    rate_space,
+    input logic    drop_valid,
+    input logic    excluding,
+    input logic    reinstating,
+    input logic    all_excluded,
     input logic    cmd_valid,
     input logic    cmd_ready,
     input logic    cmd_done
@@ -40,6 +46,27 @@ module jsl_path_sel_chk
       rate_valid && !rate_ready |=> rate_valid && $stable(
       rate_data
   ));
+
+  // RATE QUEUE
+  // An event is either queued or counted as dropped, never both.
+  a_rate_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_push |=> drop_valid == !$past(
+      rate_space
+  ));
+  a_rate_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !rate_push |=> !drop_valid);
+
+  // COVER POINTS
+  c_exclude :
+  cover property (@(posedge clk) disable iff (!rst_n) excluding);
+  c_reinstate :
+  cover property (@(posedge clk) disable iff (!rst_n) reinstating);
+  c_all_excluded :
+  cover property (@(posedge clk) disable iff (!rst_n) all_excluded);
+  c_rate_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid);
+  c_rate_held :
+  cover property (@(posedge clk) disable iff (!rst_n) rate_valid && !rate_ready [* 16]);
 
   // PROBE OPCODES
   a_probe_opcode :

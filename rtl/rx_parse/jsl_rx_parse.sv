@@ -25,6 +25,7 @@ module jsl_rx_parse
   typedef logic [RAW:0] ptr_t;  // row index with a wrap bit
 
   typedef struct packed {
+    logic               disabled;
     logic               user_err;
     logic               no_room;
     logic [FRAME_W-1:0] frame_bytes;
@@ -45,6 +46,7 @@ module jsl_rx_parse
   logic              a_sop;
   logic              a_last;
   logic              a_user;
+  logic              a_enable;
   logic [MAC_DW-1:0] a_data;
   logic [MAC_KW-1:0] a_keep;
 
@@ -67,9 +69,10 @@ module jsl_rx_parse
 
   always_ff @(posedge clk) begin
     if (in_fire) begin
-      a_sop  <= !in_frame;
+      a_sop <= !in_frame;
       a_last <= mac_rx.tlast;
       a_user <= mac_rx.tuser;
+      a_enable <= cfg.enable;
       a_data <= mac_rx.tdata;
       a_keep <= mac_rx.tkeep;
     end
@@ -102,10 +105,12 @@ module jsl_rx_parse
   ptr_t                  frame_first;
   logic                  frame_no_room;
   logic                  frame_user;
+  logic                  frame_disabled;
   logic [BEAT_CNT_W-1:0] frame_beats;
   logic                  buf_full;
   logic                  beat_no_room;
   logic                  beat_user;
+  logic                  beat_disabled;
   logic [BEAT_CNT_W-1:0] beat_index;
   logic                  row_write;
   ptr_t                  row_first;
@@ -113,8 +118,9 @@ module jsl_rx_parse
   assign buf_full = (wr_ptr[RAW] != tail[RAW]) && (wr_ptr[RAW-1:0] == tail[RAW-1:0]);
   assign beat_no_room = (!a_sop && frame_no_room) || buf_full;
   assign beat_user = (!a_sop && frame_user) || a_user;
+  assign beat_disabled = a_sop ? !a_enable : frame_disabled;
   assign beat_index = a_sop ? '0 : frame_beats;
-  assign row_write = a_valid && !beat_no_room;
+  assign row_write = a_valid && !beat_no_room && !beat_disabled;
   assign row_first = a_sop ? wr_ptr : frame_first;
 
   always_ff @(posedge clk) begin
@@ -130,6 +136,7 @@ module jsl_rx_parse
       frame_first   <= row_first;
       frame_no_room <= beat_no_room;
       frame_user    <= beat_user;
+      frame_disabled <= beat_disabled;
       if (beat_index != '1) begin
         frame_beats <= beat_index + 1'b1;
       end else begin
@@ -241,6 +248,7 @@ module jsl_rx_parse
   frame_end_t [CRC_LAT-1:0] end_line;
 
   always_comb begin
+    end_now.disabled    = beat_disabled;
     end_now.user_err    = beat_user;
     end_now.no_room     = beat_no_room;
     end_now.frame_bytes = {beat_index, 8'h00} + FRAME_W'(beat_bytes);
@@ -274,10 +282,12 @@ module jsl_rx_parse
   assign hdr_pop = decide;
 
   always_comb begin
-    if (fin.user_err) cause = DROP_MAC_ERR;
-    else if (fin.frame_bytes < FRAME_W'(hdr_head.min_bytes)) cause = DROP_RUNT;
+    if (fin.disabled) cause = DROP_DISABLED;
+    else if (fin.user_err) cause = DROP_MAC_ERR;
+    else if (fin.frame_bytes < FRAME_W'(hdr_head.eth_bytes)) cause = DROP_RUNT;
     else if (hdr_head.etype_bad) cause = DROP_ETHERTYPE;
     else if (hdr_head.vlan_bad) cause = DROP_VLAN;
+    else if (fin.frame_bytes < FRAME_W'(hdr_head.min_bytes)) cause = DROP_RUNT;
     else if (hdr_head.dst_bad) cause = DROP_DST_ADDR;
     else if (hdr_head.csum_bad) cause = DROP_IP4_CSUM;
     else if (hdr_head.ip_hdr_bad) cause = DROP_IP_HDR;

@@ -59,7 +59,16 @@ module jsl_rx_parse_chk
       desc_data.pay_len <= PAYLEN_W'(MTU_MAX));
   a_cnt_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_valid |-> cnt_data != '0 && cnt_data <= cnt_id_t'(DROP_NO_BUF));
+      cnt_valid |-> cnt_data != '0 &&
+      (cnt_data <= cnt_id_t'(DROP_NO_BUF) || cnt_data == cnt_id_t'(DROP_DISABLED)));
+  // COVER POINTS
+  c_disabled_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cnt_valid && cnt_data == cnt_id_t'(DROP_DISABLED));
+  c_etype_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cnt_valid && cnt_data == cnt_id_t'(DROP_ETHERTYPE));
+
   a_rd_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid == $past(
       rd_req_valid, RXBUF_LAT

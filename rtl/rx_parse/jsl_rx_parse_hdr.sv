@@ -80,6 +80,7 @@ module jsl_rx_parse_hdr
   logic                           s2_valid;
   logic      [         47:0]      s2_dst_mac;
   logic                           s2_tagged;
+  logic      [          7:0]      s2_eth_bytes;
   logic                           s2_ipv6;
   logic                           s2_etype_bad;
   logic                           s2_vlan_bad;
@@ -101,6 +102,8 @@ module jsl_rx_parse_hdr
     if (s1_valid) begin
       s2_dst_mac <= {s1_bytes[0], s1_bytes[1], s1_bytes[2], s1_bytes[3], s1_bytes[4], s1_bytes[5]};
       s2_tagged <= has_tag;
+      s2_eth_bytes <= (outer_type == ETH_VLAN || outer_type == ETH_QINQ) ?
+          8'(ETH_BYTES + VLAN_BYTES) : 8'(ETH_BYTES);
       s2_ipv6 <= ipv6;
       s2_vlan_bad <= (outer_type == ETH_QINQ) ||
           (has_tag && (inner_type == ETH_VLAN || inner_type == ETH_QINQ));
@@ -173,6 +176,7 @@ module jsl_rx_parse_hdr
   logic [       15:0]       s3_udp_len;
   logic [        7:0]       s3_th_len;
   logic [        7:0]       s3_min_bytes;
+  logic [        7:0]       s3_eth_bytes;
   logic [        7:0]       s3_pay_off;
   logic [FRAME_W-1:0]       s3_ip_bytes;
   logic                     s3_ipv6;
@@ -213,6 +217,7 @@ module jsl_rx_parse_hdr
       s3_udp_len <= udp_len;
       s3_th_len <= th_len;
       s3_min_bytes <= l2_bytes + ip_hdr_bytes + 8'(UDP_BYTES) + th_len + 8'(CRC_BYTES);
+      s3_eth_bytes <= s2_eth_bytes;
       s3_pay_off <= l2_bytes + ip_hdr_bytes + 8'(UDP_BYTES) + th_len;
       s3_ip_bytes <= FRAME_W'(l2_bytes) +
           (s2_ipv6 ? FRAME_W'(IP6_BYTES) + FRAME_W'(ip6_payload) : FRAME_W'(ip4_total));
@@ -263,6 +268,7 @@ module jsl_rx_parse_hdr
       s4_res.port_bad <= s3_port_bad;
       s4_res.th_bad <= th_bad;
       s4_res.min_bytes <= s3_min_bytes;
+      s4_res.eth_bytes <= s3_eth_bytes;
       s4_res.ip_bytes <= s3_ip_bytes;
       s4_res.desc.row <= '0;
       s4_res.desc.end_row <= '0;

@@ -20,6 +20,7 @@ package jsl_rx_parse_pkg;
     logic               udp_len_bad;
     logic               port_bad;
     logic               th_bad;
+    logic [7:0]         eth_bytes;    // Ethernet header with its tags
     logic [7:0]         min_bytes;    // headers and CRC
     logic [FRAME_W-1:0] ip_bytes;     // frame bytes the IP length implies
     rx_desc_t           desc;

@@ -409,7 +409,8 @@ module jsl_top
       .loss     (loss),
       .verdict  (v_path),
       .probe_pkt(probe_pkt),
-      .rate     (rate)
+      .rate     (rate),
+      .cnt      (cnt[CNTS_PATH])
   );
 
   jsl_tx_build #(

@@ -93,7 +93,9 @@ module jsl_tx_build
   tx_pkt_t              chosen;
 
   assign front_room = (job_count + JOB_CW'(front_busy)) < JOB_CW'(JOB_DEPTH);
-  assign issue = run && !sweeping && front_room &&
+  // The arbiter and the frame start at the MAC are both gated by the enable,
+  // so packets wait in their own units and a frame in progress is finished.
+  assign issue = run && !sweeping && cfg.enable && front_room &&
       (ack_pkt.valid || probe_pkt.valid || ctl_pkt.valid || data_pkt.valid);
   assign ack_pkt.ready = issue;
   assign probe_pkt.ready = issue && !ack_pkt.valid;
@@ -199,6 +201,7 @@ module jsl_tx_build
   jsl_tx_build_asm u_asm (
       .clk       (clk),
       .rst_n     (rst_n),
+      .start_en  (cfg.enable),
       .job_valid (job_head_valid),
       .job       (job_head),
       .job_pop   (job_pop),

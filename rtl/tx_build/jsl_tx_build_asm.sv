@@ -5,6 +5,7 @@ module jsl_tx_build_asm
 (
     input  logic                clk,
     input  logic                rst_n,
+    input  logic                start_en,    // a new frame may start
     input  logic                job_valid,
     input  job_t                job,
     output logic                job_pop,
@@ -284,7 +285,7 @@ module jsl_tx_build_asm
   logic [MAC_KW-1:0] keep;
 
   assign advance = !tx_valid || mac_tx.tready;
-  assign take = advance && bq_valid && (sending || (frames_ready != '0 && cq_valid));
+  assign take = advance && bq_valid && (sending || (start_en && frames_ready != '0 && cq_valid));
   assign bq_pop = take;
   assign cq_pop = take && bq_head.last;
 

@@ -281,6 +281,7 @@ enum jsl_cnt_id {
     JSL_DROP_ACK_WINDOW = 33,
     JSL_DROP_OPCODE_ROLE = 34,
     JSL_DROP_MSG_RANGE = 35,
+    JSL_DROP_DISABLED = 36,
     JSL_CNT_RETX_NACK = 48,
     JSL_CNT_RETX_TIMEOUT = 49,
     JSL_CNT_TIMEOUTS = 50,
@@ -288,7 +289,8 @@ enum jsl_cnt_id {
     JSL_CNT_RX_PKTS = 52,
     JSL_CNT_TX_PKTS = 53,
     JSL_CNT_QP_ERRORS = 54,
-    JSL_CNT_CQ_FULL = 55
+    JSL_CNT_CQ_FULL = 55,
+    JSL_CNT_RATE_DROP = 56
 };
 
 /* HOST MEMORY FORMATS, little-endian */

@@ -74,6 +74,7 @@ module tb_ack_gen;
   int      probes;
   int      coalesced;
   int      ecn_echoes;
+  int      ce_marks = 0;
   int      ack_ready_pct;
   int      stall_until;
   bit      cmd_quiet;
@@ -152,8 +153,10 @@ module tb_ack_gen;
           if (v.desc.ecn_ce) begin
             qp[q].ecn = 1;
             qp[q].ecn_path = int'(v.desc.th.path);
+            ce_marks++;
           end
-          trigger = (qp[q].count >= ACK_COUNT) || v.desc.th.flags[FLAG_ACKREQ] || (v.nack != NACK_NONE);
+          trigger = (qp[q].count >= ACK_COUNT) || v.desc.th.flags[FLAG_ACKREQ] ||
+              (v.nack != NACK_NONE) || v.desc.ecn_ce;
         end else begin
           trigger = 1;
         end
@@ -458,6 +461,9 @@ module tb_ack_gen;
     repeat (6000) @(posedge clk);
     drain(2000);
     $display("[%0d] exact phase: %0d ACKs, %0d NACKs, %0d probes", cycle, acks, nacks, probes);
+    // every CE mark is echoed by an ACK of its own while the ACK port keeps up
+    if (ce_marks == 0 || ecn_echoes != ce_marks)
+      fail($sformatf("%0d ECN echoes for %0d CE marks", ecn_echoes, ce_marks));
 
     // commands clear the state of their QP
     traffic = 1;

@@ -22,6 +22,7 @@ module tb_path_sel;
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_stream_if #(.T(tx_pkt_t)) probe_pkt ();
   jsl_stream_if #(.T(rate_t)) rate ();
+  jsl_event_if #(.T(cnt_id_t)) cnt ();
 
   jsl_path_sel #(
       .QPS(QPS)
@@ -34,7 +35,8 @@ module tb_path_sel;
       .loss     (loss),
       .verdict  (verdict),
       .probe_pkt(probe_pkt),
-      .rate     (rate)
+      .rate     (rate),
+      .cnt      (cnt)
   );
 
   // FULL-SIZE INSTANCE
@@ -49,6 +51,7 @@ module tb_path_sel;
   jsl_bcast_if #(.T(verdict_t)) verdict_full ();
   jsl_stream_if #(.T(tx_pkt_t)) probe_full ();
   jsl_stream_if #(.T(rate_t)) rate_full ();
+  jsl_event_if #(.T(cnt_id_t)) cnt_full ();
 
   assign loss_full.valid    = 1'b0;
   assign loss_full.data     = '0;
@@ -66,7 +69,8 @@ module tb_path_sel;
       .loss     (loss_full),
       .verdict  (verdict_full),
       .probe_pkt(probe_full),
-      .rate     (rate_full)
+      .rate     (rate_full),
+      .cnt      (cnt_full)
   );
 
   // WATCHDOG
@@ -157,8 +161,10 @@ module tb_path_sel;
     @(posedge clk);
   endtask
 
-  // Every usable path gets floor or ceil of 32/n over 32 consecutive PSNs.
+  // Every usable path gets floor or ceil of 32/n over an aligned run of 32
+  // PSNs, and at most one more or less over a run that is not aligned.
   task automatic check_spread(int qpn, int first_psn);
+    int slack = (first_psn % 32 == 0) ? 0 : 1;
     logic [PATH_NUM-1:0] usable = model_usable(qpn);
     int n = $countones(usable);
     int hits[PATH_NUM];
@@ -185,7 +191,7 @@ module tb_path_sel;
       hits[p]++;
     end
     for (int p = 0; p < PATH_NUM; p++) begin
-      if (usable[p] && (hits[p] < 32 / n || hits[p] > (32 + n - 1) / n)) begin
+      if (usable[p] && (hits[p] < 32 / n - slack || hits[p] > (32 + n - 1) / n + slack)) begin
         fail($sformatf("qp %0d path %0d got %0d of 32 with %0d paths", qpn, p, hits[p], n));
       end
     end
@@ -194,6 +200,30 @@ module tb_path_sel;
       if (answers[32+i] != expect_path) begin
         fail($sformatf(
              "resend of psn %0d on %0d, expected %0d", first_psn + i, answers[32+i], expect_path));
+      end
+    end
+  endtask
+
+  // Every usable path gets floor or ceil of 1024/n over an aligned run of
+  // 1,024 PSNs, so the share of an excluded path is spread evenly.
+  task automatic check_long_spread(int qpn, int first_psn);
+    logic [PATH_NUM-1:0] usable = model_usable(qpn);
+    int n = $countones(usable);
+    int hits[PATH_NUM];
+    answers.delete();
+    for (int i = 0; i < 1024; i++) begin
+      lookup(qpn, first_psn + i, 1'b0);
+    end
+    repeat (PATH_LAT + 2) @(posedge clk);
+    if (answers.size() != 1024) begin
+      fail($sformatf("got %0d lookup answers", answers.size()));
+      return;
+    end
+    foreach (hits[i]) hits[i] = 0;
+    foreach (answers[i]) hits[answers[i]]++;
+    for (int p = 0; p < PATH_NUM; p++) begin
+      if (usable[p] ? (hits[p] < 1024 / n || hits[p] > (1024 + n - 1) / n) : (hits[p] != 0)) begin
+        fail($sformatf("qp %0d path %0d got %0d of 1024 with %0d paths", qpn, p, hits[p], n));
       end
     end
   endtask
@@ -225,12 +255,20 @@ module tb_path_sel;
 
   // LOSS AND RATE
   int rate_seen[$];
+  int rate_kinds[$];
+  int rate_drops = 0;
   bit rate_ready_random = 1'b0;
+  bit rate_ready_low = 1'b0;
 
   always @(posedge clk) begin
-    rate.ready <= rate_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
+    rate.ready <= rate_ready_low ? 1'b0 : rate_ready_random ? 1'($urandom_range(0, 1)) : 1'b1;
     if (rst_n && rate.valid && rate.ready) begin
       rate_seen.push_back(int'(rate.data.path));
+      rate_kinds.push_back(int'(rate.data.kind));
+    end
+    if (rst_n && cnt.valid) begin
+      if (cnt.data != cnt_id_t'(CNT_RATE_DROP)) fail("count of another id");
+      rate_drops++;
     end
   end
 
@@ -250,9 +288,24 @@ module tb_path_sel;
     end
   end
 
+  int loss_wait_max = 0;
+
   task automatic send_loss(int qpn, int psn, rate_kind_e kind, int ecn_path);
+    int start = cycle;
     loss_q.push_back('{QPN_W'(qpn), PSN_W'(psn), PATH_W'(ecn_path), kind});
     do @(posedge clk); while (loss_q.size() != 0 || (loss.valid && !loss.ready));
+    if (cycle - start > loss_wait_max) loss_wait_max = cycle - start;
+  endtask
+
+  // The probe scan clears the strikes of paths in use, so strike tests start
+  // right after a scan with an interval longer than the test.
+  task automatic after_scan(int probe_us);
+    cfg.probe_us = 16'd50;
+    while (dut.scan_active) @(posedge clk);
+    while (!dut.scan_active) @(posedge clk);
+    while (dut.scan_active) @(posedge clk);
+    @(negedge clk);
+    cfg.probe_us = 16'(probe_us);
   endtask
 
   // PROBES
@@ -297,6 +350,7 @@ module tb_path_sel;
     answers.delete();
     lookup(qpn, psn, 1'b0);
     repeat (PATH_LAT + 1) @(posedge clk);
+    while (answers.size() == 0) @(posedge clk);
     p = answers[0];
   endtask
 
@@ -353,6 +407,41 @@ module tb_path_sel;
              qpns.size(),
              psn,
              limit
+             ));
+      end
+    end
+  endtask
+
+  // n packets per QP from one PSN, counted per path against n times the bounds
+  task automatic check_stride(int qpns[$], int psn, logic [PATH_NUM-1:0] mask, int low, int high);
+    int load  [PATH_NUM];
+    int n = 4;
+    foreach (load[i]) load[i] = 0;
+    full_answers.delete();
+    for (int k = 0; k < n; k++) begin
+      foreach (qpns[i]) begin
+        path_full.req_valid <= 1'b1;
+        path_full.req <= '{QPN_W'(qpns[i]), PSN_W'(psn + k), 1'b0};
+        @(posedge clk);
+      end
+    end
+    path_full.req_valid <= 1'b0;
+    repeat (PATH_LAT + 2) @(posedge clk);
+    if (full_answers.size() != n * qpns.size()) begin
+      fail($sformatf("%0d answers to %0d lookups", full_answers.size(), n * qpns.size()));
+      return;
+    end
+    foreach (full_answers[i]) load[full_answers[i]]++;
+    foreach (load[p]) begin
+      if (mask[p] ? (load[p] < n * low || load[p] > n * high) : (load[p] != 0)) begin
+        fail($sformatf(
+             "stride %0d from qp %0d: path %0d carries %0d of %0d at psn %0d",
+             qpns[1] - qpns[0],
+             qpns[0],
+             p,
+             load[p],
+             full_answers.size(),
+             psn
              ));
       end
     end
@@ -429,6 +518,7 @@ module tb_path_sel;
     $display("qp 5 psn 1000 on path %0d, qp 12 on path %0d", p, q);
 
     // strikes exclude a path, one short of the limit keeps it
+    after_scan(1000);
     ask(5, 300, victim);
     for (int i = 0; i < STRIKES - 1; i++) begin
       send_loss(5, 300, RATE_LOSS, 0);
@@ -455,6 +545,7 @@ module tb_path_sel;
     check_spread(5, 500);
 
     // probes go out on the excluded paths in turn
+    cfg.probe_us = 16'd50;
     probe_backpressure = 1'b1;
     probes.delete();
     repeat (1500) @(posedge clk);
@@ -487,6 +578,46 @@ module tb_path_sel;
     model_excluded[5][victim] = 1'b0;
     check_spread(5, 900);
 
+    // the remaining 31 paths share the excluded one's traffic evenly
+    command(CMD_QP_CREATE, 20, 1, QPS_RESET, 32'hffff_ffff);
+    command(CMD_QP_MODIFY, 20, 2, QPS_RTS, 32'hffff_ffff);
+    after_scan(2000);
+    ask(20, 4096, p);
+    for (int i = 0; i < STRIKES; i++) send_loss(20, 4096, RATE_LOSS, 0);
+    repeat (8) @(posedge clk);
+    model_excluded[20][p] = 1'b1;
+    check_long_spread(20, 8192);
+    check_spread(20, 8192 + 64);
+
+    // strikes count only within one probe interval
+    after_scan(2000);
+    ask(20, 7, q);
+    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 7, RATE_LOSS, 0);
+    after_scan(2000);
+    send_loss(20, 7, RATE_LOSS, 0);
+    repeat (8) @(posedge clk);
+    check_spread(20, 0);
+    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 7, RATE_LOSS, 0);
+    repeat (8) @(posedge clk);
+    model_excluded[20][q] = 1'b1;
+    check_spread(20, 0);
+    cfg.probe_us = 16'd50;
+
+    // with every enabled path excluded the QP uses them all
+    command(CMD_QP_CREATE, 21, 1, QPS_RESET, 32'h0000_0300);
+    command(CMD_QP_MODIFY, 21, 2, QPS_RTS, 32'h0000_0300);
+    after_scan(2000);
+    for (int i = 0; i < STRIKES; i++) send_loss(21, 0, RATE_ECN, 8);
+    repeat (8) @(posedge clk);
+    model_excluded[21][8] = 1'b1;
+    check_spread(21, 32);
+    for (int i = 0; i < STRIKES; i++) send_loss(21, 0, RATE_ECN, 9);
+    repeat (8) @(posedge clk);
+    model_excluded[21][9] = 1'b1;
+    check_spread(21, 64);
+    check_long_spread(21, 1024);
+    cfg.probe_us = 16'd50;
+
     // a PROBE is answered on its own path
     probes.delete();
     send_verdict(9, 2, OP_PROBE, 17);
@@ -502,13 +633,54 @@ module tb_path_sel;
     // the rate hook never stalls the loss stream
     rate_ready_random = 1'b1;
     rate_seen.delete();
+    rate_drops = 0;
     for (int i = 0; i < 40; i++) begin
       send_loss(12, i, RATE_LOSS, 0);
     end
     rate_ready_random = 1'b0;
-    repeat (10) @(posedge clk);
-    if (rate_seen.size() == 0 || rate_seen.size() > 40) begin
-      fail($sformatf("%0d rate events after 40 losses", rate_seen.size()));
+    repeat (30) @(posedge clk);
+    if (rate_seen.size() == 0 || rate_seen.size() + rate_drops != 40) begin
+      fail($sformatf("%0d rate events and %0d drops after 40 losses", rate_seen.size(), rate_drops
+           ));
+    end
+
+    // rate_ready held low: the queue keeps the first 16 in order, the rest are
+    // counted, and the loss stream goes on at full rate
+    begin
+      int free_wait;
+      loss_wait_max = 0;
+      for (int i = 0; i < 40; i++) begin
+        send_loss(24 + i % 8, 0, (i % 2 == 0) ? RATE_ECN : RATE_TIMEOUT, i % 32);
+      end
+      free_wait = loss_wait_max;
+      repeat (40) @(posedge clk);
+      rate_ready_low = 1'b1;
+      repeat (4) @(posedge clk);
+      rate_seen.delete();
+      rate_kinds.delete();
+      rate_drops = 0;
+      loss_wait_max = 0;
+      for (int i = 0; i < 40; i++) begin
+        send_loss(24 + i % 8, 0, (i % 2 == 0) ? RATE_ECN : RATE_TIMEOUT, i % 32);
+      end
+      repeat (2000) @(posedge clk);
+      if (rate_seen.size() != 0) fail("rate event taken while rate_ready was low");
+      if (loss_wait_max > free_wait) begin
+        fail($sformatf(
+             "a loss event waited %0d cycles, %0d with the hook ready", loss_wait_max, free_wait));
+      end
+    end
+    rate_ready_low = 1'b0;
+    repeat (40) @(posedge clk);
+    if (rate_seen.size() != 16 || rate_drops != 24) begin
+      fail($sformatf(
+           "%0d rate events and %0d drops, expected 16 and 24", rate_seen.size(), rate_drops));
+    end
+    for (int i = 0; i < rate_seen.size() && i < 16; i++) begin
+      if (rate_kinds[i] != ((i % 2 == 0) ? int'(RATE_ECN) : int'(RATE_TIMEOUT)) ||
+          (i % 2 == 0 && rate_seen[i] != i % 32)) begin
+        fail($sformatf("rate event %0d out of order", i));
+      end
     end
 
     // reset in mid-traffic
@@ -553,6 +725,30 @@ module tb_path_sel;
       foreach (same_psn[i]) begin
         check_same_psn(low_block, same_psn[i], 32'h5555_5555, 4);
         check_same_psn(top_block, same_psn[i], 32'h5555_5555, 4);
+      end
+    end
+
+    // 64 QPs at strides 1, 32, 33 and 64, the bounds of the specification:
+    // one to three per path of 32, two to five per path of 16
+    begin
+      int strides[4];
+      int firsts [3];
+      strides = '{1, 32, 33, 64};
+      firsts  = '{0, 5, 37};
+      foreach (strides[k]) begin
+        foreach (firsts[f]) begin
+          int group [$];
+          int first;
+          first = firsts[f];
+          if (first + 63 * strides[k] >= QP_NUM) first = QP_NUM - 1 - 63 * strides[k];
+          group.delete();
+          for (int i = 0; i < 64; i++) group.push_back(first + i * strides[k]);
+          foreach (group[i]) full_command(CMD_QP_CREATE, group[i], '1);
+          foreach (same_psn[i]) check_stride(group, same_psn[i], '1, 1, 3);
+          foreach (group[i]) full_command(CMD_QP_ATTR, group[i], 32'hff00_ff00);
+          foreach (same_psn[i]) check_stride(group, same_psn[i], 32'hff00_ff00, 2, 5);
+          foreach (group[i]) full_command(CMD_QP_DESTROY, group[i], '0);
+        end
       end
     end
 

@@ -57,16 +57,22 @@ module tb_rx_parse;
     E_THOP,
     E_THLEN,
     E_CRC,
+    E_SHORT,
     E_KINDS
   } err_e;
 
   class frame_c;
-    byte unsigned data      [$];
+    byte unsigned data                                                [$];
     int           user_beat;
     int           serial;
     drop_e        cause;
+    bit           disabled;  // first beat taken with the enable clear
     rx_desc_t     exp;
   endclass
+
+  function automatic drop_e cause_of(frame_c f);
+    return f.disabled ? DROP_DISABLED : f.cause;
+  endfunction
 
   function automatic logic [31:0] crc32c(byte unsigned data[$], int first, int last);
     logic [31:0] crc;
@@ -174,7 +180,7 @@ module tb_rx_parse;
 
   // first failing check of a frame, and the descriptor of a good one
   function automatic void classify(frame_c f);
-    int n, outer, inner, final_type, l2, iphl, ths, op, thl, ulen, ipay, pay;
+    int n, outer, inner, final_type, l2, iphl, ths, op, thl, ulen, ipay, pay, eth;
     bit has_tag, v6, stacked;
     f.exp = '0;
     n = f.data.size();
@@ -189,17 +195,20 @@ module tb_rx_parse;
     op = byte_at(f.data, ths + 1);
     thl = (op <= 8) ? th_len_of(op, byte_at(f.data, ths + 34) % 2 == 1) : 24;
     stacked = (outer == 'h88A8) || (has_tag && (inner == 'h8100 || inner == 'h88A8));
+    eth = (outer == 'h8100 || outer == 'h88A8) ? 18 : 14;
     ulen = word_at(f.data, l2 + iphl + 4);
     ipay = v6 ? word_at(f.data, l2 + 4) : word_at(f.data, l2 + 2) - 20;
     pay = ulen - 8 - thl - 4;
     if (f.user_beat >= 0) begin
       f.cause = DROP_MAC_ERR;
-    end else if (n < ths + thl + 4) begin
+    end else if (n < eth) begin
       f.cause = DROP_RUNT;
     end else if (!stacked && final_type != 'h0800 && final_type != 'h86DD) begin
       f.cause = DROP_ETHERTYPE;
     end else if (stacked) begin
       f.cause = DROP_VLAN;
+    end else if (n < ths + thl + 4) begin
+      f.cause = DROP_RUNT;
     end else if (!dst_local(f.data, l2, v6)) begin
       f.cause = DROP_DST_ADDR;
     end else if (!v6 && byte_at(f.data, l2) % 16 == 5 && ip4_sum(f.data, l2) != 'hFFFF) begin
@@ -313,7 +322,7 @@ module tb_rx_parse;
     // Ethernet
     put(f.data, (err == E_DMAC) ? {$urandom, $urandom} : 128'(LOCAL_MAC), 6);
     put(f.data, {$urandom, $urandom}, 6);
-    if (err == E_VLAN) begin
+    if (err == E_VLAN || (err == E_SHORT && $urandom_range(2) == 0)) begin
       if ($urandom_range(1)) begin
         put(f.data, 16'h88A8, 2);
         put(f.data, 16'($urandom), 2);
@@ -328,7 +337,7 @@ module tb_rx_parse;
       put(f.data, 16'($urandom), 2);
     end
     etype = v6 ? 16'h86DD : 16'h0800;
-    if (err == E_ETYPE)
+    if (err == E_ETYPE || err == E_SHORT)
       etype = $urandom_range(1) ? 16'h0806 : 16'($urandom_range(16'h8000, 16'h80FF));
     put(f.data, etype, 2);
 
@@ -401,6 +410,12 @@ module tb_rx_parse;
       keep = $urandom_range(1, ip_at + iphl + 8 + thl + 3);
       while (f.data.size() > keep) void'(f.data.pop_back());
     end
+    // a foreign or stacked Ethernet header, cut anywhere from its own end
+    if (err == E_SHORT) begin
+      int keep;
+      keep = $urandom_range(ip_at - 4, ip_at + iphl + 8 + thl + 3);
+      while (f.data.size() > keep) void'(f.data.pop_back());
+    end
     if (err == E_MAC) f.user_beat = $urandom_range((f.data.size() - 1) / BEAT);
     classify(f);
     return f;
@@ -436,6 +451,7 @@ module tb_rx_parse;
       cur = null;
     end else begin
       if (mac_rx.tvalid && mac_rx.tready) begin
+        if (cur_beat == 0) cur.disabled = !cfg.enable;
         cur_beat++;
         if (cur_beat * BEAT >= cur.data.size()) cur = null;
       end
@@ -504,7 +520,7 @@ module tb_rx_parse;
           want = f.exp;
           want.row = d.row;
           want.end_row = d.end_row;
-          if (f.cause != DROP_NONE || d !== want) begin
+          if (cause_of(f) != DROP_NONE || d !== want) begin
             $error("descriptor mismatch for frame %0d (model cause %0d)\n got  %p\n want %p",
                    f.serial, f.cause, d, want);
             errors++;
@@ -579,6 +595,18 @@ module tb_rx_parse;
     if (rst_n && cnt.valid) drops.push_back(int'(cnt.data));
   end
 
+  // ENABLE TOGGLING
+  bit toggle_enable = 1'b0;
+  int short_etype = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && toggle_enable && $urandom_range(199) == 0) cfg.enable <= !cfg.enable;
+    if (rst_n && cfg.enable == 1'b0 && mac_rx.tready !== 1'b1 && cycle > 20) begin
+      $error("receive stream held while the block is disabled");
+      errors++;
+    end
+  end
+
   // PHASE CONTROL
   task automatic send(frame_c f);
     sent.push_back(f);
@@ -621,18 +649,22 @@ module tb_rx_parse;
         errors++;
         continue;
       end
-      if (f.cause == DROP_NONE) begin
+      if (cause_of(f) == DROP_NONE) begin
         if (drops[d] != int'(DROP_NO_BUF) || !nobuf_ok) begin
           $error("%s: good frame %0d dropped with cause %0d", name, f.serial, drops[d]);
           errors++;
         end
         nobuf++;
-      end else if (drops[d] != int'(f.cause)) begin
+      end else if (drops[d] != int'(cause_of(f))) begin
         $error("%s: frame %0d dropped with cause %0d, model says %0d", name, f.serial, drops[d],
-               f.cause);
+               cause_of(f));
         errors++;
       end
       cause_hits[drops[d]] = cause_hits.exists(drops[d]) ? cause_hits[drops[d]] + 1 : 1;
+      if (!f.disabled && f.cause inside {DROP_ETHERTYPE, DROP_VLAN} &&
+          f.data.size() < 14 + 20 + 8 + 24 + 4) begin
+        short_etype++;
+      end
       d++;
     end
     $display("%s: %0d frames, %0d accepted, %0d dropped, %0d for lack of room", name, sent.size(),
@@ -683,6 +715,7 @@ module tb_rx_parse;
     cfg.local_ip6 = LOCAL_IP6;
     cfg.udp_dport = DPORT;
     cfg.ip_ttl = 8'd64;
+    cfg.enable = 1'b1;
     gap_pct = 0;
     ready_pct = 100;
     release_delay = 0;
@@ -740,7 +773,17 @@ module tb_rx_parse;
     send(make_frame(E_NONE, 1'b1));
     random_phase("after reset", 400, 30, 1'b0, 10, 90, 5, 1'b0);
 
-    for (int c = int'(DROP_MAC_ERR); c <= int'(DROP_NO_BUF); c++) begin
+    // enable cleared and set again at random points, including mid-frame
+    toggle_enable = 1'b1;
+    random_phase("enable toggled", 1500, 30, 1'b0, 10, 90, 5, 1'b0);
+    toggle_enable = 1'b0;
+    @(posedge clk);
+    cfg.enable <= 1'b1;
+    random_phase("enable set again", 200, 30, 1'b0, 10, 100, 0, 1'b0);
+    if (short_etype == 0) $fatal(1, "no short frame of a foreign EtherType was counted");
+
+    for (int c = int'(DROP_MAC_ERR); c <= int'(DROP_NO_BUF) + 1; c++) begin
+      if (c == int'(DROP_NO_BUF) + 1) c = int'(DROP_DISABLED);
       if (!cause_hits.exists(c)) begin
         $error("drop cause %0d never seen", c);
         errors++;

@@ -449,6 +449,39 @@ module tb_tx_build;
     end
   end
 
+  // ENABLE GATING
+  // A frame may start only if the enable was set in the cycle of its first
+  // take, and no source is taken while the enable is clear.
+  bit toggle_enable = 1'b0;
+  bit en_seen = 1'b1;
+  bit tx_mid = 1'b0;
+  bit tx_held = 1'b0;
+  int off_waiting = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_mid  = 1'b0;
+      tx_held = 1'b0;
+    end else begin
+      if (mac_tx.tvalid && !tx_mid && !tx_held && !en_seen)
+        fail("frame started while disabled", frames);
+      if (!cfg.enable && (src[0].ready || src[1].ready || src[2].ready || src[3].ready))
+        fail("packet taken while disabled", frames);
+      if (!cfg.enable && (src[0].valid || src[1].valid || src[2].valid || src[3].valid))
+        off_waiting++;
+      tx_held = mac_tx.tvalid && !mac_tx.tready;
+      if (mac_tx.tvalid && mac_tx.tready) tx_mid = !mac_tx.tlast;
+      if (toggle_enable) begin
+        if (to_send.sum() != 0) begin
+          if ($urandom_range(99) == 0) cfg.enable <= !cfg.enable;
+        end else begin
+          cfg.enable <= 1'b1;
+        end
+      end
+    end
+    en_seen = cfg.enable;
+  end
+
   // COMMANDS
   task automatic command(cmd_op_e op, int index, peer_t p);
     cmd_t c;
@@ -527,6 +560,7 @@ module tb_tx_build;
     cfg.local_ip6 = LOCAL_IP6;
     cfg.udp_dport = DPORT;
     cfg.ip_ttl = TTL;
+    cfg.enable = 1'b1;
     loop_cfg = cfg;
     foreach (to_send[s]) to_send[s] = 0;
     cmd.valid = 1'b0;
@@ -555,6 +589,13 @@ module tb_tx_build;
       if (count < 195) fail($sformatf("%0d ACK packets in 200 cycles", count), 0);
       traffic("ACK rate", 0, 100, 100);
     end
+
+    // enable cleared and set again under traffic
+    toggle_enable = 1'b1;
+    traffic("enable toggled", 400, 70, 100);
+    toggle_enable = 1'b0;
+    if (off_waiting < 100)
+      fail($sformatf("packets waited only %0d cycles while disabled", off_waiting), 0);
 
     // reset in mid-traffic, then everything again
     foreach (to_send[s]) to_send[s] = 200;
