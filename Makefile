@@ -11,7 +11,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test elab header formal model mutants check-tools clean
+.PHONY: all ci lint test elab header formal model mutants coverage check-tools clean
 
 all: ci
 
@@ -41,6 +41,19 @@ test: check-tools
 elab: check-tools
 	mkdir -p $(OUT)/elab
 	$(ELAB_RUN) 2>&1 | tee $(OUT)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
+
+# LINE, BRANCH AND COVER POINTS, outside CI
+# Every test runs once in Verilator. The report fails below the target or when
+# a test leaves no data, and a test failure fails the target after the report.
+coverage:
+	@for tool in verilator verilator_coverage python3; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	rm -f $(OUT)/coverage/*.dat
+	status=0; \
+	python3 dv/run_tests.py --coverage --out $(OUT)/coverage --jobs $(JOBS) --only '$(ONLY)' || status=1; \
+	python3 dv/coverage.py --data $(OUT)/coverage --only '$(ONLY)' --target 90 || status=1; \
+	exit $$status
 
 # ONE-LINE RTL FAULTS OF THE UNITS IN CI
 mutants:

@@ -58,11 +58,12 @@ def run(cmd, log, timeout):
     return code, time.time() - start
 
 
-def verilator_build(build, outdir, timeout):
+def verilator_build(build, outdir, timeout, coverage=False):
     filelist, top = build_paths(build)
     mdir = os.path.join(outdir, "verilator", build.replace("/", "_"))
     os.makedirs(mdir, exist_ok=True)
-    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 "
+    extra = "--coverage-line --coverage-user " if coverage else ""
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j 4 "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
     code, _ = run(cmd, os.path.join(mdir, "build.log"), timeout)
@@ -93,6 +94,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only, with line, branch and cover point data per test")
     args = parser.parse_args()
 
     tests = read_tests(os.path.join(ROOT, args.tests))
@@ -108,7 +111,7 @@ def main():
     builds = sorted({t["build"] for t in tests})
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {pool.submit(verilator_build, b, outdir, args.timeout): b for b in builds}
+        jobs = {pool.submit(verilator_build, b, outdir, args.timeout, args.coverage): b for b in builds}
         for job in concurrent.futures.as_completed(jobs):
             binaries[jobs[job]] = job.result()
 
@@ -128,13 +131,15 @@ def main():
                 plain.append(word)
         plusargs = " ".join(shlex.quote(p) for p in plain)
         random_init = "+verilator+rand+reset+2 " if init_module else ""
+        if args.coverage:
+            random_init += f"+verilator+coverage+file+{os.path.join(outdir, test['name'] + '.dat')} "
         code, binary = binaries[test["build"]]
         log = os.path.join(outdir, f"{test['name']}.verilator.log")
         if code != 0:
             runs.append((test, "verilator", None, log, binary))
         else:
             runs.append((test, "verilator", f"{binary} +verilator+seed+{seed} {random_init}{plusargs}", log, binary))
-        for spec in args.sim:
+        for spec in ([] if args.coverage else args.sim):
             name, template = spec.split("=", 1)
             filelist, top = build_paths(test["build"])
             log = os.path.join(outdir, f"{test['name']}.{name}.log")

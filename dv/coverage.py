@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Merges the Verilator coverage of every test and reports line, branch and cover points."""
+import argparse
+import collections
+import os
+import re
+import subprocess
+import sys
+
+from run_tests import read_tests
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def fail(message):
+    print(f"COVERAGE FAILED: {message}")
+    sys.exit(1)
+
+
+def read_exclusions(path):
+    rules = []
+    pattern = re.compile(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$")
+    for number, line in enumerate(open(path), 1):
+        line = line.rstrip("\n")
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        match = pattern.match(line.strip())
+        if not match:
+            fail(f"{path}:{number}: expected 'file[:first[-last]] reason', got '{line}'")
+        name, first, last, reason = match.groups()
+        if not os.path.exists(os.path.join(ROOT, name)):
+            fail(f"{path}:{number}: no file {name}")
+        first = int(first) if first else None
+        last = int(last) if last else first
+        rules.append((name, first, last, reason))
+    return rules
+
+
+def excluded(rules, name, line):
+    for rule_name, first, last, _ in rules:
+        if rule_name == name and (first is None or first <= line <= last):
+            return True
+    return False
+
+
+def read_points(path):
+    points = collections.defaultdict(int)
+    for number, line in enumerate(open(path, encoding="latin-1"), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+        if not match:
+            fail(f"{path}:{number}: unparsed line")
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if item:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+        for key in ("f", "l", "page"):
+            if key not in fields:
+                fail(f"{path}:{number}: no '{key}' field")
+        kind = fields["page"].split("/", 1)[0]
+        # instances of one module share a point
+        name = (kind, fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        points[name] += int(match.group(2))
+    return points
+
+
+def unit_of(name):
+    parts = name.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder with one .dat file per test")
+    parser.add_argument("--tests", default="dv/tests.txt")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--exclude", default="dv/coverage_exclude.txt")
+    parser.add_argument("--target", type=float, default=90.0)
+    args = parser.parse_args()
+
+    # MERGE
+    names = [t["name"] for t in read_tests(os.path.join(ROOT, args.tests))
+             if re.search(args.only, t["name"])]
+    files = [os.path.join(args.data, f"{name}.dat") for name in names]
+    absent = [os.path.basename(f) for f in files if not os.path.exists(f)]
+    files = [f for f in files if os.path.exists(f)]
+    if not files:
+        fail("no coverage data")
+    merged = os.path.join(args.data, "merged.dat")
+    code = subprocess.run(["verilator_coverage", "--write", merged] + files).returncode
+    if code != 0 or not os.path.exists(merged):
+        fail("verilator_coverage could not merge the data")
+    points = read_points(merged)
+    rules = read_exclusions(os.path.join(ROOT, args.exclude))
+
+    # LINES AND BRANCHES OF THE RTL
+    totals = collections.defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
+    missed = collections.defaultdict(list)
+    for (kind, name, line, column, comment), count in sorted(points.items()):
+        if not name.startswith("rtl/") or kind not in ("v_line", "v_branch"):
+            continue
+        if excluded(rules, name, line):
+            continue
+        slot = 0 if kind == "v_line" else 2
+        for unit in (unit_of(name), "all"):
+            totals[unit][slot + 1] += 1
+            totals[unit][slot] += int(count > 0)
+        if count == 0:
+            missed[name].append(f"{line}{'' if kind == 'v_line' else ' ' + comment}")
+    if not totals["all"][1] or not totals["all"][3]:
+        fail("no line or branch point of rtl/ in the data")
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'unit':<12} {'lines':>16} {'branches':>16}")
+    for unit in sorted(totals, key=lambda u: (u == "all", u)):
+        hit_lines, lines, hit_branches, branches = totals[unit]
+        flag = "" if min(percent(hit_lines, lines), percent(hit_branches, branches)) >= args.target else "  below"
+        print(f"{unit:<12} {hit_lines:6}/{lines:<6} {percent(hit_lines, lines):5.1f}% "
+              f"{hit_branches:6}/{branches:<6} {percent(hit_branches, branches):5.1f}%{flag}")
+    with open(os.path.join(args.data, "missed.txt"), "w") as out:
+        for name in sorted(missed):
+            out.write(f"{name}: {', '.join(missed[name])}\n")
+
+    # COVER POINTS
+    covers = [(name, line, comment, count) for (kind, name, line, _, comment), count in points.items()
+              if kind == "v_user"]
+    hit = sum(1 for c in covers if c[3] > 0)
+    print(f"cover points: {hit} of {len(covers)} hit")
+    for name, line, comment, count in sorted(covers):
+        print(f"  {'hit ' if count else 'MISS'} {count:8} {name}:{line} {comment}")
+
+    # TARGET
+    line_pct = percent(totals["all"][0], totals["all"][1])
+    branch_pct = percent(totals["all"][2], totals["all"][3])
+    print(f"FIGURE coverage_line_pct {line_pct:.1f}")
+    print(f"FIGURE coverage_branch_pct {branch_pct:.1f}")
+    print(f"points never hit are listed in {os.path.relpath(os.path.join(args.data, 'missed.txt'), ROOT)}")
+    if absent:
+        fail(f"no coverage data of {', '.join(absent)}, so the figures above leave those tests out")
+    if line_pct < args.target or branch_pct < args.target:
+        fail(f"line {line_pct:.1f} % and branch {branch_pct:.1f} % against the {args.target:.0f} % target")
+    print("COVERAGE PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
