@@ -7,13 +7,15 @@ from scapy.layers.inet import IP, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Dot1Q, Ether
 
-# TESTBENCH SETUP OF INSTANCE B AND ITS PEER A
-LOCAL_MAC = "02:00:5e:00:00:0b"
-PEER_MAC = "02:00:5e:00:00:0a"
-LOCAL_IP4 = "10.0.0.2"
-PEER_IP4 = "10.0.0.1"
-LOCAL_IP6 = "2001:db8::2"
-PEER_IP6 = "2001:db8::1"
+# TESTBENCH ADDRESSES, by instance
+ADDRESSES = {
+    "a": ("02:00:5e:00:00:0a", "10.0.0.1", "2001:db8::1"),
+    "b": ("02:00:5e:00:00:0b", "10.0.0.2", "2001:db8::2"),
+}
+
+# SETUP OF THE RECEIVING INSTANCE (B unless --local a) AND ITS PEER
+LOCAL_MAC, LOCAL_IP4, LOCAL_IP6 = ADDRESSES["b"]
+PEER_MAC, PEER_IP4, PEER_IP6 = ADDRESSES["a"]
 UDP_DPORT = 4791
 
 LIVE_QPN = 1  # connected pair, RTS on both sides
@@ -75,14 +77,18 @@ def pattern(length, seed):
 
 
 # OUTER FRAMES
-def frame_ip4(body, qpn_src=LIVE_QPN, src=PEER_IP4, dst=LOCAL_IP4, dmac=LOCAL_MAC, **ip_fields):
+def frame_ip4(body, qpn_src=LIVE_QPN, src=None, dst=None, dmac=None, **ip_fields):
+    src = src or PEER_IP4
+    dst = dst or LOCAL_IP4
+    dmac = dmac or LOCAL_MAC
     packet = (Ether(dst=dmac, src=PEER_MAC, type=0x0800)
               / IP(src=src, dst=dst, tos=2, id=0, flags="DF", ttl=64, **ip_fields)
               / UDP(sport=sport(qpn_src), dport=UDP_DPORT, chksum=0) / body)
     return bytearray(bytes(packet))
 
 
-def frame_ip6(body, dst=LOCAL_IP6):
+def frame_ip6(body, dst=None):
+    dst = dst or LOCAL_IP6
     packet = (Ether(dst=LOCAL_MAC, src=PEER_MAC, type=0x86DD)
               / IPv6(src=PEER_IP6, dst=dst, tc=2, fl=0, hlim=64, nh=17)
               / UDP(sport=sport(LIVE_QPN), dport=UDP_DPORT, chksum=0) / body)
@@ -240,7 +246,12 @@ def build():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=os.path.join(os.path.dirname(os.path.abspath(__file__)), "frames"))
+    parser.add_argument("--local", choices=sorted(ADDRESSES), default="b",
+                        help="instance that receives the frames; its peer is the other one")
     args = parser.parse_args()
+    global LOCAL_MAC, LOCAL_IP4, LOCAL_IP6, PEER_MAC, PEER_IP4, PEER_IP6
+    LOCAL_MAC, LOCAL_IP4, LOCAL_IP6 = ADDRESSES[args.local]
+    PEER_MAC, PEER_IP4, PEER_IP6 = ADDRESSES["b" if args.local == "a" else "a"]
     os.makedirs(args.out, exist_ok=True)
     cases = build()
     with open(os.path.join(args.out, "manifest.txt"), "w") as manifest:

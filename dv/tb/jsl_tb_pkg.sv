@@ -794,6 +794,24 @@ package jsl_tb_pkg;
     endfunction
   endclass
 
+  // PER-PATH FAULT, active from t_start until t_end
+  class jsl_tb_fault;
+    int path;
+    int unsigned drop_ppm;  // 1,000,000 is a black hole
+    int unsigned ecn_ppm;
+    bit data_only;  // leaves ACKs, probes and ACK_REQ alone
+    longint unsigned t_start;
+    longint unsigned t_end = 64'hFFFF_FFFF_FFFF_FFFF;
+    longint unsigned dropped;
+    longint unsigned marked;
+    int marks[longint];  // CE marks by destination QPN and path
+
+    function bit hits(jsl_tb_frame f);
+      if (f.path != path || tb_cycle < t_start || tb_cycle >= t_end) return 0;
+      return !data_only || f.opcode <= OP_READ_RESP;
+    endfunction
+  endclass
+
   // FABRIC HOOK, extended by tests that steer single packets
   class jsl_tb_hook;
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
@@ -807,6 +825,7 @@ package jsl_tb_pkg;
     int src_side;
     jsl_tb_mac dst;
     jsl_tb_hook hooks[$];
+    jsl_tb_fault faults[$];
     jsl_tb_frame path_q[PATH_NUM][$];
     jsl_tb_frame held[$];
     jsl_tb_frame window[$];
@@ -887,6 +906,7 @@ package jsl_tb_pkg;
       f.id = next_id++;
       frames++;
       foreach (hooks[i]) hooks[i].on_frame(this, f);
+      foreach (faults[i]) apply_fault(faults[i], f);
       if (!f.drop && chance_ppm(cfg.loss_ppm)) begin
         f.drop = 1;
         lost++;
@@ -905,6 +925,24 @@ package jsl_tb_pkg;
         crc_damaged++;
       end
       send(f, f.extra_delay);
+    endfunction
+
+    function void apply_fault(jsl_tb_fault fault, jsl_tb_frame f);
+      bit [1:0] ecn;
+      longint key;
+      if (f.drop || !fault.hits(f)) return;
+      if (chance_ppm(fault.drop_ppm)) begin
+        f.drop = 1;
+        fault.dropped++;
+        return;
+      end
+      ecn = f.ipv6 ? f.data[f.l3+1][5:4] : f.data[f.l3+1][1:0];
+      if (ecn == 2'b11 || !chance_ppm(fault.ecn_ppm)) return;
+      f.set_ce();
+      fault.marked++;
+      key = (longint'(f.dqpn) << 8) | longint'(f.path);
+      if (fault.marks.exists(key)) fault.marks[key]++;
+      else fault.marks[key] = 1;
     endfunction
 
     // also used by hooks to add copies
@@ -975,6 +1013,58 @@ package jsl_tb_pkg;
     function int in_flight();
       int n = held.size() + window.size();
       foreach (path_q[p]) n += path_q[p].size();
+      return n;
+    endfunction
+  endclass
+
+  // RATE HOOK MONITOR
+  class jsl_tb_rate_event;
+    int qpn;
+    int path;
+    int kind;
+    longint unsigned t;
+  endclass
+
+  class jsl_tb_rate;
+    jsl_tb_rate_event events[2][$];
+    longint unsigned hold_start[2];  // rate_ready held low in [hold_start, hold_end)
+    longint unsigned hold_end[2];
+    bit waiting[2];
+    logic [18:0] waiting_event[2];
+
+    function bit hold(int side);
+      return tb_cycle >= hold_start[side] && tb_cycle < hold_end[side];
+    endfunction
+
+    function void sample(int side, virtual jsl_tb_apb_if vif);
+      string who = $sformatf("rate hook %s", side_name(side));
+      logic [18:0] payload = {vif.rate_qpn, vif.rate_path, vif.rate_kind};
+      jsl_tb_rate_event e;
+      if (vif.rst_n !== 1'b1) begin
+        waiting[side] = 0;
+        return;
+      end
+      if (waiting[side] && vif.rate_valid !== 1'b1) tb_fail(who, "rate_valid dropped before rate_ready");
+      if (waiting[side] && payload !== waiting_event[side]) tb_fail(who, "event changed while waiting for rate_ready");
+      if (vif.rate_valid === 1'b1 && vif.rate_kind === 2'd3) tb_fail(who, "event of kind 3");
+      if (vif.rate_valid === 1'b1 && vif.rate_ready === 1'b1) begin
+        e = new();
+        e.qpn = int'(vif.rate_qpn);
+        e.path = int'(vif.rate_path);
+        e.kind = int'(vif.rate_kind);
+        e.t = tb_cycle;
+        events[side].push_back(e);
+      end
+      waiting[side] = vif.rate_valid === 1'b1 && vif.rate_ready !== 1'b1;
+      waiting_event[side] = payload;
+    endfunction
+
+    function int count(int side, int kind, int qpn = -1, int path = -1);
+      int n = 0;
+      foreach (events[side][i]) begin
+        jsl_tb_rate_event e = events[side][i];
+        if (e.kind == kind && (qpn < 0 || e.qpn == qpn) && (path < 0 || e.path == path)) n++;
+      end
       return n;
     endfunction
   endclass
@@ -1528,6 +1618,7 @@ package jsl_tb_pkg;
     jsl_tb_apb apb[2];
     jsl_tb_sw sw[2];
     jsl_tb_model model;
+    jsl_tb_rate rate;
     int unsigned seed;
     int next_cq[2];
     int epoch;  // rings move to fresh addresses after a reset
@@ -1536,6 +1627,7 @@ package jsl_tb_pkg;
       this.seed = seed;
       cfg = new();
       model = new();
+      rate = new();
     endfunction
 
     // BUILD AND RUN
@@ -1600,7 +1692,10 @@ package jsl_tb_pkg;
     task rate_hook();
       forever begin
         @(posedge apb_vif[0].clk);
-        for (int s = 0; s < 2; s++) apb_vif[s].rate_ready <= chance(cfg.rate_ready_pct);
+        for (int s = 0; s < 2; s++) begin
+          rate.sample(s, apb_vif[s]);
+          apb_vif[s].rate_ready <= rate.hold(s) ? 1'b0 : chance(cfg.rate_ready_pct);
+        end
       end
     endtask
 
