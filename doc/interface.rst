@@ -414,10 +414,10 @@ id name           counts
 53 TX_PKTS        packets sent
 54 QP_ERRORS      QPs moved to ERROR by the hardware
 55 CQ_FULL        retirements held by a full CQ
-56 RATE_DROP      rate hook events discarded on a full queue
+58 RATE_DROP      rate hook events discarded on a full queue
 == ============== ====================================================
 
-Ids 0, 37 to 47 and 57 to 63 have no source and read 0 unless a unit sends
+Ids 0, 37 to 47, 56, 57 and 59 to 63 have no source and read 0 unless a unit sends
 them. Several events on one counter in one cycle are all counted.
 
 Commands
@@ -647,7 +647,7 @@ The port is a valid-ready stream behind a queue of 16 events. Events leave in
 the order they were raised, one per cycle while ``rate_ready`` is high. The
 consumer may hold ``rate_ready`` low for any time. Events raised while the
 queue holds 16 are discarded and each is counted in ``RATE_DROP`` (counter
-56), so the number of events presented plus ``RATE_DROP`` equals the number
+58), so the number of events presented plus ``RATE_DROP`` equals the number
 raised. No event is merged, and nothing upstream waits on the hook: the
 receive path, ACK processing and retransmission run at full rate whatever
 ``rate_ready`` does.

@@ -338,7 +338,7 @@ package jsl_pkg;
     CNT_TX_PKTS      = 6'd53,  // packets sent
     CNT_QP_ERRORS    = 6'd54,
     CNT_CQ_FULL      = 6'd55,  // retirements held by a full CQ
-    CNT_RATE_DROP    = 6'd56   // rate hook events lost on a full queue
+    CNT_RATE_DROP    = 6'd58   // rate hook events lost on a full queue
   } cnt_extra_e;
 
   localparam int CNT_IDS = 64;

@@ -290,7 +290,7 @@ enum jsl_cnt_id {
     JSL_CNT_TX_PKTS = 53,
     JSL_CNT_QP_ERRORS = 54,
     JSL_CNT_CQ_FULL = 55,
-    JSL_CNT_RATE_DROP = 56
+    JSL_CNT_RATE_DROP = 58
 };
 
 /* HOST MEMORY FORMATS, little-endian */
