@@ -658,11 +658,11 @@ ECN
 Every accepted data packet (WRITE, WRITE_IMM, SEND, READ_REQ, READ_RESP)
 that arrives with ECN-CE (IP ECN bits 11) is answered at once by an ACK with
 the ECN echo flag (flags bit 2) set and the packet's path in the ECN path
-field. One CE mark gives one echo, and one echo gives one ECN event at the
-sender. Only when the ACK output queue of the receiver is full (4 packets
-waiting for the builder) is the echo left pending. CE marks that arrive
-before that pending ACK is sent are then carried by it as one echo, with the
-path of the latest mark. Duplicates and dropped packets are not echoed.
+field. One CE mark gives one echo, and one echo that passes the sender's
+ACK window check gives one ECN event. Like a NACK, an echo is never
+coalesced: when the receiver's ACK output queue is full it waits for room,
+and the verdicts behind it wait too. Duplicates and dropped packets are not
+echoed.
 
 Drop causes
 -----------
@@ -674,9 +674,9 @@ parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
 
 The Ethernet header decides ``ETHERTYPE`` and ``VLAN`` on its own. A frame
 that holds its Ethernet header (14 bytes, or 18 when the first EtherType is
-0x8100 or 0x88A8) but whose EtherType is neither IPv4 nor IPv6, or which
-carries a second tag, is counted under ``ETHERTYPE`` or ``VLAN`` however
-short it is. ``RUNT`` counts a frame that is shorter than its Ethernet
+0x8100 or 0x88A8) but which carries two tags, or whose EtherType after at
+most one 802.1Q tag is neither IPv4 nor IPv6, is counted under ``VLAN`` or
+``ETHERTYPE`` however short it is. A lone 0x88A8 tag is an unknown EtherType. ``RUNT`` counts a frame that is shorter than its Ethernet
 header, and an IPv4 or IPv6 frame that is too short for the rest of its
 headers and the CRC.
 
@@ -706,7 +706,7 @@ headers and the CRC.
      - none
    * - 4
      - VLAN
-     - more than one 802.1Q tag
+     - two tags, each of TPID 0x8100 or 0x88A8
      - none
    * - 5
      - DST_ADDR
@@ -950,8 +950,13 @@ Exclusion
 ~~~~~~~~~
 
 Every rate hook event is a strike against its QP and path. A LOSS or TIMEOUT
-event is charged to the path that the PSN maps to under the QP's usable set
-at the time of the charge. The probe timer ticks every ``PROBE_US``
+event is charged to the path the PSN was first sent on. For this the
+selector keeps, per QP, the usable set before the last change of its usable
+paths and the PSN after the newest first transmission looked up at that
+change (``epoch``). A PSN ``p`` with ``0 < (epoch - p) mod 2^24 < 2^23`` is
+charged under the older set and every other PSN under the current set, so
+the charge is exact unless the set changed twice while ``p`` was
+outstanding. QP_CREATE and QP_MODIFY start a QP without an older set. The probe timer ticks every ``PROBE_US``
 microseconds, and at each tick a scan visits every QP in turn, one per cycle
 (4,096 cycles), and clears the strikes of its paths that are not excluded.
 

@@ -114,24 +114,25 @@ module jsl_ack_gen
   end
 
   always_comb begin
-    vq_in              = '0;
-    vq_in.kind         = vd.kind;
-    vq_in.decision     = vd.decision;
-    vq_in.opcode       = vd.desc.th.opcode;
-    vq_in.ackreq       = vd.desc.th.flags[FLAG_ACKREQ];
-    vq_in.ecn_ce       = vd.desc.ecn_ce;
-    vq_in.path         = vd.desc.th.path;
-    vq_in.qpn          = vd.qpn;
-    vq_in.gen          = vd.gen;
-    vq_in.peer         = vd.peer;
-    vq_in.rqpn         = vd.rqpn;
-    vq_in.rgen         = vd.rgen;
-    vq_in.cum_psn      = vd.cum_psn;
-    vq_in.credit       = vd.credit;
+    vq_in = '0;
+    vq_in.kind = vd.kind;
+    vq_in.decision = vd.decision;
+    vq_in.opcode = vd.desc.th.opcode;
+    vq_in.ackreq = vd.desc.th.flags[FLAG_ACKREQ];
+    vq_in.ecn_ce = vd.desc.ecn_ce && (vd.kind == CTX_PKT) && (vd.decision == VD_ACCEPT) &&
+        is_data(vd.desc.th.opcode);
+    vq_in.path = vd.desc.th.path;
+    vq_in.qpn = vd.qpn;
+    vq_in.gen = vd.gen;
+    vq_in.peer = vd.peer;
+    vq_in.rqpn = vd.rqpn;
+    vq_in.rgen = vd.rgen;
+    vq_in.cum_psn = vd.cum_psn;
+    vq_in.credit = vd.credit;
     vq_in.sack_present = vd.sack_present;
-    vq_in.sack         = vd.sack;
-    vq_in.nack         = vd.nack;
-    vq_in.nack_psn     = vd.nack_psn;
+    vq_in.sack = vd.sack;
+    vq_in.nack = vd.nack;
+    vq_in.nack_psn = vd.nack_psn;
   end
 
   assign verdict.hold = (vq_count >= VQ_CW'(VQ_DEPTH - VERDICT_SLACK - 2)) || sweeping;
@@ -202,11 +203,11 @@ module jsl_ack_gen
   logic issue;
   ack_vd_t issue_ev;
 
-  // A NACK is never coalesced away, so it waits at the queue head until the
-  // output queue has room for it.
+  // A NACK or a CE echo is never coalesced away, so it waits at the queue head
+  // until the output queue has room for it.
   assign nack_room = (OCW'(out_count) + OCW'(s1_valid) < OCW'(OUT_DEPTH));
   assign vq_pop = !sweeping && !cmd_inject && vq_valid &&
-      ((vq_head.nack == NACK_NONE) || nack_room);
+      ((vq_head.nack == NACK_NONE && !vq_head.ecn_ce) || nack_room);
   assign issue = cmd_inject || vq_pop;
   assign issue_ev = cmd_inject ? cmd_ev : vq_head;
 
@@ -300,7 +301,7 @@ module jsl_ack_gen
 
   // A plain ACK that finds the output queue full is left pending, and the
   // timer sends it later with the state of that moment.
-  assign send = s1_valid && trigger && (out_push_ready || (s1_ev.nack != NACK_NONE));
+  assign send = s1_valid && trigger && (out_push_ready || (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce);
 
   always_comb begin
     upd = counted;

@@ -44,6 +44,8 @@ module jsl_path_sel
     logic [PATH_NUM-1:0][3:0] strikes;
     logic [PATH_W-1:0]        probe_ptr;
     spread_t                  spread;
+    spread_t                  old_spread;  // usable paths before the last change
+    logic [PSN_W-1:0]         epoch;       // first PSN looked up after it
   } qp_t;
 
   typedef enum logic [2:0] {
@@ -60,6 +62,7 @@ module jsl_path_sel
     logic [QW-1:0]         qpn;
     logic [GEN_W-1:0]      gen;
     logic [PATH_KEY_W-1:0] key;
+    logic [PSN_W-1:0]      psn;
     logic [PATH_W-1:0]     path;
     rate_kind_e            rate_kind;
   } op_t;
@@ -85,9 +88,7 @@ module jsl_path_sel
   // puts at most two of 32 consecutive QPs on a path, and one to three of 64
   // QPs at strides 1, 32, 33 and 64.
   function automatic logic [PATH_KEY_W-1:0] qpn_hash(logic [QPN_W-1:0] qpn);
-    logic [11:0] product;
-    product = 12'(qpn) * HASH_MULT;
-    return product[11:2];
+    return PATH_KEY_W'((12'(qpn) * HASH_MULT) >> 2);
   endfunction
 
   // The low PSN bits are reversed into the top of the key, so every aligned
@@ -111,6 +112,12 @@ module jsl_path_sel
       rank = (rank + 1'b1 >= spread.count) ? '0 : rank + 1'b1;
     end
     return spread.list[rank[PATH_W-1:0]];
+  endfunction
+
+  function automatic logic sent_before(logic [PSN_W-1:0] psn, logic [PSN_W-1:0] epoch);
+    logic [PSN_W-1:0] behind;
+    behind = epoch - psn;
+    return behind != '0 && !behind[PSN_W-1];
   endfunction
 
   function automatic logic [PATH_NUM-1:0] usable_of(logic [PATH_NUM-1:0] enabled,
@@ -291,6 +298,7 @@ module jsl_path_sel
         op_next.kind      = OP_LOSS;
         op_next.qpn       = loss.data.qpn[QW-1:0];
         op_next.key       = psn_key(loss.data.psn, loss.data.qpn);
+        op_next.psn       = loss.data.psn;
         op_next.path      = loss.data.path;
         op_next.rate_kind = loss.data.kind;
         loss_take         = 1'b1;
@@ -355,6 +363,41 @@ module jsl_path_sel
       .we   (qp_we),
       .waddr(op_w.qpn),
       .wdata(spread_wdata)
+  );
+
+  // NEWEST PSN LOOKED UP
+  // A change of the usable paths records the PSN after it, so a later loss of
+  // an older PSN is charged to the path that PSN was sent on.
+  logic             last_we;
+  logic [   QW-1:0] last_waddr;
+  logic [PSN_W-1:0] last_wdata;
+  logic [PSN_W-1:0] last_rdata;
+  logic [PSN_W-1:0] last_p;
+  logic [PSN_W-1:0] last_w;
+
+  always_comb begin
+    if (sweeping) begin
+      last_we    = 1'b1;
+      last_waddr = sweep_qpn;
+      last_wdata = '0;
+    end else begin
+      last_we    = path.req_valid && !path.req.resend;
+      last_waddr = path.req.qpn[QW-1:0];
+      last_wdata = path.req.psn;
+    end
+  end
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(PSN_W)
+  ) u_last_ram (
+      .clk  (clk),
+      .re   (op_next.kind != OP_NONE),
+      .raddr(op_next.qpn),
+      .rdata(last_rdata),
+      .we   (last_we),
+      .waddr(last_waddr),
+      .wdata(last_wdata)
   );
 
   // LOOKUP
@@ -434,7 +477,13 @@ module jsl_path_sel
       end
       OP_LOSS: begin
         if (op_m.rate_kind != RATE_ECN) begin
-          charged_path = pick(op_m.key, qp_rdata.spread, 1'b0);
+          charged_path = pick(
+            op_m.key,
+            sent_before(
+              op_m.psn, qp_rdata.epoch
+            ) ? qp_rdata.old_spread : qp_rdata.spread,
+            1'b0
+          );
         end
         if (qp_rdata.strikes[charged_path] != 4'hf) begin
           qp_new.strikes[charged_path] = qp_rdata.strikes[charged_path] + 1'b1;
@@ -524,6 +573,8 @@ module jsl_path_sel
     rate_path_w  <= rate_path_p;
     qp_w         <= qp_p;
     usable_w     <= usable_p;
+    last_p       <= last_rdata;
+    last_w       <= last_p;
     for (int i = 0; i < PATH_NUM; i++) begin
       prefix_w[i] <= (PATH_W + 1)'($countones(usable_p & ((PATH_NUM'(1) << i) - 1'b1)));
     end
@@ -543,6 +594,16 @@ module jsl_path_sel
     end
     qp_wdata        = qp_w;
     qp_wdata.spread = spread_wdata;
+
+    // a new QP incarnation starts without an older set
+    if (op_w.kind == OP_SWEEP ||
+        (op_w.kind == OP_CMD && (cmd_op_q == CMD_QP_CREATE || cmd_op_q == CMD_QP_MODIFY))) begin
+      qp_wdata.old_spread = spread_wdata;
+      qp_wdata.epoch      = '0;
+    end else if (spread_wdata != qp_w.spread) begin
+      qp_wdata.old_spread = qp_w.spread;
+      qp_wdata.epoch      = last_w + 1'b1;
+    end
   end
 
   assign qp_we = op_w.kind != OP_NONE;

@@ -82,11 +82,14 @@ module jsl_rx_parse
   logic [8:0] beat_bytes;
   logic [7:0] th_start;
 
+  // tkeep is contiguous from byte 0, so exactly one byte ends the run. Its
+  // index is OR-reduced per bit, which synthesis builds as a tree instead of
+  // the 256-deep chain of a last-match loop.
   always_comb begin
     beat_bytes = '0;
     for (int j = 0; j < MAC_KW; j++) begin
-      if (a_keep[j]) begin
-        beat_bytes = 9'(j + 1);
+      if (a_keep[j] && (j == MAC_KW - 1 || !a_keep[(j+1)%MAC_KW])) begin
+        beat_bytes = beat_bytes | 9'(j + 1);
       end
     end
   end

@@ -96,8 +96,8 @@ module jsl_rx_parse_hdr
     end
   end
 
-  // A second tag of either kind, or an S-tag outside, is stacking and not an
-  // unknown EtherType, so the two causes never overlap.
+  // Two tags of either kind are stacking and not an unknown EtherType, so the
+  // two causes never overlap. A lone S-tag is an unknown EtherType.
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_dst_mac <= {s1_bytes[0], s1_bytes[1], s1_bytes[2], s1_bytes[3], s1_bytes[4], s1_bytes[5]};
@@ -105,10 +105,10 @@ module jsl_rx_parse_hdr
       s2_eth_bytes <= (outer_type == ETH_VLAN || outer_type == ETH_QINQ) ?
           8'(ETH_BYTES + VLAN_BYTES) : 8'(ETH_BYTES);
       s2_ipv6 <= ipv6;
-      s2_vlan_bad <= (outer_type == ETH_QINQ) ||
-          (has_tag && (inner_type == ETH_VLAN || inner_type == ETH_QINQ));
-      s2_etype_bad <= !(outer_type == ETH_QINQ) &&
-          !(has_tag && (inner_type == ETH_VLAN || inner_type == ETH_QINQ)) &&
+      s2_vlan_bad <= (outer_type == ETH_VLAN || outer_type == ETH_QINQ) &&
+          (inner_type == ETH_VLAN || inner_type == ETH_QINQ);
+      s2_etype_bad <= !((outer_type == ETH_VLAN || outer_type == ETH_QINQ) &&
+          (inner_type == ETH_VLAN || inner_type == ETH_QINQ)) &&
           !(final_type == ETH_IP4 || final_type == ETH_IP6);
       s2_ip <= ip_sel;
       s2_udp <= udp_sel;

@@ -494,6 +494,9 @@ module tb_ack_gen;
       end
     end
     if (hold_seen == 0) fail("hold was never raised under backpressure");
+    // CE echoes are never coalesced, even when the ACK port is slow
+    if (ecn_echoes != ce_marks)
+      fail($sformatf("%0d ECN echoes for %0d CE marks under backpressure", ecn_echoes, ce_marks));
     if (coalesced == 0) fail("no ACK was held back under backpressure");
     $display("[%0d] backpressure: %0d ACKs, %0d held back, every QP ends with its latest state",
              cycle, acks, coalesced);

@@ -591,17 +591,45 @@ module tb_path_sel;
 
     // strikes count only within one probe interval
     after_scan(2000);
-    ask(20, 7, q);
-    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 7, RATE_LOSS, 0);
+    ask(20, 20000, q);
+    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 20000, RATE_LOSS, 0);
     after_scan(2000);
-    send_loss(20, 7, RATE_LOSS, 0);
+    send_loss(20, 20000, RATE_LOSS, 0);
     repeat (8) @(posedge clk);
     check_spread(20, 0);
-    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 7, RATE_LOSS, 0);
+    for (int i = 0; i < STRIKES - 1; i++) send_loss(20, 20000, RATE_LOSS, 0);
     repeat (8) @(posedge clk);
     model_excluded[20][q] = 1'b1;
     check_spread(20, 0);
     cfg.probe_us = 16'd50;
+
+    // a loss of a PSN sent before a change of the usable paths is charged to
+    // the path it was sent on, and a later PSN under the new set
+    begin
+      int old_path;
+      int new_path;
+      int excluded_path;
+      command(CMD_QP_CREATE, 22, 1, QPS_RESET, 32'hffff_ffff);
+      command(CMD_QP_MODIFY, 22, 2, QPS_RTS, 32'hffff_ffff);
+      after_scan(2000);
+      for (int psn = 100; psn < 140; psn++) lookup(22, psn, 1'b0);
+      repeat (PATH_LAT + 2) @(posedge clk);
+      ask(22, 140, old_path);
+      excluded_path = (old_path + 1) % 32;
+      for (int i = 0; i < STRIKES; i++) send_loss(22, 0, RATE_ECN, excluded_path);
+      repeat (8) @(posedge clk);
+      model_excluded[22][excluded_path] = 1'b1;
+      rate_seen.delete();
+      send_loss(22, 140, RATE_LOSS, 0);
+      ask(22, 141, new_path);
+      send_loss(22, 141, RATE_TIMEOUT, 0);
+      repeat (8) @(posedge clk);
+      if (rate_seen.size() != 2 || rate_seen[0] != old_path || rate_seen[1] != new_path) begin
+        fail($sformatf("losses charged to %p, sent on %0d and %0d", rate_seen, old_path, new_path));
+      end
+      check_spread(22, 160);
+      cfg.probe_us = 16'd50;
+    end
 
     // with every enabled path excluded the QP uses them all
     command(CMD_QP_CREATE, 21, 1, QPS_RESET, 32'h0000_0300);

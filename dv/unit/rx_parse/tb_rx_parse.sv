@@ -194,7 +194,7 @@ module tb_rx_parse;
     ths = l2 + iphl + 8;
     op = byte_at(f.data, ths + 1);
     thl = (op <= 8) ? th_len_of(op, byte_at(f.data, ths + 34) % 2 == 1) : 24;
-    stacked = (outer == 'h88A8) || (has_tag && (inner == 'h8100 || inner == 'h88A8));
+    stacked = (outer == 'h8100 || outer == 'h88A8) && (inner == 'h8100 || inner == 'h88A8);
     eth = (outer == 'h8100 || outer == 'h88A8) ? 18 : 14;
     ulen = word_at(f.data, l2 + iphl + 4);
     ipay = v6 ? word_at(f.data, l2 + 4) : word_at(f.data, l2 + 2) - 20;
