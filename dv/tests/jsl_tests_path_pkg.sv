@@ -276,7 +276,12 @@ package jsl_tests_path_pkg;
         findings++;
       end
       bound = t_heal + longint'(excluded) * interval + SCAN_CYCLES + PROBE_MARGIN;
-      if (tb_cycle < bound) tb_fail("path_exclude", "traffic after the repair ended before the probe bound");
+      if (tb_cycle < bound) begin
+        $display("path_exclude: QP %0d has %0d struck paths, traffic after the repair ended before the bound", qpn,
+                 excluded);
+        findings++;
+        continue;
+      end
       log.data_of(0, qpn, t_heal, tb_cycle, list);
       foreach (list[k]) begin
         if (list[k].path == HOLE) begin
