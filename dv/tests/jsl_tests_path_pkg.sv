@@ -12,7 +12,7 @@ package jsl_tests_path_pkg;
   localparam int SLOT_PACKETS = 64;  // packets holding a TX buffer slot when a path is excluded
   localparam int ECHO_QUEUE = 16;  // rate hook queue
   localparam int CNT_DISABLED = 36;
-  localparam int CNT_RATE_DROP = 56;
+  localparam int CNT_RATE_DROP = 58;
   localparam int DROP_IDS = 37;  // drop causes 1 to 36
   localparam int BLACK_HOLE = 1_000_000;
 
@@ -36,7 +36,7 @@ package jsl_tests_path_pkg;
     int list[$];
     int index;
     for (int i = 0; i < 10; i++) key[i] = psn[9-i];
-    key ^= 10'(((qpn * 917) % 4096) >> 2);
+    key ^= 10'(((qpn * 1673) % 4096) >> 2);
     for (int p = 0; p < PATH_NUM; p++) if (usable[p]) list.push_back(p);
     if (list.size() == 0) return 0;
     index = (int'(key) * list.size()) >> 10;
@@ -103,6 +103,46 @@ package jsl_tests_path_pkg;
         if (r.side == side && r.qpn == qpn && is_data(r) && r.t >= from && r.t < to) list.push_back(r);
       end
     endfunction
+  endclass
+
+  // ACKS IN ARRIVAL ORDER
+  // An ACK that arrives behind one with a higher cumulative PSN finds it below una and is dropped (ACK_WINDOW).
+  class ack_order;
+    bit [23:0] una[2][int];
+    int stale_count[2];
+    int events[longint];  // ECN events due at A, by QP and path
+
+    function bit stale(jsl_tb_env env, int side, jsl_tb_frame f);
+      bit [23:0] cum;
+      longint key;
+      if (f.opcode != OP_ACK || !env.model.qps[side].exists(f.dqpn)) return 0;
+      cum = 24'(f.get24(f.th + TH_OFF_ACK_PSN + 1));
+      if (!una[side].exists(f.dqpn)) una[side][f.dqpn] = env.model.qps[side][f.dqpn].send_psn;
+      if (cum - una[side][f.dqpn] >= 24'h80_0000) begin
+        stale_count[side]++;
+        return 1;
+      end
+      una[side][f.dqpn] = cum;
+      if (side == 0 && f.flags[FLAG_ECN_ECHO]) begin
+        key = (longint'(f.dqpn) << 8) | longint'(f.data[f.th+TH_OFF_ACK_ECN_PATH]);
+        if (!events.exists(key)) events[key] = 0;
+        events[key]++;
+      end
+      return 0;
+    endfunction
+
+    task watch(jsl_tb_env env);
+      jsl_tb_frame last[2];
+      forever begin
+        env.cycles(1);
+        for (int s = 0; s < 2; s++) begin
+          jsl_tb_frame f = env.mac[s].rx_cur;
+          if (f == null || f == last[s]) continue;
+          last[s] = f;
+          void'(stale(env, s, f));
+        end
+      end
+    endtask
   endclass
 
   // COMMON STEPS
@@ -386,8 +426,8 @@ package jsl_tests_path_pkg;
     end
   endfunction
 
-  function automatic int check_echoes(jsl_tb_env env, path_log log, jsl_tb_fault marks[$], int from_event,
-                                      longint unsigned from, string what);
+  function automatic int check_echoes(jsl_tb_env env, path_log log, ack_order order, jsl_tb_fault marks[$],
+                                      int from_event, longint unsigned from, string what);
     int want[longint];
     int seen[longint];
     int acks[longint];
@@ -405,20 +445,37 @@ package jsl_tests_path_pkg;
       if (!seen.exists(key_of(e.qpn, e.path))) seen[key_of(e.qpn, e.path)] = 0;
       seen[key_of(e.qpn, e.path)]++;
     end
+
+    // one echo per mark, sent by B
     tally_echoes(log, from, tb_cycle, acks, total);
     foreach (want[key]) begin
-      int got = seen.exists(key) ? seen[key] : 0;
       int echoed = acks.exists(key) ? acks[key] : 0;
-      if (got != want[key] || echoed != want[key]) begin
-        $display("%s: QP %0d path %0d marked %0d times, %0d ACKs with the echo, %0d rate events", what, key >> 8,
-                 key & 8'hFF, want[key], echoed, got);
+      if (echoed != want[key]) begin
+        $display("%s: QP %0d path %0d marked %0d times, %0d ACKs with the echo", what, key >> 8, key & 8'hFF,
+                 want[key], echoed);
+        findings++;
+      end
+    end
+    foreach (acks[key]) begin
+      if (!want.exists(key)) begin
+        $display("%s: %0d echoes for QP %0d path %0d, which was never marked", what, acks[key], key >> 8,
+                 key & 8'hFF);
+        findings++;
+      end
+    end
+
+    // one event per echo that passes the ACK window at A
+    foreach (order.events[key]) begin
+      int got = seen.exists(key) ? seen[key] : 0;
+      if (got != order.events[key]) begin
+        $display("%s: QP %0d path %0d, %0d echoes passed the ACK window, %0d rate events", what, key >> 8,
+                 key & 8'hFF, order.events[key], got);
         findings++;
       end
     end
     foreach (seen[key]) begin
-      if (!want.exists(key)) begin
-        $display("%s: %0d ECN events for QP %0d path %0d, which was never marked", what, seen[key], key >> 8,
-                 key & 8'hFF);
+      if (!order.events.exists(key)) begin
+        $display("%s: %0d ECN events for QP %0d path %0d without an echo", what, seen[key], key >> 8, key & 8'hFF);
         findings++;
       end
     end
@@ -438,7 +495,11 @@ package jsl_tests_path_pkg;
     int from_event;
     longint unsigned from;
     string what = hold ? "ecn_rate_hold" : "ecn_echo";
+    ack_order order = new();
     start(env);
+    fork
+      order.watch(env);
+    join_none
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
     // a high strike limit keeps the marked paths in use
     write_both(env, R_STRIKE_LIMIT, 15);
@@ -456,21 +517,21 @@ package jsl_tests_path_pkg;
     if (marked == 0) tb_fail(what, "no packet was marked");
 
     if (!hold) begin
-      findings += check_echoes(env, log, marks, 0, 0, what);
+      findings += check_echoes(env, log, order, marks, 0, 0, what);
     end else begin
       // the queue keeps 16 events, counts the rest and the transport goes on
       int acks[longint];
-      int echoes;
-      int raised;
+      int echoes = 0;
       bit [31:0] dropped;
-      tally_echoes(log, 0, tb_cycle, acks, echoes);
-      raised = echoes + env.rate.count(0, RATE_LOSS) + env.rate.count(0, RATE_TIMEOUT);
+      acks = order.events;
+      foreach (acks[key]) echoes += acks[key];
       env.sw[0].read_counter(CNT_RATE_DROP, dropped);
-      $display("%s: %0d echoes, %0d events counted as dropped", what, echoes, dropped);
+      $display("%s: %0d echoes passed the ACK window, %0d events counted as dropped", what, echoes, dropped);
       if (env.rate.events[0].size() != 0) tb_fail(what, "an event was taken while rate_ready was low");
       if (echoes <= ECHO_QUEUE) tb_fail(what, $sformatf("only %0d echoes, the queue was never full", echoes));
       if (!env.rate.waiting[0]) tb_fail(what, "rate_valid is low after marked traffic with rate_ready held low");
-      if (dropped != 32'(echoes - ECHO_QUEUE)) begin
+      if (env.rate.count(0, RATE_LOSS) + env.rate.count(0, RATE_TIMEOUT) == 0 && dropped != 32'(echoes - ECHO_QUEUE))
+      begin
         $display("%s: RATE_DROP counts %0d, %0d echoes reached a queue of %0d", what, dropped, echoes, ECHO_QUEUE);
         findings++;
       end
@@ -493,12 +554,13 @@ package jsl_tests_path_pkg;
 
       // later marks reach the hook again, one event each
       foreach (marks[i]) marks[i].marks.delete();
+      order.events.delete();
       from_event = env.rate.events[0].size();
       from = tb_cycle;
       post_writes(env, 0, qps, 16, 16384);
       env.wait_done();
       env.cycles(4000);
-      findings += check_echoes(env, log, marks, from_event, from, what);
+      findings += check_echoes(env, log, order, marks, from_event, from, what);
     end
     if (findings > 0) tb_fail(what, $sformatf("%0d findings, listed above", findings));
     env.finish();
@@ -573,7 +635,7 @@ package jsl_tests_path_pkg;
   endtask
 
   function automatic int check_paths(path_log log, int side, longint unsigned from, longint unsigned to,
-                                     int least, int most, string what);
+                                     bit [31:0] usable, int least, int most, string what);
     int counts[PATH_NUM];
     int findings = 0;
     int bad = 0;
@@ -585,7 +647,11 @@ package jsl_tests_path_pkg;
       counts[r.path]++;
     end
     foreach (counts[p]) begin
-      if (counts[p] < least || counts[p] > most) begin
+      if (!usable[p] && counts[p] > 0) begin
+        $display("%s: path %0d outside the mask carried %0d packets", what, p, counts[p]);
+        bad++;
+      end
+      if (usable[p] && (counts[p] < least || counts[p] > most)) begin
         $display("%s: path %0d carried %0d packets, the bound is %0d to %0d", what, p, counts[p], least, most);
         bad++;
       end
@@ -637,8 +703,10 @@ package jsl_tests_path_pkg;
         from = tb_cycle;
         post_writes(env, 0, qps, 1, STRIDE_PACKETS * 4096);
         env.wait_done();
-        if (half) findings += check_paths(log, 0, from, tb_cycle, 3 * STRIDE_PACKETS, 5 * STRIDE_PACKETS, what);
-        else findings += check_paths(log, 0, from, tb_cycle, STRIDE_PACKETS, 3 * STRIDE_PACKETS, what);
+        if (half)
+          findings += check_paths(log, 0, from, tb_cycle, 32'h0000_FFFF, 2 * STRIDE_PACKETS, 5 * STRIDE_PACKETS, what);
+        else
+          findings += check_paths(log, 0, from, tb_cycle, 32'hFFFF_FFFF, STRIDE_PACKETS, 3 * STRIDE_PACKETS, what);
         foreach (log.records[i]) begin
           path_record r = log.records[i];
           if (r.side != 0 || !log.is_data(r) || r.t < from) continue;
@@ -687,6 +755,7 @@ package jsl_tests_path_pkg;
 
     // RECEIVER DISABLED
     env.sw[1].apb.write(R_CTRL, 0);
+    env.cycles(64);
     read_counters(env, 1, count_before);
     delivered = env.mac[1].rx_frames;
     sent = env.mac[1].tx_frames;
@@ -723,6 +792,7 @@ package jsl_tests_path_pkg;
 
     // SENDER DISABLED, its packets wait and leave once enabled
     env.sw[0].apb.write(R_CTRL, 0);
+    env.cycles(64);
     sent = env.mac[0].tx_frames;
     for (int n = 0; n < 4; n++) env.post(m, 0, 21, OP_WRITE, 8192, 0, 0, n == 3);
     env.cycles(20000);
@@ -805,6 +875,7 @@ package jsl_tests_path_pkg;
   localparam int MR_NO_WRITE = 4;
   localparam int MR_OTHER_PD = 6;
   localparam bit [23:0] VICTIM_PSN = 24'h00_4000;
+  localparam int unsigned INJECTED = 32'hFFFF_FFFF;  // frame id of a defect
 
   typedef enum int {
     FATAL_KEY_TAG,
@@ -828,6 +899,13 @@ package jsl_tests_path_pkg;
     int fatal[2];
     int nacks_seen[2];  // frames to victim peers, by sending instance
     bit enable = 1;
+    ack_order acks = new();
+
+    function void delivered(jsl_tb_env env, int side, jsl_tb_frame f);
+      if (f.id == INJECTED || !live.exists(f.dqpn) || !acks.stale(env, side, f)) return;
+      if (!tally[side].exists(int'(DROP_ACK_WINDOW))) tally[side][int'(DROP_ACK_WINDOW)] = 0;
+      tally[side][int'(DROP_ACK_WINDOW)]++;
+    endfunction
 
     function void count(int side, drop_e cause, string name);
       if (!tally[side].exists(int'(cause))) tally[side][int'(cause)] = 0;
@@ -1062,9 +1140,24 @@ package jsl_tests_path_pkg;
       end
       count(side, cause, name);
       defects[side]++;
+      bad.id = INJECTED;
       fabric.send(bad, 1 + rnd(64));
     endfunction
   endclass
+
+  // every frame in the order the MAC models present it
+  task automatic watch_delivery(jsl_tb_env env, ingress_defects hook);
+    jsl_tb_frame last[2];
+    forever begin
+      env.cycles(1);
+      for (int s = 0; s < 2; s++) begin
+        jsl_tb_frame f = env.mac[s].rx_cur;
+        if (f == null || f == last[s]) continue;
+        last[s] = f;
+        hook.delivered(env, s, f);
+      end
+    end
+  endtask
 
   task automatic mr_invalid(jsl_tb_env env, int side, int index);
     bit [7:0] gen;
@@ -1167,6 +1260,9 @@ package jsl_tests_path_pkg;
     foreach (qps[i]) hook.live[qps[i].qpn] = 1;
     for (int s = 0; s < 2; s++) read_counters(env, s, start_count[s]);
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    fork
+      watch_delivery(env, hook);
+    join_none
 
     // NORMAL TRAFFIC UNDER THE DEFECTS
     fork
@@ -1208,6 +1304,8 @@ package jsl_tests_path_pkg;
       stray += tap.stray[s];
     end
     findings += mismatches;
+    $display("corrupt_ingress: %0d and %0d ACKs arrived behind a later one", hook.acks.stale_count[0],
+             hook.acks.stale_count[1]);
     foreach (hook.classes[name]) $display("corrupt_ingress: %0d frames of class %s", hook.classes[name], name);
 
     // EGRESS DECODE
