@@ -289,6 +289,7 @@ enum jsl_cnt_id {
     JSL_DROP_ACK_WINDOW = 33,
     JSL_DROP_OPCODE_ROLE = 34,
     JSL_DROP_MSG_RANGE = 35,
+    JSL_DROP_DISABLED = 36,
     JSL_CNT_RETX_NACK = 48,
     JSL_CNT_RETX_TIMEOUT = 49,
     JSL_CNT_TIMEOUTS = 50,
@@ -298,7 +299,8 @@ enum jsl_cnt_id {
     JSL_CNT_QP_ERRORS = 54,
     JSL_CNT_CQ_FULL = 55,
     JSL_CNT_CQE_ERRORS = 56,
-    JSL_CNT_CHUNK_WAITS = 57
+    JSL_CNT_CHUNK_WAITS = 57,
+    JSL_CNT_RATE_DROP = 58
 };
 
 /* HOST MEMORY FORMATS, little-endian */
