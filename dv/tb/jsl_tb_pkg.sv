@@ -30,7 +30,12 @@ package jsl_tb_pkg;
   localparam bit [15:0] R_IP_TTL = 16'h0030;
   localparam bit [15:0] R_STEER_BIT = 16'h0034;
   localparam bit [15:0] R_ACK_COUNT = 16'h0038;
+  localparam bit [15:0] R_ACK_DELAY = 16'h003C;
+  localparam bit [15:0] R_US_CYCLES = 16'h0040;
+  localparam bit [15:0] R_IRQ_STATUS = 16'h0050;
+  localparam bit [15:0] R_IRQ_ENABLE = 16'h0054;
   localparam bit [15:0] R_QP_ERR = 16'h0058;
+  localparam bit [15:0] R_CQE_ERR = 16'h005C;
   localparam bit [15:0] R_CMD_ARG0 = 16'h0100;
   localparam bit [15:0] R_CMD = 16'h0180;
   localparam bit [15:0] R_CMD_STATUS = 16'h0184;
@@ -347,6 +352,12 @@ package jsl_tb_pkg;
     longint unsigned t_done;
     bit send_cqe_seen;
     bit recv_cqe_seen;
+    bit may_fail;  // OK, or the QP's first failure status and then FLUSH
+    bit unread;  // its WQE fetch failed, so the CQE opcode is not known to the hardware
+    bit released;  // a CQE or a destroy returned its target buffer to software
+    longint unsigned t_released;
+    longint unsigned t_landed;  // last write response of its bytes
+    longint unsigned t_cqe[2];  // send and receive CQE
 
     function string describe();
       return $sformatf("msg %0d %s qpn %0d msn %0d op %0d len %0d", id, side_name(side), qpn, msn, opcode, len);
@@ -381,6 +392,8 @@ package jsl_tb_pkg;
     jsl_tb_msg exp_send[$];
     jsl_tb_msg exp_recv[$];
     longint unsigned last_cqe_t[2];
+    int fail_status = ST_RETRY;  // first status of a may_fail message that does not complete
+    bit failed[2];  // a may_fail CQE of this direction reported the failure
   endclass
 
   class jsl_tb_cq;
@@ -390,6 +403,7 @@ package jsl_tb_pkg;
     int log2 = 10;
     int wr_count;  // CQEs seen written
     int ci;  // CQEs consumed by software
+    bit lost[int];  // entries whose write was answered with an error
   endclass
 
   class jsl_tb_wburst;
@@ -398,6 +412,7 @@ package jsl_tb_pkg;
     int beats;
     int beats_seen;
     bit err;
+    bit [1:0] resp;
     longint unsigned t_ready;
     addr_t byte_addr[$];
     bit [7:0] byte_value[$];
@@ -409,8 +424,35 @@ package jsl_tb_pkg;
     int beats;
     int next_beat;
     bit err;
+    bit [1:0] resp;
     longint unsigned t_ready;
     logic [AXI_DW-1:0] beat[$];
+  endclass
+
+  // ERROR RESPONSE RULE OF ONE HOST PORT
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+  localparam bit [1:0] RESP_DECERR = 2'b11;
+
+  class jsl_tb_fault;
+    bit write;
+    addr_t lo;  // bursts that start in [lo, hi)
+    addr_t hi;
+    int skip;  // matching bursts answered OKAY first
+    int count = 1;  // bursts answered with the error, 0 for every later one
+    bit [1:0] resp = RESP_SLVERR;
+    int matched;
+    int hits;
+    longint unsigned t_first;
+
+    function bit take(bit is_write, addr_t addr);
+      if (is_write != write || addr < lo || addr >= hi) return 0;
+      matched++;
+      if (matched <= skip) return 0;
+      if (count != 0 && hits >= count) return 0;
+      if (hits == 0) t_first = tb_cycle;
+      hits++;
+      return 1;
+    endfunction
   endclass
 
   // OBSERVER OF HOST WRITES
@@ -451,6 +493,9 @@ package jsl_tb_pkg;
     longint unsigned rd_bursts;
     bit live;  // software saw the init sweep done
     bit held;  // ready outputs seen high since then
+    jsl_tb_fault faults[$];
+    int unsigned wr_extra;  // added to the host latency of this port's write responses
+    int unsigned rd_extra;
 
     function new(string name, int side, int port, jsl_tb_cfg cfg, jsl_tb_mem mem, jsl_tb_observer obs);
       this.name = name;
@@ -474,6 +519,26 @@ package jsl_tb_pkg;
       rd_open.delete();
       wr_outstanding = 0;
       rd_outstanding = 0;
+    endfunction
+
+    function jsl_tb_fault add_fault(bit write, addr_t lo, addr_t hi, int skip = 0, int count = 1,
+                                    bit [1:0] resp = RESP_SLVERR);
+      jsl_tb_fault f = new();
+      f.write = write;
+      f.lo = lo;
+      f.hi = hi;
+      f.skip = skip;
+      f.count = count;
+      f.resp = resp;
+      faults.push_back(f);
+      return f;
+    endfunction
+
+    function bit [1:0] pick_resp(bit write, addr_t addr);
+      bit [1:0] resp = 2'b00;
+      foreach (faults[i]) if (faults[i].take(write, addr) && resp == 2'b00) resp = faults[i].resp;
+      if (resp == 2'b00 && chance_ppm(write ? cfg.wr_err_ppm : cfg.rd_err_ppm)) resp = RESP_SLVERR;
+      return resp;
     endfunction
 
     function void check_request(string kind, addr_t addr, int len, int size, int burst, int max_beats);
@@ -508,7 +573,7 @@ package jsl_tb_pkg;
         tb_fail(name, $sformatf("WLAST %0d on beat %0d of a %0d-beat burst id %0d", last, b.beats_seen, b.beats, b.id));
       if (last) begin
         void'(aw_q.pop_front());
-        b.t_ready = tb_cycle + cfg.host_lat + rnd(cfg.host_jitter + 1);
+        b.t_ready = tb_cycle + cfg.host_lat + wr_extra + rnd(cfg.host_jitter + 1);
         b_q.push_back(b);
       end
     endfunction
@@ -563,7 +628,8 @@ package jsl_tb_pkg;
         wr_bursts++;
         if (wr_outstanding > AXI_WR_IDS)
           tb_fail(name, $sformatf("%0d writes outstanding, limit %0d", wr_outstanding, AXI_WR_IDS));
-        b.err = chance_ppm(cfg.wr_err_ppm);
+        b.resp = pick_resp(1, b.addr);
+        b.err = (b.resp != 2'b00);
         aw_q.push_back(b);
         while (w_data_q.size() > 0 && aw_q.size() > 0)
           take_wbeat(w_data_q.pop_front(), w_strb_q.pop_front(), w_last_q.pop_front());
@@ -597,7 +663,7 @@ package jsl_tb_pkg;
           b_q.delete(pick);
           vif.bvalid <= 1'b1;
           vif.bid <= AXI_IDW'(b_cur.id);
-          vif.bresp <= b_cur.err ? 2'b10 : 2'b00;
+          vif.bresp <= b_cur.resp;
         end else begin
           vif.bvalid <= 1'b0;
         end
@@ -617,10 +683,11 @@ package jsl_tb_pkg;
         rd_bursts++;
         if (rd_outstanding > AXI_RD_IDS)
           tb_fail(name, $sformatf("%0d reads outstanding, limit %0d", rd_outstanding, AXI_RD_IDS));
-        rb.err = chance_ppm(cfg.rd_err_ppm);
+        rb.resp = pick_resp(0, rb.addr);
+        rb.err = (rb.resp != 2'b00);
         aligned = {rb.addr[63:7], 7'd0};
         for (int i = 0; i < rb.beats; i++) rb.beat.push_back(mem.rd_beat(aligned + addr_t'(i * AXI_SW)));
-        rb.t_ready = tb_cycle + cfg.host_lat + rnd(cfg.host_jitter + 1);
+        rb.t_ready = tb_cycle + cfg.host_lat + rd_extra + rnd(cfg.host_jitter + 1);
         r_q.push_back(rb);
       end
 
@@ -649,7 +716,7 @@ package jsl_tb_pkg;
           vif.rvalid <= 1'b1;
           vif.rid <= AXI_IDW'(r_cur.id);
           vif.rdata <= r_cur.beat[r_cur.next_beat];
-          vif.rresp <= r_cur.err ? 2'b10 : 2'b00;
+          vif.rresp <= r_cur.resp;
           vif.rlast <= (r_cur.next_beat == r_cur.beats - 1);
         end else begin
           vif.rvalid <= 1'b0;
@@ -1120,6 +1187,10 @@ package jsl_tb_pkg;
         if (p.seen[off])
           tb_fail(who, $sformatf("byte at 0x%0h written a second time (%s)", beat_addr + addr_t'(i),
                                  msgs[p.owner[off]].describe()));
+        if (msgs[p.owner[off]].released)
+          tb_fail(who, $sformatf("byte at 0x%0h written %0d cycles after the buffer was released (%s)",
+                                 beat_addr + addr_t'(i), tb_cycle - msgs[p.owner[off]].t_released,
+                                 msgs[p.owner[off]].describe()));
         begin
           p.seen[off] = 1;
           seen_bytes[side]++;
@@ -1140,9 +1211,15 @@ package jsl_tb_pkg;
         p = xmap[side].page(burst.byte_addr[i], 0);
         if (p == null || p.kind != XP_DATA) continue;
         off = int'(burst.byte_addr[i][11:0]);
+        if (!p.expect_byte[off]) continue;
+        m = msgs[p.owner[off]];
+        if (m.released)
+          tb_fail($sformatf("host %s write response", side_name(side)),
+                  $sformatf("byte at 0x%0h lands %0d cycles after the buffer was released (%s)", burst.byte_addr[i],
+                            tb_cycle - m.t_released, m.describe()));
+        m.t_landed = tb_cycle;
         if (p.acked[off]) continue;
         p.acked[off] = 1;
-        m = msgs[p.owner[off]];
         m.bytes_acked++;
         if (m.bytes_acked == m.len) m.t_done = tb_cycle;
       end
@@ -1177,10 +1254,22 @@ package jsl_tb_pkg;
       begin
         string want = $sformatf("expected %s %s", recv ? "receive CQE of" : "send CQE of", m.describe());
         int status = recv ? m.recv_status : m.send_status;
+        if (m.may_fail) begin
+          if (qp.failed[recv]) status = ST_FLUSH;
+          else if (c.status != 8'(ST_OK)) begin
+            status = qp.fail_status;
+            qp.failed[recv] = 1;
+          end
+        end
         if (c.msn != 32'(m.msn)) tb_fail(who, $sformatf("%s, seen %s", want, got));
-        if (c.opcode != 8'(m.opcode)) tb_fail(who, $sformatf("opcode: %s, seen %s", want, got));
+        if (c.opcode != 8'(m.opcode) && !m.unread) tb_fail(who, $sformatf("opcode: %s, seen %s", want, got));
+        if (m.unread && status == ST_LOCAL_HOST && (c.opcode != 0 || c.wr_id != 0 || c.byte_len != 0 || c.imm != 0))
+          tb_fail(who, $sformatf("WQE never read, so opcode, wr_id, length and immediate must be zero: %s, seen %s",
+                                 want, got));
         if (c.status != 8'(status)) tb_fail(who, $sformatf("status %0d: %s, seen %s", status, want, got));
         if (c.gen != qp.gen) tb_fail(who, $sformatf("generation %0d: %s, seen %s", qp.gen, want, got));
+        if (m.t_landed == tb_cycle && m.dst_side == side && (recv || m.opcode == OP_READ_REQ))
+          tb_fail(who, $sformatf("written in the cycle of a write response to its buffer: %s", want));
         if (status == ST_OK) begin
           if (c.byte_len != 32'(m.len)) tb_fail(who, $sformatf("length: %s, seen %s", want, got));
           if (!recv && c.wr_id != m.wr_id)
@@ -1203,6 +1292,13 @@ package jsl_tb_pkg;
         cqe_lat_count++;
       end
       qp.last_cqe_t[recv] = tb_cycle;
+      m.t_cqe[recv] = tb_cycle;
+
+      // a Read's send CQE and a receive CQE hand the target buffer back to software
+      if (m.dst_side == side && (recv || m.opcode == OP_READ_REQ)) begin
+        m.released = 1;
+        m.t_released = tb_cycle;
+      end
       if (recv) m.recv_cqe_seen = 1;
       else begin
         m.send_cqe_seen = 1;
@@ -1330,6 +1426,100 @@ package jsl_tb_pkg;
         end
       end
     endfunction
+
+    // FAILURE OUTCOMES
+    function bit not_before(int msn, int first);
+      return ((msn - first) & 24'hFF_FFFF) < 24'h80_0000;
+    endfunction
+
+    // bytes may still land, with their predicted values
+    function void loosen(jsl_tb_msg m);
+      m.place = 0;
+    endfunction
+
+    function void drop_recv(jsl_tb_msg m);
+      jsl_tb_qp peer_qp;
+      if (!m.recv_cqe || !qps[m.side].exists(m.qpn)) return;
+      if (!qps[1-m.side].exists(qps[m.side][m.qpn].rqpn)) return;
+      peer_qp = qps[1-m.side][qps[m.side][m.qpn].rqpn];
+      foreach (peer_qp.exp_recv[i]) begin
+        if (peer_qp.exp_recv[i] == m) begin
+          peer_qp.exp_recv.delete(i);
+          pending_cqes--;
+          break;
+        end
+      end
+      m.recv_cqe = 0;
+    endfunction
+
+    // sends from MSN first on: the first completes with status, the later ones with FLUSH, none is received
+    function void fail_sends(int side, int qpn, int first, int status);
+      jsl_tb_qp qp = qps[side][qpn];
+      bit lead = 1;
+      foreach (qp.exp_send[i]) begin
+        jsl_tb_msg m = qp.exp_send[i];
+        if (!not_before(m.msn, first)) continue;
+        m.send_status = lead ? status : ST_FLUSH;
+        lead = 0;
+        loosen(m);
+        drop_recv(m);
+      end
+    endfunction
+
+    // every open send completes OK, or with status at the first that does not and FLUSH after it
+    function void may_fail_sends(int side, int qpn, int status);
+      jsl_tb_qp qp = qps[side][qpn];
+      qp.fail_status = status;
+      foreach (qp.exp_send[i]) begin
+        qp.exp_send[i].may_fail = 1;
+        loosen(qp.exp_send[i]);
+      end
+    endfunction
+
+    // open receive messages of a QP in ERROR are abandoned without a CQE
+    function void abandon_recvs(int side, int qpn);
+      jsl_tb_qp qp = qps[side][qpn];
+      while (qp.exp_recv.size() > 0) begin
+        jsl_tb_msg m = qp.exp_recv.pop_front();
+        m.recv_cqe = 0;
+        loosen(m);
+        pending_cqes--;
+      end
+    endfunction
+
+    // a reset forgets every QP, CQ and prediction of one side
+    function void clear_side(int side);
+      foreach (qps[side][qpn]) pending_cqes -= qps[side][qpn].exp_send.size() + qps[side][qpn].exp_recv.size();
+      foreach (msgs[i]) begin
+        if (msgs[i].dst_side == side) loosen(msgs[i]);
+        if (msgs[i].dst_side == side && msgs[i].side != side) msgs[i].recv_cqe = 0;
+      end
+      qps[side].delete();
+      cqs[side].delete();
+      xmap[side] = new();
+    endfunction
+
+    // after QP_DESTROY no byte may land in a buffer of the QP
+    function void release_qp(int side, int qpn);
+      foreach (msgs[i]) begin
+        jsl_tb_msg m = msgs[i];
+        int target;
+        if (m.dst_side != side || m.released) continue;
+        if (m.side == side) target = m.qpn;
+        else if (qps[m.side].exists(m.qpn)) target = qps[m.side][m.qpn].rqpn;
+        else target = -1;
+        if (target != qpn) continue;
+        m.released = 1;
+        m.t_released = tb_cycle;
+      end
+    endfunction
+
+    // length of the k-th consecutive timeout (from 1) in cycles: doubling from the initial value up to 1 ms
+    function longint unsigned timeout_cycles(int timeout_us, int k, int us_cycles);
+      longint unsigned us = longint'(timeout_us) << (k - 1);
+      if (us > 1000) us = 1000;
+      return us * longint'(us_cycles);
+    endfunction
   endclass
 
   // SOFTWARE DRIVER OF ONE INSTANCE
@@ -1342,7 +1532,13 @@ package jsl_tb_pkg;
     bit [31:0] ip4;
     bit [127:0] ip6;
     int cq_list[$];
+    bit hold_cq[int];  // CQs whose entries software does not return
     bit polling;
+    bit [31:0] cnt_snap[CNT_IDS];
+    longint unsigned cnt_snap_t[CNT_IDS];
+    bit [31:0] arg_shadow[32];  // CMD_ARGn as last written
+    bit arg_known[32];
+    int cnt_want[int];  // expected counter moves since the snapshot
     addr_t next_buf = DATA_REGION;
     bit [31:0] args[32];
 
@@ -1386,9 +1582,14 @@ package jsl_tb_pkg;
       if (value != mac[31:0]) tb_fail(who(), $sformatf("MAC_LO reads 0x%08x after writing 0x%08x", value, mac[31:0]));
     endtask
 
-    task command(cmd_op_e op, int index, int nargs, output int result, output bit [7:0] gen);
+    task command(cmd_op_e op, int index, int nargs, output int result, output bit [7:0] gen, input bit lazy = 0);
       bit [31:0] value;
-      for (int i = 0; i < nargs; i++) apb.write(R_CMD_ARG0 + 16'(4 * i), args[i]);
+      for (int i = 0; i < nargs; i++) begin
+        if (lazy && arg_known[i] && arg_shadow[i] == args[i]) continue;
+        apb.write(R_CMD_ARG0 + 16'(4 * i), args[i]);
+        arg_shadow[i] = args[i];
+        arg_known[i] = 1;
+      end
       apb.write(R_CMD, {2'b00, 14'(index), 12'd0, 4'(op)});
       // commands wait for every unit's own sweep after reset, which can take 16k cycles
       for (int i = 0; i < 40000; i++) begin
@@ -1407,6 +1608,18 @@ package jsl_tb_pkg;
       command(op, index, nargs, result, gen);
       if (result != 0) tb_fail(who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, result));
     endtask
+
+    // writes only the arguments that differ from the last ones written, for bulk QP setup
+    task command_lazy(cmd_op_e op, int index, int nargs, output bit [7:0] gen);
+      int result;
+      command(op, index, nargs, result, gen, 1);
+      if (result != 0) tb_fail(who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, result));
+    endtask
+
+    // argument registers return to zero at reset
+    function void forget_args();
+      foreach (arg_known[i]) arg_known[i] = 0;
+    endfunction
 
     task mr_write(int index, addr_t base, addr_t len, int pd, int rights, int tag);
       bit [7:0] gen;
@@ -1479,6 +1692,81 @@ package jsl_tb_pkg;
       apb.read(R_CNT0 + 16'(4 * id), value);
     endtask
 
+    // COUNTERS AND ERROR RECORDS
+    task snapshot_counters();
+      for (int id = 0; id < CNT_IDS; id++) begin
+        read_counter(id, cnt_snap[id]);
+        cnt_snap_t[id] = tb_cycle;
+      end
+      cnt_want.delete();
+    endtask
+
+    function void want_counter(int id, int moves);
+      cnt_want[id] = moves;
+    endfunction
+
+    task counter_moves(int id, output int moves);
+      bit [31:0] value;
+      read_counter(id, value);
+      moves = int'(value - cnt_snap[id]);
+    endtask
+
+    task check_counters();
+      int moves;
+      foreach (cnt_want[id]) begin
+        counter_moves(id, moves);
+        if (moves != cnt_want[id])
+          tb_fail(who(), $sformatf("counter %0d moved by %0d since the snapshot, expected %0d", id, moves,
+                                   cnt_want[id]));
+      end
+    endtask
+
+    // QP_ERR must hold a valid record of the QP and status, and the read clears valid
+    task expect_qp_err(int qpn, int status);
+      bit [31:0] value;
+      apb.read(R_QP_ERR, value);
+      if (!value[31] || int'(value[11:0]) != qpn || int'(value[23:16]) != status)
+        tb_fail(who(), $sformatf("QP_ERR 0x%08x, expected valid, QP %0d and status %0d", value, qpn, status));
+      apb.read(R_QP_ERR, value);
+      if (value[31]) tb_fail(who(), $sformatf("QP_ERR 0x%08x still valid after a read", value));
+    endtask
+
+    task expect_cqe_err(int cq, int index);
+      bit [31:0] value;
+      apb.read(R_CQE_ERR, value);
+      if (!value[31] || int'(value[7:0]) != cq || int'(value[23:8]) != index)
+        tb_fail(who(), $sformatf("CQE_ERR 0x%08x, expected valid, CQ %0d and entry %0d", value, cq, index));
+      apb.read(R_IRQ_STATUS, value);
+      if (!value[2]) tb_fail(who(), $sformatf("IRQ_STATUS 0x%08x without the CQE write error bit", value));
+      apb.write(R_IRQ_STATUS, 32'h4);
+    endtask
+
+    task expect_irq_error(bit want);
+      bit [31:0] value;
+      apb.read(R_IRQ_STATUS, value);
+      if (value[1] != want) tb_fail(who(), $sformatf("IRQ_STATUS 0x%08x, QP error bit expected %0d", value, want));
+      if (want) apb.write(R_IRQ_STATUS, 32'h2);
+    endtask
+
+    task modify_error(jsl_tb_qp qp);
+      bit [7:0] gen;
+      qp_args(qp, QPS_ERROR);
+      command_ok(CMD_QP_MODIFY, qp.qpn, 13, gen);
+      qp.gen = gen;
+    endtask
+
+    task destroy(int qpn);
+      bit [7:0] gen;
+      command_ok(CMD_QP_DESTROY, qpn, 0, gen);
+      model.release_qp(side, qpn);
+    endtask
+
+    // the next buffer starts on a page of the given host port
+    function void align_port(int port);
+      addr_t a = {next_buf[63:12], 12'd0} + 64'h1000;
+      if (a[cfg.steer_bit] != port[0]) next_buf = next_buf + (addr_t'(1) << cfg.steer_bit);
+    endfunction
+
     function addr_t alloc(int len, int offset);
       addr_t a = {next_buf[63:12], 12'd0} + 64'h1000 + addr_t'(offset);
       next_buf = a + addr_t'(len);
@@ -1496,14 +1784,14 @@ package jsl_tb_pkg;
       forever begin
         repeat (8) @(posedge apb.vif.clk);
         foreach (cq_list[i]) begin
-          if (!model.cqs[side].exists(cq_list[i])) continue;
+          if (!model.cqs[side].exists(cq_list[i]) || hold_cq.exists(cq_list[i])) continue;
           cq = model.cqs[side][cq_list[i]];
           start = cq.ci;
           forever begin
             entry = cq.base + addr_t'((cq.ci & ((1 << cq.log2) - 1)) * CQE_BYTES);
             flags = model.mem[side].rd(entry + 30);
             want_phase = ((cq.ci >> cq.log2) & 1) == 0;
-            if (flags[CQE_FLAG_PHASE] != want_phase || cq.ci >= cq.wr_count) break;
+            if ((flags[CQE_FLAG_PHASE] != want_phase && !cq.lost.exists(cq.ci)) || cq.ci >= cq.wr_count) break;
             cq.ci++;
           end
           if (cq.ci != start) apb.write(R_CQ_DB, {1'b0, 7'd0, 8'(cq.index), 16'(cq.ci)});
