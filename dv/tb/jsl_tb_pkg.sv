@@ -354,6 +354,8 @@ package jsl_tb_pkg;
     bit recv_cqe_seen;
     bit may_fail;  // OK, or the QP's first failure status and then FLUSH
     bit unread;  // its WQE fetch failed, so the CQE opcode is not known to the hardware
+    bit started;  // a packet of it left the requester
+    bit retry_limit;  // ends at its QP's retry limit: RETRY once started, FLUSH before
     bit released;  // a CQE or a destroy returned its target buffer to software
     longint unsigned t_released;
     longint unsigned t_landed;  // last write response of its bytes
@@ -1260,7 +1262,9 @@ package jsl_tb_pkg;
             status = qp.fail_status;
             qp.failed[recv] = 1;
           end
+          if (qp.failed[recv] && qp.fail_status == ST_RETRY) m.retry_limit = 1;
         end
+        if (m.retry_limit) status = m.started ? ST_RETRY : ST_FLUSH;
         if (c.msn != 32'(m.msn)) tb_fail(who, $sformatf("%s, seen %s", want, got));
         if (c.opcode != 8'(m.opcode) && !m.unread) tb_fail(who, $sformatf("opcode: %s, seen %s", want, got));
         if (m.unread && status == ST_LOCAL_HOST && (c.opcode != 0 || c.wr_id != 0 || c.byte_len != 0 || c.imm != 0))
@@ -1335,6 +1339,8 @@ package jsl_tb_pkg;
       if (f.data[f.th+TH_OFF_PATH] != 8'(f.path))
         tb_fail(who, $sformatf("header path %0d on source port path %0d", f.data[f.th+TH_OFF_PATH], f.path));
       if (!qp.path_mask[f.path]) tb_fail(who, $sformatf("path %0d outside the mask 0x%08x", f.path, qp.path_mask));
+      if (f.opcode <= OP_READ_REQ && by_msn.exists(msg_key(side, qp.qpn, f.msn)))
+        by_msn[msg_key(side, qp.qpn, f.msn)].started = 1;
       if (!qps[1-side].exists(f.dqpn)) return;
       peer_qp = qps[1-side][f.dqpn];
       if (f.dgen != peer_qp.gen)
@@ -1452,7 +1458,8 @@ package jsl_tb_pkg;
       m.recv_cqe = 0;
     endfunction
 
-    // sends from MSN first on: the first completes with status, the later ones with FLUSH, none is received
+    // sends from MSN first on: the first completes with status, the later ones with FLUSH, none is received.
+    // At the retry limit every started WQE completes with RETRY and the others with FLUSH.
     function void fail_sends(int side, int qpn, int first, int status);
       jsl_tb_qp qp = qps[side][qpn];
       bit lead = 1;
@@ -1460,13 +1467,14 @@ package jsl_tb_pkg;
         jsl_tb_msg m = qp.exp_send[i];
         if (!not_before(m.msn, first)) continue;
         m.send_status = lead ? status : ST_FLUSH;
+        m.retry_limit = (status == ST_RETRY);
         lead = 0;
         loosen(m);
         drop_recv(m);
       end
     endfunction
 
-    // every open send completes OK, or with status at the first that does not and FLUSH after it
+    // every open send completes OK, or from the first that does not as after its failure
     function void may_fail_sends(int side, int qpn, int status);
       jsl_tb_qp qp = qps[side][qpn];
       qp.fail_status = status;
