@@ -396,6 +396,7 @@ package jsl_tb_pkg;
     longint unsigned last_cqe_t[2];
     int fail_status = ST_RETRY;  // first status of a may_fail message that does not complete
     bit failed[2];  // a may_fail CQE of this direction reported the failure
+    int wire_gen = -1;  // generation the peer still sends to after a software move to ERROR
   endclass
 
   class jsl_tb_cq;
@@ -1343,7 +1344,7 @@ package jsl_tb_pkg;
         by_msn[msg_key(side, qp.qpn, f.msn)].started = 1;
       if (!qps[1-side].exists(f.dqpn)) return;
       peer_qp = qps[1-side][f.dqpn];
-      if (f.dgen != peer_qp.gen)
+      if (f.dgen != ((peer_qp.wire_gen >= 0) ? peer_qp.wire_gen : int'(peer_qp.gen)))
         tb_fail(who, $sformatf("dgen %0d, the peer QP has generation %0d: %s", f.dgen, peer_qp.gen, f.describe()));
       if (f.opcode > OP_READ_RESP) return;
 
@@ -1756,11 +1757,15 @@ package jsl_tb_pkg;
       if (want) apb.write(R_IRQ_STATUS, 32'h2);
     endtask
 
+    // the flush CQEs can come while the command runs, so the model takes the new generation first
     task modify_error(jsl_tb_qp qp);
       bit [7:0] gen;
       qp_args(qp, QPS_ERROR);
+      if (qp.wire_gen < 0) qp.wire_gen = qp.gen;
+      qp.gen = qp.gen + 8'd1;
       command_ok(CMD_QP_MODIFY, qp.qpn, 13, gen);
-      qp.gen = gen;
+      if (gen != qp.gen)
+        tb_fail(who(), $sformatf("QP_MODIFY to ERROR of QP %0d gave generation %0d, expected %0d", qp.qpn, gen, qp.gen));
     endtask
 
     task destroy(int qpn);
