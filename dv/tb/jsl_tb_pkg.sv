@@ -349,6 +349,7 @@ package jsl_tb_pkg;
     int recv_status;
     bit recv_cqe;
     int bytes_acked;
+    int bytes_seen;  // W beats of its placement
     longint unsigned t_done;
     bit send_cqe_seen;
     bit recv_cqe_seen;
@@ -1196,6 +1197,7 @@ package jsl_tb_pkg;
                                  msgs[p.owner[off]].describe()));
         begin
           p.seen[off] = 1;
+          msgs[p.owner[off]].bytes_seen++;
           seen_bytes[side]++;
           if (side == trace_side) begin
             if (seen_bytes[side] == trace_total / 10) t_lo = tb_cycle;

@@ -25,7 +25,6 @@ package jsl_tests_fail_pkg;
     longint unsigned t_last_retx;
     int data_pkts;
     int retx_pkts;
-    int read_resps;
     int dropped;
     jsl_tb_frame last;
 
@@ -34,7 +33,6 @@ package jsl_tests_fail_pkg;
       last = f;
       if (f.opcode <= OP_READ_RESP) begin
         data_pkts++;
-        if (f.opcode == OP_READ_RESP) read_resps++;
         if (f.flags[FLAG_RETX]) begin
           if (retx_pkts == 0 || tb_cycle - t_last_retx > burst_gap) t_retx.push_back(tb_cycle);
           t_last_retx = tb_cycle;
@@ -405,11 +403,8 @@ package jsl_tests_fail_pkg;
     jsl_tb_msg m;
     jsl_tb_msg reads[$];
     jsl_tb_msg writes[$];
-    qp_watch watch = new();
     longint unsigned deadline;
     start(env);
-    watch.qpn = QPN;
-    env.fabric[1].hooks.push_back(watch);
     pair(env, QPN, 200, a, b);
     env.connect(a, b);
     env.axi[0].wr_extra = 2000;
@@ -426,11 +421,16 @@ package jsl_tests_fail_pkg;
     env.ring(0, QPN);
     env.ring(1, QPN);
 
-    // move to ERROR once READ_RESP data is being placed at A
+    // move to ERROR while READ_RESP and WRITE bursts at A wait for their write responses
     deadline = tb_cycle + 100000;
-    while (watch.read_resps < 2 || env.axi[0].wr_outstanding + env.axi[1].wr_outstanding < 4) begin
-      if (tb_cycle >= deadline) tb_fail("flush slow", "no READ_RESP placement started at A");
-      env.cycles(8);
+    forever begin
+      bit read_open = 0;
+      bit write_open = 0;
+      foreach (reads[i]) if (reads[i].bytes_seen > reads[i].bytes_acked) read_open = 1;
+      foreach (writes[i]) if (writes[i].bytes_seen > writes[i].bytes_acked) write_open = 1;
+      if (read_open && write_open) break;
+      if (tb_cycle >= deadline) tb_fail("flush slow", "READ_RESP and WRITE placement never outstanding together at A");
+      env.cycles(4);
     end
     foreach (reads[i]) if (reads[i].send_cqe_seen) tb_fail("flush slow", "a Read completed before the flush");
     env.sw[0].modify_error(a);
@@ -494,6 +494,16 @@ package jsl_tests_fail_pkg;
     env.sw[0].want_counter(CNT_RETX_NACK, 0);
     env.sw[0].want_counter(CNT_ACK_REQ, 0);
     env.wait_done(300000);
+
+    // the error commands may still run after the flush CQEs, and QP_INFO shows each once it has run
+    for (int waited = 0;; waited += 256) begin
+      int moves;
+      env.sw[0].counter_moves(CNT_QP_ERRORS, moves);
+      if (moves >= COUNT) break;
+      if (waited > 200000)
+        tb_fail("peer reset", $sformatf("QP_ERRORS moved by %0d after all flush CQEs, %0d QPs failed", moves, COUNT));
+      env.cycles(256);
+    end
     foreach (qa[i]) env.sw[0].expect_state(qa[i].qpn, QPS_ERROR, 4);
     env.sw[0].check_counters();
     env.sw[0].expect_irq_error(1);
