@@ -152,29 +152,29 @@ package jsl_tests_fail_pkg;
     bit [31:0] value;
     env.apb[side].lock.get();
     env.apb_vif[side].rst_n <= 1'b0;
-    @(posedge env.apb_vif[side].clk);
+    env.cycles(1);
     env.mac[side].flush();
     env.sw[side].cq_list.delete();
     env.sw[side].hold_cq.delete();
     env.sw[side].forget_args();
     env.model.clear_side(side);
-    repeat (length) @(posedge env.apb_vif[side].clk);
+    env.cycles(length);
     if (waiting != null && env.mac[side].rx_q.size() == 0 && env.mac[side].rx_cur == null)
       env.mac[side].rx_q.push_back(waiting.copy());
-    repeat (2) @(posedge env.apb_vif[side].clk);
+    env.cycles(2);
 
     env.apb_vif[side].rst_n <= 1'b1;
     env.apb_vif[side].psel <= 1'b1;
     env.apb_vif[side].penable <= 1'b0;
     env.apb_vif[side].pwrite <= 1'b0;
     env.apb_vif[side].paddr <= R_ID;
-    @(posedge env.apb_vif[side].clk);
+    env.cycles(1);
     if (waiting != null && env.mac_vif[side].rx_tvalid !== 1'b1)
       tb_fail("reset", "no MAC beat waiting in the first cycle after reset");
     if (env.mac_vif[side].rx_tready !== 1'b0)
       tb_fail("reset", "rx_tready high in the first cycle after reset, before the init sweep");
     env.apb_vif[side].penable <= 1'b1;
-    @(posedge env.apb_vif[side].clk);
+    env.cycles(1);
     if (env.apb_vif[side].pready !== 1'b1) tb_fail("reset", "APB access after reset answered with a wait state");
     value = env.apb_vif[side].prdata;
     env.apb_vif[side].psel <= 1'b0;
