@@ -825,6 +825,11 @@ package jsl_tb_pkg;
     longint unsigned marked;
     longint unsigned crc_damaged;  // frames whose CRC-covered bytes were changed
     longint unsigned max_passed;
+    // loss and retransmission counts, data packets are WRITE to READ_RESP
+    longint unsigned data_frames;
+    longint unsigned data_lost;  // random loss and hook drops
+    longint unsigned data_retx;  // sent with the retransmission flag
+    longint unsigned data_retx_lost;
 
     function new(int src_side, jsl_tb_cfg cfg);
       this.src_side = src_side;
@@ -891,6 +896,7 @@ package jsl_tb_pkg;
         f.drop = 1;
         lost++;
       end
+      if (f.opcode <= OP_READ_RESP) count_data(f);
       if (f.drop) return;
       if (chance_ppm(cfg.ecn_ppm)) begin
         f.set_ce();
@@ -905,6 +911,13 @@ package jsl_tb_pkg;
         crc_damaged++;
       end
       send(f, f.extra_delay);
+    endfunction
+
+    function void count_data(jsl_tb_frame f);
+      data_frames++;
+      if (f.flags[FLAG_RETX]) data_retx++;
+      if (f.drop) data_lost++;
+      if (f.drop && f.flags[FLAG_RETX]) data_retx_lost++;
     endfunction
 
     // also used by hooks to add copies

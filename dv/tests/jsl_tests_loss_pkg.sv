@@ -3,10 +3,919 @@ package jsl_tests_loss_pkg;
   import jsl_tb_pkg::*;
   import jsl_tests_pkg::*;
 
+  localparam int LOSS_PPM = 10000;  // 1 % of every frame kind
+
+  // HOOKS
+  // log of the data packets of one direction and of the ACKs and NACKs of the other
+  class psn_log extends jsl_tb_hook;
+    int qpn = -1;  // every QP when negative
+    int sent[longint];  // first copies by QP and PSN
+    int resent[longint];  // copies with the retransmission flag
+    longint unsigned t_resent[longint];  // last retransmission of a PSN
+    bit drop_first[longint];  // first copy of these is dropped
+    int nack_count[int];  // by NACK code
+    longint nack_key[$];  // QP and PSN of every resource and RNR NACK
+    longint unsigned nack_t[$];
+
+    function longint key(int q, int psn);
+      return (longint'(q) << 24) | longint'(psn);
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      longint k = key(f.dqpn, f.psn);
+      int code;
+      if (qpn >= 0 && f.dqpn != qpn) return;
+      if (f.opcode == OP_ACK) begin
+        code = f.data[f.th+TH_OFF_ACK_NACK];
+        if (code == NACK_NONE) return;
+        if (nack_count.exists(code)) nack_count[code]++;
+        else nack_count[code] = 1;
+        if (code == NACK_RESOURCE || code == NACK_RNR) begin
+          nack_key.push_back(k);
+          nack_t.push_back(tb_cycle);
+        end
+        return;
+      end
+      if (f.opcode > OP_READ_RESP) return;
+      if (f.flags[FLAG_RETX]) begin
+        resent[k] = resent.exists(k) ? resent[k] + 1 : 1;
+        t_resent[k] = tb_cycle;
+        return;
+      end
+      sent[k] = sent.exists(k) ? sent[k] + 1 : 1;
+      if (drop_first.exists(k) && drop_first[k]) begin
+        f.drop = 1;
+        drop_first[k] = 0;
+      end
+    endfunction
+
+    function int copies(int q, int psn);
+      longint k = key(q, psn);
+      return resent.exists(k) ? resent[k] : 0;
+    endfunction
+
+    function int nacks(int code);
+      return nack_count.exists(code) ? nack_count[code] : 0;
+    endfunction
+  endclass
+
+  // keeps copies of the data packets of one QP until the test sends them
+  class keep_copies extends jsl_tb_hook;
+    int qpn;
+    bit enable = 1;
+    jsl_tb_frame kept[$];
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (!enable || f.dqpn != qpn || f.opcode > OP_READ_RESP) return;
+      kept.push_back(f.copy());
+    endfunction
+
+    function void release_all(jsl_tb_fabric fabric);
+      foreach (kept[i]) fabric.send(kept[i], 1 + rnd(64));
+    endfunction
+  endclass
+
+  // MANY QUEUE PAIRS
+  // 256 CQs cannot give every QP its own pair, so these QPs share one large CQ per side and direction
+  function automatic jsl_tb_cq make_cq(jsl_tb_env env, int s, int log2);
+    jsl_tb_cq cq = new();
+    cq.side = s;
+    cq.index = env.next_cq[s]++;
+    cq.log2 = log2;
+    cq.base = CQ_REGION + addr_t'(cq.index + 256 * env.epoch) * 64'h10_0000;
+    env.model.cqs[s][cq.index] = cq;
+    env.model.mark_cq(s, cq);
+    return cq;
+  endfunction
+
+  class shared_cqs;
+    int send_cq[2];
+    int recv_cq[2];
+  endclass
+
+  task automatic make_shared_cqs(jsl_tb_env env, shared_cqs cqs);
+    jsl_tb_cq cq;
+    for (int s = 0; s < 2; s++) begin
+      cq = make_cq(env, s, 15);
+      env.sw[s].cq_write(cq);
+      env.sw[s].cq_list.push_back(cq.index);
+      cqs.send_cq[s] = cq.index;
+      cq = make_cq(env, s, 15);
+      env.sw[s].cq_write(cq);
+      env.sw[s].cq_list.push_back(cq.index);
+      cqs.recv_cq[s] = cq.index;
+    end
+  endtask
+
+  // create, RTR and RTS of one side, with rq_post receive slots posted
+  task automatic bring_side(jsl_tb_env env, jsl_tb_qp q, int s, int rq_post);
+    bit [7:0] gen;
+    env.sw[s].qp_args(q, QPS_RESET);
+    env.sw[s].command_ok(CMD_QP_CREATE, q.qpn, 13, gen);
+    env.sw[s].qp_args(q, QPS_RTR);
+    env.sw[s].command_ok(CMD_QP_MODIFY, q.qpn, 13, gen);
+    if (rq_post > 0) env.sw[s].apb.write(R_RQ_DB, {4'd0, 12'(q.qpn), 16'(rq_post)});
+    q.rq_pi = rq_post;
+    env.sw[s].qp_args(q, QPS_RTS);
+    env.sw[s].command_ok(CMD_QP_MODIFY, q.qpn, 13, gen);
+  endtask
+
+  // a pair on the shared CQs, both sides brought up at once
+  task automatic connect_shared(jsl_tb_env env, shared_cqs cqs, jsl_tb_qp qa, jsl_tb_qp qb, int rq_post_a = 256,
+                                int rq_post_b = 256);
+    jsl_tb_qp q[2];
+    bit [7:0] start_gen[2];
+    int state;
+    q[0] = qa;
+    q[1] = qb;
+    for (int s = 0; s < 2; s++) begin
+      q[s].send_cq = cqs.send_cq[s];
+      q[s].recv_cq = cqs.recv_cq[s];
+      env.sw[s].qp_query(q[s].qpn, state, start_gen[s]);
+      if (state != QPS_NONE)
+        tb_fail(env.sw[s].who(), $sformatf("QP %0d in state %0d before create", q[s].qpn, state));
+    end
+    for (int s = 0; s < 2; s++) q[s].gen = start_gen[1-s] + 8'd3;
+    fork
+      bring_side(env, q[0], 0, rq_post_a);
+      bring_side(env, q[1], 1, rq_post_b);
+    join
+    for (int s = 0; s < 2; s++) begin
+      q[s].gen = start_gen[s] + 8'd3;
+      env.model.qps[s][q[s].qpn] = q[s];
+    end
+  endtask
+
+  // QP_CREATE alone on every QP number of one side not listed in busy, all with the same arguments
+  task automatic create_idle(jsl_tb_env env, int s, bit busy[int]);
+    jsl_tb_qp template_qp = env.new_qp(s, 0, 0, 24'd0, 24'd0);
+    int result;
+    bit [7:0] gen;
+    template_qp.send_cq = 0;
+    template_qp.recv_cq = 0;
+    env.sw[s].qp_args(template_qp, QPS_RESET);
+    for (int i = 0; i < 13; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
+    for (int qpn = 0; qpn < QP_NUM; qpn++) begin
+      if (busy.exists(qpn)) continue;
+      env.sw[s].command(CMD_QP_CREATE, qpn, 0, result, gen);
+      if (result != 0) tb_fail(env.sw[s].who(), $sformatf("create of idle QP %0d returned result %0d", qpn, result));
+    end
+  endtask
+
+  // delays the ACKs of one QP
+  class delay_acks extends jsl_tb_hook;
+    int qpn;
+    int unsigned delay;
+    int delayed;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (f.dqpn != qpn || f.opcode != OP_ACK) return;
+      f.extra_delay = delay;
+      delayed++;
+    endfunction
+  endclass
+
+  // Loses the first copy of one PSN and stops every ACK that still shows it as a hole, so the requester
+  // learns of the loss only from the GAP NACK, which is dropped or delivered at a chosen cycle, and from its timer.
+  class race_hook extends jsl_tb_hook;
+    int qpn;
+    int psn;
+    int span;  // PSNs of the round
+    bit open;
+    bit drop_nack;
+    longint offset;  // NACK arrival at the requester after the first send of psn
+    longint unsigned t_send;
+    longint unsigned t_nack;
+    int resent[];
+    int nacks;
+    int stopped;
+
+    function void arm(int first_psn, int count, bit drop, longint at);
+      psn = first_psn & 24'hFF_FFFF;
+      span = count;
+      drop_nack = drop;
+      offset = at;
+      resent = new[count];
+      nacks = 0;
+      stopped = 0;
+      t_send = 0;
+      t_nack = 0;
+      open = 1;
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      int d;
+      longint extra;
+      if (f.dqpn != qpn || !open) return;
+      if (fabric.src_side == 0) begin
+        if (f.opcode > OP_READ_RESP) return;
+        d = (f.psn - psn) & 24'hFF_FFFF;
+        if (d >= span) return;
+        if (f.flags[FLAG_RETX]) resent[d]++;
+        else if (d == 0) begin
+          t_send = tb_cycle;
+          f.drop = 1;
+        end
+        return;
+      end
+      if (f.opcode != OP_ACK) return;
+      if (f.get24(f.th + TH_OFF_ACK_PSN + 1) != psn) return;
+      if (f.data[f.th+TH_OFF_ACK_NACK] == NACK_GAP && f.psn == psn && nacks == 0) begin
+        nacks++;
+        if (drop_nack) begin
+          f.drop = 1;
+          return;
+        end
+        extra = longint'(t_send) + offset - longint'(tb_cycle) - longint'(fabric.path_delay[f.path]);
+        if (extra <= 0)
+          tb_fail("race hook", $sformatf("NACK for PSN 0x%06x seen %0d cycles after the send, too late for offset %0d",
+                                         psn, tb_cycle - t_send, offset));
+        f.extra_delay = int'(extra);
+        t_nack = longint'(t_send) + offset;
+        return;
+      end
+      f.drop = 1;
+      stopped++;
+    endfunction
+  endclass
+
+  // keeps the first copy of chosen PSNs, and the first retransmitted copy of others, until the test sends them
+  class keep_psns extends jsl_tb_hook;
+    bit keep_first[longint];
+    bit keep_retx[longint];
+    jsl_tb_frame kept[longint];
+    int passed;  // data frames let through
+
+    function longint key(int q, int psn);
+      return (longint'(q) << 24) | longint'(psn & 24'hFF_FFFF);
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      longint k = key(f.dqpn, f.psn);
+      if (f.opcode > OP_READ_RESP) return;
+      if (!f.flags[FLAG_RETX] && keep_first.exists(k) && keep_first[k]) begin
+        keep_first[k] = 0;
+        kept[k] = f.copy();
+        f.drop = 1;
+      end else if (f.flags[FLAG_RETX] && keep_retx.exists(k) && keep_retx[k]) begin
+        keep_retx[k] = 0;
+        kept[k] = f.copy();
+        f.drop = 1;
+      end else passed++;
+    endfunction
+
+    function void release_one(jsl_tb_fabric fabric, longint k);
+      fabric.send(kept[k], 1);
+      kept.delete(k);
+    endfunction
+  endclass
+
+  // COUNTERS
+  typedef struct {
+    bit [31:0] retx_nack;
+    bit [31:0] retx_timeout;
+    bit [31:0] timeouts;
+    bit [31:0] ack_req;
+  } retx_counts_t;
+
+  task automatic read_retx(jsl_tb_env env, int side, output retx_counts_t c);
+    env.sw[side].read_counter(int'(CNT_RETX_NACK), c.retx_nack);
+    env.sw[side].read_counter(int'(CNT_RETX_TIMEOUT), c.retx_timeout);
+    env.sw[side].read_counter(int'(CNT_TIMEOUTS), c.timeouts);
+    env.sw[side].read_counter(int'(CNT_ACK_REQ), c.ack_req);
+  endtask
+
+  task automatic drain(jsl_tb_env env);
+    while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
+    env.cycles(1000);
+  endtask
+
+  // GOODPUT OF ONE ROUND OF 64 KB WRITES FROM A
+  task automatic write_round(jsl_tb_env env, jsl_tb_qp qps[$], int per_qp, output real pct);
+    jsl_tb_msg m;
+    env.model.trace_side = 1;
+    env.model.trace_total = longint'(qps.size() * per_qp) * 65536;
+    env.model.seen_bytes[1] = 0;
+    env.model.t_lo = 0;
+    env.model.t_hi = 0;
+    for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 65536, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+    if (env.model.t_hi <= env.model.t_lo) tb_fail("write round", "no goodput window was traced");
+    pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
+        (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
+  endtask
+
+  // TESTS
+  // the figure-1 configuration without loss, then again with 1 % loss of every frame
+  task automatic test_loss_figure(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    int per_qp = 4;
+    int timeout_us = 100;
+    int gap = 16;
+    real free_pct;
+    real loss_pct;
+    real ratio;
+    real share;
+    retx_counts_t first;
+    retx_counts_t second;
+    longint unsigned lost0;
+    longint unsigned flagged0;
+    longint unsigned lost;
+    longint unsigned flagged;
+    longint unsigned resent;
+    void'($value$plusargs("MSGS=%d", per_qp));
+    void'($value$plusargs("TIMEOUT_US=%d", timeout_us));
+    void'($value$plusargs("GAP=%d", gap));
+    env.cfg.reorder_depth = 128;
+    env.cfg.reorder_hold = 4096;
+    env.cfg.host_lat = 384;
+    start(env);
+    connect_many(env, 64, 24'h000100, 0, qps, timeout_us, gap);
+
+    // loss-free reference
+    write_round(env, qps, per_qp, free_pct);
+    $display("FIGURE loss_free_goodput_pct=%0.2f", free_pct);
+    drain(env);
+    read_retx(env, 0, first);
+    $display("loss figure: without loss A resent %0d after NACK and %0d after %0d timeouts", first.retx_nack,
+             first.retx_timeout, first.timeouts);
+    lost0 = env.fabric[0].data_lost;
+    flagged0 = env.fabric[0].data_retx;
+
+    // the same round at 1 % loss
+    env.cfg.loss_ppm = LOSS_PPM;
+    write_round(env, qps, per_qp, loss_pct);
+    drain(env);
+    read_retx(env, 0, second);
+    lost = env.fabric[0].data_lost - lost0;
+    flagged = env.fabric[0].data_retx - flagged0;
+    resent = longint'(second.retx_nack - first.retx_nack) + longint'(second.retx_timeout - first.retx_timeout);
+    $display("loss figure: %0d data packets lost, %0d resent (%0d after NACK, %0d after %0d timeouts), %0d flagged",
+             lost, resent, second.retx_nack - first.retx_nack, second.retx_timeout - first.retx_timeout,
+             second.timeouts - first.timeouts, flagged);
+    if (lost == 0) tb_fail("loss figure", "no data packet was lost");
+    if (flagged != resent)
+      tb_fail("loss figure", $sformatf("A counts %0d resent packets, the fabric saw %0d with the retransmission flag",
+                                       resent, flagged));
+    ratio = real'(resent) / real'(lost);
+    share = 100.0 * loss_pct / free_pct;
+    $display("FIGURE loss_retx_ratio=%0.3f", ratio);
+    $display("FIGURE loss_goodput_pct=%0.2f", share);
+    if (ratio > 1.2)
+      tb_fail("loss figure", $sformatf("%0d packets resent for %0d lost, at most 1.2 times required", resent, lost));
+    if (share < 85.0)
+      tb_fail("loss figure", $sformatf("goodput %0.2f%% of the loss-free %0.2f%%, at least 85%% required", loss_pct,
+                                       free_pct));
+    env.finish();
+  endtask
+
+  // RESOURCE AND RNR NACKS
+  // checks that every refused PSN was sent again after its NACK, and that the drop counter matches the NACKs
+  task automatic check_refusals(jsl_tb_env env, psn_log data_log, psn_log nack_log, drop_e cause, int code,
+                                string who, output int refused);
+    bit [31:0] drops;
+    bit distinct[longint];
+    foreach (nack_log.nack_key[i]) begin
+      longint k = nack_log.nack_key[i];
+      if (!data_log.t_resent.exists(k) || data_log.t_resent[k] <= nack_log.nack_t[i])
+        tb_fail(who, $sformatf("QP %0d PSN 0x%06x refused at cycle %0d and never sent again", k >> 24, k & 24'hFF_FFFF,
+                               nack_log.nack_t[i]));
+      distinct[k] = 1;
+    end
+    env.sw[1].read_counter(int'(cause), drops);
+    if (drops != nack_log.nacks(code))
+      tb_fail(who, $sformatf("B counts %0d drops of %s, it sent %0d NACKs with code %0d", drops, cause.name(),
+                             nack_log.nacks(code), code));
+    refused = distinct.size();
+    $display("%s: %0d refusals of %0d PSNs", who, drops, refused);
+  endtask
+
+  // SENDs to an empty receive ring, posted only after ten initial timeouts
+  task automatic test_rnr_resend(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    psn_log data_log = new();
+    psn_log nack_log = new();
+    retx_counts_t first;
+    retx_counts_t second;
+    bit [31:0] errors;
+    int refused;
+    start(env);
+    data_log.qpn = 23;
+    nack_log.qpn = 23;
+    env.fabric[0].hooks.push_back(data_log);
+    env.fabric[1].hooks.push_back(nack_log);
+    make_shared_cqs(env, cqs);
+    a = env.new_qp(0, 23, 23, 24'h001200, 24'h001300);
+    b = env.new_qp(1, 23, 23, 24'h001300, 24'h001200);
+    a.timeout_us = 20;
+    b.timeout_us = 20;
+    connect_shared(env, cqs, a, b, 256, 0);
+    read_retx(env, 0, first);
+    for (int n = 0; n < 4; n++) env.post(m, 0, 23, OP_SEND, 1000 + 500 * n, 0, 0, n == 3);
+    env.cycles(10 * a.timeout_us * 384);
+    env.sw[1].apb.write(R_RQ_DB, {4'd0, 12'(23), 16'(256)});
+    b.rq_pi = 256;
+    env.wait_done(800000);
+    drain(env);
+    read_retx(env, 0, second);
+    $display("rnr_resend: A resent %0d after NACK and %0d after %0d timeouts, %0d ACK_REQ",
+             second.retx_nack - first.retx_nack, second.retx_timeout - first.retx_timeout,
+             second.timeouts - first.timeouts, second.ack_req - first.ack_req);
+    check_refusals(env, data_log, nack_log, DROP_RQ_EMPTY, NACK_RNR, "rnr_resend", refused);
+    if (refused != 4) tb_fail("rnr_resend", $sformatf("%0d of the 4 SENDs were refused", refused));
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("rnr_resend", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.sw[0].expect_state(23, QPS_RTS);
+    env.sw[1].expect_state(23, QPS_RTS);
+    env.finish();
+  endtask
+
+  // more Reads in flight than the responder has read job records
+  task automatic test_read_jobs_resend(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    psn_log data_log = new();
+    psn_log nack_log = new();
+    bit [31:0] errors;
+    int refused;
+    int count = 160;
+    start(env);
+    env.fabric[0].hooks.push_back(data_log);
+    env.fabric[1].hooks.push_back(nack_log);
+    make_shared_cqs(env, cqs);
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h002000 + 24'(i), 24'h003000 + 24'(i));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h003000 + 24'(i), 24'h002000 + 24'(i));
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    for (int n = 0; n < MAX_RD; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 8192, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+    drain(env);
+    check_refusals(env, data_log, nack_log, DROP_READ_JOBS, NACK_RESOURCE, "read_jobs_resend", refused);
+    if (refused == 0) tb_fail("read_jobs_resend", "no READ_REQ was refused");
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("read_jobs_resend", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
+  // Reads that retire at the requester while the ACKs of their responses are still in the fabric
+  task automatic test_read_retire_ack(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    delay_acks hook = new();
+    psn_log nack_log = new();
+    bit [31:0] jobs_drops;
+    start(env);
+    hook.qpn = 25;
+    hook.delay = 3000;
+    nack_log.qpn = 25;
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[1].hooks.push_back(nack_log);
+    a = env.new_qp(0, 25, 25, 24'h004000, 24'h005000);
+    b = env.new_qp(1, 25, 25, 24'h005000, 24'h004000);
+    a.max_rd = 1;
+    b.max_rd = 1;
+    a.timeout_us = 50;
+    b.timeout_us = 50;
+    env.connect(a, b);
+    for (int n = 0; n < 8; n++) env.post(m, 0, 25, OP_READ_REQ, 1 + rnd(4096), rnd(64), rnd(64), n == 7);
+    env.wait_done(800000);
+    if (hook.delayed == 0) tb_fail("read_retire_ack", "no ACK of A was delayed");
+    env.sw[1].read_counter(int'(DROP_READ_JOBS), jobs_drops);
+    if (jobs_drops != 0 || nack_log.nacks(NACK_RESOURCE) != 0)
+      tb_fail("read_retire_ack", $sformatf("B refused %0d READ_REQs for want of a read job and sent %0d resource NACKs",
+                                           jobs_drops, nack_log.nacks(NACK_RESOURCE)));
+    env.finish();
+  endtask
+
+  // GAP NACK AGAINST THE TIMEOUT
+  // One round: the first of three packets is lost, the NACK is dropped or delivered at t_send + offset, and the
+  // TIMEOUTS counter is polled to find the expiry.
+  task automatic race_round(jsl_tb_env env, race_hook hook, jsl_tb_qp a, int first_psn, bit drop, longint offset,
+                            output longint t_timeout, output retx_counts_t delta);
+    jsl_tb_msg m;
+    retx_counts_t c0;
+    retx_counts_t c1;
+    bit [31:0] value;
+    longint unsigned t_start = tb_cycle;
+    read_retx(env, 0, c0);
+    hook.arm(first_psn, 3, drop, offset);
+    while (tb_cycle % 384 != 0) env.cycles(1);
+    env.post(m, 0, hook.qpn, OP_WRITE, 3 * 4096, 0, 0);
+    t_timeout = -1;
+    while (env.model.pending_cqes > 0 || env.model.unplaced() > 0) begin
+      env.sw[0].read_counter(int'(CNT_TIMEOUTS), value);
+      if (t_timeout < 0 && value != c0.timeouts) t_timeout = longint'(tb_cycle) - longint'(hook.t_send);
+      if (tb_cycle - t_start > 400000) tb_fail("race round", "round still open after 400,000 cycles");
+    end
+    drain(env);
+    hook.open = 0;
+    read_retx(env, 0, c1);
+    delta.retx_nack = c1.retx_nack - c0.retx_nack;
+    delta.retx_timeout = c1.retx_timeout - c0.retx_timeout;
+    delta.timeouts = c1.timeouts - c0.timeouts;
+    delta.ack_req = c1.ack_req - c0.ack_req;
+  endtask
+
+  function automatic string round_text(race_hook hook, retx_counts_t d, longint t_timeout);
+    return $sformatf("PSN 0x%06x NACK at %0d: resent %0d/%0d/%0d, RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d at %0d",
+                     hook.psn, hook.drop_nack ? -1 : hook.offset, hook.resent[0], hook.resent[1], hook.resent[2],
+                     d.retx_nack, d.retx_timeout, d.timeouts, t_timeout);
+  endfunction
+
+  task automatic race_setup(jsl_tb_env env, race_hook hook, output jsl_tb_qp a);
+    jsl_tb_qp b;
+    env.cfg.reorder_depth = 1;
+    env.cfg.path_jitter = 0;
+    env.cfg.host_jitter = 0;
+    start(env);
+    hook.qpn = 27;
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[1].hooks.push_back(hook);
+    a = env.new_qp(0, 27, 27, 24'h006000, 24'h007000);
+    b = env.new_qp(1, 27, 27, 24'h007000, 24'h006000);
+    a.timeout_us = 4;
+    b.timeout_us = 4;
+    a.reorder_gap = 2;
+    b.reorder_gap = 2;
+    env.connect(a, b);
+  endtask
+
+  // the NACK is lost, so the timeout alone resends the three PSNs, each once
+  task automatic test_nack_lost_timeout(jsl_tb_env env);
+    race_hook hook = new();
+    jsl_tb_qp a;
+    retx_counts_t d;
+    longint t_timeout;
+    race_setup(env, hook, a);
+    for (int k = 0; k < 4; k++) begin
+      race_round(env, hook, a, int'(a.send_psn) + 3 * k, 1, 0, t_timeout, d);
+      $display("nack_lost_timeout: %s", round_text(hook, d, t_timeout));
+      if (hook.nacks != 1) tb_fail("nack_lost_timeout", $sformatf("%0d GAP NACKs for the hole", hook.nacks));
+      if (d.timeouts != 1 || d.retx_timeout != 3 || d.retx_nack != 0 || hook.resent[0] != 1 || hook.resent[1] != 1 ||
+          hook.resent[2] != 1)
+        tb_fail("nack_lost_timeout", $sformatf("expected one timeout resending each PSN once: %s",
+                                               round_text(hook, d, t_timeout)));
+    end
+    env.sw[0].expect_state(27, QPS_RTS);
+    env.finish();
+  endtask
+
+  // the NACK reaches the requester at every cycle from 64 before to 16 after the expiry seen in a first round
+  task automatic test_nack_at_timeout(jsl_tb_env env);
+    race_hook hook = new();
+    jsl_tb_qp a;
+    retx_counts_t d;
+    longint t_ref;
+    longint t_timeout;
+    int psn;
+    int early = 64;
+    string text;
+    void'($value$plusargs("EARLY=%d", early));
+    race_setup(env, hook, a);
+    psn = int'(a.send_psn);
+    race_round(env, hook, a, psn, 1, 0, t_ref, d);
+    $display("nack_at_timeout: reference %s", round_text(hook, d, t_ref));
+    if (t_ref < 0) tb_fail("nack_at_timeout", "no timeout in the reference round");
+    for (longint offset = t_ref - early; offset <= t_ref + 16; offset++) begin
+      psn += 3;
+      race_round(env, hook, a, psn, 0, offset, t_timeout, d);
+      text = round_text(hook, d, t_timeout);
+      $display("nack_at_timeout: %s", text);
+      if (hook.nacks != 1) tb_fail("nack_at_timeout", $sformatf("%0d GAP NACKs for the hole: %s", hook.nacks, text));
+      if (hook.resent[0] < 1 || hook.resent[0] > 2 || hook.resent[1] > 1 || hook.resent[2] > 1)
+        tb_fail("nack_at_timeout", $sformatf("a PSN resent more often than once per event: %s", text));
+      if (d.timeouts > 1 || d.retx_nack > 1) tb_fail("nack_at_timeout", $sformatf("more than one event: %s", text));
+      if (d.retx_nack + d.retx_timeout != hook.resent[0] + hook.resent[1] + hook.resent[2])
+        tb_fail("nack_at_timeout", $sformatf("counters differ from the resent packets: %s", text));
+      if (d.timeouts == 0 && d.retx_timeout != 0)
+        tb_fail("nack_at_timeout", $sformatf("timeout resends without a timeout: %s", text));
+      if (d.timeouts == 1 && (t_timeout < t_ref - 384 || t_timeout > t_ref + 384))
+        tb_fail("nack_at_timeout", $sformatf("timeout at %0d, the initial timeout fired at %0d: %s", t_timeout, t_ref,
+                                             text));
+      // a NACK well ahead of the expiry carries the SACK of the other two PSNs
+      if (offset < t_ref - early + 16 && (hook.resent[1] != 0 || hook.resent[2] != 0 || d.retx_nack != 1))
+        tb_fail("nack_at_timeout", $sformatf("NACK ahead of the expiry, only the hole may be resent: %s", text));
+    end
+    env.sw[0].expect_state(27, QPS_RTS);
+    env.finish();
+  endtask
+
+  // COUNTER CHUNKS
+  task automatic check_chunk_refusals(jsl_tb_env env, psn_log nack_log[2], string who);
+    bit [31:0] drops[2];
+    bit [31:0] errors;
+    int most;
+    int per_qp[int];
+    for (int s = 0; s < 2; s++) begin
+      env.sw[s].read_counter(int'(DROP_MSG_WINDOW), drops[s]);
+      if (drops[s] != nack_log[s].nacks(NACK_RESOURCE))
+        tb_fail(who, $sformatf("%s counts %0d MSG_WINDOW drops, it sent %0d resource NACKs", side_name(s), drops[s],
+                               nack_log[s].nacks(NACK_RESOURCE)));
+      env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors);
+      if (errors != 0) tb_fail(who, $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors));
+      foreach (nack_log[s].nack_key[i]) begin
+        int q = int'(nack_log[s].nack_key[i] >> 24);
+        per_qp[q] = per_qp.exists(q) ? per_qp[q] + 1 : 1;
+      end
+    end
+    if (drops[0] + drops[1] == 0) tb_fail(who, "no message was refused a counter chunk, the pool was never short");
+    most = 0;
+    foreach (per_qp[q]) if (per_qp[q] > most) most = per_qp[q];
+    $display("%s: %0d and %0d MSG_WINDOW refusals, %0d QPs refused, at most %0d times one QP", who, drops[0], drops[1],
+             per_qp.size(), most);
+  endtask
+
+  // more busy QPs than the send share of the pool, Writes both ways, among 4,096 created QPs
+  task automatic test_chunk_fair_writes(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    psn_log nack_log[2];
+    bit busy[int];
+    int count = 600;
+    int per_qp = 2;
+    int len = 16384;
+    void'($value$plusargs("BUSY=%d", count));
+    void'($value$plusargs("MSGS=%d", per_qp));
+    void'($value$plusargs("LEN=%d", len));
+    start(env);
+    for (int s = 0; s < 2; s++) begin
+      nack_log[s] = new();
+      env.fabric[s].hooks.push_back(nack_log[s]);
+    end
+    make_shared_cqs(env, cqs);
+    for (int i = 0; i < count; i++) busy[qpn_of(i)] = 1;
+    fork
+      create_idle(env, 0, busy);
+      create_idle(env, 1, busy);
+    join
+    $display("chunk_fair_writes: %0d idle QPs created at cycle %0d", QP_NUM - count, tb_cycle);
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("chunk_fair_writes: %0d busy QPs up at cycle %0d", count, tb_cycle);
+    for (int n = 0; n < per_qp; n++)
+      foreach (qps[i]) for (int s = 0; s < 2; s++) env.post(m, s, qps[i].qpn, OP_WRITE, len, 0, 0, 0);
+    foreach (qps[i]) for (int s = 0; s < 2; s++) env.ring(s, qps[i].qpn);
+    env.wait_done();
+    drain(env);
+    check_chunk_refusals(env, nack_log, "chunk_fair_writes");
+    env.finish();
+  endtask
+
+  // SENDs both ways on 512 QPs, which only the receive reserve keeps from a deadlock
+  task automatic test_chunk_reserve_sends(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    psn_log nack_log[2];
+    int count = 512;
+    int per_qp = 2;
+    int len = 8192;
+    void'($value$plusargs("MSGS=%d", per_qp));
+    void'($value$plusargs("LEN=%d", len));
+    start(env);
+    for (int s = 0; s < 2; s++) begin
+      nack_log[s] = new();
+      env.fabric[s].hooks.push_back(nack_log[s]);
+    end
+    make_shared_cqs(env, cqs);
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("chunk_reserve_sends: %0d QPs up at cycle %0d", count, tb_cycle);
+    for (int n = 0; n < per_qp; n++)
+      foreach (qps[i]) for (int s = 0; s < 2; s++) env.post(m, s, qps[i].qpn, OP_SEND, len, 0, 0, 0);
+    foreach (qps[i]) for (int s = 0; s < 2; s++) env.ring(s, qps[i].qpn);
+    env.wait_done();
+    drain(env);
+    check_chunk_refusals(env, nack_log, "chunk_reserve_sends");
+    env.finish();
+  endtask
+
+  // BITMAP REUSE
+  // A late copy of a repaired PSN arrives after its bitmap went to another QP. A keeps no receive reserve, so
+  // 512 other QPs can each open a gap at B, which takes the whole bitmap pool.
+  task automatic test_bitmap_reuse(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp x;
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    keep_psns hook = new();
+    longint late;
+    bit [31:0] pool_drops;
+    bit [31:0] dup0;
+    bit [31:0] dup1;
+    bit [31:0] errors;
+    int others = BMP_NUM;
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    env.sw[0].apb.write(16'h0044, 0);
+    make_shared_cqs(env, cqs);
+    x = env.new_qp(0, qpn_of(0), qpn_of(0), 24'h008000, 24'h009000);
+    b = env.new_qp(1, qpn_of(0), qpn_of(0), 24'h009000, 24'h008000);
+    x.timeout_us = 20;
+    b.timeout_us = 20;
+    x.reorder_gap = 2;
+    b.reorder_gap = 2;
+    connect_shared(env, cqs, x, b);
+    for (int i = 1; i <= others; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h00A000 + 24'(i), 24'h00B000);
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h00B000, 24'h00A000 + 24'(i));
+      a.timeout_us = 1000;
+      b.timeout_us = 1000;
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("bitmap_reuse: %0d QPs up at cycle %0d", others + 1, tb_cycle);
+
+    // the hole of X is repaired by a later copy while the first retransmitted copy is kept
+    late = hook.key(x.qpn, x.send_psn);
+    hook.keep_first[late] = 1;
+    hook.keep_retx[late] = 1;
+    env.post(m, 0, x.qpn, OP_WRITE, 3 * 4096, 0, 0);
+    env.wait_done(400000);
+    drain(env);
+    if (!hook.kept.exists(late)) tb_fail("bitmap_reuse", "X was repaired without a kept retransmission");
+
+    // every other QP opens a gap at B
+    foreach (qps[i]) hook.keep_first[hook.key(qps[i].qpn, qps[i].send_psn)] = 1;
+    foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 2 * 4096, 0, 0);
+    while (hook.kept.size() < others + 1) env.cycles(64);
+    drain(env);
+    env.sw[1].read_counter(int'(DROP_BMP_POOL), pool_drops);
+    if (pool_drops != 0)
+      tb_fail("bitmap_reuse", $sformatf("%0d gaps opened with X's bitmap freed, B refused %0d for want of a bitmap",
+                                        others, pool_drops));
+
+    // the late copy of X is a duplicate
+    env.sw[1].read_counter(int'(DROP_DUPLICATE), dup0);
+    hook.release_one(env.fabric[0], late);
+    drain(env);
+    env.sw[1].read_counter(int'(DROP_DUPLICATE), dup1);
+    if (dup1 - dup0 != 1)
+      tb_fail("bitmap_reuse", $sformatf("late copy of X moved the DUPLICATE counter by %0d", dup1 - dup0));
+
+    begin
+      longint keys[$];
+      foreach (hook.kept[k]) keys.push_back(k);
+      foreach (keys[i]) hook.release_one(env.fabric[0], keys[i]);
+    end
+    env.wait_done();
+    drain(env);
+    env.sw[1].read_counter(int'(DROP_BMP_POOL), pool_drops);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (pool_drops != 0 || errors != 0)
+      tb_fail("bitmap_reuse", $sformatf("%0d BMP_POOL drops at B, %0d QPs in ERROR at A", pool_drops, errors));
+    env.finish();
+  endtask
+
+  // CORNER-CASE TESTS UNDER RANDOM LOSS
+  task automatic expect_loss(jsl_tb_env env, string who);
+    if (env.fabric[0].lost + env.fabric[1].lost == 0) tb_fail(who, "no frame was lost");
+    $display("%s: %0d and %0d frames lost, %0d and %0d of them data", who, env.fabric[0].lost, env.fabric[1].lost,
+             env.fabric[0].data_lost, env.fabric[1].data_lost);
+  endtask
+
+  task automatic test_psn_wrap_loss(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
+    env.cfg.loss_ppm = LOSS_PPM;
+    start(env);
+    for (int i = 0; i < 4; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), near[i], near[3-i]);
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
+      a.timeout_us = 50;
+      b.timeout_us = 50;
+      a.reorder_gap = 8;
+      b.reorder_gap = 8;
+      env.connect(a, b);
+      qps.push_back(a);
+    end
+    fork
+      random_traffic(env, 0, qps, 12, 20000);
+      random_traffic(env, 1, qps, 12, 20000);
+    join
+    env.wait_done();
+    expect_loss(env, "psn_wrap_loss");
+    env.finish();
+  endtask
+
+  // last packets first, with the held packets exposed to loss as well
+  task automatic test_last_first_loss(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    hold_all_but_last hook = new();
+    env.cfg.loss_ppm = 50000;
+    start(env);
+    hook.qpn = 5;
+    hook.delay = 4000;
+    env.fabric[0].hooks.push_back(hook);
+    a = env.new_qp(0, 5, 5, 24'h00F000, 24'h000F00);
+    b = env.new_qp(1, 5, 5, 24'h000F00, 24'h00F000);
+    a.timeout_us = 50;
+    b.timeout_us = 50;
+    env.connect(a, b);
+    for (int n = 0; n < 4; n++) begin
+      env.post(m, 0, 5, OP_WRITE_IMM, 16384, 7, 9);
+      env.post(m, 0, 5, OP_SEND, 12288 + 100, 0, 0);
+      env.post(m, 0, 5, OP_WRITE, 3 * 4096, 5, 0);
+    end
+    env.wait_done();
+    if (env.fabric[0].data_lost == 0) tb_fail("last_first_loss", "no data packet was lost");
+    expect_loss(env, "last_first_loss");
+    env.finish();
+  endtask
+
+  // the copies of the old incarnation are kept by the test and sent only after the QP is created again
+  task automatic test_recreate_loss(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    keep_copies hook = new();
+    bit [7:0] gen;
+    bit [31:0] gen_drops;
+    bit [31:0] state_drops;
+    env.cfg.loss_ppm = 20000;
+    start(env);
+    hook.qpn = 19;
+    env.fabric[0].hooks.push_back(hook);
+    a = env.new_qp(0, 19, 19, 24'h000B00, 24'h000C00);
+    b = env.new_qp(1, 19, 19, 24'h000C00, 24'h000B00);
+    a.timeout_us = 50;
+    b.timeout_us = 50;
+    env.connect(a, b);
+    for (int n = 0; n < 12; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
+    env.wait_done();
+    drain(env);
+    hook.enable = 0;
+    if (hook.kept.size() == 0) tb_fail("recreate_loss", "no packet was copied");
+    expect_loss(env, "recreate_loss");
+
+    for (int s = 0; s < 2; s++) begin
+      env.sw[s].command_ok(CMD_QP_DESTROY, 19, 0, gen);
+      env.model.qps[s].delete(19);
+    end
+    env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
+    env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
+    if (gen_drops + state_drops != 0)
+      tb_fail("recreate_loss", $sformatf("B counts %0d GEN and %0d QP_STATE drops before any old copy was sent",
+                                         gen_drops, state_drops));
+    env.connect_pair(19, 24'h000B00, 24'h000C00, a, b);
+    hook.release_all(env.fabric[0]);
+    for (int n = 0; n < 12; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
+    env.wait_done();
+    drain(env);
+    env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
+    env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
+    if (gen_drops + state_drops != hook.kept.size())
+      tb_fail("recreate_loss", $sformatf("%0d old packets sent, B counts %0d GEN and %0d QP_STATE drops",
+                                         hook.kept.size(), gen_drops, state_drops));
+    env.finish();
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
     case (name)
+      "loss_figure": test_loss_figure(env);
+      "rnr_resend": test_rnr_resend(env);
+      "read_jobs_resend": test_read_jobs_resend(env);
+      "read_retire_ack": test_read_retire_ack(env);
+      "nack_lost_timeout": test_nack_lost_timeout(env);
+      "nack_at_timeout": test_nack_at_timeout(env);
+      "chunk_fair_writes": test_chunk_fair_writes(env);
+      "chunk_reserve_sends": test_chunk_reserve_sends(env);
+      "bitmap_reuse": test_bitmap_reuse(env);
+      "psn_wrap_loss": test_psn_wrap_loss(env);
+      "last_first_loss": test_last_first_loss(env);
+      "recreate_loss": test_recreate_loss(env);
       default: found = 0;
     endcase
   endtask
