@@ -830,6 +830,8 @@ package jsl_tb_pkg;
     longint unsigned data_lost;  // random loss and hook drops
     longint unsigned data_retx;  // sent with the retransmission flag
     longint unsigned data_retx_lost;
+    int top_psn[int];  // highest first-copy data PSN delivered, by QP
+    longint unsigned max_qp_overtake;  // PSNs of one QP delivered ahead of an earlier one
 
     function new(int src_side, jsl_tb_cfg cfg);
       this.src_side = src_side;
@@ -920,6 +922,18 @@ package jsl_tb_pkg;
       if (f.drop && f.flags[FLAG_RETX]) data_retx_lost++;
     endfunction
 
+    function void note_order(jsl_tb_frame f);
+      int ahead;
+      if (f.opcode > OP_READ_RESP || f.flags[FLAG_RETX]) return;
+      if (!top_psn.exists(f.dqpn)) begin
+        top_psn[f.dqpn] = f.psn;
+        return;
+      end
+      ahead = (top_psn[f.dqpn] - f.psn) & 24'hFF_FFFF;
+      if (ahead >= 24'h80_0000) top_psn[f.dqpn] = f.psn;
+      else if (ahead > max_qp_overtake) max_qp_overtake = ahead;
+    endfunction
+
     // also used by hooks to add copies
     function void send(jsl_tb_frame f, int unsigned extra);
       f.t_ready = tb_cycle + path_delay[f.path] + extra;
@@ -982,6 +996,7 @@ package jsl_tb_pkg;
                 $sformatf("%0d millibytes sent in %0d cycles, above the line rate", wire_sent, line_steps));
       budget -= longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
       wire_sent += longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
+      note_order(f);
       dst.rx_q.push_back(f);
     endfunction
 

@@ -4,6 +4,8 @@ package jsl_tests_loss_pkg;
   import jsl_tests_pkg::*;
 
   localparam int LOSS_PPM = 10000;  // 1 % of every frame kind
+  localparam int CHUNK_WAITS = 57;  // counter id, QP directions queued for a counter chunk
+  localparam bit [15:0] R_RX_RESERVE = 16'h0044;
 
   // HOOKS
   // log of the data packets of one direction and of the ACKs and NACKs of the other
@@ -12,6 +14,7 @@ package jsl_tests_loss_pkg;
     int sent[longint];  // first copies by QP and PSN
     int resent[longint];  // copies with the retransmission flag
     longint unsigned t_resent[longint];  // last retransmission of a PSN
+    longint unsigned sent_at[longint][$];  // every copy
     bit drop_first[longint];  // first copy of these is dropped
     int nack_count[int];  // by NACK code
     longint nack_key[$];  // QP and PSN of every resource and RNR NACK
@@ -37,6 +40,7 @@ package jsl_tests_loss_pkg;
         return;
       end
       if (f.opcode > OP_READ_RESP) return;
+      sent_at[k].push_back(tb_cycle);
       if (f.flags[FLAG_RETX]) begin
         resent[k] = resent.exists(k) ? resent[k] + 1 : 1;
         t_resent[k] = tb_cycle;
@@ -49,8 +53,7 @@ package jsl_tests_loss_pkg;
       end
     endfunction
 
-    function int copies(int q, int psn);
-      longint k = key(q, psn);
+    function int copies_of(longint k);
       return resent.exists(k) ? resent[k] : 0;
     endfunction
 
@@ -245,6 +248,8 @@ package jsl_tests_loss_pkg;
     bit keep_retx[longint];
     jsl_tb_frame kept[longint];
     int passed;  // data frames let through
+    int early_retx;  // retransmissions of a kept first copy while it is kept
+    bit kept_first[longint];
 
     function longint key(int q, int psn);
       return (longint'(q) << 24) | longint'(psn & 24'hFF_FFFF);
@@ -256,17 +261,22 @@ package jsl_tests_loss_pkg;
       if (!f.flags[FLAG_RETX] && keep_first.exists(k) && keep_first[k]) begin
         keep_first[k] = 0;
         kept[k] = f.copy();
+        kept_first[k] = 1;
         f.drop = 1;
       end else if (f.flags[FLAG_RETX] && keep_retx.exists(k) && keep_retx[k]) begin
         keep_retx[k] = 0;
         kept[k] = f.copy();
         f.drop = 1;
-      end else passed++;
+      end else begin
+        if (f.flags[FLAG_RETX] && kept_first.exists(k)) early_retx++;
+        passed++;
+      end
     endfunction
 
     function void release_one(jsl_tb_fabric fabric, longint k);
       fabric.send(kept[k], 1);
       kept.delete(k);
+      kept_first.delete(k);
     endfunction
   endclass
 
@@ -307,63 +317,96 @@ package jsl_tests_loss_pkg;
   endtask
 
   // TESTS
-  // the figure-1 configuration without loss, then again with 1 % loss of every frame
+  task automatic write_args(jsl_tb_env env, int s, int first, int last);
+    for (int i = first; i <= last; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
+  endtask
+
+  // reorder gap, timeout and path mask of a live QP on both sides
+  task automatic set_gap(jsl_tb_env env, jsl_tb_qp qps[$], int gap);
+    bit [7:0] gen;
+    foreach (qps[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        jsl_tb_qp q = env.model.qps[s][(s == 0) ? qps[i].qpn : qps[i].rqpn];
+        q.reorder_gap = gap;
+        env.sw[s].args[3] = {8'(q.recv_cq), 8'(gap), 16'(MR_PD)};
+        env.sw[s].args[4] = 32'(q.timeout_us);
+        env.sw[s].args[5] = q.path_mask;
+        write_args(env, s, 3, 5);
+        env.sw[s].command_ok(CMD_QP_ATTR, q.qpn, 0, gen);
+      end
+    end
+  endtask
+
+  // The figure-1 configuration without loss, then again at 1 % loss of every frame. The reorder gap of the
+  // second round is taken from the reordering within one QP that the fabric showed in the first.
   task automatic test_loss_figure(jsl_tb_env env);
     jsl_tb_qp qps[$];
     int per_qp = 4;
     int timeout_us = 100;
-    int gap = 16;
+    int gap;
     real free_pct;
     real loss_pct;
     real ratio;
     real share;
-    retx_counts_t first;
-    retx_counts_t second;
+    retx_counts_t first[2];
+    retx_counts_t second[2];
     longint unsigned lost0;
-    longint unsigned flagged0;
+    longint unsigned flagged0[2];
     longint unsigned lost;
     longint unsigned flagged;
-    longint unsigned resent;
+    longint unsigned queued;
     void'($value$plusargs("MSGS=%d", per_qp));
     void'($value$plusargs("TIMEOUT_US=%d", timeout_us));
-    void'($value$plusargs("GAP=%d", gap));
     env.cfg.reorder_depth = 128;
     env.cfg.reorder_hold = 4096;
     env.cfg.host_lat = 384;
     start(env);
-    connect_many(env, 64, 24'h000100, 0, qps, timeout_us, gap);
+    connect_many(env, 64, 24'h000100, 0, qps, timeout_us, 64);
 
     // loss-free reference
     write_round(env, qps, per_qp, free_pct);
     $display("FIGURE loss_free_goodput_pct=%0.2f", free_pct);
     drain(env);
-    read_retx(env, 0, first);
-    $display("loss figure: without loss A resent %0d after NACK and %0d after %0d timeouts", first.retx_nack,
-             first.retx_timeout, first.timeouts);
-    lost0 = env.fabric[0].data_lost;
-    flagged0 = env.fabric[0].data_retx;
+    gap = int'(env.fabric[0].max_qp_overtake) + 2;
+    if (!$value$plusargs("GAP=%d", gap) && gap > 255) tb_fail("loss figure", "reordering within a QP above 253");
+    $display("loss figure: up to %0d PSNs of one QP overtake an earlier one, reorder gap %0d",
+             env.fabric[0].max_qp_overtake, gap);
+    set_gap(env, qps, gap);
+    for (int s = 0; s < 2; s++) begin
+      read_retx(env, s, first[s]);
+      flagged0[s] = env.fabric[s].data_retx;
+    end
+    $display("loss figure: without loss A resent %0d after NACK and %0d after %0d timeouts", first[0].retx_nack,
+             first[0].retx_timeout, first[0].timeouts);
+    lost0 = env.fabric[0].data_lost + env.fabric[1].data_lost;
 
     // the same round at 1 % loss
     env.cfg.loss_ppm = LOSS_PPM;
     write_round(env, qps, per_qp, loss_pct);
     drain(env);
-    read_retx(env, 0, second);
-    lost = env.fabric[0].data_lost - lost0;
-    flagged = env.fabric[0].data_retx - flagged0;
-    resent = longint'(second.retx_nack - first.retx_nack) + longint'(second.retx_timeout - first.retx_timeout);
-    $display("loss figure: %0d data packets lost, %0d resent (%0d after NACK, %0d after %0d timeouts), %0d flagged",
-             lost, resent, second.retx_nack - first.retx_nack, second.retx_timeout - first.retx_timeout,
-             second.timeouts - first.timeouts, flagged);
+    lost = env.fabric[0].data_lost + env.fabric[1].data_lost - lost0;
+    flagged = 0;
+    for (int s = 0; s < 2; s++) begin
+      longint unsigned sent = env.fabric[s].data_retx - flagged0[s];
+      read_retx(env, s, second[s]);
+      queued = longint'(second[s].retx_nack - first[s].retx_nack) + longint'(second[s].retx_timeout - first[s].retx_timeout);
+      $display("loss figure: %s queued %0d resends (%0d by loss decision, %0d after %0d timeouts), %0d left flagged",
+               side_name(s), queued, second[s].retx_nack - first[s].retx_nack, second[s].retx_timeout -
+               first[s].retx_timeout, second[s].timeouts - first[s].timeouts, sent);
+      if (queued < sent)
+        tb_fail("loss figure", $sformatf("%s counts %0d queued resends, below the %0d flagged data packets it sent",
+                                         side_name(s), queued, sent));
+      flagged += sent;
+    end
+    $display("loss figure: %0d data packets lost, %0d retransmitted", lost, flagged);
     if (lost == 0) tb_fail("loss figure", "no data packet was lost");
-    if (flagged != resent)
-      tb_fail("loss figure", $sformatf("A counts %0d resent packets, the fabric saw %0d with the retransmission flag",
-                                       resent, flagged));
-    ratio = real'(resent) / real'(lost);
+    ratio = real'(flagged) / real'(lost);
     share = 100.0 * loss_pct / free_pct;
     $display("FIGURE loss_retx_ratio=%0.3f", ratio);
     $display("FIGURE loss_goodput_pct=%0.2f", share);
     if (ratio > 1.2)
-      tb_fail("loss figure", $sformatf("%0d packets resent for %0d lost, at most 1.2 times required", resent, lost));
+      tb_fail("loss figure", $sformatf("%0d packets retransmitted for %0d lost, at most 1.2 times required", flagged,
+                                       lost));
     if (share < 85.0)
       tb_fail("loss figure", $sformatf("goodput %0.2f%% of the loss-free %0.2f%%, at least 85%% required", loss_pct,
                                        free_pct));
@@ -371,24 +414,51 @@ package jsl_tests_loss_pkg;
   endtask
 
   // RESOURCE AND RNR NACKS
-  // checks that every refused PSN was sent again after its NACK, and that the drop counter matches the NACKs
+  // Every refused PSN is resent once at the next expiry of its QP's timer, so each NACK is followed by exactly one
+  // resend within the initial timeout, one wheel slot and a payload read.
   task automatic check_refusals(jsl_tb_env env, psn_log data_log, psn_log nack_log, drop_e cause, int code,
-                                string who, output int refused);
+                                int timeout_us, string who, output int refused);
     bit [31:0] drops;
-    bit distinct[longint];
+    int per_psn[longint];
+    longint unsigned limit = longint'(timeout_us + 1) * 384 + 2 * env.cfg.host_lat + 1024;
     foreach (nack_log.nack_key[i]) begin
       longint k = nack_log.nack_key[i];
-      if (!data_log.t_resent.exists(k) || data_log.t_resent[k] <= nack_log.nack_t[i])
-        tb_fail(who, $sformatf("QP %0d PSN 0x%06x refused at cycle %0d and never sent again", k >> 24, k & 24'hFF_FFFF,
-                               nack_log.nack_t[i]));
-      distinct[k] = 1;
+      per_psn[k] = per_psn.exists(k) ? per_psn[k] + 1 : 1;
+      if (!data_log.sent_at.exists(k)) tb_fail(who, $sformatf("NACK for PSN 0x%06x, which was never sent", k & 24'hFF_FFFF));
+      begin
+        longint unsigned t = 0;
+        foreach (data_log.sent_at[k][j])
+          if (data_log.sent_at[k][j] > nack_log.nack_t[i] && (t == 0 || data_log.sent_at[k][j] < t)) t = data_log.sent_at[k][j];
+        if (t == 0)
+          tb_fail(who, $sformatf("QP %0d PSN 0x%06x refused at cycle %0d and never sent again", k >> 24,
+                                 k & 24'hFF_FFFF, nack_log.nack_t[i]));
+        if (t - nack_log.nack_t[i] > limit)
+          tb_fail(who, $sformatf("QP %0d PSN 0x%06x refused at cycle %0d and resent %0d cycles later, limit %0d",
+                                 k >> 24, k & 24'hFF_FFFF, nack_log.nack_t[i], t - nack_log.nack_t[i], limit));
+      end
     end
+    foreach (per_psn[k])
+      if (data_log.copies_of(k) != per_psn[k])
+        tb_fail(who, $sformatf("QP %0d PSN 0x%06x refused %0d times and resent %0d times", k >> 24, k & 24'hFF_FFFF,
+                               per_psn[k], data_log.copies_of(k)));
     env.sw[1].read_counter(int'(cause), drops);
     if (drops != nack_log.nacks(code))
       tb_fail(who, $sformatf("B counts %0d drops of %s, it sent %0d NACKs with code %0d", drops, cause.name(),
                              nack_log.nacks(code), code));
-    refused = distinct.size();
+    refused = per_psn.size();
     $display("%s: %0d refusals of %0d PSNs", who, drops, refused);
+  endtask
+
+  task automatic expect_no_retry(jsl_tb_env env, retx_counts_t c0, retx_counts_t c1, int resends, string who);
+    $display("%s: A queued %0d resends by loss decision and refusal, %0d after %0d timeouts, %0d ACK_REQ", who,
+             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
+             c1.ack_req - c0.ack_req);
+    if (c1.timeouts != c0.timeouts || c1.retx_timeout != c0.retx_timeout)
+      tb_fail(who, $sformatf("refusals counted %0d timeouts and %0d timeout resends", c1.timeouts - c0.timeouts,
+                             c1.retx_timeout - c0.retx_timeout));
+    if (resends >= 0 && c1.retx_nack - c0.retx_nack != resends)
+      tb_fail(who, $sformatf("RETX_NACK moved by %0d for %0d resent refused PSNs", c1.retx_nack - c0.retx_nack,
+                             resends));
   endtask
 
   // SENDs to an empty receive ring, posted only after ten initial timeouts
@@ -422,10 +492,8 @@ package jsl_tests_loss_pkg;
     env.wait_done(800000);
     drain(env);
     read_retx(env, 0, second);
-    $display("rnr_resend: A resent %0d after NACK and %0d after %0d timeouts, %0d ACK_REQ",
-             second.retx_nack - first.retx_nack, second.retx_timeout - first.retx_timeout,
-             second.timeouts - first.timeouts, second.ack_req - first.ack_req);
-    check_refusals(env, data_log, nack_log, DROP_RQ_EMPTY, NACK_RNR, "rnr_resend", refused);
+    check_refusals(env, data_log, nack_log, DROP_RQ_EMPTY, NACK_RNR, a.timeout_us, "rnr_resend", refused);
+    expect_no_retry(env, first, second, nack_log.nacks(NACK_RNR), "rnr_resend");
     if (refused != 4) tb_fail("rnr_resend", $sformatf("%0d of the 4 SENDs were refused", refused));
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (errors != 0) tb_fail("rnr_resend", $sformatf("A moved %0d QPs to ERROR", errors));
@@ -444,6 +512,8 @@ package jsl_tests_loss_pkg;
     psn_log data_log = new();
     psn_log nack_log = new();
     bit [31:0] errors;
+    retx_counts_t first;
+    retx_counts_t second;
     int refused;
     int count = 160;
     start(env);
@@ -456,11 +526,15 @@ package jsl_tests_loss_pkg;
       connect_shared(env, cqs, a, b);
       qps.push_back(a);
     end
-    for (int n = 0; n < MAX_RD; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 8192, 0, 0, 0);
+    read_retx(env, 0, first);
+    for (int n = 0; n < MAX_RD; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 4096, 0, 0, 0);
     foreach (qps[i]) env.ring(0, qps[i].qpn);
     env.wait_done();
     drain(env);
-    check_refusals(env, data_log, nack_log, DROP_READ_JOBS, NACK_RESOURCE, "read_jobs_resend", refused);
+    read_retx(env, 0, second);
+    check_refusals(env, data_log, nack_log, DROP_READ_JOBS, NACK_RESOURCE, qps[0].timeout_us, "read_jobs_resend",
+                   refused);
+    expect_no_retry(env, first, second, nack_log.nacks(NACK_RESOURCE), "read_jobs_resend");
     if (refused == 0) tb_fail("read_jobs_resend", "no READ_REQ was refused");
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (errors != 0) tb_fail("read_jobs_resend", $sformatf("A moved %0d QPs to ERROR", errors));
@@ -593,19 +667,22 @@ package jsl_tests_loss_pkg;
       text = round_text(hook, d, t_timeout);
       $display("nack_at_timeout: %s", text);
       if (hook.nacks != 1) tb_fail("nack_at_timeout", $sformatf("%0d GAP NACKs for the hole: %s", hook.nacks, text));
-      if (hook.resent[0] < 1 || hook.resent[0] > 2 || hook.resent[1] > 1 || hook.resent[2] > 1)
-        tb_fail("nack_at_timeout", $sformatf("a PSN resent more often than once per event: %s", text));
-      if (d.timeouts > 1 || d.retx_nack > 1) tb_fail("nack_at_timeout", $sformatf("more than one event: %s", text));
-      if (d.retx_nack + d.retx_timeout != hook.resent[0] + hook.resent[1] + hook.resent[2])
-        tb_fail("nack_at_timeout", $sformatf("counters differ from the resent packets: %s", text));
-      if (d.timeouts == 0 && d.retx_timeout != 0)
-        tb_fail("nack_at_timeout", $sformatf("timeout resends without a timeout: %s", text));
-      if (d.timeouts == 1 && (t_timeout < t_ref - 384 || t_timeout > t_ref + 384))
-        tb_fail("nack_at_timeout", $sformatf("timeout at %0d, the initial timeout fired at %0d: %s", t_timeout, t_ref,
-                                             text));
-      // a NACK well ahead of the expiry carries the SACK of the other two PSNs
-      if (offset < t_ref - early + 16 && (hook.resent[1] != 0 || hook.resent[2] != 0 || d.retx_nack != 1))
-        tb_fail("nack_at_timeout", $sformatf("NACK ahead of the expiry, only the hole may be resent: %s", text));
+      if (hook.resent[0] != 1) tb_fail("nack_at_timeout", $sformatf("the hole must leave once more: %s", text));
+      if (d.timeouts == 1) begin
+        if (d.retx_timeout != 3 || d.retx_nack != 0 || hook.resent[1] != 1 || hook.resent[2] != 1)
+          tb_fail("nack_at_timeout", $sformatf("expiry first, it resends all three PSNs and nothing else: %s", text));
+        if (t_timeout < t_ref - 384 || t_timeout > t_ref + 384)
+          tb_fail("nack_at_timeout", $sformatf("expiry at %0d, the initial timeout expired at %0d: %s", t_timeout,
+                                               t_ref, text));
+      end else if (d.timeouts == 0) begin
+        if (d.retx_timeout != 0 || d.retx_nack != 1 || hook.resent[1] != 0 || hook.resent[2] != 0)
+          tb_fail("nack_at_timeout", $sformatf("NACK first, it resends the hole alone and the expiry is dropped: %s",
+                                               text));
+      end else tb_fail("nack_at_timeout", $sformatf("more than one expiry: %s", text));
+      if (offset < t_ref - early + 16 && d.timeouts != 0)
+        tb_fail("nack_at_timeout", $sformatf("NACK well ahead of the expiry, yet the expiry was taken: %s", text));
+      if (offset > t_ref && d.timeouts != 1)
+        tb_fail("nack_at_timeout", $sformatf("NACK after the expiry was counted, yet no expiry was taken: %s", text));
     end
     env.sw[0].expect_state(27, QPS_RTS);
     env.finish();
@@ -617,6 +694,7 @@ package jsl_tests_loss_pkg;
     bit [31:0] errors;
     int most;
     int per_qp[int];
+    longint unsigned total_waits = 0;
     for (int s = 0; s < 2; s++) begin
       env.sw[s].read_counter(int'(DROP_MSG_WINDOW), drops[s]);
       if (drops[s] != nack_log[s].nacks(NACK_RESOURCE))
@@ -629,7 +707,22 @@ package jsl_tests_loss_pkg;
         per_qp[q] = per_qp.exists(q) ? per_qp[q] + 1 : 1;
       end
     end
-    if (drops[0] + drops[1] == 0) tb_fail(who, "no message was refused a counter chunk, the pool was never short");
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] waits;
+      int refused_qps = 0;
+      bit seen[int];
+      foreach (nack_log[s].nack_key[i]) seen[int'(nack_log[s].nack_key[i] >> 24)] = 1;
+      refused_qps = seen.size();
+      env.sw[s].read_counter(CHUNK_WAITS, waits);
+      $display("%s: %s counts %0d chunk waits, %0d QPs refused a receive chunk", who, side_name(s), waits, refused_qps);
+      if (waits < refused_qps)
+        tb_fail(who, $sformatf("%s counts %0d chunk waits, %0d QPs were refused a receive chunk", side_name(s), waits,
+                               refused_qps));
+      total_waits += waits;
+    end
+    if (drops[0] + drops[1] == 0 || total_waits == 0)
+      tb_fail(who, $sformatf("%0d refusals and %0d chunk waits, the pool was never short", drops[0] + drops[1],
+                             total_waits));
     most = 0;
     foreach (per_qp[q]) if (per_qp[q] > most) most = per_qp[q];
     $display("%s: %0d and %0d MSG_WINDOW refusals, %0d QPs refused, at most %0d times one QP", who, drops[0], drops[1],
@@ -715,25 +808,28 @@ package jsl_tests_loss_pkg;
   endtask
 
   // BITMAP REUSE
-  // A late copy of a repaired PSN arrives after its bitmap went to another QP. A keeps no receive reserve, so
-  // 512 other QPs can each open a gap at B, which takes the whole bitmap pool.
+  // A late copy of a repaired PSN arrives after its bitmap went to another QP. The whole pool of B is taken
+  // first: one gap by a READ_RESP of a Read that B sent, and 511 gaps by Writes of A, which keeps no receive
+  // reserve so that its sends can take all but one chunk.
   task automatic test_bitmap_reuse(jsl_tb_env env);
     shared_cqs cqs = new();
     jsl_tb_qp qps[$];
     jsl_tb_qp x;
+    jsl_tb_qp r;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     keep_psns hook = new();
     longint late;
+    longint keys[$];
     bit [31:0] pool_drops;
     bit [31:0] dup0;
     bit [31:0] dup1;
     bit [31:0] errors;
-    int others = BMP_NUM;
+    int writers = BMP_NUM - 1;
     start(env);
     env.fabric[0].hooks.push_back(hook);
-    env.sw[0].apb.write(16'h0044, 0);
+    env.sw[0].apb.write(R_RX_RESERVE, 0);
     make_shared_cqs(env, cqs);
     x = env.new_qp(0, qpn_of(0), qpn_of(0), 24'h008000, 24'h009000);
     b = env.new_qp(1, qpn_of(0), qpn_of(0), 24'h009000, 24'h008000);
@@ -742,15 +838,16 @@ package jsl_tests_loss_pkg;
     x.reorder_gap = 2;
     b.reorder_gap = 2;
     connect_shared(env, cqs, x, b);
-    for (int i = 1; i <= others; i++) begin
+    for (int i = 1; i <= writers + 1; i++) begin
       a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h00A000 + 24'(i), 24'h00B000);
       b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h00B000, 24'h00A000 + 24'(i));
       a.timeout_us = 1000;
       b.timeout_us = 1000;
       connect_shared(env, cqs, a, b);
-      qps.push_back(a);
+      if (i == 1) r = a;
+      else qps.push_back(a);
     end
-    $display("bitmap_reuse: %0d QPs up at cycle %0d", others + 1, tb_cycle);
+    $display("bitmap_reuse: %0d QPs up at cycle %0d", writers + 2, tb_cycle);
 
     // the hole of X is repaired by a later copy while the first retransmitted copy is kept
     late = hook.key(x.qpn, x.send_psn);
@@ -760,16 +857,25 @@ package jsl_tests_loss_pkg;
     env.wait_done(400000);
     drain(env);
     if (!hook.kept.exists(late)) tb_fail("bitmap_reuse", "X was repaired without a kept retransmission");
+    $display("bitmap_reuse: X repaired at cycle %0d", tb_cycle);
 
-    // every other QP opens a gap at B
+    // every other QP opens a gap at B, the first by a READ_RESP
+    hook.keep_first[hook.key(r.qpn, r.send_psn)] = 1;
+    env.post(m, 1, r.qpn, OP_READ_REQ, 2 * 4096, 0, 0);
+    while (hook.kept.size() < 2) env.cycles(64);
+    drain(env);
     foreach (qps[i]) hook.keep_first[hook.key(qps[i].qpn, qps[i].send_psn)] = 1;
     foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 2 * 4096, 0, 0);
-    while (hook.kept.size() < others + 1) env.cycles(64);
+    while (hook.kept.size() < writers + 2) env.cycles(64);
     drain(env);
+    $display("bitmap_reuse: %0d gaps open at cycle %0d", writers + 1, tb_cycle);
+    if (hook.early_retx != 0) env.dump_counters();
+    if (hook.early_retx != 0)
+      tb_fail("bitmap_reuse", $sformatf("%0d kept packets were resent before every gap was open", hook.early_retx));
     env.sw[1].read_counter(int'(DROP_BMP_POOL), pool_drops);
     if (pool_drops != 0)
       tb_fail("bitmap_reuse", $sformatf("%0d gaps opened with X's bitmap freed, B refused %0d for want of a bitmap",
-                                        others, pool_drops));
+                                        writers + 1, pool_drops));
 
     // the late copy of X is a duplicate
     env.sw[1].read_counter(int'(DROP_DUPLICATE), dup0);
@@ -779,11 +885,8 @@ package jsl_tests_loss_pkg;
     if (dup1 - dup0 != 1)
       tb_fail("bitmap_reuse", $sformatf("late copy of X moved the DUPLICATE counter by %0d", dup1 - dup0));
 
-    begin
-      longint keys[$];
-      foreach (hook.kept[k]) keys.push_back(k);
-      foreach (keys[i]) hook.release_one(env.fabric[0], keys[i]);
-    end
+    foreach (hook.kept[k]) keys.push_back(k);
+    foreach (keys[i]) hook.release_one(env.fabric[0], keys[i]);
     env.wait_done();
     drain(env);
     env.sw[1].read_counter(int'(DROP_BMP_POOL), pool_drops);
