@@ -266,6 +266,7 @@ package jsl_tests_loss_pkg;
       end else if (f.flags[FLAG_RETX] && keep_retx.exists(k) && keep_retx[k]) begin
         keep_retx[k] = 0;
         kept[k] = f.copy();
+        kept_first.delete(k);
         f.drop = 1;
       end else begin
         if (f.flags[FLAG_RETX] && kept_first.exists(k)) early_retx++;
@@ -740,7 +741,7 @@ package jsl_tests_loss_pkg;
     bit busy[int];
     int count = 600;
     int per_qp = 2;
-    int len = 16384;
+    int len = 8192;
     void'($value$plusargs("BUSY=%d", count));
     void'($value$plusargs("MSGS=%d", per_qp));
     void'($value$plusargs("LEN=%d", len));
@@ -827,6 +828,7 @@ package jsl_tests_loss_pkg;
     bit [31:0] dup1;
     bit [31:0] errors;
     int writers = BMP_NUM - 1;
+    longint unsigned sent;
     start(env);
     env.fabric[0].hooks.push_back(hook);
     env.sw[0].apb.write(R_RX_RESERVE, 0);
@@ -865,9 +867,12 @@ package jsl_tests_loss_pkg;
     while (hook.kept.size() < 2) env.cycles(64);
     drain(env);
     foreach (qps[i]) hook.keep_first[hook.key(qps[i].qpn, qps[i].send_psn)] = 1;
+    sent = env.fabric[0].data_frames;
     foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 2 * 4096, 0, 0);
-    while (hook.kept.size() < writers + 2) env.cycles(64);
+    while (env.fabric[0].data_frames < sent + 2 * writers) env.cycles(64);
     drain(env);
+    if (hook.kept.size() != writers + 2)
+      tb_fail("bitmap_reuse", $sformatf("%0d packets kept, expected %0d", hook.kept.size(), writers + 2));
     $display("bitmap_reuse: %0d gaps open at cycle %0d", writers + 1, tb_cycle);
     if (hook.early_retx != 0) env.dump_counters();
     if (hook.early_retx != 0)
