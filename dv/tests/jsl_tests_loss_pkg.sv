@@ -79,7 +79,7 @@ package jsl_tests_loss_pkg;
   endclass
 
   // MANY QUEUE PAIRS
-  // 256 CQs cannot give every QP its own pair, so these QPs share one large CQ per side and direction
+  // 256 CQs cannot give every QP its own pair, so these QPs share CQs
   function automatic jsl_tb_cq make_cq(jsl_tb_env env, int s, int log2);
     jsl_tb_cq cq = new();
     cq.side = s;
@@ -91,22 +91,31 @@ package jsl_tests_loss_pkg;
     return cq;
   endfunction
 
+  // Each CQ of 128 entries fills one 4 KB page, so all its CQEs go to one host port and are written in ring order.
   class shared_cqs;
-    int send_cq[2];
-    int recv_cq[2];
+    int send_cq[2][$];
+    int recv_cq[2][$];
+    int next;
+
+    function void pick(jsl_tb_qp q[2]);
+      for (int s = 0; s < 2; s++) begin
+        q[s].send_cq = send_cq[s][next % send_cq[s].size()];
+        q[s].recv_cq = recv_cq[s][next % recv_cq[s].size()];
+      end
+      next++;
+    endfunction
   endclass
 
-  task automatic make_shared_cqs(jsl_tb_env env, shared_cqs cqs);
+  task automatic make_shared_cqs(jsl_tb_env env, shared_cqs cqs, int count = 32);
     jsl_tb_cq cq;
     for (int s = 0; s < 2; s++) begin
-      cq = make_cq(env, s, 15);
-      env.sw[s].cq_write(cq);
-      env.sw[s].cq_list.push_back(cq.index);
-      cqs.send_cq[s] = cq.index;
-      cq = make_cq(env, s, 15);
-      env.sw[s].cq_write(cq);
-      env.sw[s].cq_list.push_back(cq.index);
-      cqs.recv_cq[s] = cq.index;
+      for (int i = 0; i < 2 * count; i++) begin
+        cq = make_cq(env, s, 7);
+        env.sw[s].cq_write(cq);
+        env.sw[s].cq_list.push_back(cq.index);
+        if (i % 2 == 0) cqs.send_cq[s].push_back(cq.index);
+        else cqs.recv_cq[s].push_back(cq.index);
+      end
     end
   endtask
 
@@ -131,9 +140,8 @@ package jsl_tests_loss_pkg;
     int state;
     q[0] = qa;
     q[1] = qb;
+    cqs.pick(q);
     for (int s = 0; s < 2; s++) begin
-      q[s].send_cq = cqs.send_cq[s];
-      q[s].recv_cq = cqs.recv_cq[s];
       env.sw[s].qp_query(q[s].qpn, state, start_gen[s]);
       if (state != QPS_NONE)
         tb_fail(env.sw[s].who(), $sformatf("QP %0d in state %0d before create", q[s].qpn, state));
@@ -874,6 +882,10 @@ package jsl_tests_loss_pkg;
     if (hook.kept.size() != writers + 2)
       tb_fail("bitmap_reuse", $sformatf("%0d packets kept, expected %0d", hook.kept.size(), writers + 2));
     $display("bitmap_reuse: %0d gaps open at cycle %0d", writers + 1, tb_cycle);
+    env.sw[1].read_counter(int'(DROP_MSG_WINDOW), pool_drops);
+    if (pool_drops != 0)
+      tb_fail("bitmap_reuse", $sformatf({"B refused %0d receive messages a counter chunk with %0d receive windows and one ",
+                                         "send window open in its pool of %0d"}, pool_drops, writers, CHUNK_NUM));
     if (hook.early_retx != 0) env.dump_counters();
     if (hook.early_retx != 0)
       tb_fail("bitmap_reuse", $sformatf("%0d kept packets were resent before every gap was open", hook.early_retx));
@@ -894,6 +906,8 @@ package jsl_tests_loss_pkg;
     foreach (keys[i]) hook.release_one(env.fabric[0], keys[i]);
     env.wait_done();
     drain(env);
+    $display("bitmap_reuse: every message done at cycle %0d", tb_cycle);
+    env.dump_counters();
     env.sw[1].read_counter(int'(DROP_BMP_POOL), pool_drops);
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (pool_drops != 0 || errors != 0)
