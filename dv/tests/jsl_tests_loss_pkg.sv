@@ -700,42 +700,39 @@ package jsl_tests_loss_pkg;
   // COUNTER CHUNKS
   task automatic check_chunk_refusals(jsl_tb_env env, psn_log nack_log[2], string who);
     bit [31:0] drops[2];
-    bit [31:0] errors;
-    int most;
+    bit [31:0] waits[2];
+    bit [31:0] errors[2];
+    int refused_qps[2];
+    int most = 0;
     int per_qp[int];
-    longint unsigned total_waits = 0;
     for (int s = 0; s < 2; s++) begin
+      bit seen[int];
       env.sw[s].read_counter(int'(DROP_MSG_WINDOW), drops[s]);
-      if (drops[s] != nack_log[s].nacks(NACK_RESOURCE))
-        tb_fail(who, $sformatf("%s counts %0d MSG_WINDOW drops, it sent %0d resource NACKs", side_name(s), drops[s],
-                               nack_log[s].nacks(NACK_RESOURCE)));
-      env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors);
-      if (errors != 0) tb_fail(who, $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors));
+      env.sw[s].read_counter(CHUNK_WAITS, waits[s]);
+      env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors[s]);
       foreach (nack_log[s].nack_key[i]) begin
         int q = int'(nack_log[s].nack_key[i] >> 24);
         per_qp[q] = per_qp.exists(q) ? per_qp[q] + 1 : 1;
+        seen[q] = 1;
       end
+      refused_qps[s] = seen.size();
+      $display("%s: %s counts %0d MSG_WINDOW drops, %0d chunk waits and sent %0d resource NACKs to %0d QPs", who,
+               side_name(s), drops[s], waits[s], nack_log[s].nacks(NACK_RESOURCE), refused_qps[s]);
     end
-    for (int s = 0; s < 2; s++) begin
-      bit [31:0] waits;
-      int refused_qps = 0;
-      bit seen[int];
-      foreach (nack_log[s].nack_key[i]) seen[int'(nack_log[s].nack_key[i] >> 24)] = 1;
-      refused_qps = seen.size();
-      env.sw[s].read_counter(CHUNK_WAITS, waits);
-      $display("%s: %s counts %0d chunk waits, %0d QPs refused a receive chunk", who, side_name(s), waits, refused_qps);
-      if (waits < refused_qps)
-        tb_fail(who, $sformatf("%s counts %0d chunk waits, %0d QPs were refused a receive chunk", side_name(s), waits,
-                               refused_qps));
-      total_waits += waits;
-    end
-    if (drops[0] + drops[1] == 0 || total_waits == 0)
-      tb_fail(who, $sformatf("%0d refusals and %0d chunk waits, the pool was never short", drops[0] + drops[1],
-                             total_waits));
-    most = 0;
     foreach (per_qp[q]) if (per_qp[q] > most) most = per_qp[q];
-    $display("%s: %0d and %0d MSG_WINDOW refusals, %0d QPs refused, at most %0d times one QP", who, drops[0], drops[1],
-             per_qp.size(), most);
+    $display("%s: one QP refused at most %0d times", who, most);
+    for (int s = 0; s < 2; s++) begin
+      if (drops[s] != nack_log[s].nacks(NACK_RESOURCE))
+        tb_fail(who, $sformatf("%s counts %0d MSG_WINDOW drops, it sent %0d resource NACKs", side_name(s), drops[s],
+                               nack_log[s].nacks(NACK_RESOURCE)));
+      if (errors[s] != 0) tb_fail(who, $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors[s]));
+      if (waits[s] < refused_qps[s])
+        tb_fail(who, $sformatf("%s counts %0d chunk waits, %0d QPs were refused a receive chunk", side_name(s),
+                               waits[s], refused_qps[s]));
+    end
+    if (drops[0] + drops[1] == 0 || waits[0] + waits[1] == 0)
+      tb_fail(who, $sformatf("%0d refusals and %0d chunk waits, the pool was never short", drops[0] + drops[1],
+                             waits[0] + waits[1]));
   endtask
 
   // more busy QPs than the send share of the pool, Writes both ways, among 4,096 created QPs
