@@ -11,11 +11,8 @@ package jsl_tests_loss_pkg;
   // log of the data packets of one direction and of the ACKs and NACKs of the other
   class psn_log extends jsl_tb_hook;
     int qpn = -1;  // every QP when negative
-    int sent[longint];  // first copies by QP and PSN
-    int resent[longint];  // copies with the retransmission flag
-    longint unsigned t_resent[longint];  // last retransmission of a PSN
+    int resent[longint];  // copies with the retransmission flag, by QP and PSN
     longint unsigned sent_at[longint][$];  // every copy
-    bit drop_first[longint];  // first copy of these is dropped
     int nack_count[int];  // by NACK code
     longint nack_key[$];  // QP and PSN of every resource and RNR NACK
     longint unsigned nack_t[$];
@@ -41,16 +38,7 @@ package jsl_tests_loss_pkg;
       end
       if (f.opcode > OP_READ_RESP) return;
       sent_at[k].push_back(tb_cycle);
-      if (f.flags[FLAG_RETX]) begin
-        resent[k] = resent.exists(k) ? resent[k] + 1 : 1;
-        t_resent[k] = tb_cycle;
-        return;
-      end
-      sent[k] = sent.exists(k) ? sent[k] + 1 : 1;
-      if (drop_first.exists(k) && drop_first[k]) begin
-        f.drop = 1;
-        drop_first[k] = 0;
-      end
+      if (f.flags[FLAG_RETX]) resent[k] = resent.exists(k) ? resent[k] + 1 : 1;
     endfunction
 
     function int copies_of(longint k);
@@ -75,6 +63,115 @@ package jsl_tests_loss_pkg;
 
     function void release_all(jsl_tb_fabric fabric);
       foreach (kept[i]) fabric.send(kept[i], 1 + rnd(64));
+    endfunction
+  endclass
+
+  // delays the ACKs of one QP
+  class delay_acks extends jsl_tb_hook;
+    int qpn;
+    int unsigned delay;
+    int delayed;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (f.dqpn != qpn || f.opcode != OP_ACK) return;
+      f.extra_delay = delay;
+      delayed++;
+    endfunction
+  endclass
+
+  // Loses the first copy of one PSN and stops every ACK that still shows it as a hole, so the requester
+  // learns of the loss only from the GAP NACK, which is dropped or delivered at a chosen cycle, and from its timer.
+  class race_hook extends jsl_tb_hook;
+    int qpn;
+    int psn;
+    int span;  // PSNs of the round
+    bit open;
+    bit drop_nack;
+    longint offset;  // NACK arrival at the requester after the first send of psn
+    longint unsigned t_send;
+    int resent[];
+    int nacks;
+    int stopped;
+
+    function void arm(int first_psn, int count, bit drop, longint at);
+      psn = first_psn & 24'hFF_FFFF;
+      span = count;
+      drop_nack = drop;
+      offset = at;
+      resent = new[count];
+      nacks = 0;
+      stopped = 0;
+      t_send = 0;
+      open = 1;
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      int d;
+      longint extra;
+      if (f.dqpn != qpn || !open) return;
+      if (fabric.src_side == 0) begin
+        if (f.opcode > OP_READ_RESP) return;
+        d = (f.psn - psn) & 24'hFF_FFFF;
+        if (d >= span) return;
+        if (f.flags[FLAG_RETX]) resent[d]++;
+        else if (d == 0) begin
+          t_send = tb_cycle;
+          f.drop = 1;
+        end
+        return;
+      end
+      if (f.opcode != OP_ACK) return;
+      if (f.get24(f.th + TH_OFF_ACK_PSN + 1) != psn) return;
+      if (f.data[f.th+TH_OFF_ACK_NACK] == NACK_GAP && f.psn == psn && nacks == 0) begin
+        nacks++;
+        if (drop_nack) begin
+          f.drop = 1;
+          return;
+        end
+        extra = longint'(t_send) + offset - longint'(tb_cycle) - longint'(fabric.path_delay[f.path]);
+        if (extra <= 0)
+          tb_fail("race hook", $sformatf("NACK for PSN 0x%06x seen %0d cycles after the send, too late for offset %0d",
+                                         psn, tb_cycle - t_send, offset));
+        f.extra_delay = int'(extra);
+        return;
+      end
+      f.drop = 1;
+      stopped++;
+    endfunction
+  endclass
+
+  // keeps the first copy of chosen PSNs, and the first retransmitted copy of others, until the test sends them
+  class keep_psns extends jsl_tb_hook;
+    bit keep_first[longint];
+    bit keep_retx[longint];
+    jsl_tb_frame kept[longint];
+    int early_retx;  // retransmissions of a kept first copy while it is kept
+    bit kept_first[longint];
+
+    function longint key(int q, int psn);
+      return (longint'(q) << 24) | longint'(psn & 24'hFF_FFFF);
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      longint k = key(f.dqpn, f.psn);
+      if (f.opcode > OP_READ_RESP) return;
+      if (!f.flags[FLAG_RETX] && keep_first.exists(k) && keep_first[k]) begin
+        keep_first[k] = 0;
+        kept[k] = f.copy();
+        kept_first[k] = 1;
+        f.drop = 1;
+      end else if (f.flags[FLAG_RETX] && keep_retx.exists(k) && keep_retx[k]) begin
+        keep_retx[k] = 0;
+        kept[k] = f.copy();
+        kept_first.delete(k);
+        f.drop = 1;
+      end else if (f.flags[FLAG_RETX] && kept_first.exists(k)) early_retx++;
+    endfunction
+
+    function void release_one(jsl_tb_fabric fabric, longint k);
+      fabric.send(kept[k], 1);
+      kept.delete(k);
+      kept_first.delete(k);
     endfunction
   endclass
 
@@ -117,6 +214,10 @@ package jsl_tests_loss_pkg;
         else cqs.recv_cq[s].push_back(cq.index);
       end
     end
+  endtask
+
+  task automatic write_args(jsl_tb_env env, int s, int first, int last);
+    for (int i = first; i <= last; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
   endtask
 
   // create, RTR and RTS of one side, with rq_post receive slots posted
@@ -173,122 +274,6 @@ package jsl_tests_loss_pkg;
     end
   endtask
 
-  // delays the ACKs of one QP
-  class delay_acks extends jsl_tb_hook;
-    int qpn;
-    int unsigned delay;
-    int delayed;
-
-    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      if (f.dqpn != qpn || f.opcode != OP_ACK) return;
-      f.extra_delay = delay;
-      delayed++;
-    endfunction
-  endclass
-
-  // Loses the first copy of one PSN and stops every ACK that still shows it as a hole, so the requester
-  // learns of the loss only from the GAP NACK, which is dropped or delivered at a chosen cycle, and from its timer.
-  class race_hook extends jsl_tb_hook;
-    int qpn;
-    int psn;
-    int span;  // PSNs of the round
-    bit open;
-    bit drop_nack;
-    longint offset;  // NACK arrival at the requester after the first send of psn
-    longint unsigned t_send;
-    longint unsigned t_nack;
-    int resent[];
-    int nacks;
-    int stopped;
-
-    function void arm(int first_psn, int count, bit drop, longint at);
-      psn = first_psn & 24'hFF_FFFF;
-      span = count;
-      drop_nack = drop;
-      offset = at;
-      resent = new[count];
-      nacks = 0;
-      stopped = 0;
-      t_send = 0;
-      t_nack = 0;
-      open = 1;
-    endfunction
-
-    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      int d;
-      longint extra;
-      if (f.dqpn != qpn || !open) return;
-      if (fabric.src_side == 0) begin
-        if (f.opcode > OP_READ_RESP) return;
-        d = (f.psn - psn) & 24'hFF_FFFF;
-        if (d >= span) return;
-        if (f.flags[FLAG_RETX]) resent[d]++;
-        else if (d == 0) begin
-          t_send = tb_cycle;
-          f.drop = 1;
-        end
-        return;
-      end
-      if (f.opcode != OP_ACK) return;
-      if (f.get24(f.th + TH_OFF_ACK_PSN + 1) != psn) return;
-      if (f.data[f.th+TH_OFF_ACK_NACK] == NACK_GAP && f.psn == psn && nacks == 0) begin
-        nacks++;
-        if (drop_nack) begin
-          f.drop = 1;
-          return;
-        end
-        extra = longint'(t_send) + offset - longint'(tb_cycle) - longint'(fabric.path_delay[f.path]);
-        if (extra <= 0)
-          tb_fail("race hook", $sformatf("NACK for PSN 0x%06x seen %0d cycles after the send, too late for offset %0d",
-                                         psn, tb_cycle - t_send, offset));
-        f.extra_delay = int'(extra);
-        t_nack = longint'(t_send) + offset;
-        return;
-      end
-      f.drop = 1;
-      stopped++;
-    endfunction
-  endclass
-
-  // keeps the first copy of chosen PSNs, and the first retransmitted copy of others, until the test sends them
-  class keep_psns extends jsl_tb_hook;
-    bit keep_first[longint];
-    bit keep_retx[longint];
-    jsl_tb_frame kept[longint];
-    int passed;  // data frames let through
-    int early_retx;  // retransmissions of a kept first copy while it is kept
-    bit kept_first[longint];
-
-    function longint key(int q, int psn);
-      return (longint'(q) << 24) | longint'(psn & 24'hFF_FFFF);
-    endfunction
-
-    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      longint k = key(f.dqpn, f.psn);
-      if (f.opcode > OP_READ_RESP) return;
-      if (!f.flags[FLAG_RETX] && keep_first.exists(k) && keep_first[k]) begin
-        keep_first[k] = 0;
-        kept[k] = f.copy();
-        kept_first[k] = 1;
-        f.drop = 1;
-      end else if (f.flags[FLAG_RETX] && keep_retx.exists(k) && keep_retx[k]) begin
-        keep_retx[k] = 0;
-        kept[k] = f.copy();
-        kept_first.delete(k);
-        f.drop = 1;
-      end else begin
-        if (f.flags[FLAG_RETX] && kept_first.exists(k)) early_retx++;
-        passed++;
-      end
-    endfunction
-
-    function void release_one(jsl_tb_fabric fabric, longint k);
-      fabric.send(kept[k], 1);
-      kept.delete(k);
-      kept_first.delete(k);
-    endfunction
-  endclass
-
   // COUNTERS
   typedef struct {
     bit [31:0] retx_nack;
@@ -326,10 +311,6 @@ package jsl_tests_loss_pkg;
   endtask
 
   // TESTS
-  task automatic write_args(jsl_tb_env env, int s, int first, int last);
-    for (int i = first; i <= last; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
-  endtask
-
   // reorder gap, timeout and path mask of a live QP on both sides
   task automatic set_gap(jsl_tb_env env, jsl_tb_qp qps[$], int gap);
     bit [7:0] gen;
