@@ -915,6 +915,13 @@ package jsl_tb_pkg;
     longint unsigned marked;
     longint unsigned crc_damaged;  // frames whose CRC-covered bytes were changed
     longint unsigned max_passed;
+    // loss and retransmission counts, data packets are WRITE to READ_RESP
+    longint unsigned data_frames;
+    longint unsigned data_lost;  // random loss and hook drops
+    longint unsigned data_retx;  // sent with the retransmission flag
+    longint unsigned data_retx_lost;
+    int top_psn[int];  // highest first-copy data PSN delivered, by QP
+    longint unsigned max_qp_overtake;  // PSNs of one QP delivered ahead of an earlier one
 
     function new(int src_side, jsl_tb_cfg cfg);
       this.src_side = src_side;
@@ -982,6 +989,7 @@ package jsl_tb_pkg;
         f.drop = 1;
         lost++;
       end
+      if (f.opcode <= OP_READ_RESP) count_data(f);
       if (f.drop) return;
       if (chance_ppm(cfg.ecn_ppm)) begin
         f.set_ce();
@@ -1014,6 +1022,25 @@ package jsl_tb_pkg;
       key = (longint'(f.dqpn) << 8) | longint'(f.path);
       if (fault.marks.exists(key)) fault.marks[key]++;
       else fault.marks[key] = 1;
+    endfunction
+
+    function void count_data(jsl_tb_frame f);
+      data_frames++;
+      if (f.flags[FLAG_RETX]) data_retx++;
+      if (f.drop) data_lost++;
+      if (f.drop && f.flags[FLAG_RETX]) data_retx_lost++;
+    endfunction
+
+    function void note_order(jsl_tb_frame f);
+      int ahead;
+      if (f.opcode > OP_READ_RESP || f.flags[FLAG_RETX]) return;
+      if (!top_psn.exists(f.dqpn)) begin
+        top_psn[f.dqpn] = f.psn;
+        return;
+      end
+      ahead = (top_psn[f.dqpn] - f.psn) & 24'hFF_FFFF;
+      if (ahead >= 24'h80_0000) top_psn[f.dqpn] = f.psn;
+      else if (ahead > max_qp_overtake) max_qp_overtake = ahead;
     endfunction
 
     // also used by hooks to add copies
@@ -1078,6 +1105,7 @@ package jsl_tb_pkg;
                 $sformatf("%0d millibytes sent in %0d cycles, above the line rate", wire_sent, line_steps));
       budget -= longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
       wire_sent += longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
+      note_order(f);
       dst.rx_q.push_back(f);
     endfunction
 
