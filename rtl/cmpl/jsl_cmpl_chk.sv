@@ -55,8 +55,9 @@ module jsl_cmpl_chk
   // STREAM HOLD
   a_rx_chunk_hold :
   assert property (rx_chunk_valid && !rx_chunk_ready |=> rx_chunk_valid && $stable(rx_chunk_data));
+  // A chunk offered to the send side may be withdrawn for a receive window, but never replaced.
   a_tx_chunk_hold :
-  assert property (tx_chunk_valid && !tx_chunk_ready |=> tx_chunk_valid && $stable(tx_chunk_data));
+  assert property (tx_chunk_valid && !tx_chunk_ready |=> !tx_chunk_valid || $stable(tx_chunk_data));
   a_op_retire_hold :
   assert property (op_retire_valid && !op_retire_ready |=> op_retire_valid && $stable(
       op_retire_data

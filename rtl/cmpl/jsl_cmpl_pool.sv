@@ -200,6 +200,9 @@ module jsl_cmpl_pool
   logic [1:0] from_a;
   logic [1:0] from_b;
   logic [1:0] claim;
+  logic [1:0] give;
+  logic [1:0] lose;
+  logic steal;
   logic tx_room;
   chunk_t [1:0] out_chunk;
 
@@ -218,10 +221,17 @@ module jsl_cmpl_pool
   assign list_a_pop = from_a[0] || from_a[1];
   assign list_b_pop = from_b[0] || from_b[1];
 
+  // The send register may hold the last free chunk while no send QP needs it, so a
+  // receive window takes it over unless it is held for a send waiter.
+  assign steal = vacate[0] && !list_a_valid && !list_b_valid && out_valid[1] && !out_owned[1] &&
+      !out_take[1];
+  assign give = {1'b0, steal};
+  assign lose = {steal, 1'b0};
+
   for (genvar d = 0; d < 2; d++) begin : g_out
     logic fill;
 
-    assign fill = from_a[d] || from_b[d];
+    assign fill = from_a[d] || from_b[d] || give[d];
     assign expire[d] = out_valid[d] && out_owned[d] && !out_take[d] &&
         (grant_age[d] == GW'(GRANT_US));
     assign claim[d] = out_valid[d] && !out_take[d] && (!out_owned[d] || expire[d]);
@@ -235,6 +245,8 @@ module jsl_cmpl_pool
       end else begin
         if (vacate[d]) begin
           out_valid[d] <= fill;
+        end else if (lose[d]) begin
+          out_valid[d] <= 1'b0;
         end
         if (fill || claim[d]) begin
           out_owned[d] <= wait_valid[d];
@@ -252,7 +264,7 @@ module jsl_cmpl_pool
         out_owner[d] <= wait_head[d];
       end
       if (fill) begin
-        out_chunk[d] <= from_a[d] ? list_a_head : list_b_head;
+        out_chunk[d] <= from_a[d] ? list_a_head : (from_b[d] ? list_b_head : out_chunk[1-d]);
       end
     end
   end

@@ -1239,6 +1239,20 @@ module tb_cmpl;
     repeat (CHUNKS * 3 + 50) @(posedge clk);
     if (stash[0].size() + stash[1].size() != CHUNKS) fail("pool not emptied for the waiter test");
     if (pool_short) fail("pool short without waiters");
+
+    // without a reserve the send register may hold the last chunk, and receive takes it over
+    cfg.rx_reserve = '0;
+    pool_mode = 4;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    free_chunks(2);
+    mark = stash[0].size();
+    if (!tx_chunk.valid || !rx_chunk.valid) fail("both registers not loaded");
+    pool_mode = 2;
+    repeat (10) @(posedge clk);
+    if (stash[0].size() - mark != 2) fail("receive did not take the chunk held for send");
+    if (tx_chunk.valid) fail("send register still holds a chunk");
+    cfg.rx_reserve = 10'(RESERVE);
     pool_mode = 4;
     take_for[0] = -1;
     take_for[1] = -1;
