@@ -253,16 +253,21 @@ CQE write           The CQE is lost. ``CQE_ERR`` names the CQ and the entry,
                     ``IRQ_STATUS[2]`` is set and ``CQE_ERRORS`` counts it. The CQ
                     and its QPs carry on, and the producer index counts the lost
                     entry.
-WQE fetch           The QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``). WQEs
-                    fetched before the failed one complete in order as usual or
-                    with FLUSH. The failed WQE and the ones after it post no CQE.
-payload read,       The packet is not sent and the QP moves to ERROR (``QP_ERR``
-requester           status ``LOCAL_HOST``). Every open WQE of the QP, the one
-                    whose payload failed included, completes with FLUSH.
-payload read,       The READ_RESP is not sent and the responder QP moves to ERROR
-responder           (``QP_ERR`` status ``LOCAL_HOST``). The requester's Read gets no
-                    more responses and completes with RETRY after the retry limit
-                    (Responder failure after acknowledgment).
+WQE fetch           The first WQE held in a failed beat completes with
+                    ``LOCAL_HOST`` and every later WQE of the QP with FLUSH. The
+                    QP moves to ERROR (``QP_ERR`` status ``LOCAL_HOST``). The peer
+                    gets no packet of the failed WQE or of any later one.
+payload read,       The packet is not sent, and neither is any later packet of
+requester           the QP. Its WQE completes with ``LOCAL_HOST`` and every later
+                    WQE with FLUSH. The QP moves to ERROR (``QP_ERR`` status
+                    ``LOCAL_HOST``). The message stays open at the peer and posts
+                    no receive CQE there. No NACK or other notice is sent.
+payload read,       The READ_RESP is not sent, and neither is any later packet of
+responder           the QP. The responder QP moves to ERROR (``QP_ERR`` status
+                    ``LOCAL_HOST``) and posts no CQE, because the READ_REQ has
+                    already retired. The requester's Read gets no more responses
+                    and completes with RETRY after the retry limit (Responder
+                    failure after acknowledgment).
 =================== ================================================================
 
 A placement write error does not reach the peer. Packets already acknowledged
@@ -971,6 +976,9 @@ their chunks back:
   taken by its next message. A grant not taken within 2 ms is withdrawn, the
   QP leaves the queue and rejoins at the tail when it is refused again.
 
+When no chunk is free in the lists and no send waiter holds the chunk offered
+to the send side, a receive window takes that chunk over.
+
 A test can observe that no QP direction is refused for ever: a refused QP
 whose peer keeps resending gets its chunk once the chunks freed after its
 join reach it, which takes at most one window lifetime of the holders ahead
@@ -988,6 +996,9 @@ Because each of those commands bumps the generation, packets and write
 responses of the old incarnation are recognised and ignored. A QP recreated
 under the same number while old packets are in the fabric drops them with
 cause ``GEN``.
+
+FLUSH CQEs carry the generation the QP has after the flushing command (the
+value QP_MODIFY returns in ``CMD_STATUS``, unchanged by QP_ERROR).
 
 A flush posts its CQEs only after placement of the QP has settled. Every FLUSH
 CQE of the QP, and the CQE of every Read that was open when the flush began
@@ -1028,8 +1039,8 @@ stays low until the sweeps are done, and it is taken once ``rx_tready`` rises
 One instance can be reset while its peer runs. Every QP of the reset instance
 is NONE after its sweep, so the peer's packets are dropped there
 (``QP_STATE``) without a reply. Each peer QP with work outstanding therefore
-times out, reaches its retry limit and moves to ERROR: open WQEs complete with
-RETRY and then FLUSH, and ``QP_ERRORS`` counts every such QP. A peer QP
+times out, reaches its retry limit and moves to ERROR, its open WQEs complete
+as stated under Timeouts, and ``QP_ERRORS`` counts every such QP. A peer QP
 without outstanding work stays in RTS until software moves it. Traffic
 continues only after software recreates the QP on the reset instance and
 moves the peer QP to ERROR, RESET, RTR and RTS again with the new generations
@@ -1075,6 +1086,14 @@ Limitations
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.
+* The waiter queues of the counter chunk pool are built in the completion
+  tracker, but the context pipeline and the scheduler do not yet report
+  refused chunks, honour a grant's owner or act on the shortage. Until they
+  do, no QP waits, ``CHUNK_WAITS`` stays 0 and a refused QP gets a chunk only
+  when it happens to ask while one is free.
+* The completion tracker does not yet take the status of a send message from
+  the scheduler's open event, so a WQE whose fetch or payload read failed
+  completes with FLUSH instead of ``LOCAL_HOST``.
 * The requester rule for a Read whose responder fails after acknowledging it
   is not built yet. Until it is, such a Read stays open and holds every later
   send completion of its QP until software moves the QP to ERROR or destroys
