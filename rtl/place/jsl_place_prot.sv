@@ -173,6 +173,7 @@ module jsl_place_prot
   logic [31:0] s3_base_hi;
   logic [32:0] s3_limit_lo;  // limit = base + len of the region
   logic [32:0] s3_limit_hi_sum;
+  logic [32:0] s3_limit_hi_inc;  // the same plus the carry of the low half
   logic [CNT_IDX_W-1:0] s3_cnt_idx;
 
   assign s2_key_ok = ready && mr.valid && mr.tag == s2_key[KEY_W-1:MR_IDX_W] &&
@@ -208,24 +209,30 @@ module jsl_place_prot
     s3_base_hi <= mr.base[63:32];
     s3_limit_lo <= {1'b0, mr.base[31:0]} + {1'b0, mr.len[31:0]};
     s3_limit_hi_sum <= {1'b0, mr.base[63:32]} + 33'(mr.len[47:32]);
+    s3_limit_hi_inc <= {1'b0, mr.base[63:32]} + 33'(mr.len[47:32]) + 33'd1;
     s3_cnt_idx <= s2_cnt_idx;
   end
 
   // STAGE 4: BOUNDS AND CAUSE
   localparam logic [33:0] TOP_HI = 34'h1_0000_0000;
 
-  logic  [33:0] s3_limit_hi;
-  logic         s3_above_base;
-  logic         s3_below_limit;
-  logic         s3_in_memory;
-  logic         s3_bounds_ok;
-  drop_e        s3_cause;
+  logic  s3_above_base;
+  logic  s3_below_sum;
+  logic  s3_below_inc;
+  logic  s3_below_limit;
+  logic  s3_in_memory;
+  logic  s3_bounds_ok;
+  drop_e s3_cause;
 
-  assign s3_limit_hi = {1'b0, s3_limit_hi_sum} + 34'(s3_limit_lo[32]);
   assign s3_above_base = (s3_target_hi > 34'(s3_base_hi)) ||
       ((s3_target_hi == 34'(s3_base_hi)) && s3_lo_ge);
-  assign s3_below_limit = (s3_end_hi < s3_limit_hi) ||
-      ((s3_end_hi == s3_limit_hi) && (s3_end_lo <= s3_limit_lo[31:0]));
+  // Both upper halves of the limit are compared at once and the low carry picks one,
+  // so no adder sits in front of the 34-bit compare.
+  assign s3_below_sum = (s3_end_hi < 34'(s3_limit_hi_sum)) ||
+      ((s3_end_hi == 34'(s3_limit_hi_sum)) && (s3_end_lo <= s3_limit_lo[31:0]));
+  assign s3_below_inc = (s3_end_hi < 34'(s3_limit_hi_inc)) ||
+      ((s3_end_hi == 34'(s3_limit_hi_inc)) && (s3_end_lo <= s3_limit_lo[31:0]));
+  assign s3_below_limit = s3_limit_lo[32] ? s3_below_inc : s3_below_sum;
   assign s3_in_memory = (s3_target_hi < TOP_HI) &&
       ((s3_end_hi < TOP_HI) || ((s3_end_hi == TOP_HI) && (s3_end_lo == '0)));
   assign s3_bounds_ok = s3_above_base && s3_below_limit && s3_in_memory;
