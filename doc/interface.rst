@@ -985,6 +985,46 @@ of it. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
 Send side
 ---------
 
+Scheduling
+~~~~~~~~~~
+
+The scheduler keeps a FIFO of ready QPs and decides one operation per cycle
+in a pipeline of three stages (state read, send record read, decision and
+write-back). A QP has at most one operation in the pipeline, so it gets a
+decision at most every 5 cycles. Retirements and ACK updates are written
+beside the pipeline and never take a decision slot.
+
+* A QP that has a message ready sends at least one packet every 8 cycles
+  while nothing else is ready.
+* Across QPs the scheduler decides up to one packet per cycle. With ten or
+  more QPs ready, one-beat payloads and a host, builder and ACK path that keep
+  up, it must send at least 0.9 packets per cycle. This figure is not met
+  yet (see Limitations).
+* Which ready QP goes next is free. Within a QP, read responses go before a
+  new message only between messages, and packets of one message leave in PSN
+  order.
+* While the pool is short (Counter chunks), a QP that holds a send chunk
+  fetches no new WQE, so it opens no new send message until its window has
+  emptied and the chunk has gone back. A QP that waits for a chunk takes only
+  the chunk granted to it and reports each refusal to the completion tracker.
+
+Read responses
+~~~~~~~~~~~~~~
+
+A READ_REQ takes a read job record at the responder. The record is kept until
+every READ_RESP PSN of the job is acknowledged, because a resend needs it.
+The limit ``max_rd``, however, counts only jobs whose READ_RESP packets have
+not all been sent once. A job stops counting as soon as its last READ_RESP
+leaves the scheduler, which is before the requester can have its data, so a
+Read that retires at the requester before its ACK reaches the responder never
+causes the next READ_REQ to be refused.
+
+A READ_REQ is refused with cause ``READ_JOBS`` (NACK RESOURCE) when the QP
+already has ``max_rd`` Reads of nonzero length whose responses are not all
+sent, when it holds 8 read job records, or when the pool of 512 records is
+empty. A zero-length Read takes a record but never counts against ``max_rd``.
+A refused READ_REQ is resent like any other resource NACK.
+
 Host read errors
 ~~~~~~~~~~~~~~~~
 
@@ -1097,6 +1137,11 @@ Where requests meet on one address or resource, the outcome is as follows.
 
 Limitations
 -----------
+
+* The scheduler sends about 0.4 packets per cycle across ten QPs with
+  one-packet messages, not the 0.9 stated under Scheduling. A QP fetches one
+  batch of WQEs at a time and every retirement wakes its QP, so about half of
+  the decisions find nothing to send.
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.

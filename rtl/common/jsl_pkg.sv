@@ -32,6 +32,7 @@ package jsl_pkg;
   localparam int RDJOB_NUM = 512;
   localparam int RDJOB_W = 9;
   localparam int MAX_RD = 4;
+  localparam int RD_HELD = 2 * MAX_RD;  // read job records one QP may hold
   localparam int TXBUF_SLOTS = 64;
   localparam int SLOT_W = 6;
   localparam int RXBUF_ROWS = 256;
@@ -408,7 +409,8 @@ package jsl_pkg;
     CTX_RETIRE   = 3'd2,  // receive message retired
     CTX_JOB_FREE = 3'd3,  // read job record returned
     CTX_RQ_POST  = 3'd4,  // receive ring producer index
-    CTX_CMD      = 3'd5
+    CTX_CMD      = 3'd5,
+    CTX_JOB_SENT = 3'd6   // read job fully sent, its record stays
   } ctx_kind_e;
 
   typedef struct packed {

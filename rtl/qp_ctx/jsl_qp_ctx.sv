@@ -185,7 +185,7 @@ module jsl_qp_ctx
         a_pipe.kind = CTX_RETIRE;
         op = op_retire.data;
       end else if (op_grant[SRC_JOB]) begin
-        a_pipe.kind = CTX_JOB_FREE;
+        a_pipe.kind = (op_job.data.kind == CTX_JOB_SENT) ? CTX_JOB_SENT : CTX_JOB_FREE;
         op = op_job.data;
       end else if (op_grant[SRC_RQ]) begin
         a_pipe.kind = CTX_RQ_POST;
@@ -574,11 +574,15 @@ module jsl_qp_ctx
     m1_flags.overrun = overrun_q[ST_M1];
     m1_flags.rq_empty = (pipe[ST_M1].desc.th.recv_idx[15:0] - m1_dyn.rq_ci) >= (m1_dyn.rq_pi - m1_dyn.rq_ci);
     m1_flags.len_bad = msg_e[ST_M1].mlen != pipe[ST_M1].desc.th.mlen;
-    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd;
+    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd ||
+        m1_dyn.rd_held >= 4'(RD_HELD);
     case (pipe[ST_M1].kind)
       CTX_RETIRE:
       m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state inside {QPS_RTR, QPS_RTS});
       CTX_JOB_FREE:
+      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
+                         (m1_dyn.rd_held != '0);
+      CTX_JOB_SENT:
       m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
                          (m1_dyn.rd_count != '0);
       default: m1_flags.op_live = 1'b0;

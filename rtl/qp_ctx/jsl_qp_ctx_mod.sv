@@ -181,7 +181,11 @@ module jsl_qp_ctx_mod
       if (opcode == OP_READ_REQ) begin
         rdjob_pop        = 1'b1;
         rdjob            = rdjob_data;
-        dyn_new.rd_count = dyn.rd_count + 3'd1;
+        dyn_new.rd_held  = dyn.rd_held + 4'd1;
+        // a zero-length Read sends no READ_RESP, so it never counts against max_rd
+        if (op.desc.th.mlen != '0) begin
+          dyn_new.rd_count = dyn.rd_count + 3'd1;
+        end
       end
     end
 
@@ -209,6 +213,11 @@ module jsl_qp_ctx_mod
         end
         CTX_JOB_FREE: begin
           if (flags.op_live) begin
+            dyn_new.rd_held = dyn.rd_held - 4'd1;
+          end
+        end
+        CTX_JOB_SENT: begin
+          if (flags.op_live) begin
             dyn_new.rd_count = dyn.rd_count - 3'd1;
           end
         end
@@ -227,12 +236,14 @@ module jsl_qp_ctx_mod
               dyn_new.rq_pi    = '0;
               dyn_new.rq_ci    = '0;
               dyn_new.rd_count = '0;
+              dyn_new.rd_held  = '0;
               abandon          = 1'b1;
             end
             CMD_QP_MODIFY: begin
               dyn_new.state    = cmd_state;
               dyn_new.gen      = cmd_gen;
               dyn_new.rd_count = '0;
+              dyn_new.rd_held  = '0;
               if (((cmd_state == QPS_RTR) && (dyn.state != QPS_RTR)) ||
                   (cmd_state == QPS_RESET)) begin
                 dyn_new.cum  = cmd_recv_psn;
@@ -254,6 +265,7 @@ module jsl_qp_ctx_mod
               dyn_new.rq_pi    = '0;
               dyn_new.rq_ci    = '0;
               dyn_new.rd_count = '0;
+              dyn_new.rd_held  = '0;
               abandon          = 1'b1;
             end
             CMD_QP_ERROR: begin
@@ -285,6 +297,7 @@ module jsl_qp_ctx_mod
     end
   end
 
-  assign gen = (op.kind inside {CTX_PROBE, CTX_RETIRE, CTX_JOB_FREE}) ? op.op.gen : dyn_new.gen;
+  assign gen = (op.kind inside {CTX_PROBE, CTX_RETIRE, CTX_JOB_FREE, CTX_JOB_SENT}) ? op.op.gen :
+      dyn_new.gen;
 
 endmodule

@@ -349,6 +349,16 @@ module jsl_top
       .ack_pkt(ack_pkt)
   );
 
+  // chunk pool shortage, driven by the completion tracker once it has the ports
+  logic                                 pool_short;
+  logic                                 tx_owner_valid;
+  logic              [QPN_W-1:0]        tx_owner_qpn;
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+
+  assign pool_short     = 1'b0;
+  assign tx_owner_valid = 1'b0;
+  assign tx_owner_qpn   = '0;
+
   jsl_tx_sched #(
       .QPS   (QP_NUM_P),
       .SLOTS (TXBUF_SLOTS_P),
@@ -376,7 +386,11 @@ module jsl_top
       .rdjob        (rdjob),
       .verdict      (v_sched),
       .op_job       (op_job),
-      .qp_err       (qp_err[ERRS_SCHED])
+      .qp_err       (qp_err[ERRS_SCHED]),
+      .pool_short    (pool_short),
+      .tx_owner_valid(tx_owner_valid),
+      .tx_owner_qpn  (tx_owner_qpn),
+      .tx_want       (tx_want)
   );
 
   jsl_retx #(

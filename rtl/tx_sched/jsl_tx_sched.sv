@@ -30,7 +30,11 @@ module jsl_tx_sched
           jsl_stream_if.src    rdjob,                      // rdjob_t
           jsl_bcast_if.dst     verdict,                    // verdict_t
           jsl_stream_if.src    op_job,                     // ctx_op_t
-          jsl_event_if.src     qp_err                      // qp_err_t
+          jsl_event_if.src     qp_err,                     // qp_err_t
+    input logic                pool_short,
+    input logic                tx_owner_valid,
+    input logic [QPN_W-1:0]    tx_owner_qpn,
+          jsl_event_if.src     tx_want                     // logic [QPN_W-1:0]
 );
 
   import jsl_tx_sched_pkg::*;
@@ -52,18 +56,21 @@ module jsl_tx_sched
   logic       [QW-1:0] requeue_qpn;
   logic                ack_wake;
   logic       [QW-1:0] ack_wake_qpn;
+  logic                retire_wake;
+  logic                retire_wake_ready;
+  logic       [QW-1:0] retire_wake_qpn;
   logic                run_valid;
   job_run_t            run;
   logic                run_ready;
   logic                free_valid;
   job_free_t           free;
-  logic                free_room;
+  logic       [   3:0] free_level;
   logic                pkt_valid;
   pkt_job_t            pkt;
-  logic                pkt_room;
+  logic       [   3:0] pkt_level;
   logic                fetch_valid;
   fetch_req_t          fetch;
-  logic                fetch_room;
+  logic       [   2:0] fetch_level;
   logic                done_valid;
   logic                done_ready;
   logic       [QW-1:0] done_qpn;
@@ -91,18 +98,26 @@ module jsl_tx_sched
       .requeue_qpn   (requeue_qpn),
       .ack_wake      (ack_wake),
       .ack_wake_qpn  (ack_wake_qpn),
+      .retire_wake      (retire_wake),
+      .retire_wake_ready(retire_wake_ready),
+      .retire_wake_qpn  (retire_wake_qpn),
+      .pool_short       (pool_short),
+      .tx_owner_valid   (tx_owner_valid),
+      .tx_owner_qpn     (tx_owner_qpn),
+      .tx_want_valid    (tx_want.valid),
+      .tx_want_qpn      (tx_want.data),
       .run_valid     (run_valid),
       .run           (run),
       .run_ready     (run_ready),
       .free_valid    (free_valid),
       .free          (free),
-      .free_room     (free_room),
+      .free_level    (free_level),
       .pkt_valid     (pkt_valid),
       .pkt           (pkt),
-      .pkt_room      (pkt_room),
+      .pkt_level     (pkt_level),
       .fetch_valid   (fetch_valid),
       .fetch         (fetch),
-      .fetch_room    (fetch_room),
+      .fetch_level   (fetch_level),
       .fetch_done    (done_valid && done_ready),
       .fetch_done_qpn(done_qpn),
       .fetch_done_err(fetch_err_valid),
@@ -123,6 +138,9 @@ module jsl_tx_sched
       .requeue_qpn     (requeue_qpn),
       .ack_wake        (ack_wake),
       .ack_wake_qpn    (ack_wake_qpn),
+      .retire_wake      (retire_wake),
+      .retire_wake_ready(retire_wake_ready),
+      .retire_wake_qpn  (retire_wake_qpn),
       .fetch_wake      (done_valid),
       .fetch_wake_ready(done_ready),
       .fetch_wake_qpn  (done_qpn),
@@ -142,7 +160,7 @@ module jsl_tx_sched
       .steer_bit   (cfg.steer_bit),
       .req_valid   (fetch_valid),
       .req         (fetch),
-      .req_room    (fetch_room),
+      .req_level   (fetch_level),
       .wqe_rd      (wqe_rd),
       .wqe_wr_valid(wqe_wr_valid),
       .wqe_wr      (wqe_wr),
@@ -174,7 +192,7 @@ module jsl_tx_sched
       .run_ready (run_ready),
       .free_valid(free_valid),
       .free      (free),
-      .free_room (free_room),
+      .free_level(free_level),
       .rec_re    (rec_re),
       .rec_raddr (rec_raddr),
       .rec_rdata (rec_rdata)
@@ -199,7 +217,7 @@ module jsl_tx_sched
       .init_done   (pkt_ready),
       .job_valid   (pkt_valid),
       .job         (pkt),
-      .job_room    (pkt_room),
+      .job_level   (pkt_level),
       .path        (path),
       .wqe_wr_valid(wqe_wr_valid),
       .wqe_wr_idx  (wqe_wr.cnt_idx),

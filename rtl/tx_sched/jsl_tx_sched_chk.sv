@@ -66,7 +66,7 @@ module jsl_tx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sent_valid |-> sent.read_resp == (sent.opcode == OP_READ_RESP));
   a_job_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.kind == CTX_JOB_FREE);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.kind inside {CTX_JOB_FREE, CTX_JOB_SENT});
 
   // TX BUFFER LATENCY
   logic rst_q;

@@ -26,20 +26,29 @@ module jsl_tx_sched_engine
     output logic             [       QW-1:0] requeue_qpn,
     output logic                             ack_wake,
     output logic             [       QW-1:0] ack_wake_qpn,
+    output logic                             retire_wake,
+    input  logic                             retire_wake_ready,
+    output logic             [       QW-1:0] retire_wake_qpn,
+    // chunk pool
+    input  logic                             pool_short,
+    input  logic                             tx_owner_valid,
+    input  logic             [    QPN_W-1:0] tx_owner_qpn,
+    output logic                             tx_want_valid,
+    output logic             [    QPN_W-1:0] tx_want_qpn,
     // read jobs
     input  logic                             run_valid,
     input  job_run_t                         run,
     output logic                             run_ready,
     output logic                             free_valid,
     output job_free_t                        free,
-    input  logic                             free_room,
+    input  logic             [          3:0] free_level,
     // packets and fetches
     output logic                             pkt_valid,
     output pkt_job_t                         pkt,
-    input  logic                             pkt_room,
+    input  logic             [          3:0] pkt_level,
     output logic                             fetch_valid,
     output fetch_req_t                       fetch,
-    input  logic                             fetch_room,
+    input  logic             [          2:0] fetch_level,
     input  logic                             fetch_done,
     input  logic             [       QW-1:0] fetch_done_qpn,
     input  logic                             fetch_done_err,
@@ -49,6 +58,9 @@ module jsl_tx_sched_engine
     input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
     input  smt_lane_t                        lane_wr
 );
+
+  localparam int JOB_SLOTS = RD_HELD;  // jobs not fully sent plus sent ones awaiting their ACK
+  localparam int JSLOT_W = $clog2(JOB_SLOTS);
 
   typedef struct packed {
     logic [PSN_W-1:0]   first_psn;
@@ -70,20 +82,18 @@ module jsl_tx_sched_engine
     logic [15:0]            ci;
     logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
     logic [MSN_W-1:0]       msn_send;     // message being segmented
-    logic [MSN_W-1:0]       msn_retire;   // oldest open message
     logic [PSN_W-1:0]       pkt_idx;      // packets sent of msn_send
     logic [PSN_W-1:0]       next_psn;
     logic [PSN_W-1:0]       psn0;
     logic [CHUNK_W-1:0]     chunk;
     logic                   chunk_valid;
     logic [23:0]            send_count;
-    logic [1:0]             jhead;
-    logic [2:0]             jcount;
-    logic [2:0]             jdone;        // jobs from the head fully sent
+    logic [JSLOT_W-1:0]     jhead;
+    logic [JSLOT_W:0]       jcount;
+    logic [JSLOT_W:0]       jdone;        // jobs from the head fully sent
     logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
-    job_slot_t [MAX_RD-1:0] jobs;
+    job_slot_t [JOB_SLOTS-1:0] jobs;
     logic [2:0]             max_rd;
-    logic [2:0]             rd_open;      // Reads sent and not yet retired
   } qp_t;
 
   typedef struct packed {
@@ -102,7 +112,6 @@ module jsl_tx_sched_engine
     OP_NONE,
     OP_SWEEP,
     OP_CMD,
-    OP_RETIRE,
     OP_RUN,
     OP_DB,
     OP_RETX,
@@ -114,9 +123,6 @@ module jsl_tx_sched_engine
     logic [QW-1:0]        qpn;
     logic [GEN_W-1:0]     gen;
     logic [PSN_W-1:0]     psn;
-    logic [MSN_W-1:0]     msn;
-    logic [CNT_IDX_W-1:0] cnt_idx;
-    logic                 read;
     logic [15:0]          pi;
     logic [RDJOB_W-1:0]   job;
     logic [31:0]          mlen;
@@ -217,12 +223,40 @@ module jsl_tx_sched_engine
     return (s1_live && s1_qpn == qpn) || (s2_live && s2_qpn == qpn);
   endfunction
 
+  // QUEUE ROOM
+  // An operation that must not fail (command, job run, retransmission) is
+  // issued only when its queue has room for it and for every operation ahead
+  // of it that may push. A POP checks the queues when it decides, at s2, and
+  // retries later if one is full, so it is never held at issue.
+  localparam int JOBQ = 8;
+  localparam int FREEQ = 8;
+  localparam int FETCHQ = 4;
+
+  function automatic int pushes_pkt(op_e kind);
+    return int'(kind == OP_POP || kind == OP_RETX);
+  endfunction
+
+  function automatic int pushes_free(op_e kind);
+    return int'(kind == OP_POP || kind == OP_CMD || kind == OP_RUN);
+  endfunction
+
+  logic pkt_room;
+  logic free_room;
+  logic pkt_space;
+  logic free_space;
+  logic fetch_space;
+
+  assign pkt_room = int'(pkt_level) + pushes_pkt(op_s1.kind) + pushes_pkt(op_s2.kind) < JOBQ;
+  assign free_room = int'(free_level) + pushes_free(op_s1.kind) + pushes_free(op_s2.kind) < FREEQ;
+  assign pkt_space = int'(pkt_level) + pushes_pkt(op_s1.kind) < JOBQ;
+  assign free_space = int'(free_level) + pushes_free(op_s1.kind) < FREEQ;
+  assign fetch_space = int'(fetch_level) < FETCHQ;
+
   // ISSUE
   always_comb begin
     op_s0           = '0;
     cmd_issue       = 1'b0;
     sq_db.ready     = 1'b0;
-    tx_retire.ready = 1'b0;
     run_ready       = 1'b0;
     pop_ready       = 1'b0;
     rtq_take        = 1'b0;
@@ -237,16 +271,6 @@ module jsl_tx_sched_engine
         op_s0.kind = OP_CMD;
         op_s0.qpn  = cmd_qpn;
         cmd_issue  = 1'b1;
-      end
-    end else if (tx_retire.valid) begin
-      if (!busy_qpn(tx_retire.data.qpn[QW-1:0])) begin
-        op_s0.kind      = OP_RETIRE;
-        op_s0.qpn       = tx_retire.data.qpn[QW-1:0];
-        op_s0.gen       = tx_retire.data.gen;
-        op_s0.msn       = tx_retire.data.msn;
-        op_s0.cnt_idx   = tx_retire.data.cnt_idx;
-        op_s0.read      = tx_retire.data.opcode == OP_READ_REQ;
-        tx_retire.ready = 1'b1;
       end
     end else if (run_valid && free_room) begin
       if (!busy_qpn(run.qpn[QW-1:0])) begin
@@ -274,7 +298,7 @@ module jsl_tx_sched_engine
           op_s0.psn  = rtq.data.psn + PSN_W'(rtq_step);
         end
       end
-    end else if (pop_valid && pkt_room && fetch_room && free_room) begin
+    end else if (pop_valid) begin
       if (!busy_qpn(pop_qpn)) begin
         op_s0.kind = OP_POP;
         op_s0.qpn  = pop_qpn;
@@ -327,6 +351,116 @@ module jsl_tx_sched_engine
       .wdata(ack_wdata)
   );
 
+  // RETIREMENTS
+  // Retirements bypass the decision pipeline, so they never take an issue
+  // slot. msn_retire lives in its own RAM, updated by a read-modify-write
+  // with a one-entry bypass, with a second copy read by the decision. The
+  // decision may see a value a few cycles old, which only delays a fetch or
+  // a chunk release, and each retirement wakes its QP.
+  localparam int WAKEQ = 4;
+
+  logic                       rt_take;
+  logic                       rt_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // generation, opcode and status are not needed here
+  retire_t                    rt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [    MSN_W-1:0]   rt_rdata;
+  logic     [    MSN_W-1:0]   rt_cur;
+  logic                       rt_hit;
+  logic                       fw_valid;
+  logic     [       QW-1:0]   fw_qpn;
+  logic     [    MSN_W-1:0]   fw_msn;
+  logic                       ret_we;
+  logic     [       QW-1:0]   ret_waddr;
+  logic     [    MSN_W-1:0]   ret_wdata;
+  logic     [    MSN_W-1:0]   ret_rdata;
+  logic     [    MSN_W-1:0]   msn_retire;
+  logic                       cmd_near;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a retirement is taken
+  logic                       wake_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [$clog2(WAKEQ+1)-1:0] wake_count;
+  logic                       ret_clear;
+
+  assign cmd_near = op_s0.kind == OP_CMD || op_s1.kind == OP_CMD || op_s2.kind == OP_CMD ||
+      sweeping || init_pipe || !init_done;
+  assign tx_retire.ready = !cmd_near && int'(wake_count) + int'(rt_valid) < WAKEQ;
+  assign rt_take = tx_retire.valid && tx_retire.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rt_valid <= 1'b0;
+      fw_valid <= 1'b0;
+    end else begin
+      rt_valid <= rt_take;
+      fw_valid <= rt_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rt_take) begin
+      rt <= tx_retire.data;
+    end
+    fw_qpn <= rt.qpn[QW-1:0];
+    fw_msn <= ret_wdata;
+  end
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(MSN_W)
+  ) u_ret_rmw (
+      .clk  (clk),
+      .re   (rt_take),
+      .raddr(tx_retire.data.qpn[QW-1:0]),
+      .rdata(rt_rdata),
+      .we   (ret_we),
+      .waddr(ret_waddr),
+      .wdata(ret_wdata)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(MSN_W)
+  ) u_ret_view (
+      .clk  (clk),
+      .re   (op_s0.kind != OP_NONE),
+      .raddr(op_s0.qpn),
+      .rdata(ret_rdata),
+      .we   (ret_we),
+      .waddr(ret_waddr),
+      .wdata(ret_wdata)
+  );
+
+  // stale retirements of an earlier incarnation do not match msn_retire
+  assign rt_cur = (fw_valid && fw_qpn == rt.qpn[QW-1:0]) ? fw_msn : rt_rdata;
+  assign rt_hit = rt_valid && rt.msn == rt_cur;
+
+  always_comb begin
+    ret_we    = rt_hit;
+    ret_waddr = rt.qpn[QW-1:0];
+    ret_wdata = rt.msn + 1'b1;
+    if (op_s2.kind == OP_SWEEP || ret_clear) begin
+      ret_we    = 1'b1;
+      ret_waddr = op_s2.qpn;
+      ret_wdata = '0;
+    end
+  end
+
+  jsl_fifo #(
+      .T    (logic [QW-1:0]),
+      .DEPTH(WAKEQ)
+  ) u_wake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rt_hit),
+      .push_ready(wake_space),
+      .push_data (rt.qpn[QW-1:0]),
+      .pop_valid (retire_wake),
+      .pop_ready (retire_wake_ready),
+      .pop_data  (retire_wake_qpn),
+      .count     (wake_count)
+  );
+
   // SEND RECORD LANES
   // One RAM per MSN lane, indexed by chunk, so the eight records of a QP
   // are compared in one cycle and each record is written alone.
@@ -372,8 +506,6 @@ module jsl_tx_sched_engine
   logic [             QPS-1:0] halted;  // a fetch failed, no further fetch until a command
   logic                        loaded_set;
   logic [       CNT_IDX_W-1:0] loaded_idx;
-  logic                        loaded_clr;
-  logic [       CNT_IDX_W-1:0] loaded_clr_idx;
   logic                        fetch_set;
 
   always_ff @(posedge clk) begin
@@ -387,8 +519,8 @@ module jsl_tx_sched_engine
       if (loaded_set) begin
         loaded[loaded_idx[LANE_W+CW-1:0]] <= 1'b1;
       end
-      if (loaded_clr) begin
-        loaded[loaded_clr_idx[LANE_W+CW-1:0]] <= 1'b0;
+      if (rt_hit) begin
+        loaded[rt.cnt_idx[LANE_W+CW-1:0]] <= 1'b0;
       end
       if (fetch_done) begin
         fetching[fetch_done_qpn] <= 1'b0;
@@ -421,8 +553,9 @@ module jsl_tx_sched_engine
   end
 
   always_ff @(posedge clk) begin
-    qp_s2  <= qp_rdata;
-    ack_s2 <= ack_rdata;
+    qp_s2      <= qp_rdata;
+    ack_s2     <= ack_rdata;
+    msn_retire <= ret_rdata;
   end
 
   // DECISION
@@ -476,16 +609,20 @@ module jsl_tx_sched_engine
     logic [      16:0] batch;
     logic              can_fetch;
     logic              job_pending;
-    logic [       1:0] job_slot;
+    logic [JSLOT_W-1:0] job_slot;
     logic              msg_pending;
     logic              found;
     logic [ MSN_W-1:0] sent_span;
     logic [ MSN_W-1:0] credit_gap;
     logic [       2:0] depth;
+    logic [ JSLOT_W:0] job_depth;
     logic              started;
-    logic [       1:0] head_slot;
+    logic [JSLOT_W-1:0] head_slot;
     logic              head_free;
     logic              read_room;
+    logic [       3:0] rd_open;
+    logic [ MSN_W-1:0] open_span;
+    logic              may_take;
 
     sent_span      = '0;
     qp_new         = qp_s2;
@@ -512,8 +649,10 @@ module jsl_tx_sched_engine
     lane_psn_we    = 1'b0;
     lane_psn_sel   = '0;
     lane_psn_wdata = '0;
-    loaded_clr     = 1'b0;
-    loaded_clr_idx = '0;
+    tx_want_valid  = 1'b0;
+    tx_want_qpn    = QPN_W'(op_s2.qpn);
+    ret_clear      = 1'b0;
+    job_depth      = '0;
     lane           = qp_s2.msn_send[LANE_W-1:0];
     head_slot      = qp_s2.jhead;
     head_free      = 1'b0;
@@ -531,7 +670,7 @@ module jsl_tx_sched_engine
     pkt_new.rgen   = qp_s2.rgen;
 
     // fetch window
-    used           = 4'(qp_s2.msn_fetch - qp_s2.msn_retire);
+    used           = 4'(qp_s2.msn_fetch - msn_retire);
     free_records   = 4'(MSN_LANES) - used;
     pending        = qp_s2.pi - qp_s2.ci;
     ring_mask      = 16'((17'd1 << qp_s2.sq_log2) - 17'd1);
@@ -543,17 +682,30 @@ module jsl_tx_sched_engine
     if ({1'b0, pending} < batch) batch = {1'b0, pending};
     if (ring_left < batch) batch = ring_left;
     if ({10'd0, page_left} < batch) batch = {10'd0, page_left};
+    // While the pool is short, a QP that holds a send chunk opens no new
+    // message, so its window drains and the chunk goes back.
     can_fetch = (qp_s2.state == QPS_RTS && !halted[op_s2.qpn] || qp_s2.state == QPS_ERROR) &&
-        !fetching[op_s2.qpn] && pending != '0 && free_records != '0;
+        !fetching[op_s2.qpn] && pending != '0 && free_records != '0 &&
+        !(pool_short && qp_s2.chunk_valid);
+    may_take = tx_chunk.valid && (!tx_owner_valid || tx_owner_qpn == QPN_W'(op_s2.qpn));
 
     job_pending = qp_s2.jcount > qp_s2.jdone;
-    job_slot = qp_s2.jhead + qp_s2.jdone[1:0];
+    job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];
     msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
         loaded[{qp_s2.chunk[CW-1:0], lane}];
 
     // The peer keeps at most max_rd read jobs of the QP, so a further
     // READ_REQ waits for a Read to retire rather than draw a resource NACK.
-    read_room = lane_wqe[lane].opcode != OP_READ_REQ || qp_s2.rd_open < qp_s2.max_rd;
+    // Reads sent and not yet retired, counted from the lanes of the window
+    open_span = qp_s2.msn_send - msn_retire;
+    rd_open = '0;
+    for (int l = 0; l < MSN_LANES; l++) begin
+      depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
+      if (qp_s2.chunk_valid && MSN_W'(depth) < open_span && lane_wqe[l].opcode == OP_READ_REQ) begin
+        rd_open = rd_open + 1'b1;
+      end
+    end
+    read_room = lane_wqe[lane].opcode != OP_READ_REQ || rd_open < {1'b0, qp_s2.max_rd};
 
     // read job at the head whose PSNs are all acknowledged
     if (qp_s2.jcount != '0 && qp_s2.jdone != '0 && psn_passed(
@@ -586,11 +738,10 @@ module jsl_tx_sched_engine
               qp_new.ci          = '0;
               qp_new.msn_fetch   = '0;
               qp_new.msn_send    = '0;
-              qp_new.msn_retire  = '0;
+              ret_clear          = 1'b1;
               qp_new.pkt_idx     = '0;
               qp_new.chunk_valid = 1'b0;
               qp_new.send_count  = '0;
-              qp_new.rd_open     = '0;
               qp_new.jhead       = '0;
               qp_new.jcount      = '0;
               qp_new.jdone       = '0;
@@ -622,35 +773,19 @@ module jsl_tx_sched_engine
           qp_new.jcount = qp_s2.jcount - 1'b1;
           qp_new.jdone  = (qp_s2.jdone != '0) ? qp_s2.jdone - 1'b1 : '0;
           qp_new.jpkt   = (qp_s2.jdone != '0) ? qp_s2.jpkt : '0;
-          cmd_again     = qp_s2.jcount != 3'd1;
+          cmd_again     = qp_s2.jcount != 1;
         end
         cmd_finish   = !cmd_again;
         want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR;
-      end
-
-      OP_RETIRE: begin
-        if (op_s2.msn == qp_s2.msn_retire) begin
-          qp_new.msn_retire = qp_s2.msn_retire + 1'b1;
-          loaded_clr        = 1'b1;
-          loaded_clr_idx    = op_s2.cnt_idx;
-          if (op_s2.read && qp_s2.rd_open != '0) begin
-            qp_new.rd_open = qp_s2.rd_open - 1'b1;
-          end
-          if (qp_s2.msn_retire + 1'b1 == qp_s2.msn_fetch && qp_s2.chunk_valid) begin
-            chunk_release      = 1'b1;
-            qp_new.chunk_valid = 1'b0;
-          end
-        end
-        want_requeue = qp_s2.state == QPS_RTS || qp_s2.state == QPS_ERROR;
       end
 
       OP_RUN: begin
         // A zero-length Read is done at the requester once its READ_REQ is
         // acknowledged, so it gets no READ_RESP, which would arrive after
         // the Read retired and fail the read tag check there.
-        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < 3'(MAX_RD) &&
+        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < (JSLOT_W + 1)'(JOB_SLOTS) &&
             op_s2.mlen != '0) begin
-          job_slot                        = qp_s2.jhead + qp_s2.jcount[1:0];
+          job_slot                        = qp_s2.jhead + qp_s2.jcount[JSLOT_W-1:0];
           qp_new.jobs[job_slot].job       = op_s2.job;
           qp_new.jobs[job_slot].mlen      = op_s2.mlen;
           qp_new.jobs[job_slot].npkts     = packets_of(op_s2.mlen, qp_s2.mtu_log2);
@@ -674,16 +809,16 @@ module jsl_tx_sched_engine
         // the send record or read job that holds the PSN
         if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen &&
             PSN_W'(op_s2.psn - una) < PSN_W'(qp_s2.next_psn - una)) begin
-          sent_span = qp_s2.msn_send - qp_s2.msn_retire;
+          sent_span = qp_s2.msn_send - msn_retire;
           for (int l = 0; l < MSN_LANES; l++) begin
-            depth = 3'(LANE_W'(l) - qp_s2.msn_retire[LANE_W-1:0]);
+            depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
             started = MSN_W'(depth) < sent_span || (MSN_W'(depth) == sent_span && qp_s2.pkt_idx != '0);
             if (!found && qp_s2.chunk_valid && started && psn_covered(
                     op_s2.psn, lane_psn[l].first_psn, lane_wqe[l].npkts
                 )) begin
               found = 1'b1;
               pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], LANE_W'(l)};
-              pkt_new.msn = qp_s2.msn_retire + MSN_W'(depth);
+              pkt_new.msn = msn_retire + MSN_W'(depth);
               pkt_new.moff = 32'(PSN_W'(op_s2.psn - lane_psn[l].first_psn)) << qp_s2.mtu_log2;
               pkt_new.pay_len = (lane_wqe[l].opcode == OP_READ_REQ) ? '0 :
                   pay_of(lane_wqe[l].len, pkt_new.moff, mtu);
@@ -691,10 +826,10 @@ module jsl_tx_sched_engine
               pkt_new.recv_idx = lane_psn[l].recv_idx;
             end
           end
-          for (int s = 0; s < MAX_RD; s++) begin
-            depth   = {1'b0, 2'(2'(s) - qp_s2.jhead)};
-            started = depth < qp_s2.jdone || (depth == qp_s2.jdone && qp_s2.jpkt != '0);
-            if (!found && depth < qp_s2.jcount && started && psn_covered(
+          for (int s = 0; s < JOB_SLOTS; s++) begin
+            job_depth = {1'b0, JSLOT_W'(JSLOT_W'(s) - qp_s2.jhead)};
+            started   = job_depth < qp_s2.jdone || (job_depth == qp_s2.jdone && qp_s2.jpkt != '0);
+            if (!found && job_depth < qp_s2.jcount && started && psn_covered(
                     op_s2.psn, qp_s2.jobs[s].first_psn, qp_s2.jobs[s].npkts
                 )) begin
               found = 1'b1;
@@ -720,6 +855,8 @@ module jsl_tx_sched_engine
           if (qp_s2.jcount != '0) begin
             head_free = 1'b1;
           end
+        end else if (job_pending && window_room && qp_s2.pkt_idx == '0 && !(pkt_space && free_space)) begin
+          want_requeue = 1'b1;
         end else if (job_pending && window_room && qp_s2.pkt_idx == '0) begin
           // A job waits for the message in progress, so every record keeps
           // consecutive PSNs for the retransmit lookup.
@@ -736,9 +873,17 @@ module jsl_tx_sched_engine
           if (pkt_new.last) begin
             qp_new.jpkt  = '0;
             qp_new.jdone = qp_s2.jdone + 1'b1;
+            // the job no longer counts against max_rd at the context pipeline
+            free_valid   = 1'b1;
+            free.qpn     = QPN_W'(op_s2.qpn);
+            free.gen     = qp_s2.gen;
+            free.job     = qp_s2.jobs[job_slot].job;
+            free.sent    = 1'b1;
           end else begin
             qp_new.jpkt = qp_s2.jpkt + 1'b1;
           end
+        end else if (msg_pending && window_room && credit_ok && read_room && !pkt_space) begin
+          want_requeue = 1'b1;
         end else if (msg_pending && window_room && credit_ok && read_room) begin
           emit = 1'b1;
           pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], lane};
@@ -757,9 +902,6 @@ module jsl_tx_sched_engine
             if (lane_wqe[lane].opcode == OP_SEND) begin
               qp_new.send_count = qp_s2.send_count + 1'b1;
             end
-            if (lane_wqe[lane].opcode == OP_READ_REQ) begin
-              qp_new.rd_open = qp_s2.rd_open + 1'b1;
-            end
           end
           if (pkt_new.last) begin
             qp_new.pkt_idx  = '0;
@@ -769,7 +911,7 @@ module jsl_tx_sched_engine
           end
         end
 
-        if (can_fetch && (qp_s2.chunk_valid || tx_chunk.valid)) begin
+        if (can_fetch && (qp_s2.chunk_valid || may_take) && fetch_space) begin
           fetch_valid        = 1'b1;
           fetch_set          = 1'b1;
           fetch.qpn          = QPN_W'(op_s2.qpn);
@@ -786,12 +928,22 @@ module jsl_tx_sched_engine
           qp_new.chunk_valid = 1'b1;
           qp_new.ci          = qp_s2.ci + 16'(batch);
           qp_new.msn_fetch   = qp_s2.msn_fetch + MSN_W'(batch);
-        end else if (can_fetch && !emit) begin
-          // waiting for a send chunk, so poll again
-          want_requeue = 1'b1;
+        end else if (can_fetch) begin
+          // waiting for a send chunk or for room, so poll again
+          want_requeue  = 1'b1;
+          tx_want_valid = !qp_s2.chunk_valid && !may_take;
         end
 
-        if (head_free) begin
+        // the window is empty, so the chunk goes back
+        if (qp_s2.chunk_valid && !fetch_valid && !fetching[op_s2.qpn] &&
+            msn_retire == qp_s2.msn_fetch) begin
+          chunk_release      = 1'b1;
+          qp_new.chunk_valid = 1'b0;
+        end
+
+        if (head_free && (free_valid || !free_space)) begin
+          want_requeue = 1'b1;
+        end else if (head_free) begin
           free_valid    = 1'b1;
           free.qpn      = QPN_W'(op_s2.qpn);
           free.gen      = qp_s2.gen;

@@ -11,7 +11,7 @@ module jsl_tx_sched_fetch
     input  logic                [   5:0] steer_bit,
     input  logic                         req_valid,
     input  fetch_req_t                   req,
-    output logic                         req_room,
+    output logic                [   2:0] req_level,
            jsl_axi_rd_if.client          wqe_rd      [HOST_PORTS],
     output logic                         wqe_wr_valid,
     output wqe_wr_t                      wqe_wr,
@@ -63,8 +63,7 @@ module jsl_tx_sched_fetch
       .count     (req_count)
   );
 
-  // three requests may be in the engine pipeline behind this check
-  assign req_room = req_count <= 3'(1);
+  assign req_level = 3'(req_count);
 
   // TAGS AND CREDITS
   tag_t [      TAGS-1:0]      tags;
@@ -208,18 +207,6 @@ module jsl_tx_sched_fetch
   logic [TAGS-1:0] tag_failed;
   logic            fail_now;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_failed <= '0;
-    end else begin
-      if (fail_now) begin
-        tag_failed[beat.tag] <= 1'b1;
-      end
-      if (head_take) begin
-        tag_failed[free_tag] <= 1'b0;
-      end
-    end
-  end
 
   // SERIALIZER
   logic                        port_sel;
@@ -269,6 +256,19 @@ module jsl_tx_sched_fetch
   logic failed;
 
   assign failed = entry_err || beat.err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_failed <= '0;
+    end else begin
+      if (fail_now) begin
+        tag_failed[beat.tag] <= 1'b1;
+      end
+      if (head_take) begin
+        tag_failed[free_tag] <= 1'b0;
+      end
+    end
+  end
 
   logic end_push;
   logic end_space;

@@ -17,7 +17,7 @@ module jsl_tx_sched_jobs
     input  logic                      run_ready,
     input  logic                      free_valid,
     input  job_free_t                 free,
-    output logic                      free_room,
+    output logic             [   3:0] free_level,
     input  logic                      rec_re,
     input  logic             [JW-1:0] rec_raddr,
     output job_rec_t                  rec_rdata
@@ -55,7 +55,7 @@ module jsl_tx_sched_jobs
   ) u_list (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid((sweeping || free_valid) && list_space),
+      .push_valid((sweeping || free_valid && !free.sent) && list_space),
       .push_ready(list_space),
       .push_data (sweeping ? sweep_job : free.job[JW-1:0]),
       .pop_valid (list_valid),
@@ -76,7 +76,7 @@ module jsl_tx_sched_jobs
 
   always_comb begin
     op_in       = '0;
-    op_in.kind  = CTX_JOB_FREE;
+    op_in.kind  = free.sent ? CTX_JOB_SENT : CTX_JOB_FREE;
     op_in.qpn   = free.qpn;
     op_in.gen   = free.gen;
     op_in.rdjob = free.job;
@@ -97,8 +97,7 @@ module jsl_tx_sched_jobs
       .count     (op_count)
   );
 
-  // three frees may be in the engine pipeline behind this check
-  assign free_room = int'(op_count) + 3 < OPQ;
+  assign free_level = 4'(op_count);
 
   // RECORDS
   logic     accept;

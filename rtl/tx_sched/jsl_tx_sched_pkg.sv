@@ -84,6 +84,7 @@ package jsl_tx_sched_pkg;
     logic [QPN_W-1:0]   qpn;
     logic [GEN_W-1:0]   gen;
     logic [RDJOB_W-1:0] job;
+    logic               sent;  // fully sent, the record stays until acknowledged
   } job_free_t;
 
   // packets for a payload of len bytes at an MTU of 2^mtu_log2

@@ -18,7 +18,7 @@ module jsl_tx_sched_pkt
     output logic init_done,
     input logic job_valid,
     input pkt_job_t job,
-    output logic job_room,
+    output logic [3:0] job_level,
     jsl_lookup_if.client path,  // path_req_t, path_rsp_t
     input logic wqe_wr_valid,
     input logic [CNT_IDX_W-1:0] wqe_wr_idx,
@@ -139,8 +139,7 @@ module jsl_tx_sched_pkt
       .count     (jq_count)
   );
 
-  // three jobs may be in the engine pipeline behind this check
-  assign job_room = int'(jq_count) + 3 < JOBQ;
+  assign job_level = 4'(jq_count);
 
   // TAKE
   logic [$clog2(ARQ+1)-1:0] arq_count;

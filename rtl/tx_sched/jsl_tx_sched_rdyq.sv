@@ -11,6 +11,9 @@ module jsl_tx_sched_rdyq
     input  logic [QW-1:0] requeue_qpn,
     input  logic          ack_wake,          // from ackinfo, always taken
     input  logic [QW-1:0] ack_wake_qpn,
+    input  logic          retire_wake,
+    output logic          retire_wake_ready,
+    input  logic [QW-1:0] retire_wake_qpn,
     input  logic          fetch_wake,
     output logic          fetch_wake_ready,
     input  logic [QW-1:0] fetch_wake_qpn,
@@ -46,9 +49,13 @@ module jsl_tx_sched_rdyq
     push_own = requeue && absent(requeue_qpn);
     push_wake = 1'b0;
     wake_push_qpn = ack_wake_qpn;
-    fetch_wake_ready = !ack_wake;
+    retire_wake_ready = !ack_wake;
+    fetch_wake_ready = !ack_wake && !retire_wake;
     if (ack_wake) begin
       push_wake = absent(ack_wake_qpn) && !(push_own && requeue_qpn == ack_wake_qpn);
+    end else if (retire_wake) begin
+      wake_push_qpn = retire_wake_qpn;
+      push_wake = absent(retire_wake_qpn) && !(push_own && requeue_qpn == retire_wake_qpn);
     end else if (fetch_wake) begin
       wake_push_qpn = fetch_wake_qpn;
       push_wake = absent(fetch_wake_qpn) && !(push_own && requeue_qpn == fetch_wake_qpn);

@@ -151,7 +151,8 @@ module tb_qp_ctx;
   opcode_e m_mop[QPS][MSG_WIN];
   bit m_chunk_valid[QPS];
   chunk_t m_chunk[QPS];
-  int m_rd[QPS];
+  int m_rd[QPS];  // Reads with READ_RESPs still to send
+  int m_held[QPS];  // read job records held
   peer_t m_peer[PEERS];
   int m_avail;
   int free_stamp[$];
@@ -275,6 +276,7 @@ module tb_qp_ctx;
       m_chunk_valid[q] = 0;
       m_chunk[q] = '0;
       m_rd[q] = 0;
+      m_held[q] = 0;
     end
     for (int p = 0; p < PEERS; p++) m_peer[p] = '0;
     m_avail = BITMAPS;
@@ -392,7 +394,8 @@ module tb_qp_ctx;
     else if (need_bmp && m_avail == 0) cause = DROP_BMP_POOL;
     else if (window && (msn_out || (need_chunk && !rx_chunk.valid))) cause = DROP_MSG_WINDOW;
     else if (window && slot_open && m_mlen[q][slot] != d.th.mlen) cause = DROP_MSG_LEN;
-    else if (op == OP_READ_REQ && (m_rd[q] >= m_cfg[q].max_rd || !rdjob.valid))
+    else if (op == OP_READ_REQ && (m_rd[q] >= m_cfg[q].max_rd || m_held[q] >= RD_HELD ||
+                                   !rdjob.valid))
       cause = DROP_READ_JOBS;
 
     v.cause = cause;
@@ -471,7 +474,8 @@ module tb_qp_ctx;
       end
       if (op == OP_READ_REQ) begin
         v.rdjob = rdjob.data;
-        m_rd[q]++;
+        m_held[q]++;
+        if (d.th.mlen != 0) m_rd[q]++;
       end
       if (op == OP_READ_RESP) v.cnt_idx = rsp.cnt_idx;
     end else if (cause == DROP_NONE) begin
@@ -500,6 +504,7 @@ module tb_qp_ctx;
         m_pi[q] = '0;
         m_ci[q] = '0;
         m_rd[q] = 0;
+        m_held[q] = 0;
         model_abandon(q);
       end
       CMD_QP_MODIFY: begin
@@ -509,6 +514,7 @@ module tb_qp_ctx;
         m_state[q] = k.cfg.state;
         m_gen[q] = k.gen;
         m_rd[q] = 0;
+        m_held[q] = 0;
         if ((k.cfg.state == QPS_RTR && old != QPS_RTR) || k.cfg.state == QPS_RESET) begin
           m_cum[q]  = k.cfg.recv_psn;
           m_head[q] = 0;
@@ -527,6 +533,7 @@ module tb_qp_ctx;
         m_pi[q] = '0;
         m_ci[q] = '0;
         m_rd[q] = 0;
+        m_held[q] = 0;
         model_abandon(q);
       end
       CMD_QP_ATTR: m_cfg[q].reorder_gap = k.cfg.reorder_gap;
@@ -573,6 +580,12 @@ module tb_qp_ctx;
         end
       end
       CTX_JOB_FREE: begin
+        if (o.gen == m_gen[q] && m_state[q] != QPS_NONE && m_held[q] != 0) begin
+          m_held[q]--;
+          n_job++;
+        end
+      end
+      CTX_JOB_SENT: begin
         if (o.gen == m_gen[q] && m_state[q] != QPS_NONE && m_rd[q] != 0) begin
           m_rd[q]--;
           n_job++;
@@ -888,7 +901,7 @@ module tb_qp_ctx;
         default: d.th.mlen = 8000;
       endcase
     end
-    if (op == OP_SEND && d.th.mlen > 4096 && $urandom_range(0, 99) < 90) d.th.mlen = 3000;
+    if (op == OP_SEND && d.th.mlen > 4096 && $urandom_range(0, 99) < 75) d.th.mlen = 3000;
     if (op == OP_READ_REQ) begin
       d.th.moff = 0;
       d.pay_len = ($urandom_range(0, 99) < 1) ? PAYLEN_W'(64) : '0;
@@ -1000,10 +1013,12 @@ module tb_qp_ctx;
         if (o.opcode == OP_READ_REQ) begin
           ctx_op_t j;
           j = '0;
-          j.kind = CTX_JOB_FREE;
+          j.kind = CTX_JOB_SENT;
           j.qpn = o.qpn;
           j.gen = o.gen;
           j.rdjob = o.rdjob;
+          if (tb_msg[q][slot].mlen != 0) job_q.push_back(j);
+          j.kind = CTX_JOB_FREE;
           job_q.push_back(j);
         end
         tb_msg[q][slot] = blank_msg();
@@ -1248,7 +1263,7 @@ module tb_qp_ctx;
       end
       if (op_job.valid && op_job.ready) begin
         rec_t r;
-        r = blank_rec(CTX_JOB_FREE, cycle);
+        r = blank_rec(op_job.data.kind, cycle);
         r.op = op_job.data;
         taken.push_back(r);
       end

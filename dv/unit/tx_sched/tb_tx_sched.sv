@@ -45,6 +45,10 @@ module tb_tx_sched;
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_stream_if #(.T(ctx_op_t)) op_job ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  logic pool_short = 1'b0;
+  logic tx_owner_valid = 1'b0;
+  logic [QPN_W-1:0] tx_owner_qpn = '0;
 
   jsl_tx_sched #(
       .QPS   (QPS),
@@ -73,7 +77,11 @@ module tb_tx_sched;
       .rdjob        (rdjob),
       .verdict      (verdict),
       .op_job       (op_job),
-      .qp_err       (qp_err)
+      .qp_err       (qp_err),
+      .pool_short    (pool_short),
+      .tx_owner_valid(tx_owner_valid),
+      .tx_owner_qpn  (tx_owner_qpn),
+      .tx_want       (tx_want)
   );
 
   // HOST MEMORY
@@ -182,6 +190,7 @@ module tb_tx_sched;
     bit              running;
     bit              empty;     // zero length, retired, freed without a READ_RESP
     bit              flushed;   // freed by a move to ERROR
+    bit              sent_told;  // reported fully sent to the context pipeline
   } job_m;
 
   bit qp_live[QPS];
@@ -216,6 +225,7 @@ module tb_tx_sched;
   int qp_jobs[QPS][$];  // runnable jobs in send order
   int jobs_started;
   int jobs_freed;
+  int jobs_sent_told;
   int packets;
   int retx_packets;
   int payload_bytes;
@@ -785,9 +795,10 @@ module tb_tx_sched;
   end
 
   // acknowledge everything sent on one QP and retire what that covers
-  task automatic ack_qp(int q);
+  task automatic ack_qp(int q, bit only_new = 1'b0);
     int m;
     if (!qp_live[q] || qp_frozen[q] > 0) return;
+    if (only_new && qp_una[q] == qp_next_psn[q] && !qp_open_done[q].exists(qp_retired[q])) return;
     qp_una[q] = qp_next_psn[q];
     m = qp_retired[q];
     while (m < qp_posted[q] && qp_cnt_idx[q].exists(
@@ -811,8 +822,16 @@ module tb_tx_sched;
                     credit: MSN_W'(m)});
   endtask
 
+  bit fast_acks = 1'b0;
+  bit rate_only = 1'b0;
+  localparam real RATE_MIN = 0.9;  // packets per cycle, ten or more QPs, one-beat payloads  // one QP acknowledged every cycle, in turn
+  int ack_turn = 0;
+
   always @(posedge clk) begin
-    if (rst_n && acks_on && $urandom_range(0, 5) == 0) begin
+    if (rst_n && fast_acks) begin
+      ack_qp(ack_turn, 1'b1);
+      ack_turn = (ack_turn + 1) % QPS;
+    end else if (rst_n && acks_on && $urandom_range(0, 5) == 0) begin
       ack_qp($urandom_range(0, QPS - 1));
     end
   end
@@ -850,6 +869,7 @@ module tb_tx_sched;
     j.running = 1'b0;
     j.empty = 1'b0;
     j.flushed = fail_read;
+    j.sent_told = 1'b0;
     if (fail_read) err_beat[j.haddr & ~64'd127] = 1'b1;
     jobs[j.job] = j;
     jobs_started++;
@@ -886,11 +906,19 @@ module tb_tx_sched;
     if (rst_n && op_job.valid && op_job.ready) begin
       int jb;
       jb = int'(op_job.data.rdjob);
-      if (op_job.data.kind != CTX_JOB_FREE || !jobs.exists(
+      if (!(op_job.data.kind inside {CTX_JOB_FREE, CTX_JOB_SENT}) || !jobs.exists(
               jb
           ) || op_job.data.qpn != QPN_W'(jobs[jb].qpn)) begin
         fail($sformatf("op_job for job %0d", jb));
-      end else if (!jobs[jb].empty && !jobs[jb].flushed && (jobs[jb].last_psn < 0 || psn_add(
+      end else if (op_job.data.kind == CTX_JOB_SENT) begin
+        // every READ_RESP of the job has left the engine, once
+        if (jobs[jb].empty || jobs[jb].sent_told) begin
+          fail($sformatf("job %0d reported sent twice or without READ_RESP", jb));
+        end
+        jobs[jb].sent_told = 1'b1;
+        jobs_sent_told++;
+      end else if (!jobs[jb].empty && !jobs[jb].flushed && (!jobs[jb].sent_told ||
+                   jobs[jb].last_psn < 0 || psn_add(
               qp_una[jobs[jb].qpn], -jobs[jb].last_psn - 1
           ) >= (1 << 23))) begin
         fail($sformatf("job %0d freed before its PSNs were acknowledged", jb));
@@ -1040,6 +1068,12 @@ module tb_tx_sched;
 
     reset_dut();
 
+    // +RATE measures the packet rate alone against the specification
+    if ($test$plusargs("RATE")) begin
+      rate_only = 1'b1;
+      for (int q = 2; q < QPS; q++) open_qp(q, q * 1000, 8);
+    end else begin
+
     // a command in the first cycle after reset waits for the sweep
     open_qp(0, 100, 8);
     for (int q = 1; q < 8; q++) begin
@@ -1073,6 +1107,7 @@ module tb_tx_sched;
     open_qp(5, 'hfffff0, 8);
     mixed_traffic(60, 5000);
     drain();
+    end
 
     // packet rate with short packets and no backpressure
     ready_random = 1'b0;
@@ -1092,18 +1127,31 @@ module tb_tx_sched;
              real'(packets - start_packets) / real'(last_packet_cycle - start_cycle),
              real'(payload_bytes - start_bytes) / real'(last_packet_cycle - start_cycle));
 
-    // one-beat packets over every QP
+    // one-beat packets over ten QPs, kept posted, with prompt acknowledgments
+    fast_acks = 1'b1;
     start_packets = packets;
     for (int q = 0; q < QPS; q++) begin
       if (qp_live[q]) post_short(q, 8);
     end
-    while (packets == start_packets) @(posedge clk);
+    while (packets < start_packets + 40) @(posedge clk);
     start_cycle   = cycle;
     start_packets = packets;
-    drain();
+    while (packets < start_packets + 1000) begin
+      @(posedge clk);
+      for (int q = 0; q < QPS; q++) begin
+        if (qp_live[q] && qp_posted[q] - qp_retired[q] <= 8) post_short(q, 4);
+      end
+    end
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
-             last_packet_cycle - start_cycle,
-             real'(packets - start_packets) / real'(last_packet_cycle - start_cycle));
+             cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
+    $display("FIGURE sched_pkts_per_cycle=%0.3f",
+             real'(packets - start_packets) / real'(cycle - start_cycle));
+    if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
+      fail($sformatf("the scheduler sends fewer than %0.2f packets per cycle over ten QPs",
+                     RATE_MIN));
+    end
+    drain();
+    fast_acks = 1'b0;
 
     // one QP alone keeps at least one packet every 8 cycles
     start_packets = packets;
@@ -1116,6 +1164,14 @@ module tb_tx_sched;
              last_packet_cycle - start_cycle);
     if ((last_packet_cycle - start_cycle) > 8 * (packets - start_packets)) begin
       fail("one QP sends less than one packet every 8 cycles");
+    end
+
+    if (rate_only) begin
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end
+      $fatal(1, "%0d errors", errors);
     end
 
     // host read errors on the WQE fetch, a Write payload and a READ_RESP payload
