@@ -45,13 +45,15 @@ elab: check-tools
 # LINE, BRANCH AND COVER POINTS, outside CI
 # Every test runs once in Verilator. The report fails below the target or when
 # a test leaves no data, and a test failure fails the target after the report.
+# The instrumented top-level build takes far longer than the plain one, so the
+# time limit per build and run is raised to 90 minutes.
 coverage:
 	@for tool in verilator verilator_coverage python3; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	rm -f $(OUT)/coverage/*.dat
 	status=0; \
-	python3 dv/run_tests.py --coverage --out $(OUT)/coverage --jobs $(JOBS) --only '$(ONLY)' || status=1; \
+	python3 dv/run_tests.py --coverage --timeout 5400 --out $(OUT)/coverage --jobs $(JOBS) --only '$(ONLY)' || status=1; \
 	python3 dv/coverage.py --data $(OUT)/coverage --only '$(ONLY)' --target 90 || status=1; \
 	exit $$status
 
