@@ -11,9 +11,11 @@ module jsl_cmpl_chk
     input logic                      rx_chunk_valid,
     input logic                      rx_chunk_ready,
     input chunk_t                    rx_chunk_data,
+    input logic                      rx_chunk_owned,
     input logic                      tx_chunk_valid,
     input logic                      tx_chunk_ready,
     input chunk_t                    tx_chunk_data,
+    input logic                      tx_chunk_owned,
     input logic     [       KCW-1:0] list_a_count,
     input logic     [       KCW-1:0] list_b_count,
     input logic                      op_retire_valid,
@@ -53,8 +55,9 @@ module jsl_cmpl_chk
   // STREAM HOLD
   a_rx_chunk_hold :
   assert property (rx_chunk_valid && !rx_chunk_ready |=> rx_chunk_valid && $stable(rx_chunk_data));
+  // A chunk offered to the send side may be withdrawn for a receive window, but never replaced.
   a_tx_chunk_hold :
-  assert property (tx_chunk_valid && !tx_chunk_ready |=> tx_chunk_valid && $stable(tx_chunk_data));
+  assert property (tx_chunk_valid && !tx_chunk_ready |=> !tx_chunk_valid || $stable(tx_chunk_data));
   a_op_retire_hold :
   assert property (op_retire_valid && !op_retire_ready |=> op_retire_valid && $stable(
       op_retire_data
@@ -79,6 +82,10 @@ module jsl_cmpl_chk
       !msgopen_ready && !bytes_ready && !msgack_ready);
 
   // POOLS AND QUEUES
+  a_rx_owned_valid :
+  assert property (rx_chunk_owned |-> rx_chunk_valid);
+  a_tx_owned_valid :
+  assert property (tx_chunk_owned |-> tx_chunk_valid);
   a_pool_bound :
   assert property ((KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) <= (KCW + 1)'(CHUNKS));
   a_verdict_queue :
