@@ -22,8 +22,7 @@ package jsl_tests_path_pkg;
   // TEST SETTINGS
   localparam int HOLE = 5;  // black-holed path of path_exclude
   localparam int FIGURE_HOLE = 7;
-  localparam int EXCLUDE_PROBE_US = 20;
-  localparam int EXCLUDE_STRIKES = 2;
+  localparam int EXCLUDE_PROBE_US = 100;
   localparam int OUTAGE = 40000;  // cycles with every path of a QP down
   localparam int ECN_PATHS[4] = '{2, 9, 12, 14};
   localparam int STRIDES[4] = '{1, 32, 33, 64};
@@ -196,6 +195,8 @@ package jsl_tests_path_pkg;
     jsl_tb_fault holes[2];
     path_log log = new();
     bit [31:0] full = 32'h0000_FFFF;
+    bit [31:0] limit;
+    int span;
     longint unsigned interval = longint'(EXCLUDE_PROBE_US) * US_CYCLES;
     longint unsigned t_start;
     longint unsigned t_heal;
@@ -204,7 +205,8 @@ package jsl_tests_path_pkg;
     start(env);
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
     write_both(env, R_PROBE_US, EXCLUDE_PROBE_US);
-    write_both(env, R_STRIKE_LIMIT, EXCLUDE_STRIKES);
+    env.sw[0].apb.read(R_STRIKE_LIMIT, limit);
+    span = int'(limit);
     connect_many(env, 4, 24'h000100, 0, qps, 50, 8);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, HOLE, BLACK_HOLE, 0, 0);
     t_start = tb_cycle;
@@ -218,7 +220,7 @@ package jsl_tests_path_pkg;
              holes[0].dropped, holes[1].dropped);
 
     // PATH HEALED
-    post_writes(env, 0, qps, 64, 16384);
+    post_writes(env, 0, qps, 128, 16384);
     env.wait_done();
 
     foreach (qps[i]) begin
@@ -232,22 +234,23 @@ package jsl_tests_path_pkg;
       path_record list[$];
       int tail_start;
 
-      // paths that reached the strike limit at least once
+      // paths that reached the strike limit within one probe interval, so between two scans
       for (int p = 0; p < PATH_NUM; p++) begin
-        strikes_of(env, qpn, p, t_heal, strikes);
-        if (strikes.size() >= EXCLUDE_STRIKES) struck[p] = 1;
+        strikes_of(env, qpn, p, tb_cycle, strikes);
+        for (int k = span - 1; k < strikes.size(); k++)
+          if (strikes[k] - strikes[k-span+1] < interval) struck[p] = 1;
       end
       excluded = popcount(struck);
       if (!struck[HOLE]) begin
-        $display("path_exclude: QP %0d has fewer than %0d strikes on path %0d", qpn, EXCLUDE_STRIKES, HOLE);
+        $display("path_exclude: QP %0d never had %0d strikes on path %0d within a probe interval", qpn, limit, HOLE);
         findings++;
         continue;
       end
 
       // excluded at the latest when 2 * limit - 1 strikes fall within one probe interval
       strikes_of(env, qpn, HOLE, t_heal, strikes);
-      for (int k = 2 * EXCLUDE_STRIKES - 2; k < strikes.size() && t_sure == 0; k++)
-        if (strikes[k] - strikes[k-2*EXCLUDE_STRIKES+2] < interval) t_sure = strikes[k];
+      for (int k = 2 * span - 2; k < strikes.size() && t_sure == 0; k++)
+        if (strikes[k] - strikes[k-2*span+2] < interval) t_sure = strikes[k];
       log.data_of(0, qpn, t_sure, t_heal, list);
       if (t_sure != 0) begin
         for (int k = SLOT_PACKETS; k < list.size(); k++) begin
@@ -496,6 +499,8 @@ package jsl_tests_path_pkg;
     longint unsigned from;
     string what = hold ? "ecn_rate_hold" : "ecn_echo";
     ack_order order = new();
+    // Reordering stays below the reorder gap, so no PSN is declared lost and no marked packet is a duplicate.
+    env.cfg.reorder_depth = 8;
     start(env);
     fork
       order.watch(env);
