@@ -866,7 +866,7 @@ package jsl_tb_pkg;
   endclass
 
   // PER-PATH FAULT, active from t_start until t_end
-  class jsl_tb_fault;
+  class jsl_tb_path_fault;
     int path;
     int unsigned drop_ppm;  // 1,000,000 is a black hole
     int unsigned ecn_ppm;
@@ -896,7 +896,7 @@ package jsl_tb_pkg;
     int src_side;
     jsl_tb_mac dst;
     jsl_tb_hook hooks[$];
-    jsl_tb_fault faults[$];
+    jsl_tb_path_fault faults[$];
     jsl_tb_frame path_q[PATH_NUM][$];
     jsl_tb_frame held[$];
     jsl_tb_frame window[$];
@@ -1006,7 +1006,7 @@ package jsl_tb_pkg;
       send(f, f.extra_delay);
     endfunction
 
-    function void apply_fault(jsl_tb_fault fault, jsl_tb_frame f);
+    function void apply_fault(jsl_tb_path_fault fault, jsl_tb_frame f);
       bit [1:0] ecn;
       longint key;
       if (f.drop || !fault.hits(f)) return;

@@ -145,9 +145,9 @@ package jsl_tests_path_pkg;
   endclass
 
   // COMMON STEPS
-  function automatic jsl_tb_fault add_fault(jsl_tb_env env, int side, int path, int unsigned drop_ppm,
+  function automatic jsl_tb_path_fault add_fault(jsl_tb_env env, int side, int path, int unsigned drop_ppm,
                                             int unsigned ecn_ppm, bit data_only);
-    jsl_tb_fault fault = new();
+    jsl_tb_path_fault fault = new();
     fault.path = path;
     fault.drop_ppm = drop_ppm;
     fault.ecn_ppm = ecn_ppm;
@@ -192,7 +192,7 @@ package jsl_tests_path_pkg;
   // EXCLUSION OF A BLACK-HOLED PATH AND ITS RETURN
   task automatic test_path_exclude(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_fault holes[2];
+    jsl_tb_path_fault holes[2];
     path_log log = new();
     bit [31:0] full = 32'h0000_FFFF;
     bit [31:0] limit;
@@ -366,7 +366,7 @@ package jsl_tests_path_pkg;
     jsl_tb_qp cut[$];
     jsl_tb_qp spared[$];
     jsl_tb_qp qp;
-    jsl_tb_fault holes[$];
+    jsl_tb_path_fault holes[$];
     path_log log = new();
     longint unsigned t_down;
     longint unsigned t_heal;
@@ -429,7 +429,7 @@ package jsl_tests_path_pkg;
     end
   endfunction
 
-  function automatic int check_echoes(jsl_tb_env env, path_log log, ack_order order, jsl_tb_fault marks[$],
+  function automatic int check_echoes(jsl_tb_env env, path_log log, ack_order order, jsl_tb_path_fault marks[$],
                                       int from_event, longint unsigned from, string what);
     int want[longint];
     int seen[longint];
@@ -491,7 +491,7 @@ package jsl_tests_path_pkg;
 
   task automatic ecn_marks(jsl_tb_env env, bit hold);
     jsl_tb_qp qps[$];
-    jsl_tb_fault marks[$];
+    jsl_tb_path_fault marks[$];
     path_log log = new();
     int marked = 0;
     int findings = 0;
@@ -582,7 +582,7 @@ package jsl_tests_path_pkg;
   // GOODPUT WITH ONE OF 16 PATHS BLACK-HOLED
   task automatic test_goodput_black_hole(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_fault holes[2];
+    jsl_tb_path_fault holes[2];
     int per_qp = 4;
     real pct;
     void'($value$plusargs("MSGS=%d", per_qp));

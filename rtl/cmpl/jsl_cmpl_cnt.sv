@@ -155,7 +155,9 @@ module jsl_cmpl_cnt
       issue_ev.gen       = msgopen_data.gen;
       issue_ev.opcode    = msgopen_data.opcode;
       issue_ev.mlen      = msgopen_data.len;
-      info_we            = msgopen_ready;
+      issue_ev.status    = msgopen_data.status;
+      issue_ev.mark      = msgopen_data.mark;
+      info_we            = msgopen_ready && !msgopen_data.mark;
       info_waddr         = msgopen_data.cnt_idx;
       info_wdata.opcode  = msgopen_data.opcode;
       info_wdata.msn     = msgopen_data.msn;
@@ -252,17 +254,31 @@ module jsl_cmpl_cnt
         win_ev.cqe  = (s1_ev.opcode == OP_SEND) || (s1_ev.opcode == OP_WRITE_IMM);
       end
       CEV_TX_OPEN: begin
-        upd.open    = 1'b1;
-        upd.qpn     = s1_ev.qpn;
-        upd.gen     = s1_ev.gen;
-        upd.mlen    = s1_ev.mlen;
-        upd.count   = '0;
-        upd.done    = (s1_ev.mlen == '0) || (s1_ev.opcode != OP_READ_REQ);
-        win_push    = 1'b1;
-        win_ev.kind = WEV_OPEN;
-        win_ev.dir  = DIR_SEND;
-        win_ev.data = upd.done;
-        win_ev.cqe  = 1'b1;
+        if (s1_ev.mark) begin
+          // a failed payload read puts its status on the open message, if still open
+          if (match) begin
+            upd.done      = 1'b1;
+            win_push      = 1'b1;
+            win_ev.kind   = WEV_DONE;
+            win_ev.dir    = DIR_SEND;
+            win_ev.err    = 1'b1;
+            win_ev.status = s1_ev.status;
+          end
+        end else begin
+          upd.open = 1'b1;
+          upd.qpn = s1_ev.qpn;
+          upd.gen = s1_ev.gen;
+          upd.mlen = s1_ev.mlen;
+          upd.count = '0;
+          upd.done = (s1_ev.mlen == '0) || (s1_ev.opcode != OP_READ_REQ) || (s1_ev.status != ST_OK);
+          win_push = 1'b1;
+          win_ev.kind = WEV_OPEN;
+          win_ev.dir = DIR_SEND;
+          win_ev.data = upd.done;
+          win_ev.cqe = 1'b1;
+          win_ev.err = (s1_ev.status != ST_OK);
+          win_ev.status = s1_ev.status;
+        end
       end
       CEV_REFUSE: begin
         if (match && !cur.done) begin

@@ -23,6 +23,8 @@ package jsl_cmpl_pkg;
     logic [12:0]          bytes;
     logic                 err;
     logic                 send_side;
+    status_e              status;     // send open: done with this status unless OK
+    logic                 mark;       // send open: status for an open message only
   } cnt_ev_t;
 
   typedef struct packed {
@@ -70,7 +72,7 @@ package jsl_cmpl_pkg;
     logic [GEN_W-1:0]   gen;
     logic [2:0]         slot;
     logic [CHUNK_W-1:0] chunk;
-    logic               data;       // open: bytes already complete
+    logic               data;       // open: bytes already complete, err: done with status
     logic               cqe;        // open: retirement writes a CQE
     logic               err;        // done: write response error or refusal
     status_e            status;     // ack, or done with err

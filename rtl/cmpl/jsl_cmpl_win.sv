@@ -320,10 +320,10 @@ module jsl_cmpl_win
       WEV_OPEN: begin
         if (live && gen_ok) begin
           ev_applied.open[s1_ev.slot]   = 1'b1;
-          ev_applied.ack[s1_ev.slot]    = (s1_ev.dir == DIR_RECV);
+          ev_applied.ack[s1_ev.slot]    = (s1_ev.dir == DIR_RECV) || s1_ev.err;
           ev_applied.data[s1_ev.slot]   = s1_ev.data;
           ev_applied.cqe[s1_ev.slot]    = s1_ev.cqe;
-          ev_applied.status[s1_ev.slot] = 3'(ST_OK);
+          ev_applied.status[s1_ev.slot] = s1_ev.err ? 3'(s1_ev.status) : 3'(ST_OK);
           ev_applied.chunk              = s1_ev.chunk;
         end
       end
@@ -355,12 +355,13 @@ module jsl_cmpl_win
   assign head_slot = ev_applied.head[2:0];
   assign head_done = ev_applied.open[head_slot] && ev_applied.ack[head_slot] &&
       ev_applied.data[head_slot];
-  // A Read that failed here (write error or refused response) has moved its QP to ERROR,
-  // so it waits for the flush with every later message, and its CQE follows the placement
-  // writes that the flush waits for.
+  // A send message that failed here (host error, refused response, or opened by a QP that
+  // is already in ERROR) waits for the flush with every later message, so its CQE follows
+  // the placement writes that the flush waits for.
   assign head_failed = (s1_ev.dir == DIR_SEND) &&
       ((ev_applied.status[head_slot] == 3'(ST_LOCAL_HOST)) ||
-       (ev_applied.status[head_slot] == 3'(ST_LOCAL_PROT)));
+       (ev_applied.status[head_slot] == 3'(ST_LOCAL_PROT)) ||
+       (ev_applied.status[head_slot] == 3'(ST_FLUSH)));
   assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
       head_done && !head_failed) || (ev_applied.state == WS_FLUSH));
   assign cq_sel = CQW'(ev_applied.cq);

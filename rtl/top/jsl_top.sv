@@ -144,11 +144,9 @@ module jsl_top
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
-  // The context pipeline and the scheduler do not yet report refused chunks or honour
-  // the owner of a grant, so no QP ever waits and every grant stays open to all.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The context pipeline does not yet report refused receive chunks, so no receive
+  // window waits.
   logic pool_short;
-  /* verilator lint_on UNUSEDSIGNAL */
   jsl_stream_if #(.T(rdjob_t)) rdjob ();
   jsl_stream_if #(.T(bytes_t)) bytes ();
   jsl_event_if #(.T(rdtab_t)) rdtab_wr ();
@@ -162,8 +160,6 @@ module jsl_top
 
   assign rx_want.valid = 1'b0;
   assign rx_want.data  = '0;
-  assign tx_want.valid = 1'b0;
-  assign tx_want.data  = '0;
   jsl_stream_if #(.T(sq_db_t)) sq_db ();
   jsl_lookup_if #(
       .REQ_T(path_req_t),
@@ -372,16 +368,6 @@ module jsl_top
       .ack_pkt(ack_pkt)
   );
 
-  // chunk pool shortage, driven by the completion tracker once it has the ports
-  logic                                 pool_short;
-  logic                                 tx_owner_valid;
-  logic              [QPN_W-1:0]        tx_owner_qpn;
-  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
-
-  assign pool_short     = 1'b0;
-  assign tx_owner_valid = 1'b0;
-  assign tx_owner_qpn   = '0;
-
   jsl_tx_sched #(
       .QPS   (QP_NUM_P),
       .SLOTS (TXBUF_SLOTS_P),
@@ -411,8 +397,8 @@ module jsl_top
       .op_job       (op_job),
       .qp_err       (qp_err[ERRS_SCHED]),
       .pool_short    (pool_short),
-      .tx_owner_valid(tx_owner_valid),
-      .tx_owner_qpn  (tx_owner_qpn),
+      .tx_owner_valid(tx_owner.valid),
+      .tx_owner_qpn  (tx_owner.data),
       .tx_want       (tx_want)
   );
 
