@@ -57,7 +57,8 @@ Findings of the first review
        the one ACK that moves the credit, and neither side has a trigger left.
      - critical
      - With work, no credit and nothing unacknowledged, the timer stays armed
-       and its expiry sends ACK_REQ, not counted as a retry.
+       and its expiry sends ACK_REQ. The peer's answer resets the retry count,
+       so only unanswered ACK_REQs lead to the retry limit.
      - unit test ``retx`` (credit recovery); model ``retry_credit`` (without
        the rule it deadlocks)
    * - A path-mask change through a modify bumps the generation of a live QP,
@@ -73,8 +74,8 @@ Findings of the first review
      - A send allocation may not take the free list below the receive reserve.
        A resource NACK makes the sender retry at the next timeout without
        counting a retry.
-     - unit test ``cmpl`` (reserve); a top-level test with 512 QPs is not
-       written
+     - unit test ``cmpl`` (reserve); top-level ``chunk_reserve_sends`` (512
+       QPs running Sends both ways)
    * - An 8 KB SEND to 4 KB receive slots writes over the next slot, and an
        oversized READ_RESP writes beside the Read's buffer.
      - critical
@@ -92,7 +93,8 @@ Findings of the first review
        path.
      - major
      - The path comes from the low PSN bits XOR a hash of the QPN.
-     - unit test ``path_sel`` (spread); top-level ``goodput_same_psn``
+     - unit test ``path_sel`` (spread); top-level ``goodput_same_psn`` and
+       ``path_stride`` (64 QPs at strides 1, 32, 33 and 64)
    * - Message m+1's last write response arrives thousands of cycles before
        message m's, so its CQE cannot follow within 48 cycles.
      - critical as written
@@ -119,7 +121,7 @@ Findings of the first review
      - note
      - The initial timeout is a QP attribute, and the figure's run states the
        value it uses.
-     - top-level ``loss`` (figure 2 is not measured yet)
+     - top-level ``loss_figure``, which runs at the specification's 100 us
 
 Cases of the second reading
 ---------------------------
@@ -149,8 +151,9 @@ Cases of the second reading
      - MR_WRITE, QP_DESTROY and QP_ERROR report done only after every
        placement burst accepted before them has its write response. Flush
        CQEs are not yet held for those responses.
-     - unit test ``place`` (commands while writes are outstanding); flush CQE
-       ordering is listed as a known issue
+     - unit tests ``place`` (commands while writes are outstanding) and
+       ``cmpl`` (flush held while placement is busy); top-level
+       ``fail_flush_slow``
    * - A responder fails after acknowledging a READ_REQ, or a QP without
        credit faces a peer in ERROR. The requester has no timer armed, or its
        ACK_REQs are never answered and never counted, and it hangs.
@@ -158,8 +161,10 @@ Cases of the second reading
      - A failed read response moves the responder QP to ERROR. The requester
        keeps its timer armed while a Read is incomplete or credit is missing,
        and counts an unanswered ACK_REQ as a retry.
-     - model ``retry_fail`` (without the rule it deadlocks); the RTL rule for
-       an incomplete Read is not built and is listed
+     - model ``retry_fail`` (without the rule it deadlocks); unit test
+       ``retx`` (Read and credit waits to the retry limit); top-level
+       ``fail_resp_read``, ``fail_read_unanswered``, ``fail_peer_gone`` and
+       ``fail_blackhole``
    * - A CQ of 256 entries that software does not drain receives 300
        WRITE_IMM completions, and the last 44 overwrite unread entries.
      - critical
@@ -172,5 +177,9 @@ Cases of the second reading
        counted.
      - major
      - Holders stop opening messages while the pool is empty, and freed chunks
-       go first to the QPs that waited longest.
-     - not built, listed as a known issue
+       go first to the QPs that waited longest, through a waiter queue per
+       direction with one pending bit per QP.
+     - unit tests ``cmpl`` (waiter order, reserve, grant expiry) and
+       ``tx_sched`` (holders open nothing while the pool is short); top-level
+       ``chunk_fair_writes``. The receive side does not yet wait, which is
+       listed
