@@ -431,6 +431,8 @@ module jsl_retx
   loss_t event_head;
   logic [$clog2(EVENT_DEPTH+1)-1:0] event_count;
   logic loss_turn;  // window events and lost PSNs take turns
+  logic loss_held;  // presented and not taken
+  logic held_event;
   logic pick_event;
 
   jsl_fifo #(
@@ -448,7 +450,9 @@ module jsl_retx
       .count     (event_count)
   );
 
-  assign pick_event = event_valid && (loss_turn || !run_loss_valid);
+  // Keep the source presented last cycle while it waits, so an item arriving
+  // on the other side cannot replace the one on the port.
+  assign pick_event = loss_held ? held_event : event_valid && (loss_turn || !run_loss_valid);
   assign loss.valid = event_valid || run_loss_valid;
   assign loss.data = pick_event ? event_head : run_loss_data;
   assign event_ready = pick_event && loss.ready;
@@ -460,6 +464,18 @@ module jsl_retx
     end else if (loss.valid && loss.ready) begin
       loss_turn <= !pick_event;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loss_held <= 1'b0;
+    end else begin
+      loss_held <= loss.valid && !loss.ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_event <= pick_event;
   end
 
   // ROOM FOR EVERY RESULT OF THE OPERATIONS IN FLIGHT
