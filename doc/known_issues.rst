@@ -8,55 +8,86 @@ does not fail CI on them.
 Tests
 -----
 
-No test of ``dv/tests.txt`` fails at this landing.
+- test ``fail_resp_read``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY.
+- test ``fail_axi_resp_read_p0``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY.
+- test ``fail_axi_resp_read_p1``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY.
+- test ``fail_read_unanswered``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY.
+- test ``fail_reset_one``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY.
+- test ``fail_flush_slow``: a Read whose QP is moved to ERROR by command while its READ_RESP writes are outstanding completes OK where the model expects FLUSH.
+- test ``fail_axi_place_p0``: a placement write answered with an error on host port 0 leaves no QP_ERR record.
+- test ``fail_axi_wqe_p0``: a WQE whose fetch failed can complete FLUSH instead of LOCAL_HOST.
+- test ``fail_axi_wqe_p1``: a WQE whose fetch failed can complete FLUSH instead of LOCAL_HOST.
+- test ``fail_axi_req_read_p0``: a WQE whose payload read failed can complete FLUSH instead of LOCAL_HOST.
+- test ``fail_axi_req_read_p1``: a WQE whose payload read failed can complete FLUSH instead of LOCAL_HOST.
+- test ``tx_sched_rate``: the scheduler sends about 0.4 packets per cycle over ten QPs with one-beat Writes, not the specification's 0.9, because each QP fetches one WQE batch at a time and half the decisions find no work.
+- test ``loss_figure``: at 1 % loss, 4.75 data packets are retransmitted per lost one in the last measurement (target 1.2), because timeouts resend PSNs that were only late.
+- test ``read_jobs_resend``: the test finds no READ_REQ refused for want of a read job record, so the refusal path it checks is not reached.
+- test ``read_retire_ack``: the responder can refuse the next READ_REQ when a Read retired at the requester before its ACK arrived.
+- test ``chunk_fair_writes``: counter chunk waits are not counted, because the context pipeline does not report refused receive chunks.
+- test ``chunk_reserve_sends``: counter chunk waits are not counted, because the context pipeline does not report refused receive chunks.
+- test ``bitmap_reuse``: one receive window can be refused its last free counter chunk.
+- test ``path_exclude``: with one of 16 paths black-holed, every QP strikes all 16 paths and falls back to all of them, so data keeps leaving on the dead path. Losses still outstanding when the usable set changes a second time are charged to other paths.
+- test ``rnr_resend``: not yet seen passing in both simulators after the refused-PSN rework.
+- test ``nack_at_timeout``: not yet seen passing in both simulators after the timer rework.
+- test ``nack_lost_timeout``: not yet seen passing in both simulators after the timer rework.
 
 Targets
 -------
 
-- Figure 2 (1 % random loss: retransmitted packets at most 1.2 times the lost
-  packets, goodput at least 85 % of the loss-free figure) is not measured. The
-  ``loss`` test checks that every message completes correctly under 1 % loss,
-  but counts neither retransmissions nor goodput.
-- Figure 3 (10 % of ingress packets corrupted across at least ten defect
-  classes) is not measured as one run. ``defects`` (17 classes), ``corrupt``
-  (1 % of frames) and ``hostile`` (76 frames, 17 causes) check the drop
-  counters, the host writes and the completions.
-- Timing at 384 MHz is not shown for the whole design. Single units were
-  synthesized at the slow ASAP7 corner by their designers (placement, host
-  port, CRC, parser and builder headers, completion window); the full design
-  was not.
+- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 4.75
+  retransmitted data packets per lost one (target at most 1.2), with goodput
+  at 97 to 100 % of the loss-free round (target at least 85 %). The loss
+  decision and the timer were reworked once at this landing, so this is the
+  first attempt.
+- Figure 3 is measured by ``make test ONLY=corrupt_ingress`` and met. The
+  README gives the figures.
+- Timing at 384 MHz is not met and not fully measured. One full-size
+  synthesis to ASAP7 ran, without buffer trees: worst slack -167,030 ps and
+  184,375 of 518,103 endpoints failing, mostly on nets of thousands of loads.
+  Synthesis's own estimate with buffering was -1,013 ps. The buffered run and
+  ``make synth`` end to end did not complete. Paths whose logic alone misses
+  were found in the parser's beat length (fixed), the retransmit queue's
+  pending count, the PSN tracker's NACK distance and the ACK generator's
+  timer FIFO. This is the first attempt at the clock.
+- The scheduler reaches about 0.4 packets per cycle, not one (see
+  ``tx_sched_rate``).
+- ``make coverage`` has not completed, so the 90 % line and branch target is
+  not shown. A partial run of the unit tests gave 95.6 % of lines and 97.4 %
+  of branches, with ``jsl_csr`` at 86.8 % of lines.
 
 Features not yet built
 ----------------------
 
-- A requester does not keep its timer armed while an acknowledged Read waits
-  for its response, so a responder that fails after accepting a READ_REQ
-  leaves the requester's Read open. The protocol model shows the stuck state.
-- Counter chunks are not shared fairly when the pool runs out: busy QPs keep
-  their chunks and other QPs are refused with resource NACKs that are never
-  counted as retries.
-- Flush CQEs are not held until the placement writes accepted before the flush
-  have their write responses. MR_WRITE, QP_DESTROY and QP_ERROR do wait.
-- The retransmission tracker remembers one resource or RNR NACK per QP; other
-  refused PSNs wait for a full timeout, which counts a retry.
-- A Read can retire at the requester before its ACK reaches the responder, so
-  the next READ_REQ can be refused once with a resource NACK.
-- The scheduler sustains about 0.5 packets per cycle across QPs, not one.
-- The retransmission tracker takes one event per QP every 3 cycles, and its
-  ACK update stage (a 256-bit shift, merge and search) has not been timed.
-- The QPN hash of the path selector spreads QPs with consecutive numbers, but
-  QPs numbered with some strides (for example 33 apart) share a path.
-- The steering bit cannot be set below 12.
-- ``CTRL.enable`` is not used by the parser and the builder.
-- A short frame of a non-IP EtherType counts as RUNT, not ETHERTYPE.
-- The command engine queues 16 hardware errors per source; more at once are
-  lost (an assertion fires).
-- ``make coverage`` (line, branch and cover points) is not set up.
+- The context pipeline does not report refused receive chunks to the pool's
+  waiter queue, so receive windows never wait for a chunk and
+  ``CHUNK_WAITS`` counts only send waits.
+- No tail-loss probe: a loss at the tail of a QP's sequence waits for a full
+  timeout.
+- While a peer keeps refusing, refused resends take every expiry, so a lost
+  PSN that no SACK reveals waits until the refusals stop.
+- With the scoreboard pool empty, a QP keeps only its last refused PSN.
+- An ECN echo ACK that arrives behind ``una`` fails the ACK window check and
+  raises no rate hook event.
+- With more than four NACKs or echoes queued while ``CTRL.enable`` is clear,
+  the verdict queue holds, and commands can wait until enable is set again.
+- ``CQ_FULL`` (counter 55) has no source.
+- The bitmap pool cannot be exhausted at full size, because every QP that
+  holds a bitmap also holds a counter chunk and both pools have 512 entries,
+  so ``BMP_POOL`` is only reachable at reduced sizes.
+- In the simulator, the ``cmpl`` unit test once measured a send CQE latency
+  of 55 cycles during its full-CQ phase when its random stream was shifted.
+  A traced rerun passed and the cause was not found.
+- The RAM macro form used by synthesis is not simulated in the suite.
+  Synthesis maps to 7,206 register-file macros, 4,096 of them in the TX
+  buffer's byte lanes, which is far more than a layout can take.
 - Formal proofs of the completion tracker, the retransmission tracker and the
-  context pipeline are not written, and ``make formal`` is not in CI. The two
-  proofs that exist are bounded (12 and 28 cycles).
-- ``make synth`` and ``make pnr`` are not set up: no full-size synthesis, no
-  layout, no equivalence check and no netlist simulation from an unknown
-  state. Arrays over 4,096 bits are not yet mapped to RAM macros.
-- No top-level test runs 512 or more QPs (receive reserve of counter chunks),
-  marks ECN in the fabric, or injects AXI error responses.
+  context pipeline are not written. ``make formal`` runs the two bounded
+  proofs that exist (12 and 28 cycles) and is not in CI, because the
+  protection proof alone takes about 11 minutes. Their concurrent SVA forms
+  are run in the simulator by hand, not by ``make test``.
+- The architecture changes of this landing (refused-PSN scoreboard, chunk
+  waiter queues, lossless hardware error queues, scheduler retirement path)
+  have not had a separate design review.
+- ``make pnr`` is not set up: no layout, no equivalence check of a netlist
+  and no netlist simulation from an unknown state.
+- The steering bit cannot be set below 12.

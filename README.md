@@ -42,26 +42,34 @@ and registers is specified in `doc/interface.rst`. The register header for softw
 
 - Ethernet with one optional 802.1Q tag, IPv4 with header checksum or IPv6, UDP, and a
   transport header with PSN, MSN, offset, length and QP generation in every packet, covered
-  by CRC-32C.
+  by CRC-32C. Every dropped frame is counted under its cause, and `CTRL.enable` stops both
+  streams cleanly.
 - Receive context pipeline at one operation per cycle with forwarding, 256-PSN window per QP
   with a pool of 512 out-of-order bitmaps, every check decided before commit.
 - Protection table of 16,384 keys; placement at any byte alignment over both host ports.
 - In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
-  with consumer index and full-CQ hold.
+  with consumer index and full-CQ hold, flush CQEs held until earlier placement writes have
+  their responses.
 - Send scheduler with WQE prefetch, MTU segmentation up to 4 KB, read responses outside the
   message window, selective retransmission from host memory.
-- Retransmission tracker with SACK scoreboards, reorder-gap loss decision, a 1,024-slot timer
-  wheel (4 us to 1 ms), retry limit and credit recovery.
-- Path selection over a 32-path mask per QP, exclusion after loss or ECN, probes, rate hook.
+- Retransmission tracker with SACK scoreboards, a reorder-gap loss decision, memory of every
+  refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
+  awaited, and the retry limit with flush.
+- Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
+  per mark and a rate hook queue with a drop counter.
+- Host error responses on every client end in a defined QP state, CQE status or error
+  register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Every feature above runs end to end between two instances in the top-level tests; what is not
-built yet is listed in `doc/known_issues.rst`.
+Each feature above runs between two instances in the top-level tests. Some of those tests
+fail at this landing: path exclusion with reinstatement by probe, counter-chunk fairness on
+the receive side, RETRY status of an acknowledged Read at the retry limit, and the loss
+figure. They are listed, with everything not built yet, in `doc/known_issues.rst`.
 
 ## Build and test
 
-The project needs Verilator, slang, Python 3 and the team's simulator and synthesis tools (see
-`tools/README.rst`); `tshark` is installed by CI.
+The project needs Verilator, slang, Python 3, SymbiYosys and the team's simulator and
+synthesis tools (see `tools/README.rst`); `tshark` is installed by CI.
 
 | command | what it does |
 |---|---|
@@ -70,7 +78,9 @@ The project needs Verilator, slang, Python 3 and the team's simulator and synthe
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects) |
 | `make mutants` | the mutant table's rows for units whose tests pass |
+| `make coverage` | line, branch and cover points in Verilator against 90 % (outside CI) |
 | `make formal` | bounded proofs at small sizes (outside CI) |
+| `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
 The test command is `make ci`; `.ci/run` installs packages and calls it.
@@ -78,26 +88,31 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-Both simulators give the same goodput; the CQE latency is the larger of the two.
+The CQE latency is the larger of the two simulators.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency_storm` |
-| retransmissions and goodput under 1 % loss | at most 1.2 x lost, at least 85 % | not measured | |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | not measured as one run | |
+| CQE latency from the last write response | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 25 cycles | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 11.06 (missed) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100 % | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | CORRUPT_RESULT | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | BLACK_RESULT | `make test ONLY=goodput_black_hole` |
+| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.40 (missed) | `make test ONLY=tx_sched_rate` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
 
 Other checks at this landing:
 
-- `make test`: 90 test runs (unit and top-level tests, each in both simulators) pass.
-- `make mutants`: all 30 rows are killed by their tests (see `doc/verification.rst`).
-- `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles) pass;
-  the other three proofs are not written.
-- `make model`: five protocol model configurations pass (see `doc/architecture.rst`).
+- `make test`: TEST_RESULT
+- `make mutants`: MUTANT_RESULT
+- `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles)
+  pass; the other three proofs are not written.
+- `make model`: the pipeline model now follows the RTL cycle by cycle and passes; the four retry
+  model configurations were not rerun at this landing.
+- `make synth` and `make coverage` have not completed a run (see `doc/known_issues.rst`).
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
 
@@ -106,7 +121,7 @@ Known issues, missed targets and features not yet built are listed in `doc/known
 | folder | contents |
 |---|---|
 | `rtl/` | `jsl_top.f` file list, `common/` shared package, interfaces, RAM wrappers, FIFO, CRC, one folder per unit |
-| `dv/` | `tb/` top-level testbench and reference model, `tests/` top-level tests, `unit/` unit testbenches, `bind/` assertion binds, `model/` Murphi models, `mutants/` mutant table and scripts, `cases/` test inputs written by the project |
+| `dv/` | `tb/` top-level testbench and reference model, `tests/` top-level tests and `tests/cases/` test inputs written by the project, `unit/` unit testbenches, `bind/` assertion binds, `model/` Murphi models, `mutants/` mutant table and scripts |
 | `formal/` | SymbiYosys jobs |
 | `doc/` | specification, architecture, design review, verification, known issues |
 | `syn/` | timing constraints |
