@@ -220,11 +220,14 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults, half in control logic,
 drawn with ``shuf`` by ``dv/mutants/draw.py`` (seed 7 for the first 30 rows,
-seed 8 for the row that replaced one whose line was rewritten). Every row is a
-deliberate test bug, applied by ``dv/mutants/run.py`` to a copy of the RTL and
-run against the test named in the row. ``make mutants`` runs the rows of units
-whose own tests pass, which at this landing is every unit. In the first run
-three rows survived. Rows 1 and 12 are now killed by new unit tests (probe
-timing from reset, timer traffic on QP 0). Row 23 exposed a QPN hash that
-cancelled its own low bits, which was fixed, so its line is gone and row 31
-replaced it. At this landing ``make mutants`` kills all 30 rows.
+seed 8 for row 31 and seed 9 for row 32, each drawn for a row whose line was
+rewritten). Every row is a deliberate test bug, applied by
+``dv/mutants/run.py`` to a copy of the RTL and run against the test named in
+the row. ``make mutants`` runs the rows of units whose own tests pass, which
+at this landing is every unit. In the first run three rows survived. Rows 1
+and 12 are now killed by new unit tests (probe timing from reset, timer
+traffic on QP 0). Row 23 exposed a QPN hash that cancelled its own low bits,
+which was fixed, so its line is gone and row 31 replaced it. At this landing
+the scheduler engine was rewritten, so row 4 left the table and row 32 (the
+egress beat queue) was drawn. Rows whose lines only moved are followed by
+their text.

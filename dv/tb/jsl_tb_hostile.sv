@@ -202,7 +202,7 @@ package jsl_tb_hostile_pkg;
   task automatic decode(jsl_tb_pcap pcap, inout int findings);
     int status;
     $display("hostile: %0d transmitted frames in %s", pcap.frames, pcap.path);
-    status = $system({"bash dv/cases/check_pcap.sh '", pcap.path, "' 4791"});
+    status = $system({"bash dv/tests/cases/check_pcap.sh '", pcap.path, "' 4791"});
     if (status != 0) begin
       $display("hostile: the decoder found faults in %s", pcap.path);
       findings++;
@@ -253,7 +253,7 @@ package jsl_tb_hostile_pkg;
 `else
     simulator = "sim";
 `endif
-    if (!$value$plusargs("FRAMES=%s", frames_dir)) frames_dir = "dv/cases/frames";
+    if (!$value$plusargs("FRAMES=%s", frames_dir)) frames_dir = "dv/tests/cases/frames";
     if (!$value$plusargs("PCAP=%s", pcap_path)) pcap_path = "build/test/hostile";
     pcap_path = {pcap_path, ".", simulator, ".pcap"};
     read_cases(frames_dir, cases);

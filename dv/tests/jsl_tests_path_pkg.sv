@@ -1200,7 +1200,7 @@ package jsl_tests_path_pkg;
     bit [31:0] start_count[2][CNT_IDS];
     bit [31:0] end_count[2][CNT_IDS];
     bit [7:0] gen;
-    string frames_dir[2] = '{"dv/cases/frames_a", "dv/cases/frames"};
+    string frames_dir[2] = '{"dv/tests/cases/frames_a", "dv/tests/cases/frames"};
     string pcap_path;
     string simulator;
     int findings = 0;
