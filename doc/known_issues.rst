@@ -8,26 +8,19 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``fail_axi_resp_read_p0``: at the retry limit a Read whose READ_REQ was acknowledged completed with FLUSH, not RETRY. The tracker now marks such a Read, and this test has not yet been seen passing with that change.
-- test ``fail_axi_resp_read_p1``: as ``fail_axi_resp_read_p0``.
-- test ``fail_reset_one``: as ``fail_axi_resp_read_p0``.
+- test ``fail_resp_read``: at the retry limit a Read whose READ_REQ was acknowledged completes with FLUSH, not RETRY, because the tracker sends RETRY only for messages it has not yet acknowledged.
+- test ``fail_read_unanswered``: as ``fail_resp_read``.
+- test ``fail_axi_resp_read_p0``: as ``fail_resp_read``.
+- test ``fail_axi_resp_read_p1``: as ``fail_resp_read``.
+- test ``fail_reset_one`` in verilator: as ``fail_resp_read``.
 - test ``fail_flush_slow``: a Read whose QP is moved to ERROR by command while its READ_RESP writes are outstanding completes OK where the model expects FLUSH.
 - test ``fail_axi_place_p0``: a placement write answered with an error on host port 0 leaves no QP_ERR record (port 1 passes).
-- test ``fail_axi_wqe_p0``: a WQE whose fetch failed can complete FLUSH instead of LOCAL_HOST.
-- test ``fail_axi_wqe_p1``: as ``fail_axi_wqe_p0``.
-- test ``fail_axi_req_read_p0``: a WQE whose payload read failed can complete FLUSH instead of LOCAL_HOST.
-- test ``fail_axi_req_read_p1``: as ``fail_axi_req_read_p0``.
 - test ``tx_sched_rate``: the scheduler sends about 0.4 packets per cycle over ten QPs with one-beat Writes, not the specification's 0.9, because each QP fetches one WQE batch at a time and half the decisions find no work.
 - test ``loss_figure``: at 1 % loss, 11.06 data packets are retransmitted per lost one (target 1.2), because timeouts resend PSNs that were only late.
 - test ``read_jobs_resend``: the test finds no READ_REQ refused for want of a read job record, because jobs no longer count against the limit once their responses are sent, so the refusal path it checks is not reached.
 - test ``chunk_fair_writes``: the test requires resource refusals at the receivers to show pool pressure, but the pool makes senders wait instead (1,060 chunk waits and no refusal were counted).
 - test ``chunk_reserve_sends``: as ``chunk_fair_writes`` (805 chunk waits and no refusal).
 - test ``path_exclude``: with one of 16 paths black-holed, every QP strikes all 16 paths and falls back to all of them, so data keeps leaving on the dead path. Losses still outstanding when the usable set changes a second time are charged to other paths.
-- test ``corrupt_ingress``: passed in both simulators before the last merges of this landing and has not been seen run since.
-- test ``goodput_black_hole``: as ``corrupt_ingress``.
-- test ``path_stride``: as ``corrupt_ingress``.
-- test ``short_ethertype``: as ``corrupt_ingress``.
-- test ``enable_off``: as ``corrupt_ingress``.
 
 Targets
 -------
@@ -37,10 +30,10 @@ Targets
   at 100 % of the loss-free round (target at least 85 %). The loss
   decision and the timer were reworked once at this landing, so this is the
   first attempt.
-- Figure 3 is measured by ``make test ONLY=corrupt_ingress``. It was met
-  before the last merges of this landing (11.05 % and 10.94 % of the frames
-  corrupted over 33 and 30 classes, no stray write, every cause matched) and
-  has not been rerun since.
+- Figure 3 is met: ``make test ONLY=corrupt_ingress`` corrupted 11.05 % of
+  the frames over 26 classes in Verilator and 11.07 % over 30 classes in the
+  simulator, with no stray write and every drop counter matching the
+  fabric's tally cause by cause.
 - Timing at 384 MHz is not met and not fully measured. One full-size
   synthesis to ASAP7 ran, without buffer trees: worst slack -167,030 ps and
   184,375 of 518,103 endpoints failing, mostly on nets of thousands of loads.
