@@ -126,7 +126,11 @@ module jsl_retx
 
   assign retire_push = rst_n && !sweep && tx_retire.valid && tx_retire.ready &&
       (tx_retire.data.opcode == OP_READ_REQ);
-  assign retire_push_data = '{qpn: tx_retire.data.qpn, gen: tx_retire.data.gen};
+  assign retire_push_data = '{
+      qpn: tx_retire.data.qpn,
+      gen: tx_retire.data.gen,
+      msn: tx_retire.data.msn
+  };
 
   jsl_fifo #(
       .T    (read_done_t),

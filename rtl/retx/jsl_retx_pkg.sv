@@ -33,6 +33,7 @@ package jsl_retx_pkg;
   typedef struct packed {
     logic [QPN_W-1:0] qpn;
     logic [GEN_W-1:0] gen;
+    logic [MSN_W-1:0] msn;
   } read_done_t;
 
   // command fields the window uses

@@ -74,6 +74,7 @@ module jsl_retx_win
     op_kind_e              kind;
     logic [QPN_W-1:0]      qpn;
     logic [GEN_W-1:0]      gen;   // of a Read retirement
+    logic [MSN_W-1:0]      msn;   // of a Read retirement
     cmd_fields_t           cmd;
     ack_item_t             ack;
     sent_t                 sent;
@@ -104,6 +105,8 @@ module jsl_retx_win
     logic [READS_W-1:0]  done_reads;
     logic                hold_found;
     logic [2:0]          hold_index;
+    logic [3:0]          read_back;      // head - oldest unretired Read below it
+    logic                retire_near;    // retired MSN still has its row slot
     logic                sent_extends;
     logic                sent_opens;
     logic                sent_marks;
@@ -199,6 +202,7 @@ module jsl_retx_win
     cand_retire.kind = OK_RETIRE;
     cand_retire.qpn  = retire_data.qpn;
     cand_retire.gen  = retire_data.gen;
+    cand_retire.msn  = retire_data.msn;
   end
 
   function automatic logic in_flight(logic [QPN_W-1:0] qpn, logic valid1, logic [QPN_W-1:0] qpn1,
@@ -409,6 +413,17 @@ module jsl_retx_win
       end
     end
 
+    // acknowledged Reads not yet retired, from the oldest slot that still holds its message
+    for (int k = MSG_WIN; k >= 1; k--) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) - 3'(k);
+      if ((w1.reads != '0) && (pre.read_back == '0) && msg_rdata[idx].read &&
+          (MSN_W'(k) <= MSN_W'(MSG_WIN) - pre.open_old)) begin
+        pre.read_back = 4'(k);
+      end
+    end
+    pre.retire_near = (w1.top - s1_op.msn - MSN_W'(1)) < MSN_W'(MSG_WIN);
+
     // sent packet
     pre.sent_extends = (sent_dist >= span_old) && (sent_dist < PSN_W'(WIN));
     pre.sent_opens = (t1.msn == w1.top) && (pre.open_old < MSN_W'(MSG_WIN));
@@ -544,6 +559,8 @@ module jsl_retx_win
                 to_error = 1'b1;
               end else begin
                 release_board   = w.board_valid;
+                msg_we          = 1'b1;
+                nm              = '0;
                 nw              = '0;
                 nw.state        = (c.op == CMD_QP_CREATE) ? QPS_RESET : c.state;
                 nw.gen          = c.gen;
@@ -592,6 +609,10 @@ module jsl_retx_win
           if (live && w.reads != '0) begin
             win_we   = 1'b1;
             nw.reads = w.reads - READS_W'(1);
+            if (p.retire_near) begin
+              msg_we = 1'b1;
+              nm[3'(s2_op.msn)].read = 1'b0;
+            end
           end
         end
 
@@ -770,12 +791,14 @@ module jsl_retx_win
               to_error = 1'b1;
               qp_err_valid = 1'b1;
               qp_err_data.status = ST_RETRY;
-              batch_push = (p.open_old != '0);
+              // Acknowledged Reads that have not retired are started WQEs too,
+              // so the RETRY run begins at the oldest of them.
+              batch_push = (p.open_old != '0) || (p.read_back != '0);
               batch_data = '{
                   qpn: s2_op.qpn,
                   gen: w.gen,
-                  msn: w.head,
-                  count: 4'(p.open_old),
+                  msn: w.head - MSN_W'(p.read_back),
+                  count: 4'(p.open_old) + p.read_back,
                   status: ST_RETRY,
                   extra: 1'b0,
                   extra_msn: '0,

@@ -89,6 +89,7 @@ module tb_retx;
   bit                m_pend       [QPS];  // refused PSN kept without a scoreboard
   logic      [ 23:0] m_pend_psn   [QPS];
   int                m_reads      [QPS];
+  logic [23:0]       m_read_msn   [QPS][$];  // acknowledged Reads not yet retired
   bit                m_read       [QPS] [8];
   bit                m_known      [QPS] [8];
   logic      [ 23:0] m_last       [QPS] [8];
@@ -193,6 +194,7 @@ module tb_retx;
     m_path[q] = first_path(c.path_mask);
     m_pend[q] = 0;
     m_reads[q] = 0;
+    m_read_msn[q].delete();
     m_rqpn[q] = c.rqpn;
     m_rgen[q] = c.rgen;
     m_peer[q] = c.peer;
@@ -324,7 +326,10 @@ module tb_retx;
       is_done = m_known[q][slot] && precedes(m_last[q][slot], ack_psn);
       if (is_done && done == i) begin
         done++;
-        if (m_read[q][slot]) m_reads[q]++;
+        if (m_read[q][slot]) begin
+          m_reads[q]++;
+          m_read_msn[q].push_back(24'(m_head[q] + 24'(i)));
+        end
       end
       if (hold < 0 && !is_done && (!m_known[q][slot] || !precedes(m_last[q][slot], nack_psn))) begin
         hold = i;
@@ -441,7 +446,10 @@ module tb_retx;
     if (m_retries[q] == RETRY_LIMIT) begin
       exp_cnt[CNT_TIMEOUTS]++;
       exp_err.push_back('{qpn: l.qpn, gen: m_gen[q], status: ST_RETRY});
-      for (logic [23:0] m = m_head[q]; m != m_top[q]; m = 24'(m + 24'd1)) begin
+      // an acknowledged Read that has not retired is still open, and so is
+      // every message behind it
+      for (logic [23:0] m = (m_read_msn[q].size() > 0) ? m_read_msn[q][0] : m_head[q];
+           m != m_top[q]; m = 24'(m + 24'd1)) begin
         exp_msgack.push_back('{qpn: l.qpn, gen: m_gen[q], msn: m, status: ST_RETRY});
       end
       m_head[q] = m_top[q];
@@ -516,6 +524,7 @@ module tb_retx;
   function automatic void m_retire(int q, logic [7:0] gen);
     if (m_state[q] != QPS_RTS || m_gen[q] != gen || m_reads[q] == 0) return;
     m_reads[q]--;
+    if (m_read_msn[q].size() > 0) void'(m_read_msn[q].pop_front());
     m_timer(q, 0);
   endfunction
 
@@ -703,6 +712,7 @@ module tb_retx;
     r.qpn = 12'(q);
     r.gen = (gen < 0) ? m_gen[q] : 8'(gen);
     r.opcode = opcode;
+    if (opcode == OP_READ_REQ && m_read_msn[q].size() > 0) r.msn = m_read_msn[q][0];
     clear_of_deadline(q);
     @(negedge clk);
     tx_retire.valid = 1'b1;
@@ -949,6 +959,7 @@ module tb_retx;
       m_pend[q] = 0;
       m_refused[q] = '0;
       m_reads[q] = 0;
+      m_read_msn[q].delete();
       m_una[q] = '0;
       m_next[q] = '0;
       m_top[q] = '0;
