@@ -80,6 +80,9 @@ Features not yet built
 - The architecture changes of this landing (refused-PSN scoreboard, chunk
   waiter queues, lossless hardware error queues, scheduler retirement path)
   have not had a separate design review.
+- Mutant row 16 (the completion window's replay budget) survives its test
+  since the chunk pool rework and is waived, with the reason in the table.
+  No test drives the replay budget to its limit.
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist
   and no netlist simulation from an unknown state.
 - The steering bit cannot be set below 12.
