@@ -109,11 +109,11 @@ Other checks at this landing:
 - `make test`: 84 tests, each in both simulators. In the last full run of the integrated design
   the tests listed in `doc/known_issues.rst` failed and every other test passed.
 - `make mutants`: 30 rows; row 4 left the table because its line is gone, and row 32 was drawn
-  in its place (see `doc/verification.rst`).
+  in its place. Row 16 survives and is waived with its reason (see `doc/verification.rst`).
 - `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles)
   pass; the other three proofs are not written.
-- `make model`: the pipeline model now follows the RTL cycle by cycle and passes; the four retry
-  model configurations were not rerun at this landing.
+- `make model`: the five protocol model configurations pass, the pipeline model now cycle by cycle
+  as the RTL is built (see `doc/architecture.rst`).
 - `make synth` and `make coverage` have not completed a run (see `doc/known_issues.rst`).
 
 Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
