@@ -83,6 +83,9 @@ Features not yet built
 - Mutant row 16 (the completion window's replay budget) survives its test
   since the chunk pool rework and is waived, with the reason in the table.
   No test drives the replay budget to its limit.
+- Mutant row 32 (the egress beat queue's full check) survives the
+  ``tx_build`` unit test and is waived, because no test fills that queue to
+  its depth. This is a gap in the test, not a proof that the line is safe.
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist
   and no netlist simulation from an unknown state.
 - The steering bit cannot be set below 12.

@@ -231,5 +231,7 @@ which was fixed, so its line is gone and row 31 replaced it. At this landing
 the scheduler engine was rewritten, so row 4 left the table and row 32 (the
 egress beat queue) was drawn. Rows whose lines only moved are followed by
 their text. In the run on the integrated design, row 16 (the completion
-window's replay budget) survived the ``cmpl`` unit test and is waived with
-its reason in the table. Every other row was killed.
+window's replay budget) survived the ``cmpl`` unit test and row 32 (the
+egress beat queue's full check) survived the ``tx_build`` unit test. Both are
+waived with their reasons in the table, which is the most the rules allow.
+Every other row was killed.

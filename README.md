@@ -109,7 +109,7 @@ Other checks at this landing:
 - `make test`: 84 tests, each in both simulators. In the last full run of the integrated design
   the tests listed in `doc/known_issues.rst` failed and every other test passed.
 - `make mutants`: 30 rows; row 4 left the table because its line is gone, and row 32 was drawn
-  in its place. Row 16 survives and is waived with its reason (see `doc/verification.rst`).
+  in its place. Rows 16 and 32 survive and are waived with their reasons (see `doc/verification.rst`).
 - `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles)
   pass; the other three proofs are not written.
 - `make model`: the five protocol model configurations pass, the pipeline model now cycle by cycle
