@@ -8,9 +8,7 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``fail_axi_resp_read_p0``: at the retry limit a Read whose READ_REQ was acknowledged completed with FLUSH, not RETRY. The tracker now marks such a Read with RETRY, and ``fail_resp_read`` and ``fail_read_unanswered`` pass with that change, but this test has not yet been seen run with it.
-- test ``fail_axi_resp_read_p1``: as ``fail_axi_resp_read_p0``.
-- test ``fail_reset_one`` in verilator: as ``fail_axi_resp_read_p0``.
+- test ``fail_reset_one`` in verilator: after one instance is reset in mid-traffic, it counts 112 drops for the 111 frames it took after the reset, one more than the model predicts.
 - test ``fail_flush_slow``: a Read whose QP is moved to ERROR by command while its READ_RESP writes are outstanding completes OK where the model expects FLUSH.
 - test ``fail_axi_place_p0``: a placement write answered with an error on host port 0 leaves no QP_ERR record (port 1 passes).
 - test ``tx_sched_rate``: the scheduler sends about 0.4 packets per cycle over ten QPs with one-beat Writes, not the specification's 0.9, because each QP fetches one WQE batch at a time and half the decisions find no work.
