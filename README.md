@@ -62,9 +62,9 @@ and registers is specified in `doc/interface.rst`. The register header for softw
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
 Each feature above runs between two instances in the top-level tests. Some of those tests
-fail at this landing: path exclusion with reinstatement by probe, counter-chunk fairness on
-the receive side, RETRY status of an acknowledged Read at the retry limit, and the loss
-figure. They are listed, with everything not built yet, in `doc/known_issues.rst`.
+fail at this landing: path exclusion with reinstatement by probe, the counter-chunk tests,
+a Read flushed while its writes are outstanding, a placement write error on host port 0, and
+the loss figure. They are listed, with everything not built yet, in `doc/known_issues.rst`.
 
 ## Build and test
 
