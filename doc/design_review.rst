@@ -8,8 +8,8 @@ mid-operation) and recomputed its budgets. A second reading of the plan later
 added five cases. Every case below held for the plan as it then stood.
 
 The last column names the test or run that shows the fixed behaviour. Its
-status at this landing is in the known-issues list (``doc/known_issues.rst``)
-where the test fails or is not written.
+status at this landing is in the Known issues document where the test fails
+or is not written.
 
 Findings of the first review
 ----------------------------
