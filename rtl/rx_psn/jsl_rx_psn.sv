@@ -66,7 +66,6 @@ module jsl_rx_psn
   logic [GP_W-1:0] first_above[GROUPS];
   logic [GP_W-1:0] first_raw[GROUPS];
   logic [OFF_W-1:0] high_dist;
-  logic [PSN_W-1:0] nack_dist;
 
   function automatic logic [GP_W-1:0] first_zero(logic [GROUP-1:0] bits);
     logic [GP_W-1:0] index;
@@ -96,7 +95,6 @@ module jsl_rx_psn
   assign start = upd_cum[POS_W-1:0] + POS_W'(1);
   assign above = bitmap | below({1'b0, start});
   assign high_dist = OFF_W'(upd_high - upd_cum);
-  assign nack_dist = upd_nack_psn - upd_cum;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -121,8 +119,6 @@ module jsl_rx_psn
   logic [WINDOW-1:0] m2_bitmap;
   logic m2_nacked;
   logic [PSN_W-1:0] m2_nack_psn;
-  logic m2_nack_near;
-  logic [OFF_W-1:0] m2_nack_off;
   logic [OFF_W-1:0] m2_high_off;
   logic [OFF_W-1:0] m2_ahead_off;
   logic [7:0] m2_gap;
@@ -152,8 +148,6 @@ module jsl_rx_psn
     m2_bitmap      <= bitmap;
     m2_nacked      <= upd_nacked;
     m2_nack_psn    <= upd_nack_psn;
-    m2_nack_near   <= upd_nacked && (nack_dist <= PSN_W'(WINDOW));
-    m2_nack_off    <= nack_dist[OFF_W-1:0];
     m2_high_off    <= upd_bmp_valid ? high_dist : '0;
     m2_ahead_off   <= ahead[OFF_W-1:0];
     m2_gap         <= upd_gap;
@@ -177,6 +171,8 @@ module jsl_rx_psn
   logic [WINDOW-1:0] bitmap_new;
   logic [OFF_W-1:0] dist_new;
   logic [OFF_W-1:0] gap_min;
+  logic [PSN_W-1:0] nack_dist;
+  logic nack_near;
   logic nack_same;
   logic free_valid;
   logic [IDX_W-1:0] free_index;
@@ -253,7 +249,11 @@ module jsl_rx_psn
     end
   end
 
-  assign nack_same = m2_nack_near && (m2_nack_off == (m2_at_cum ? step : '0));
+  // The distance of the NACKed PSN is taken here from the registered copies, because the
+  // cumulative point reaches the first cycle late through the pipeline forwarding.
+  assign nack_dist = m2_nack_psn - m2_cum;
+  assign nack_near = m2_nacked && (nack_dist <= PSN_W'(WINDOW));
+  assign nack_same = nack_near && (nack_dist[OFF_W-1:0] == (m2_at_cum ? step : '0));
   assign res_new = m2_new;
   assign res_dup = m2_dup;
   assign res_pool_empty = m2_need_bitmap && !free_valid;

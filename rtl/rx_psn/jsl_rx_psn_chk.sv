@@ -71,6 +71,9 @@ module jsl_rx_psn_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid && !sweeping |-> owned[push_index]);
 
+  a_free_never_dry :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count != '0 |-> free_valid);
+
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= CW'(BITMAPS));
 

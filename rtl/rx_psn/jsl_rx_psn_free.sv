@@ -44,8 +44,11 @@ module jsl_rx_psn_free #(
 
   // REFILL DECISION
   // A push goes straight into the buffer only when nothing older waits in
-  // the ring, so indexes leave in the order they came.
-  assign kept = buffer_count + 2'(rd_pending) - 2'(pop);
+  // the ring, so indexes leave in the order they came. The pop of this cycle
+  // is decided late in the second update cycle, so the refill does not count
+  // it. The ring then reads one cycle later, and the output still never runs
+  // dry while the ring holds an index.
+  assign kept = buffer_count + 2'(rd_pending);
   assign rd_issue = (ram_count != '0) && (kept < 2'd2);
   assign bypass = push_valid && (ram_count == '0) && (kept < 2'd2);
   assign ram_push = push_valid && !bypass;
