@@ -387,14 +387,33 @@ module jsl_ack_gen
   assign tm_in.gen      = s1_ev.gen;
   assign tm_in.deadline = now + TIME_W'(cfg.ack_delay);
 
+  // The arm decision comes late in the modify stage, so the entry is registered before it
+  // enters the timer queue. The deadline is taken in the cycle of the arm.
+  logic   tm_push;
+  timer_t tm_push_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tm_push <= 1'b0;
+    end else begin
+      tm_push <= arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arm) begin
+      tm_push_data <= tm_in;
+    end
+  end
+
   jsl_ram_fifo #(
       .T    (timer_t),
       .DEPTH(QPS)
   ) u_timer (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(arm),
-      .push_data (tm_in),
+      .push_valid(tm_push),
+      .push_data (tm_push_data),
       .pop_valid (tm_valid),
       .pop_ready (tm_pop),
       .pop_data  (tm_head),
