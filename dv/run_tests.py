@@ -37,8 +37,8 @@ def read_known(path):
 
 
 def build_paths(build):
-    if build == "tb":
-        return "dv/tb/tb.f", "tb_top"
+    if build in ("tb", "tb_macros"):
+        return f"dv/tb/{build}.f", "tb_top"
     unit = build.split("/", 1)[1]
     return f"dv/unit/{unit}/files.f", f"tb_{unit}"
 

@@ -1,0 +1,2 @@
+-f syn/ram_macros.f
+-f dv/tb/tb.f
