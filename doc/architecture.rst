@@ -206,6 +206,38 @@ timeouts                4 us to 1 ms at 1 us, 7 retries
 receive window          256 PSNs
 ======================  ============================================
 
+Timing
+------
+
+The whole design is timed at the slow corner (SS) of the ASAP7 RVT cells
+against ``syn/jsl_top.sdc``, which gives every port a third of the period and
+50 ps of clock uncertainty. ``syn/jsl_top_synth.sdc`` adds a fan-out limit of
+32, so that synthesis builds buffer trees for RAM addresses and wide enables,
+and leaves the reset net untimed until the router has built its tree.
+``make synth`` writes the summary (see ``tools/README.rst``).
+
+RAM wrappers of more than 4,096 bits are built from the platform's two-port
+register files (128 x 64, 64 x 64 and 32 x 46) when ``JSL_RAM_MACROS`` is
+defined. An array of 32 bits or less is folded, so that one tile row holds 2,
+4 or 8 of its words. A write sets only its own word through the tile's bit
+mask, and the word of the last read is selected after the tile. A byte lane of
+the TX buffer (1,024 x 8) therefore takes one tile instead of eight, and the
+buffer takes 512 tiles instead of 4,096. The behaviour of both forms is the
+same, and the ``tb_macros`` build runs the top-level tests ``goodput_macros``
+and ``loss_macros`` on the macro form with the tile models of ``rtl/common``.
+
+Paths that were cut for the clock:
+
+* The PSN tracker computes the distance of a QP's open NACK in its second
+  cycle from registered copies, because the cumulative point reaches the first
+  cycle late through the context pipeline's forwarding.
+* The bitmap free list decides its refill read without the pop of the same
+  cycle, which is known only at the commit. The output still never runs dry
+  while the ring holds an index (assertion ``a_free_never_dry``).
+* The ACK generator registers a timer entry before it enters the timer queue.
+  The deadline is taken in the cycle of the arm, so a timer ACK with
+  ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
+
 Protocol models
 ---------------
 
