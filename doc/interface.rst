@@ -1358,6 +1358,14 @@ status from a fatal NACK), or FLUSH when it has none. CQEs that retire before
 the flush with status OK, and send CQEs of Writes and Sends completed by a
 fatal NACK, are not held.
 
+A send message is open at the flush when it has not retired by the time the
+flushing command is presented to the units. A Read whose READ_RESP writes
+still wait for their responses at that point is open, so it completes with
+FLUSH (or its own error status) even when its last response arrives while the
+flush waits for placement to settle. Nothing of the send queue retires in
+that wait. Whether a message that becomes done within the few cycles of the
+``CMD`` write retires first is free.
+
 Reset behaviour
 ---------------
 

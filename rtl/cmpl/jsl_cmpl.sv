@@ -346,6 +346,8 @@ module jsl_cmpl
       .cnt_valid     (cw_valid),
       .cnt_ready     (cw_ready),
       .cnt_data      (cw_data),
+      .freeze        (cmd_flush && ((cmd_state == C_ORDER) || (cmd_state == C_EVENTS))),
+      .freeze_qpn    (hold_qpn),
       .ack_valid     (msgack.valid),
       .ack_ready     (msgack.ready),
       .ack_data      (msgack.data),

@@ -18,6 +18,9 @@ module jsl_cmpl_win
     input  logic                  cnt_valid,
     output logic                  cnt_ready,
     input  win_ev_t               cnt_data,
+    // flushing command waiting for placement
+    input  logic                  freeze,
+    input  logic      [QPN_W-1:0] freeze_qpn,
     // send message acknowledgments
     input  logic                  ack_valid,
     output logic                  ack_ready,
@@ -278,6 +281,7 @@ module jsl_cmpl_win
   logic blocked;
   status_e head_status;
   logic head_failed;
+  logic frozen;
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
   assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
@@ -362,8 +366,12 @@ module jsl_cmpl_win
       ((ev_applied.status[head_slot] == 3'(ST_LOCAL_HOST)) ||
        (ev_applied.status[head_slot] == 3'(ST_LOCAL_PROT)) ||
        (ev_applied.status[head_slot] == 3'(ST_FLUSH)));
+  // A send message still open when a flushing command is taken belongs to that flush, so the
+  // window stops retiring while the command waits for placement to settle. Otherwise a Read
+  // whose last write response comes in that wait would complete OK.
+  assign frozen = freeze && (s1_ev.dir == DIR_SEND) && (s1_ev.qpn == freeze_qpn);
   assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
-      head_done && !head_failed) || (ev_applied.state == WS_FLUSH));
+      head_done && !head_failed && !frozen) || (ev_applied.state == WS_FLUSH));
   assign cq_sel = CQW'(ev_applied.cq);
   assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
   assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
