@@ -323,8 +323,12 @@ module jsl_csr_cmd
       table_we = 1'b1;
       table_waddr = sweep_idx;
       table_wdata = '{state: QPS_NONE, gen: '0};
-    end else if (state == E_CHECK && check_ok) begin
+    end else if (state == E_CHECK && check_ok && run_sw) begin
       table_we = 1'b1;
+    end else if (state == E_ISSUE && finish && !run_sw) begin
+      // A hardware error shows in QP_INFO only once its run is done, together with QP_ERR.
+      table_we = 1'b1;
+      table_wdata = '{state: QPS_ERROR, gen: cur_gen};
     end
   end
 

@@ -162,6 +162,13 @@ module tb_csr;
   // status may be that of any event injected for the QP and generation run.
   logic [7:0] hw_last_statuses[$];
   logic [11:0] hw_run_qpns[$];
+  // QP_INFO shows a hardware error only once its run is done, so a query near the run may see
+  // the state from before it
+  logic hw_open;
+  int hw_open_qpn;
+  qp_state_e hw_open_from;
+  int hw_closed_at;
+  int hw_early_queries;
   // last event of each source per QP, the one that must survive while it waits
   qp_err_t hw_last_ev[ERR_SOURCES][QPS];
   logic hw_last_set[ERR_SOURCES][QPS];
@@ -341,7 +348,13 @@ module tb_csr;
             inflight_done[u] = 1'b1;
           end
         end
-        if (inflight_done == '1) inflight = 1'b0;
+        if (inflight_done == '1) begin
+          inflight = 1'b0;
+          if (inflight_cmd.op == CMD_QP_ERROR) begin
+            hw_open = 1'b0;
+            hw_closed_at = cycles;
+          end
+        end
       end else if (|u_done) begin
         fail("done without a command");
       end
@@ -373,6 +386,9 @@ module tb_csr;
       if (m_state[int'(c.qpn)] == QPS_ERROR || m_state[int'(c.qpn)] == QPS_NONE)
         fail($sformatf("QP_ERROR run on QP %0d in state %0d", c.qpn, m_state[int'(c.qpn)]));
       if (c.cfg.state != QPS_ERROR) fail("QP_ERROR does not carry state ERROR");
+      hw_open = 1'b1;
+      hw_open_qpn = int'(c.qpn);
+      hw_open_from = m_state[int'(c.qpn)];
       m_state[int'(c.qpn)] = QPS_ERROR;
       hw_run++;
       hw_run_qpns.push_back(12'(c.qpn));
@@ -530,10 +546,16 @@ module tb_csr;
 
   task automatic query_check(int q);
     logic [31:0] info;
+    logic early;
     wr(A_QP_QUERY, 32'(q));
     rd(A_QP_INFO, info);
     if (q < QPS) begin
-      if (info !== {16'h0, m_gen[q], 5'h0, 3'(m_state[q])})
+      early = (q == hw_open_qpn) &&
+          (hw_open || (cycles - hw_closed_at < 4 && info[2:0] == 3'(hw_open_from)));
+      if (hw_open && early) hw_early_queries++;
+      if (early && info !== {16'h0, m_gen[q], 5'h0, 3'(hw_open_from)})
+        fail($sformatf("QP_INFO of %0d is %h while its hardware error runs", q, info));
+      if (!early && info !== {16'h0, m_gen[q], 5'h0, 3'(m_state[q])})
         fail($sformatf(
              "QP_INFO of %0d is %h, model state %0d gen %0d", q, info, m_state[q], m_gen[q]));
     end else if (info !== 32'h0) begin
@@ -1000,6 +1022,10 @@ module tb_csr;
     rq_block = 1'b0;
     sw_open = 1'b0;
     hw_run = 0;
+    hw_open = 1'b0;
+    hw_open_qpn = -1;
+    hw_closed_at = -100;
+    hw_early_queries = 0;
     presented = 0;
     got_sq = 0;
     got_rq = 0;
@@ -1203,7 +1229,7 @@ module tb_csr;
         expect_run += runs;
       end
       if (expect_run != hw_run) fail("run count mismatch");
-      $display("hardware errors run: %0d", hw_run);
+      $display("hardware errors run: %0d, queries during a run: %0d", hw_run, hw_early_queries);
       if (hw_run == 0) fail("no hardware error was run");
       m_cnt[CNT_QP_ERRORS] += 32'(hw_run);
     end
