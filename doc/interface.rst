@@ -115,9 +115,9 @@ cycle where valid and ready are both high.
   CRC-32C. There is no Ethernet FCS, preamble or gap in ``tdata``.
 * ``rx_tuser`` high on the last beat marks a frame with a MAC error, and the
   frame is dropped with cause ``MAC_ERR``.
-* ``rx_tready`` is high whenever the block is out of reset and out of its
-  init sweep. A frame that finds no receive buffer room is dropped with cause
-  ``NO_BUF`` rather than held back.
+* ``rx_tready`` is high whenever the block is out of reset and the command
+  engine's init sweep is done (``STATUS[0]`` set). A frame that finds no
+  receive buffer room is dropped with cause ``NO_BUF`` rather than held back.
 * The transmit side never starts a frame that it cannot finish without a gap,
   and holds ``tx_tvalid`` and the beat while ``tx_tready`` is low.
 
@@ -1384,7 +1384,7 @@ In the first cycle after ``rst_n`` rises, an APB access is answered with
 ``pready`` high and no wait state, and a write to an RW register takes effect
 as in any later cycle. A ``CMD`` write then gets result 2 because the sweep is
 busy. A MAC beat offered in that cycle is not taken, because ``rx_tready``
-stays low until the sweeps are done, and it is taken once ``rx_tready`` rises
+stays low until ``STATUS[0]`` rises, and it is taken once ``rx_tready`` rises
 (the MAC holds it).
 
 One instance can be reset while its peer runs. Every QP of the reset instance

@@ -16,16 +16,17 @@ module jsl_csr
     output logic                          pready,
     output logic                          pslverr,
     output logic                          irq,
+    output logic                          init_done,               // STATUS[0]
     output cfg_t                          cfg,
-           jsl_cmd_if.engine              cmd    [  CMD_UNITS],
-           jsl_stream_if.src              sq_db,                 // sq_db_t
-           jsl_stream_if.src              op_rq,                 // ctx_op_t
-           jsl_stream_if.src              cq_db,                 // cq_db_t
-           jsl_event_if.dst               qp_err [ERR_SOURCES],  // qp_err_t
-           jsl_event_if.dst               cnt    [CNT_SOURCES],  // cnt_id_t
-           jsl_bcast_if.dst               verdict,               // verdict_t
-           jsl_event_if.dst               cq_irq,                // logic [CQ_W-1:0]
-           jsl_event_if.dst               cqe_err[ HOST_PORTS]   // cqe_err_t
+           jsl_cmd_if.engine              cmd      [  CMD_UNITS],
+           jsl_stream_if.src              sq_db,                   // sq_db_t
+           jsl_stream_if.src              op_rq,                   // ctx_op_t
+           jsl_stream_if.src              cq_db,                   // cq_db_t
+           jsl_event_if.dst               qp_err   [ERR_SOURCES],  // qp_err_t
+           jsl_event_if.dst               cnt      [CNT_SOURCES],  // cnt_id_t
+           jsl_bcast_if.dst               verdict,                 // verdict_t
+           jsl_event_if.dst               cq_irq,                  // logic [CQ_W-1:0]
+           jsl_event_if.dst               cqe_err  [ HOST_PORTS]   // cqe_err_t
 );
 
   // ADDRESSES
@@ -419,6 +420,7 @@ module jsl_csr
   end
 
   assign irq = |(irq_status & irq_enable);
+  assign init_done = sweep_done;
 
   // READ DATA
   always_comb begin

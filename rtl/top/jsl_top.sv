@@ -102,6 +102,7 @@ module jsl_top
 
   // INTERFACES
   cfg_t cfg;
+  logic swept;  // command engine out of its init sweep
 
   jsl_axis_if mac_rx ();
   jsl_axis_if mac_tx ();
@@ -185,8 +186,9 @@ module jsl_top
   assign mac_rx.tkeep = rx_tkeep;
   assign mac_rx.tlast = rx_tlast;
   assign mac_rx.tuser = rx_tuser;
-  assign mac_rx.tvalid = rx_tvalid;
-  assign rx_tready = mac_rx.tready;
+  // The MAC port stays closed until the engine's sweep is done (STATUS[0]).
+  assign mac_rx.tvalid = rx_tvalid && swept;
+  assign rx_tready = mac_rx.tready && swept;
 
   assign tx_tdata = mac_tx.tdata;
   assign tx_tkeep = mac_tx.tkeep;
@@ -457,28 +459,29 @@ module jsl_top
   jsl_csr #(
       .QPS(QP_NUM_P)
   ) u_csr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .irq    (irq),
-      .cfg    (cfg),
-      .cmd    (cmd_bus),
-      .sq_db  (sq_db),
-      .op_rq  (op_rq),
-      .cq_db  (cq_db),
-      .qp_err (qp_err),
-      .cnt    (cnt),
-      .verdict(v_csr),
-      .cq_irq (cq_irq),
-      .cqe_err(cqe_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .init_done(swept),
+      .cfg      (cfg),
+      .cmd      (cmd_bus),
+      .sq_db    (sq_db),
+      .op_rq    (op_rq),
+      .cq_db    (cq_db),
+      .qp_err   (qp_err),
+      .cnt      (cnt),
+      .verdict  (v_csr),
+      .cq_irq   (cq_irq),
+      .cqe_err  (cqe_err)
   );
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_port

@@ -38,6 +38,7 @@ module tb_csr;
   logic pready;
   logic pslverr;
   logic irq;
+  logic init_done;
   cfg_t cfg;
 
   initial begin
@@ -58,28 +59,29 @@ module tb_csr;
   jsl_csr #(
       .QPS(QPS)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .irq    (irq),
-      .cfg    (cfg),
-      .cmd    (cmd),
-      .sq_db  (sq_db),
-      .op_rq  (op_rq),
-      .cq_db  (cq_db),
-      .qp_err (qp_err),
-      .cnt    (cnt),
-      .verdict(verdict),
-      .cq_irq (cq_irq),
-      .cqe_err(cqe_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .init_done(init_done),
+      .cfg      (cfg),
+      .cmd      (cmd),
+      .sq_db    (sq_db),
+      .op_rq    (op_rq),
+      .cq_db    (cq_db),
+      .qp_err   (qp_err),
+      .cnt      (cnt),
+      .verdict  (verdict),
+      .cq_irq   (cq_irq),
+      .cqe_err  (cqe_err)
   );
 
   // FLAT VIEWS OF THE INTERFACE ARRAYS
@@ -1001,6 +1003,7 @@ module tb_csr;
       polls++;
     end while (value[0] !== 1'b1 && polls < 5000);
     if (value[0] !== 1'b1) fail("init sweep never finished");
+    if (init_done !== 1'b1) fail("init_done low after STATUS[0] rose");
   endtask
 
   // TEST SEQUENCE
@@ -1037,6 +1040,7 @@ module tb_csr;
     reset_with_access(4, 1'b0);
     rd(A_STATUS, value);
     if (value !== 32'h0) fail("STATUS shows the sweep done too early");
+    if (init_done !== 1'b0) fail("init_done high during the sweep");
     rd_expect(A_CMD_STATUS, 32'h1, "busy during the sweep");
     wr(A_CMD, 32'h0);
     rd_expect(A_CMD_STATUS, 32'h21, "CMD during the sweep");
