@@ -269,6 +269,7 @@ module jsl_cmpl_win
   win_t ev_applied;
   logic live;
   logic gen_ok;
+  logic late_open;
   logic [2:0] head_slot;
   logic head_done;
   logic can_retire;
@@ -287,6 +288,9 @@ module jsl_cmpl_win
   assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
+  // WQEs fetched before QP_MODIFY to ERROR open with the generation before it, once the flush
+  // may already be over. They are taken, so they post FLUSH and the send head moves past them.
+  assign late_open = (cur.state == WS_FLUSH) && (s1_ev.gen == cur.gen - GEN_W'(1));
 
   // event
   always_comb begin
@@ -322,7 +326,7 @@ module jsl_cmpl_win
         endcase
       end
       WEV_OPEN: begin
-        if (live && gen_ok) begin
+        if (live && (gen_ok || late_open)) begin
           ev_applied.open[s1_ev.slot]   = 1'b1;
           ev_applied.ack[s1_ev.slot]    = (s1_ev.dir == DIR_RECV) || s1_ev.err;
           ev_applied.data[s1_ev.slot]   = s1_ev.data;
