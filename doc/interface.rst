@@ -1221,7 +1221,9 @@ Completion rules
   latency) waits for a write response.
 * A full CQ holds the retirement, and every later one of that QP and
   direction, until the consumer index moves. Each held retirement counts
-  ``CQ_FULL`` once. Nothing is dropped.
+  ``CQ_FULL`` once. Nothing is dropped. A ``CQ_DB`` write that makes room
+  releases every retirement that the room allows, on every QP held by that
+  CQ, without a further doorbell.
 
 Counter chunks
 ~~~~~~~~~~~~~~
