@@ -157,6 +157,12 @@ below the receive reserve (register ``RX_RESERVE``).
 * A CQE is a 32-byte write to the CQ ring. Each host port keeps write IDs for
   CQEs, and never has more than one payload burst of at most 16 beats committed
   ahead of a waiting CQE.
+* A flushing command stops the send retirements of its QP as soon as the
+  tracker takes it. Its flush event reaches the windows only after placement
+  reports every earlier write answered, and then retires every open send
+  message with FLUSH or its own error status. While the send window flushes
+  it also takes opens of the previous generation, from WQE fetches that were
+  outstanding when the command passed.
 
 State ownership
 ---------------
