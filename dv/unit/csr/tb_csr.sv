@@ -1207,7 +1207,8 @@ module tb_csr;
       errors_on = 1'b1;
       events_on = 1'b1;
       for (int n = 0; n < 150; n++) begin
-        if ($urandom_range(0, 3) == 0) query_check($urandom_range(0, QPS - 1));
+        if (hw_open) query_check(hw_open_qpn);
+        else if ($urandom_range(0, 3) == 0) query_check($urandom_range(0, QPS - 1));
         else begin
           automatic cmd_op_e ops[4] = '{CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR};
           run_cmd(random_cmd(ops[$urandom_range(0, 3)], 14'($urandom_range(0, HALF - 1))));
@@ -1235,6 +1236,7 @@ module tb_csr;
       if (expect_run != hw_run) fail("run count mismatch");
       $display("hardware errors run: %0d, queries during a run: %0d", hw_run, hw_early_queries);
       if (hw_run == 0) fail("no hardware error was run");
+      if (hw_early_queries == 0) fail("no QP_INFO query met a hardware error run");
       m_cnt[CNT_QP_ERRORS] += 32'(hw_run);
     end
     check_counters("error phase");
