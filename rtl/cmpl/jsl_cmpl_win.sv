@@ -18,6 +18,9 @@ module jsl_cmpl_win
     input  logic                  cnt_valid,
     output logic                  cnt_ready,
     input  win_ev_t               cnt_data,
+    // flushing command waiting for placement
+    input  logic                  freeze,
+    input  logic      [QPN_W-1:0] freeze_qpn,
     // send message acknowledgments
     input  logic                  ack_valid,
     output logic                  ack_ready,
@@ -266,6 +269,7 @@ module jsl_cmpl_win
   win_t ev_applied;
   logic live;
   logic gen_ok;
+  logic late_open;
   logic [2:0] head_slot;
   logic head_done;
   logic can_retire;
@@ -278,11 +282,15 @@ module jsl_cmpl_win
   logic blocked;
   status_e head_status;
   logic head_failed;
+  logic frozen;
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
   assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
+  // WQEs fetched before QP_MODIFY to ERROR open with the generation before it, once the flush
+  // may already be over. They are taken, so they post FLUSH and the send head moves past them.
+  assign late_open = (cur.state == WS_FLUSH) && (s1_ev.gen == cur.gen - GEN_W'(1));
 
   // event
   always_comb begin
@@ -318,7 +326,7 @@ module jsl_cmpl_win
         endcase
       end
       WEV_OPEN: begin
-        if (live && gen_ok) begin
+        if (live && (gen_ok || late_open)) begin
           ev_applied.open[s1_ev.slot]   = 1'b1;
           ev_applied.ack[s1_ev.slot]    = (s1_ev.dir == DIR_RECV) || s1_ev.err;
           ev_applied.data[s1_ev.slot]   = s1_ev.data;
@@ -362,8 +370,12 @@ module jsl_cmpl_win
       ((ev_applied.status[head_slot] == 3'(ST_LOCAL_HOST)) ||
        (ev_applied.status[head_slot] == 3'(ST_LOCAL_PROT)) ||
        (ev_applied.status[head_slot] == 3'(ST_FLUSH)));
+  // A send message still open when a flushing command is taken belongs to that flush, so the
+  // window stops retiring while the command waits for placement to settle. Otherwise a Read
+  // whose last write response comes in that wait would complete OK.
+  assign frozen = freeze && (s1_ev.dir == DIR_SEND) && (s1_ev.qpn == freeze_qpn);
   assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
-      head_done && !head_failed) || (ev_applied.state == WS_FLUSH));
+      head_done && !head_failed && !frozen) || (ev_applied.state == WS_FLUSH));
   assign cq_sel = CQW'(ev_applied.cq);
   assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
   assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];

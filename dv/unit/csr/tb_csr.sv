@@ -38,6 +38,7 @@ module tb_csr;
   logic pready;
   logic pslverr;
   logic irq;
+  logic init_done;
   cfg_t cfg;
 
   initial begin
@@ -58,28 +59,29 @@ module tb_csr;
   jsl_csr #(
       .QPS(QPS)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .irq    (irq),
-      .cfg    (cfg),
-      .cmd    (cmd),
-      .sq_db  (sq_db),
-      .op_rq  (op_rq),
-      .cq_db  (cq_db),
-      .qp_err (qp_err),
-      .cnt    (cnt),
-      .verdict(verdict),
-      .cq_irq (cq_irq),
-      .cqe_err(cqe_err)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .init_done(init_done),
+      .cfg      (cfg),
+      .cmd      (cmd),
+      .sq_db    (sq_db),
+      .op_rq    (op_rq),
+      .cq_db    (cq_db),
+      .qp_err   (qp_err),
+      .cnt      (cnt),
+      .verdict  (verdict),
+      .cq_irq   (cq_irq),
+      .cqe_err  (cqe_err)
   );
 
   // FLAT VIEWS OF THE INTERFACE ARRAYS
@@ -162,6 +164,13 @@ module tb_csr;
   // status may be that of any event injected for the QP and generation run.
   logic [7:0] hw_last_statuses[$];
   logic [11:0] hw_run_qpns[$];
+  // QP_INFO shows a hardware error only once its run is done, so a query near the run may see
+  // the state from before it
+  logic hw_open;
+  int hw_open_qpn;
+  qp_state_e hw_open_from;
+  int hw_closed_at;
+  int hw_early_queries;
   // last event of each source per QP, the one that must survive while it waits
   qp_err_t hw_last_ev[ERR_SOURCES][QPS];
   logic hw_last_set[ERR_SOURCES][QPS];
@@ -341,7 +350,13 @@ module tb_csr;
             inflight_done[u] = 1'b1;
           end
         end
-        if (inflight_done == '1) inflight = 1'b0;
+        if (inflight_done == '1) begin
+          inflight = 1'b0;
+          if (inflight_cmd.op == CMD_QP_ERROR) begin
+            hw_open = 1'b0;
+            hw_closed_at = cycles;
+          end
+        end
       end else if (|u_done) begin
         fail("done without a command");
       end
@@ -373,6 +388,9 @@ module tb_csr;
       if (m_state[int'(c.qpn)] == QPS_ERROR || m_state[int'(c.qpn)] == QPS_NONE)
         fail($sformatf("QP_ERROR run on QP %0d in state %0d", c.qpn, m_state[int'(c.qpn)]));
       if (c.cfg.state != QPS_ERROR) fail("QP_ERROR does not carry state ERROR");
+      hw_open = 1'b1;
+      hw_open_qpn = int'(c.qpn);
+      hw_open_from = m_state[int'(c.qpn)];
       m_state[int'(c.qpn)] = QPS_ERROR;
       hw_run++;
       hw_run_qpns.push_back(12'(c.qpn));
@@ -530,10 +548,16 @@ module tb_csr;
 
   task automatic query_check(int q);
     logic [31:0] info;
+    logic early;
     wr(A_QP_QUERY, 32'(q));
     rd(A_QP_INFO, info);
     if (q < QPS) begin
-      if (info !== {16'h0, m_gen[q], 5'h0, 3'(m_state[q])})
+      early = (q == hw_open_qpn) &&
+          (hw_open || (cycles - hw_closed_at < 4 && info[2:0] == 3'(hw_open_from)));
+      if (hw_open && early) hw_early_queries++;
+      if (early && info !== {16'h0, m_gen[q], 5'h0, 3'(hw_open_from)})
+        fail($sformatf("QP_INFO of %0d is %h while its hardware error runs", q, info));
+      if (!early && info !== {16'h0, m_gen[q], 5'h0, 3'(m_state[q])})
         fail($sformatf(
              "QP_INFO of %0d is %h, model state %0d gen %0d", q, info, m_state[q], m_gen[q]));
     end else if (info !== 32'h0) begin
@@ -979,6 +1003,7 @@ module tb_csr;
       polls++;
     end while (value[0] !== 1'b1 && polls < 5000);
     if (value[0] !== 1'b1) fail("init sweep never finished");
+    if (init_done !== 1'b1) fail("init_done low after STATUS[0] rose");
   endtask
 
   // TEST SEQUENCE
@@ -1000,6 +1025,10 @@ module tb_csr;
     rq_block = 1'b0;
     sw_open = 1'b0;
     hw_run = 0;
+    hw_open = 1'b0;
+    hw_open_qpn = -1;
+    hw_closed_at = -100;
+    hw_early_queries = 0;
     presented = 0;
     got_sq = 0;
     got_rq = 0;
@@ -1011,6 +1040,7 @@ module tb_csr;
     reset_with_access(4, 1'b0);
     rd(A_STATUS, value);
     if (value !== 32'h0) fail("STATUS shows the sweep done too early");
+    if (init_done !== 1'b0) fail("init_done high during the sweep");
     rd_expect(A_CMD_STATUS, 32'h1, "busy during the sweep");
     wr(A_CMD, 32'h0);
     rd_expect(A_CMD_STATUS, 32'h21, "CMD during the sweep");
@@ -1177,7 +1207,8 @@ module tb_csr;
       errors_on = 1'b1;
       events_on = 1'b1;
       for (int n = 0; n < 150; n++) begin
-        if ($urandom_range(0, 3) == 0) query_check($urandom_range(0, QPS - 1));
+        if (hw_open) query_check(hw_open_qpn);
+        else if ($urandom_range(0, 3) == 0) query_check($urandom_range(0, QPS - 1));
         else begin
           automatic cmd_op_e ops[4] = '{CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR};
           run_cmd(random_cmd(ops[$urandom_range(0, 3)], 14'($urandom_range(0, HALF - 1))));
@@ -1203,8 +1234,9 @@ module tb_csr;
         expect_run += runs;
       end
       if (expect_run != hw_run) fail("run count mismatch");
-      $display("hardware errors run: %0d", hw_run);
+      $display("hardware errors run: %0d, queries during a run: %0d", hw_run, hw_early_queries);
       if (hw_run == 0) fail("no hardware error was run");
+      if (hw_early_queries == 0) fail("no QP_INFO query met a hardware error run");
       m_cnt[CNT_QP_ERRORS] += 32'(hw_run);
     end
     check_counters("error phase");
