@@ -16,7 +16,7 @@ module jsl_retx_rtq
     output logic                  loss_valid,
     input  logic                  loss_ready,
     output loss_t                 loss_data,
-    output logic                  add_valid,    // PSNs resent by one run
+    output logic                  add_valid,    // PSNs resent by one run, a cycle later
     output logic                  add_timeout,
     output logic    [COUNT_W-1:0] add_count
 );
@@ -55,6 +55,7 @@ module jsl_retx_rtq
   logic         [           OFFSET_W-1:0] run_last;
   logic         [                WIN-1:0] run_ends;
   logic         [                WIN-1:0] keep_mask;
+  logic         [            COUNT_W-1:0] run_count_now;
   logic                                   out_free;
   logic                                   run_room;
   logic                                   emit;
@@ -68,6 +69,7 @@ module jsl_retx_rtq
   assign run_first = lowest(pending);
   assign run_last = lowest(run_ends);
   assign keep_mask = ~span('0, run_last);
+  assign run_count_now = COUNT_W'(run_last) - COUNT_W'(run_first) + COUNT_W'(1);
 
   assign out_free = !rtq_valid || rtq_ready;
   assign run_room = (32'(run_count) < RUN_DEPTH - 1) || (cur_kind != RS_LOSS);
@@ -106,18 +108,34 @@ module jsl_retx_rtq
       rtq_data.qpn     <= cur_qpn;
       rtq_data.gen     <= cur_gen;
       rtq_data.psn     <= cur_base + PSN_W'(run_first);
-      rtq_data.count   <= COUNT_W'(run_last) - COUNT_W'(run_first) + COUNT_W'(1);
+      rtq_data.count   <= run_count_now;
       rtq_data.timeout <= (cur_kind == RS_TIMEOUT);
     end
   end
 
-  assign add_valid = emit;
-  assign add_timeout = (cur_kind == RS_TIMEOUT);
-  assign add_count = COUNT_W'(run_last) - COUNT_W'(run_first) + COUNT_W'(1);
+  // COUNTER ADDS
+  // The run length leaves through a register, because the two searches of
+  // pending followed by the counter adder do not fit in one cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_valid <= 1'b0;
+    end else begin
+      add_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    add_timeout <= (cur_kind == RS_TIMEOUT);
+    add_count   <= run_count_now;
+  end
 
   // LOSS EVENTS, one per PSN declared lost
   assign run_push = emit && (cur_kind == RS_LOSS);
-  assign run_push_data = '{qpn: cur_qpn, psn: cur_base + PSN_W'(run_first), count: add_count};
+  assign run_push_data = '{
+          qpn: cur_qpn,
+          psn: cur_base + PSN_W'(run_first),
+          count: run_count_now
+      };
 
   // A run is cut only with room for its loss events.
   /* verilator lint_off UNUSEDSIGNAL */
