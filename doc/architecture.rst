@@ -123,8 +123,10 @@ only ``p == c`` until a bitmap is free.
 The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
 current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A hole
 is lost when a PSN at least the reorder gap above it is SACKed, and each lost
-PSN is queued once. A timeout resends every PSN in ``[una, next)`` that is not
-SACKed, doubles the timeout up to 1 ms and counts a retry. The eighth
+PSN is queued once. Each timer start records how many PSNs are outstanding
+(the mark, kept as an offset from ``una``). A timeout resends the PSNs below
+the mark that are not SACKed, because only they have waited a whole timeout,
+then doubles the timeout up to 1 ms and counts a retry. The eighth
 consecutive timeout without progress moves the QP to ERROR.
 
 The timer wheel has 1,024 slots of 1 us. Each QP has at most one entry, kept in

@@ -1055,9 +1055,13 @@ applies is taken:
 2. The retry count is 7: the QP moves to ERROR. The open send WQEs complete
    with status RETRY in MSN order, and the flush that follows completes the
    WQEs not yet started with FLUSH. Nothing is sent.
-3. A PSN is unacknowledged: every PSN in ``[una, next)`` that is not SACKed
-   is resent once and counts ``RETX_TIMEOUT`` (49), the cursor moves to
-   ``next`` and the remembered refused PSNs are forgotten.
+3. A PSN is unacknowledged: every PSN that was already in ``[una, next)``
+   when the timer was last started and that is not SACKed is resent once and
+   counts ``RETX_TIMEOUT`` (49). ``una`` is always among them. The cursor
+   moves past the last of them if it is behind, and the remembered refused
+   PSNs are forgotten. PSNs sent after the timer was started are left to the
+   loss decision and to the next expiry, which restarts the timer and so
+   covers them.
 4. Otherwise the QP waits for credit or for a Read: one ACK_REQ is sent to
    the peer on the QP's lowest enabled path and counts ``ACK_REQ`` (51).
 
@@ -1079,11 +1083,13 @@ example 5,500 us for ``T0`` = 100 and 1,020 us for ``T0`` = 4. Each interval
 may end up to 1 us early, because deadlines are kept in whole slots, and up
 to 64 cycles late while few timers expire together.
 
-The initial timeout should be longer than SACK-driven recovery takes, because
-every timeout resend of a PSN that was only late counts against the
-retransmission figure. Under the figure's conditions (64 QPs, 16 paths,
-reordering up to 128 packets, 1 us host latency) recovery takes about 50 us,
-and we use 100 us.
+A PSN resent by case 3 has been outstanding for at least one timeout. With an
+initial timeout well above the round trip under load, case 3 therefore resends
+only lost PSNs and PSNs whose every ACK was lost. The figure's conditions (64
+QPs, 16 paths, reordering up to 128 packets, 1 us host latency) use 100 us.
+There the reorder gap is set from the reordering within one QP seen in a
+loss-free round, about 40 PSNs, so a loss among the last 40 or so PSNs of a
+QP's sequence is repaired by case 3 and not by the loss decision.
 
 Lost NACK against the timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -58,6 +58,7 @@ type
     sacked: array [slot_t] of boolean;
     resend: array [slot_t] of boolean;
     cursor: abs_t;
+    mark: abs_t;     -- nxt when the timer last started
     retries: 0..LIMIT;
     credit: msn_t;
     resp: array [msg_t] of boolean;
@@ -139,6 +140,7 @@ begin
   ep[e].nxt := 0;
   ep[e].una := 0;
   ep[e].cursor := 0;
+  ep[e].mark := 0;
   ep[e].retries := 0;
   ep[e].credit := 0;
   ep[e].done := 0;
@@ -254,6 +256,9 @@ ruleset e: ep_t do
         ep[e].nxt := a + 1;
       endif;
     endfor;
+    if ep[e].una = a then
+      ep[e].mark := a + 1;
+    endif;
     send_data(e, a);
   end;
 
@@ -277,6 +282,9 @@ ruleset e: ep_t do
       endif;
     endfor;
     ep[e].nxt := a + 1;
+    if ep[e].una = a then
+      ep[e].mark := a + 1;
+    endif;
     send_data(e, a);
   end;
 
@@ -292,15 +300,20 @@ ruleset e: ep_t do
     end;
   endruleset;
 
+  -- only PSNs sent before the timer started are resent, una at least
   rule "timeout"
     armed_data(e)
   ==>
   begin
     for s: slot_t do
-      if s >= ep[e].una & s < ep[e].nxt & !ep[e].sacked[s] then
+      if s >= ep[e].una & (s < ep[e].mark | s = ep[e].una) & !ep[e].sacked[s] then
         ep[e].resend[s] := true;
+        if ep[e].cursor <= s then
+          ep[e].cursor := s + 1;
+        endif;
       endif;
     endfor;
+    ep[e].mark := ep[e].nxt;
     if ep[e].retries = LIMIT then
       to_error(e);
     else
@@ -417,6 +430,9 @@ ruleset i: cidx_t do
         return;
       endif;
       a := ep[d].una + dist;
+      if a > ep[d].una | ep[d].una = ep[d].nxt then
+        ep[d].mark := ep[d].nxt;
+      endif;
       if a > ep[d].una then
         ep[d].retries := 0;
       endif;
@@ -435,6 +451,7 @@ ruleset i: cidx_t do
            & exists q: slot_t do q >= s + GAP & q < ep[d].nxt & ep[d].sacked[q] endexists then
           ep[d].resend[s] := true;
           ep[d].cursor := s + 1;
+          ep[d].mark := ep[d].nxt;
         endif;
       endfor;
       if ep[d].cursor < ep[d].una then

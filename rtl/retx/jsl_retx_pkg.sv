@@ -54,7 +54,7 @@ package jsl_retx_pkg;
   // resend request from the window to the retransmit queue
   typedef enum logic [1:0] {
     RS_LOSS    = 2'd0,  // holes declared lost by SACK
-    RS_TIMEOUT = 2'd1,  // every unacknowledged PSN after a timeout
+    RS_TIMEOUT = 2'd1,  // PSNs older than the timer after a timeout
     RS_NACK    = 2'd2   // PSNs named by resource or RNR NACKs
   } resend_kind_e;
 
@@ -100,6 +100,7 @@ package jsl_retx_pkg;
     logic [PSN_W-1:0]      next;
     logic [PSN_W-1:0]      cursor;        // holes below are queued
     logic [2:0]            retries;
+    logic [OFFSET_W:0]     mark;          // PSNs from una sent before the timer started
     logic [TIMEOUT_W-1:0]  timeout;       // current, microseconds
     logic [TIMEOUT_W-1:0]  base_timeout;
     logic [MSN_W-1:0]      credit;        // peer MSN credit

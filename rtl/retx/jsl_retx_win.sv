@@ -85,6 +85,12 @@ module jsl_retx_win
   typedef struct packed {
     logic                span_zero;      // next == una
     logic [OFFSET_W-1:0] span_last;      // next - una - 1
+    logic [OFFSET_W:0]   span_full;      // next - una
+    logic [OFFSET_W:0]   span_ack;       // next - ack_psn
+    logic [OFFSET_W:0]   span_sent;      // next - una after the sent packet
+    logic [OFFSET_W:0]   mark_low;       // mark, at least una + 1
+    logic                mark_ahead;     // mark beyond the cursor
+    logic [PSN_W-1:0]    mark_psn;
     logic [MSN_W-1:0]    open_old;       // top - head
     logic [OFFSET_W:0]   ack_adv;        // ack_psn - una
     logic                ack_in_window;
@@ -370,6 +376,11 @@ module jsl_retx_win
     pre = '0;
     pre.span_zero = (span_old == '0);
     pre.span_last = OFFSET_W'(span_old - PSN_W'(1));
+    pre.span_full = (OFFSET_W + 1)'(span_old);
+    pre.span_ack = (OFFSET_W + 1)'(span_new);
+    pre.mark_low = (w1.mark == '0) ? (OFFSET_W + 1)'(1) : w1.mark;
+    pre.mark_ahead = PSN_W'(pre.mark_low) > (w1.cursor - w1.una);
+    pre.mark_psn = w1.una + PSN_W'(pre.mark_low);
     pre.open_old = w1.top - w1.head;
     pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
     pre.ack_in_window = (ack_adv <= span_old);
@@ -426,6 +437,7 @@ module jsl_retx_win
 
     // sent packet
     pre.sent_extends = (sent_dist >= span_old) && (sent_dist < PSN_W'(WIN));
+    pre.span_sent = pre.sent_extends ? (OFFSET_W + 1)'(sent_dist + PSN_W'(1)) : pre.span_full;
     pre.sent_opens = (t1.msn == w1.top) && (pre.open_old < MSN_W'(MSG_WIN));
     top_new = pre.sent_opens ? t1.msn + MSN_W'(1) : w1.top;
     pre.sent_marks = (t1.msn - w1.head < top_new - w1.head) &&
@@ -471,6 +483,7 @@ module jsl_retx_win
   logic                       want_timer;
   logic                       restart_timer;
   logic                       outstanding;  // nw.next != nw.una
+  logic        [   OFFSET_W:0] span_now;  // nw.next - nw.una
   logic                       blocked;
   logic                       to_error;
   logic                       release_board;
@@ -545,6 +558,7 @@ module jsl_retx_win
     restart_timer   = 1'b0;
     live            = 1'b0;
     outstanding     = !p.span_zero;
+    span_now        = p.span_full;
     blocked         = p.blocked_old;
 
     if (s2_valid) begin
@@ -577,6 +591,7 @@ module jsl_retx_win
                 nw.armed        = w.armed;
                 nw.slot         = w.slot;
                 outstanding     = 1'b0;
+                span_now        = '0;
                 blocked         = 1'b0;
               end
             end
@@ -623,6 +638,7 @@ module jsl_retx_win
             if (p.sent_extends) begin
               nw.next     = snt.psn + PSN_W'(1);
               outstanding = 1'b1;
+              span_now    = p.span_sent;
             end
             if (!snt.read_resp) begin
               msg_we = 1'b1;
@@ -651,6 +667,7 @@ module jsl_retx_win
             progress    = (p.ack_adv != '0);
             answered    = p.span_zero;
             outstanding = !p.ack_all;
+            span_now    = p.span_ack;
             nw.una      = a.ack_psn;
             if (p.credit_newer) begin
               nw.credit = a.credit;
@@ -806,6 +823,9 @@ module jsl_retx_win
               };
               nw.head = w.top;
             end else if (!p.span_zero) begin
+              // Only PSNs sent before the timer started have had a whole
+              // timeout to be acknowledged. Later ones are left to the loss
+              // decision and to the next expiry, because they may be late.
               timeout_seen = 1'b1;
               event_push = 1'b1;
               event_data = '{qpn: s2_op.qpn, psn: w.una, path: w.path, kind: RATE_TIMEOUT};
@@ -816,10 +836,12 @@ module jsl_retx_win
                   base: w.una,
                   sacked: board_old.sacked,
                   low: '0,
-                  high: p.span_last,
+                  high: OFFSET_W'(p.mark_low - (OFFSET_W + 1)'(1)),
                   kind: RS_TIMEOUT
               };
-              nw.cursor = w.next;
+              if (p.mark_ahead) begin
+                nw.cursor = p.mark_psn;
+              end
               nw.retries = w.retries + 3'd1;
               nw.timeout = backed_off;
             end else if (p.blocked_old || w.reads != '0) begin
@@ -871,6 +893,7 @@ module jsl_retx_win
       end else if (restart_timer || !nw.armed) begin
         final_win.armed = 1'b1;
         final_win.slot  = deadline;
+        final_win.mark  = span_now;
       end
       if (final_win.armed != w.armed || (final_win.armed && final_win.slot != w.slot)) begin
         link_push = 1'b1;

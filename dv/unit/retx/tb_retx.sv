@@ -76,6 +76,7 @@ module tb_retx;
   logic      [ 23:0] m_next       [QPS];
   logic      [ 23:0] m_cursor     [QPS];
   int                m_retries    [QPS];
+  int                m_mark       [QPS];  // PSNs from una sent before the timer started
   int                m_timeout    [QPS];
   int                m_base       [QPS];
   logic      [ 23:0] m_credit     [QPS];
@@ -155,6 +156,7 @@ module tb_retx;
       m_armed[q] = 1;
       m_arm_cycle[q] = cycle;
       m_arm_us[q] = m_timeout[q];
+      m_mark[q] = int'(24'(m_next[q] - m_una[q]));
     end
   endfunction
 
@@ -185,6 +187,7 @@ module tb_retx;
     m_next[q] = c.send_psn;
     m_cursor[q] = c.send_psn;
     m_retries[q] = 0;
+    m_mark[q] = 0;
     m_timeout[q] = clamp_timeout(c.timeout_us);
     m_base[q] = clamp_timeout(c.timeout_us);
     m_credit[q] = 0;
@@ -436,6 +439,7 @@ module tb_retx;
   // timeout seen at the loss port: the retry limit or a resend of the window
   function automatic void m_timeout_seen(loss_t l);
     int q;
+    int old_enough;
     q = int'(l.qpn);
     if (!m_armed[q] || m_state[q] != QPS_RTS || m_refused_due(q) != '0) begin
       fail($sformatf("unexpected timeout of QP %0d", q));
@@ -460,10 +464,12 @@ module tb_retx;
       fail($sformatf("QP %0d timed out with every PSN acknowledged", q));
       return;
     end
-    for (int i = 0; i < int'(24'(m_next[q] - m_una[q])); i++) begin
+    // PSNs sent before the timer started, una at least
+    old_enough = (m_mark[q] == 0) ? 1 : m_mark[q];
+    for (int i = 0; i < old_enough; i++) begin
       if (!m_board[q][i]) expect_rtq(q, 24'(m_una[q] + 24'(i)), 1);
     end
-    m_cursor[q] = m_next[q];
+    if (24'(m_cursor[q] - m_una[q]) < 24'(old_enough)) m_cursor[q] = 24'(m_una[q] + 24'(old_enough));
     m_retry(q);
   endfunction
 
@@ -1107,6 +1113,34 @@ module tb_retx;
     timing_check = 0;
   endtask
 
+  // A timeout resends only the PSNs that were outstanding when the timer
+  // last started, and leaves later ones to the next expiry.
+  task automatic test_timeout_age();
+    logic [255:0] s;
+    rtq_item_t first[$];
+    timing_check = 1;
+    open_qp(10, 24'd5000, 20, 8);
+    send_message(10, 4);
+    // progress to 5002 restarts the timer with 5002 and 5003 outstanding
+    ack(10, 24'd5002, 0);
+    send_message(10, 3);
+    s = '0;
+    s[1] = 1'b1;  // 5003
+    s[3] = 1'b1;  // 5005
+    ack(10, 24'd5002, 0, s);
+    while (m_retries[10] < 1) @(posedge clk);
+    quiet(60);
+    first = obs_rtq;
+    if (first.size() != 1 || first[0].psn != 24'd5002 || !first[0].timeout) begin
+      fail($sformatf("first expiry queued %0d resends, only PSN 5002 expected", first.size()));
+    end
+    // the second expiry counts every PSN sent before the first one
+    while (m_retries[10] < 2) @(posedge clk);
+    checkpoint("timeout resends only PSNs older than the timer");
+    timing_check = 0;
+    close_qp(10);
+  endtask
+
   // Idle timer RAM ports point at address 0, so the entry of QP 0 is armed,
   // moved both ways and expired next to another QP.
   task automatic test_qp_zero();
@@ -1571,18 +1605,24 @@ module tb_retx;
     end
   endtask
 
-  // one QP at one packet every 8 cycles with an ACK for every packet
-  task automatic test_rate();
+  // one QP at one packet every 8 cycles with an ACK for every packet, each ACK
+  // offered ack_delay cycles after its packet was taken
+  task automatic test_rate(int ack_delay, int packets);
     int sent_wait_max;
     int ack_depth_max;
     bit done;
+    longint first_cycle;
+    longint ack_due[$];
+    logic [23:0] ack_psn[$];
     open_qp(13, 24'h10, 1000, 3);
     sent_wait_max = 0;
     ack_depth_max = 0;
     done = 0;
+    while (cycle % 8 != 7) @(posedge clk);
+    first_cycle = cycle;
     fork
       begin
-        for (int i = 0; i < 800; i++) begin
+        for (int i = 0; i < packets; i++) begin
           longint start;
           sent_t t;
           while (cycle % 8 != 0) @(posedge clk);
@@ -1593,8 +1633,8 @@ module tb_retx;
           t.msn = m_top[13];
           t.opcode = OP_WRITE;
           t.last = 1'b1;
-          start = cycle;
           @(negedge clk);
+          start = cycle;
           sent.valid = 1'b1;
           sent.data  = t;
           #1;
@@ -1602,16 +1642,28 @@ module tb_retx;
             @(negedge clk);
             #1;
           end
+          // cycles offered before the one in which it is taken
+          if (int'(cycle - start) > sent_wait_max) sent_wait_max = int'(cycle - start);
           @(posedge clk);
           m_sent(t);
-          if (int'(cycle - start) > sent_wait_max) sent_wait_max = int'(cycle - start);
+          ack_due.push_back(cycle + longint'(ack_delay) - 1);
+          ack_psn.push_back(m_next[13]);
           @(negedge clk);
           sent.valid = 1'b0;
-          // ACK the packet four cycles later, crediting every message
-          while (cycle % 8 != 4) @(posedge clk);
-          ack(13, m_next[13], m_top[13]);
         end
+        while (ack_due.size() != 0) @(posedge clk);
         done = 1;
+      end
+      // ACKs credit every message sent so far
+      begin
+        while (!done) begin
+          if (ack_due.size() != 0 && cycle >= ack_due[0]) begin
+            void'(ack_due.pop_front());
+            ack(13, ack_psn.pop_front(), m_top[13]);
+          end else begin
+            @(posedge clk);
+          end
+        end
       end
       begin
         while (!done) begin
@@ -1620,8 +1672,11 @@ module tb_retx;
         end
       end
     join
-    $display("%0t: rate test, sent wait at most %0d cycles, ACK queue at most %0d", $time,
-             sent_wait_max, ack_depth_max);
+    $display("%0t: rate test, ACK %0d cycles after its packet, sent wait at most %0d cycles, ACK queue at most %0d",
+             $time, ack_delay, sent_wait_max, ack_depth_max);
+    if (cycle - first_cycle > longint'(8 * packets + 16)) begin
+      fail($sformatf("%0d packets took %0d cycles, slower than one every 8", packets, cycle - first_cycle));
+    end
     if (sent_wait_max > 3) fail($sformatf("sent packet waited %0d cycles", sent_wait_max));
     if (ack_depth_max > 2) fail($sformatf("ACK queue grew to %0d", ack_depth_max));
     checkpoint("one QP at the specified rate");
@@ -1659,6 +1714,7 @@ module tb_retx;
     test_pool();
     test_wrap();
     test_timeouts();
+    test_timeout_age();
     test_qp_zero();
     test_credit();
     test_race();
@@ -1668,7 +1724,10 @@ module tb_retx;
     test_read_wait();
     test_credit_limit();
     test_race_sweep();
-    test_rate();
+    test_rate(4, 800);
+    for (int delay = 1; delay < 8; delay++) begin
+      if (delay != 4) test_rate(delay, 100);
+    end
     test_burst();
     test_loop();
     test_reset();
