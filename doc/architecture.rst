@@ -137,6 +137,14 @@ no per-PSN path memory is needed. A retransmission uses the next usable path.
 Losses and ECN echoes strike the path, and a path at the strike limit is
 excluded until a probe on it is answered.
 
+A loss is charged to the path of the PSN's first transmission. The selector
+keeps the usable set before the last change and the first PSN looked up after
+it, and forwards the PSNs looked up while the new set is being written, so
+the boundary is exact. A third set is not kept, and a loss of a PSN sent before
+two changes is reported on the rate hook but strikes nothing, which stops one
+wrong strike from spreading to further paths. The scan drops the older set
+once 256 PSNs have been sent since the change.
+
 Message completion
 ------------------
 

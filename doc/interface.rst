@@ -1165,13 +1165,22 @@ Exclusion
 Every rate hook event is a strike against its QP and path. A LOSS or TIMEOUT
 event is charged to the path the PSN was first sent on. For this the
 selector keeps, per QP, the usable set before the last change of its usable
-paths and the PSN after the newest first transmission looked up at that
-change (``epoch``). A PSN ``p`` with ``0 < (epoch - p) mod 2^24 < 2^23`` is
-charged under the older set and every other PSN under the current set, so
-the charge is exact unless the set changed twice while ``p`` was
-outstanding. QP_CREATE and QP_MODIFY start a QP without an older set. The probe timer ticks every ``PROBE_US``
-microseconds, and at each tick a scan visits every QP in turn, one per cycle
-(4,096 cycles), and clears the strikes of its paths that are not excluded.
+paths and ``epoch``, the PSN after the newest first transmission that was
+given a path under that older set. A PSN ``p`` with
+``0 < (epoch - p) mod 2^24 < 2^23`` is charged under the older set and every
+other PSN under the current set.
+
+Only one older set is kept. When the set changes again while PSNs sent under
+the older set can still be outstanding, a later LOSS or TIMEOUT of a PSN
+sent before the previous change is raised with the path that PSN has under
+the older set that is kept, and it strikes nothing. A scan that finds at
+least 256 first transmissions since the last change drops the older set,
+because no PSN sent under it can still be in the window. QP_CREATE and
+QP_MODIFY start a QP without an older set.
+
+The probe timer ticks every ``PROBE_US`` microseconds, and at each tick a
+scan visits every QP in turn, one per cycle (4,096 cycles), and clears the
+strikes of its paths that are not excluded.
 
 * A path is excluded when its strike count reaches ``STRIKE_LIMIT`` (reset
   4) between two scans of its QP. ``2 * STRIKE_LIMIT - 1`` strikes within one

@@ -44,8 +44,10 @@ module jsl_path_sel
     logic [PATH_NUM-1:0][3:0] strikes;
     logic [PATH_W-1:0]        probe_ptr;
     spread_t                  spread;
-    spread_t                  old_spread;  // usable paths before the last change
-    logic [PSN_W-1:0]         epoch;       // first PSN looked up after it
+    spread_t                  old_spread;   // usable paths before the last change
+    logic [PSN_W-1:0]         epoch;        // first PSN looked up after it
+    logic                     lost_before;  // an older set was dropped while in use
+    logic [PSN_W-1:0]         older_epoch;  // first PSN looked up under old_spread
   } qp_t;
 
   typedef enum logic [2:0] {
@@ -118,6 +120,11 @@ module jsl_path_sel
     logic [PSN_W-1:0] behind;
     behind = epoch - psn;
     return behind != '0 && !behind[PSN_W-1];
+  endfunction
+
+  // True when no PSN of the window can still be older than the epoch.
+  function automatic logic window_past(logic [PSN_W-1:0] newest, logic [PSN_W-1:0] epoch);
+    return (newest + 1'b1 - epoch) >= PSN_W'(WIN);
   endfunction
 
   function automatic logic [PATH_NUM-1:0] usable_of(logic [PATH_NUM-1:0] enabled,
@@ -372,8 +379,14 @@ module jsl_path_sel
   logic [   QW-1:0] last_waddr;
   logic [PSN_W-1:0] last_wdata;
   logic [PSN_W-1:0] last_rdata;
+  logic [PSN_W-1:0] last_m;
   logic [PSN_W-1:0] last_p;
   logic [PSN_W-1:0] last_w;
+  logic [PSN_W-1:0] last_now;
+  logic             first_req;
+  logic             first_q;
+  logic [   QW-1:0] first_qpn_q;
+  logic [PSN_W-1:0] first_psn_q;
 
   always_comb begin
     if (sweeping) begin
@@ -387,6 +400,8 @@ module jsl_path_sel
     end
   end
 
+  assign first_req = path.req_valid && !path.req.resend && !sweeping;
+
   jsl_ram_1r1w #(
       .DEPTH(QPS),
       .WIDTH(PSN_W)
@@ -399,6 +414,30 @@ module jsl_path_sel
       .waddr(last_waddr),
       .wdata(last_wdata)
   );
+
+  // The lookup RAM takes the new set in the write cycle, so every first
+  // transmission looked up from the read of the state until then used the old
+  // set. Those PSNs are forwarded stage by stage into the epoch.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+    end else begin
+      first_q <= first_req;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_qpn_q <= path.req.qpn[QW-1:0];
+    first_psn_q <= path.req.psn;
+  end
+
+  assign last_m   = (first_q && first_qpn_q == op_m.qpn) ? first_psn_q : last_rdata;
+  assign last_now = (first_req && path.req.qpn[QW-1:0] == op_w.qpn) ? path.req.psn : last_w;
+
+  always_ff @(posedge clk) begin
+    last_p <= (first_req && path.req.qpn[QW-1:0] == op_m.qpn) ? path.req.psn : last_m;
+    last_w <= (first_req && path.req.qpn[QW-1:0] == op_p.qpn) ? path.req.psn : last_p;
+  end
 
   // LOOKUP
   logic                  look_valid;
@@ -433,6 +472,7 @@ module jsl_path_sel
   // MODIFY STAGE
   qp_t                 qp_new;
   logic [  PATH_W-1:0] charged_path;
+  logic                strike_off;  // sent under a set no longer kept
   logic                probe_hit;
   logic [  PATH_W-1:0] probe_path;
   logic [PATH_NUM-1:0] rotated;
@@ -441,6 +481,7 @@ module jsl_path_sel
   always_comb begin
     qp_new       = qp_rdata;
     charged_path = op_m.path;
+    strike_off   = 1'b0;
     probe_hit    = 1'b0;
     probe_path   = '0;
     rotated      = '0;
@@ -484,12 +525,15 @@ module jsl_path_sel
             ) ? qp_rdata.old_spread : qp_rdata.spread,
             1'b0
           );
+          strike_off = qp_rdata.lost_before && sent_before(op_m.psn, qp_rdata.older_epoch);
         end
-        if (qp_rdata.strikes[charged_path] != 4'hf) begin
-          qp_new.strikes[charged_path] = qp_rdata.strikes[charged_path] + 1'b1;
-        end
-        if (qp_new.strikes[charged_path] >= cfg.strike_limit) begin
-          qp_new.excluded[charged_path] = 1'b1;
+        if (!strike_off) begin
+          if (qp_rdata.strikes[charged_path] != 4'hf) begin
+            qp_new.strikes[charged_path] = qp_rdata.strikes[charged_path] + 1'b1;
+          end
+          if (qp_new.strikes[charged_path] >= cfg.strike_limit) begin
+            qp_new.excluded[charged_path] = 1'b1;
+          end
         end
       end
       OP_REINSTATE: begin
@@ -573,8 +617,6 @@ module jsl_path_sel
     rate_path_w  <= rate_path_p;
     qp_w         <= qp_p;
     usable_w     <= usable_p;
-    last_p       <= last_rdata;
-    last_w       <= last_p;
     for (int i = 0; i < PATH_NUM; i++) begin
       prefix_w[i] <= (PATH_W + 1)'($countones(usable_p & ((PATH_NUM'(1) << i) - 1'b1)));
     end
@@ -598,11 +640,19 @@ module jsl_path_sel
     // a new QP incarnation starts without an older set
     if (op_w.kind == OP_SWEEP ||
         (op_w.kind == OP_CMD && (cmd_op_q == CMD_QP_CREATE || cmd_op_q == CMD_QP_MODIFY))) begin
-      qp_wdata.old_spread = spread_wdata;
-      qp_wdata.epoch      = '0;
+      qp_wdata.old_spread  = spread_wdata;
+      qp_wdata.epoch       = '0;
+      qp_wdata.lost_before = 1'b0;
+      qp_wdata.older_epoch = '0;
     end else if (spread_wdata != qp_w.spread) begin
-      qp_wdata.old_spread = qp_w.spread;
-      qp_wdata.epoch      = last_w + 1'b1;
+      qp_wdata.old_spread  = qp_w.spread;
+      qp_wdata.epoch       = last_now + 1'b1;
+      qp_wdata.older_epoch = qp_w.epoch;
+      qp_wdata.lost_before = qp_w.lost_before || (qp_w.old_spread != qp_w.spread);
+    end else if (op_w.kind == OP_SCAN && window_past(last_now, qp_w.epoch)) begin
+      // every PSN of the window is newer than the last change
+      qp_wdata.old_spread  = qp_w.spread;
+      qp_wdata.lost_before = 1'b0;
     end
   end
 

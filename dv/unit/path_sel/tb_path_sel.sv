@@ -631,6 +631,56 @@ module tb_path_sel;
       cfg.probe_us = 16'd50;
     end
 
+    // Lookups run in every cycle while a strike excludes a path, so some PSNs
+    // are looked up between the state read and the write of the new set. Each
+    // loss is charged to the path its lookup answered.
+    begin
+      int sent_on[$];
+      int x_path;
+      int y_path;
+      command(CMD_QP_CREATE, 23, 1, QPS_RESET, 32'hffff_ffff);
+      command(CMD_QP_MODIFY, 23, 2, QPS_RTS, 32'hffff_ffff);
+      after_scan(2000);
+      ask(23, 230, x_path);
+      answers.delete();
+      fork
+        for (int psn = 200; psn < 264; psn++) lookup(23, psn, 1'b0);
+        begin
+          repeat (20) @(posedge clk);
+          for (int i = 0; i < STRIKES; i++) send_loss(23, 0, RATE_ECN, x_path);
+        end
+      join
+      repeat (PATH_LAT + 2) @(posedge clk);
+      model_excluded[23][x_path] = 1'b1;
+      sent_on = answers;
+      if (sent_on.size() != 64) fail($sformatf("%0d answers to 64 lookups", sent_on.size()));
+      if (sent_on[0] != x_path && sent_on[63] == x_path) fail("the exclusion never took effect");
+      for (int k = 0; k < sent_on.size(); k++) begin
+        after_scan(2000);
+        rate_seen.delete();
+        send_loss(23, 200 + k, RATE_LOSS, 0);
+        repeat (8) @(posedge clk);
+        if (rate_seen.size() != 1 || rate_seen[0] != sent_on[k]) begin
+          fail($sformatf("loss of psn %0d charged to %p, sent on %0d", 200 + k, rate_seen, sent_on[k]));
+        end
+      end
+      check_spread(23, 288);
+
+      // A second change while those PSNs are outstanding drops the first set,
+      // so a loss sent under it is raised but strikes nothing.
+      after_scan(2000);
+      ask(23, 320, y_path);
+      for (int i = 0; i < STRIKES; i++) send_loss(23, 0, RATE_ECN, y_path);
+      repeat (8) @(posedge clk);
+      model_excluded[23][y_path] = 1'b1;
+      rate_seen.delete();
+      for (int i = 0; i < STRIKES; i++) send_loss(23, 200, RATE_TIMEOUT, 0);
+      repeat (8) @(posedge clk);
+      if (rate_seen.size() != STRIKES) fail($sformatf("%0d rate events for %0d timeouts", rate_seen.size(), STRIKES));
+      check_spread(23, 352);
+      cfg.probe_us = 16'd50;
+    end
+
     // with every enabled path excluded the QP uses them all
     command(CMD_QP_CREATE, 21, 1, QPS_RESET, 32'h0000_0300);
     command(CMD_QP_MODIFY, 21, 2, QPS_RTS, 32'h0000_0300);
