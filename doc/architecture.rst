@@ -151,7 +151,12 @@ Message completion
 Each QP has a receive and a send message window of at most 8 messages, each
 backed by one chunk of 8 counters while messages are open. Message ``m`` uses
 counter ``chunk * 8 + m mod 8``. A send allocation may not take the free list
-below the receive reserve (register ``RX_RESERVE``).
+below the receive reserve (register ``RX_RESERVE``). A QP direction that is
+refused a chunk joins a waiter queue of its direction in the completion
+tracker, and freed chunks are held for the queue heads. The context pipeline
+refuses the receive side with a resource NACK and reports the QP, and while
+the pool is short a receive chunk holder keeps its advertised credit, so its
+window empties and the chunk comes back.
 
 * Receive side: the first accepted packet of a message opens its counter, and
   write responses add bytes. A message is done when its bytes equal its length,
@@ -190,7 +195,7 @@ Pools
 Pool                      Size                      When empty
 ========================  ========================  ==============================================
 receive bitmaps           512 x 256 bits            gap-opening packet dropped, resource NACK
-counter chunks            512 x 8, receive reserve  receive: resource NACK; send: the QP waits
+counter chunks            512 x 8, receive reserve  resource NACK (receive) or hold, the QP waits
 sender scoreboards        512 x 256 bits            recovery falls to the timeout, counted
 read job records          512, at most 4 per QP     READ_REQ dropped with a resource NACK
 TX buffer slots           64 x 4 KB                 the scheduler waits

@@ -1255,7 +1255,11 @@ their chunks back:
   started run to completion.
 * A QP that holds a receive chunk keeps advertising the MSN credit it had
   when the shortage began, so the peer starts no message beyond the current
-  window. A QP without a receive chunk advertises its true credit.
+  window. A retirement while the pool is short that leaves the QP holding
+  its receive chunk does not move the advertised credit and sends no ACK.
+  The retirement that gives the chunk back, and the first retirement after
+  the shortage, advertise the true credit again. A QP without a receive
+  chunk advertises its true credit.
 * Every chunk freed while a queue waits goes to the head of a queue, the
   receive queue first. A send waiter is served only while the free count
   is above ``RX_RESERVE``. The chunk is held for that QP direction and
@@ -1264,6 +1268,11 @@ their chunks back:
 
 When no chunk is free in the lists and no send waiter holds the chunk offered
 to the send side, a receive window takes that chunk over.
+
+A chunk held for a waiting QP direction is refused to every other QP
+direction, which joins its queue. A receive message is refused only when
+the packet that would open it passes every earlier check (Drop causes), so
+a QP joins the receive queue only through a ``MSG_WINDOW`` drop of its own.
 
 A test can observe that no QP direction is refused for ever: a refused QP
 whose peer keeps resending gets its chunk once the chunks freed after its
@@ -1443,11 +1452,6 @@ Limitations
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.
-* The waiter queues of the counter chunk pool are built in the completion
-  tracker, but the context pipeline and the scheduler do not yet report
-  refused chunks, honour a grant's owner or act on the shortage. Until they
-  do, no QP waits, ``CHUNK_WAITS`` stays 0 and a refused QP gets a chunk only
-  when it happens to ask while one is free.
 * The completion tracker does not yet take the status of a send message from
   the scheduler's open event, so a WQE whose fetch or payload read failed
   completes with FLUSH instead of ``LOCAL_HOST``.

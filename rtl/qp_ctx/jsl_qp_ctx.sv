@@ -20,7 +20,10 @@ module jsl_qp_ctx
           jsl_stream_if.dst    op_rq,          // ctx_op_t
           jsl_lookup_if.client chk,            // chk_req_t, chk_rsp_t
           jsl_stream_if.dst    rx_chunk,       // chunk_t
+          jsl_event_if.dst     rx_owner,       // logic [QPN_W-1:0], level
           jsl_event_if.src     rx_chunk_free,  // chunk_t
+          jsl_event_if.src     rx_want,        // logic [QPN_W-1:0]
+    input logic                pool_short,
           jsl_stream_if.dst    rdjob,          // rdjob_t
           jsl_bcast_if.src     v_place,        // verdict_t
           jsl_bcast_if.src     v_cmpl,
@@ -600,6 +603,8 @@ module jsl_qp_ctx
   nack_e m2_nack;
   logic [PSN_W-1:0] m2_nack_psn;
   logic chunk_pop;
+  logic chunk_mine;
+  logic m2_chunk_refused;
   logic rdjob_pop;
   ctx_dyn_t m2_dyn_new;
   logic m2_msg_write;
@@ -613,6 +618,9 @@ module jsl_qp_ctx
   chunk_t m2_chunk_freed;
   logic m2_fatal;
   status_e m2_err_status;
+
+  // A chunk held for a waiting QP is taken only by that QP.
+  assign chunk_mine = rx_chunk.valid && (!rx_owner.valid || (rx_owner.data == pipe[ST_M2].qpn));
 
   jsl_qp_ctx_mod u_mod (
       .op            (pipe[ST_M2]),
@@ -634,8 +642,9 @@ module jsl_qp_ctx
       .psn_nacked    (psn_nacked),
       .psn_nack_psn  (psn_nack_psn),
       .psn_gap_nack  (psn_gap_nack),
-      .chunk_valid   (rx_chunk.valid),
+      .chunk_valid   (chunk_mine),
       .chunk_data    (rx_chunk.data),
+      .pool_short    (pool_short),
       .rdjob_valid   (rdjob.valid),
       .rdjob_data    (rdjob.data),
       .decision      (m2_decision),
@@ -645,6 +654,7 @@ module jsl_qp_ctx
       .psn_commit    (psn_commit),
       .psn_release   (psn_release),
       .chunk_pop     (chunk_pop),
+      .chunk_refused (m2_chunk_refused),
       .rdjob_pop     (rdjob_pop),
       .dyn_new       (m2_dyn_new),
       .msg_write     (m2_msg_write),
@@ -676,6 +686,7 @@ module jsl_qp_ctx
   logic [GEN_W-1:0] w_gen;
   logic w_chunk_free;
   chunk_t w_chunk_freed;
+  logic w_chunk_want;
   logic w_fatal;
   status_e w_err_status;
 
@@ -684,11 +695,13 @@ module jsl_qp_ctx
       w_write      <= 1'b0;
       w_msg_we     <= 1'b0;
       w_chunk_free <= 1'b0;
+      w_chunk_want <= 1'b0;
       w_fatal      <= 1'b0;
     end else begin
       w_write      <= pipe[ST_M2].valid && pipe[ST_M2].in_range;
       w_msg_we     <= pipe[ST_M2].valid && m2_msg_write;
       w_chunk_free <= pipe[ST_M2].valid && m2_chunk_free;
+      w_chunk_want <= pipe[ST_M2].valid && m2_chunk_refused;
       w_fatal      <= pipe[ST_M2].valid && m2_fatal;
     end
   end
@@ -713,6 +726,8 @@ module jsl_qp_ctx
 
   assign rx_chunk_free.valid = w_chunk_free;
   assign rx_chunk_free.data  = w_chunk_freed;
+  assign rx_want.valid       = w_chunk_want;
+  assign rx_want.data        = pipe[ST_WB].qpn;
 
   qp_err_t err;
   assign err.qpn = pipe[ST_WB].qpn;
@@ -741,7 +756,7 @@ module jsl_qp_ctx
     v_q.cnt_idx <= w_cnt_idx;
     v_q.msg_open <= w_msg_open;
     v_q.cum_psn <= w_dyn.cum;
-    v_q.credit <= w_dyn.head;
+    v_q.credit <= w_dyn.head - MSN_W'(w_dyn.lag);
     v_q.credit_moved <= w_credit_moved;
     v_q.nack <= w_nack;
     v_q.nack_psn <= w_nack_psn;

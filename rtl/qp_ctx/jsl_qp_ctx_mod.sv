@@ -24,8 +24,9 @@ module jsl_qp_ctx_mod
     input  logic                       psn_nacked,
     input  logic       [    PSN_W-1:0] psn_nack_psn,
     input  logic                       psn_gap_nack,
-    input  logic                       chunk_valid,
+    input  logic                       chunk_valid,     // a chunk this QP may take
     input  chunk_t                     chunk_data,
+    input  logic                       pool_short,
     input  logic                       rdjob_valid,
     input  rdjob_t                     rdjob_data,
     output decision_e                  decision,
@@ -35,6 +36,7 @@ module jsl_qp_ctx_mod
     output logic                       psn_commit,
     output logic                       psn_release,
     output logic                       chunk_pop,
+    output logic                       chunk_refused,
     output logic                       rdjob_pop,
     output ctx_dyn_t                   dyn_new,
     output logic                       msg_write,
@@ -56,6 +58,7 @@ module jsl_qp_ctx_mod
   logic prot_fail;
   logic accept_tracked;
   logic abandon;
+  logic retired;
   logic [MSG_WIN-1:0] open_left;
 
   assign opcode = op.desc.th.opcode;
@@ -137,6 +140,7 @@ module jsl_qp_ctx_mod
   end
 
   assign nack_psn = (accept_tracked && psn_gap_nack) ? psn_cum : op.desc.th.psn;
+  assign chunk_refused = is_pkt && (cause == DROP_MSG_WINDOW) && !flags.msn_out;
   assign fatal = is_pkt && ((nack == NACK_PROT) || (nack == NACK_INVALID));
   assign err_status = (nack == NACK_INVALID) ? ST_REMOTE_INV :
                       (opcode == OP_READ_RESP) ? ST_LOCAL_PROT : ST_REMOTE_PROT;
@@ -152,6 +156,7 @@ module jsl_qp_ctx_mod
     cnt_idx      = '0;
     haddr        = '0;
     credit_moved = 1'b0;
+    retired      = 1'b0;
     rdjob        = op.op.rdjob;
     abandon      = 1'b0;
     open_left    = dyn.open & ~(MSG_WIN'(1) << slot);
@@ -205,7 +210,7 @@ module jsl_qp_ctx_mod
           if (flags.op_live) begin
             dyn_new.head = op.op.msn + MSN_W'(1);
             dyn_new.open = open_left;
-            credit_moved = 1'b1;
+            retired      = 1'b1;
             if (op.op.opcode == OP_SEND) begin
               dyn_new.rq_ci = dyn.rq_ci + 16'd1;
             end
@@ -237,6 +242,7 @@ module jsl_qp_ctx_mod
               dyn_new.rq_ci    = '0;
               dyn_new.rd_count = '0;
               dyn_new.rd_held  = '0;
+              dyn_new.lag      = '0;
               abandon          = 1'b1;
             end
             CMD_QP_MODIFY: begin
@@ -248,6 +254,7 @@ module jsl_qp_ctx_mod
                   (cmd_state == QPS_RESET)) begin
                 dyn_new.cum  = cmd_recv_psn;
                 dyn_new.head = '0;
+                dyn_new.lag  = '0;
                 abandon      = 1'b1;
               end
               if (cmd_state == QPS_RESET) begin
@@ -262,6 +269,7 @@ module jsl_qp_ctx_mod
               dyn_new.state    = QPS_NONE;
               dyn_new.gen      = cmd_gen;
               dyn_new.head     = '0;
+              dyn_new.lag      = '0;
               dyn_new.rq_pi    = '0;
               dyn_new.rq_ci    = '0;
               dyn_new.rd_count = '0;
@@ -290,10 +298,23 @@ module jsl_qp_ctx_mod
       dyn_new.gap_nacked  = 1'b0;
       dyn_new.open        = '0;
       dyn_new.chunk_valid = 1'b0;
+      dyn_new.lag         = '0;
       chunk_free          = dyn.chunk_valid;
-    end else if (credit_moved && (open_left == '0) && dyn.chunk_valid) begin
+    end else if (retired && (open_left == '0) && dyn.chunk_valid) begin
       dyn_new.chunk_valid = 1'b0;
       chunk_free          = 1'b1;
+    end
+
+    // CREDIT WHILE THE POOL IS SHORT
+    // A holder of a receive chunk keeps its advertised credit, so its peer opens
+    // nothing beyond the current window and the chunk comes back.
+    if (retired) begin
+      if (pool_short && dyn_new.chunk_valid) begin
+        dyn_new.lag = dyn.lag + 4'd1;
+      end else begin
+        dyn_new.lag  = '0;
+        credit_moved = 1'b1;
+      end
     end
   end
 

@@ -18,6 +18,7 @@ package jsl_qp_ctx_pkg;
     logic [MSG_WIN-1:0]   open;
     logic                 chunk_valid;
     chunk_t               chunk;
+    logic [3:0]           lag;          // retirements not advertised while the pool is short
     logic [2:0]           rd_count;     // Reads whose READ_RESPs are not all sent
     logic [3:0]           rd_held;      // read job records held by the scheduler
   } ctx_dyn_t;

@@ -144,8 +144,6 @@ module jsl_top
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
-  // The context pipeline does not yet report refused receive chunks, so no receive
-  // window waits.
   logic pool_short;
   jsl_stream_if #(.T(rdjob_t)) rdjob ();
   jsl_stream_if #(.T(bytes_t)) bytes ();
@@ -158,8 +156,6 @@ module jsl_top
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
 
-  assign rx_want.valid = 1'b0;
-  assign rx_want.data  = '0;
   jsl_stream_if #(.T(sq_db_t)) sq_db ();
   jsl_lookup_if #(
       .REQ_T(path_req_t),
@@ -293,7 +289,10 @@ module jsl_top
       .op_rq        (op_rq),
       .chk          (chk),
       .rx_chunk     (rx_chunk),
+      .rx_owner     (rx_owner),
       .rx_chunk_free(rx_chunk_free),
+      .rx_want      (rx_want),
+      .pool_short   (pool_short),
       .rdjob        (rdjob),
       .v_place      (v_place),
       .v_cmpl       (v_cmpl),

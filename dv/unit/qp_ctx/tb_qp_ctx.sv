@@ -37,6 +37,9 @@ module tb_qp_ctx;
   ) chk ();
   jsl_stream_if #(.T(chunk_t)) rx_chunk ();
   jsl_event_if #(.T(chunk_t)) rx_chunk_free ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
+  logic pool_short;
   jsl_stream_if #(.T(rdjob_t)) rdjob ();
   jsl_bcast_if #(.T(verdict_t)) v_place ();
   jsl_bcast_if #(.T(verdict_t)) v_cmpl ();
@@ -63,7 +66,10 @@ module tb_qp_ctx;
       .op_rq        (op_rq),
       .chk          (chk),
       .rx_chunk     (rx_chunk),
+      .rx_owner     (rx_owner),
       .rx_chunk_free(rx_chunk_free),
+      .rx_want      (rx_want),
+      .pool_short   (pool_short),
       .rdjob        (rdjob),
       .v_place      (v_place),
       .v_cmpl       (v_cmpl),
@@ -150,6 +156,7 @@ module tb_qp_ctx;
   logic [31:0] m_mlen[QPS][MSG_WIN];
   opcode_e m_mop[QPS][MSG_WIN];
   bit m_chunk_valid[QPS];
+  int unsigned m_lag[QPS];  // retirements not advertised
   chunk_t m_chunk[QPS];
   int m_rd[QPS];  // Reads with READ_RESPs still to send
   int m_held[QPS];  // read job records held
@@ -192,12 +199,14 @@ module tb_qp_ctx;
   endfunction
   expect_t expected[$];
   chunk_t exp_chunk_free[$];
+  int exp_want[$];
   qp_err_t exp_err[$];
 
   // COVERAGE OF THE STIMULUS
   int seen_cause[DROP_CAUSES];
   int n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key;
   int n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet;
+  int n_want, n_owned_refusal, n_frozen, n_thaw;
   int last_cmd_cycle;
   int last_cmd_qp;
 
@@ -275,6 +284,7 @@ module tb_qp_ctx;
       end
       m_chunk_valid[q] = 0;
       m_chunk[q] = '0;
+      m_lag[q] = 0;
       m_rd[q] = 0;
       m_held[q] = 0;
     end
@@ -284,6 +294,7 @@ module tb_qp_ctx;
     taken.delete();
     expected.delete();
     exp_chunk_free.delete();
+    exp_want.delete();
     exp_err.delete();
   endtask
 
@@ -296,11 +307,12 @@ module tb_qp_ctx;
     for (int s = 0; s < MSG_WIN; s++) m_open[q][s] = 0;
     if (m_chunk_valid[q]) exp_chunk_free.push_back(m_chunk[q]);
     m_chunk_valid[q] = 0;
+    m_lag[q] = 0;
   endtask
 
   function automatic void model_state(int q, inout verdict_t v);
     v.cum_psn = PSN_W'(m_cum[q]);
-    v.credit = MSN_W'(m_head[q]);
+    v.credit = MSN_W'(m_head[q] - m_lag[q]);
     v.sack_present = m_has[q];
     v.sack = '0;
     if (m_has[q]) begin
@@ -319,7 +331,7 @@ module tb_qp_ctx;
     int q;
     bit tracked, control, window, state_ok;
     int unsigned p, c, ahead, behind, slot;
-    bit is_new, is_dup, need_bmp, msn_out, slot_open, need_chunk, fatal, prot;
+    bit is_new, is_dup, need_bmp, msn_out, slot_open, need_chunk, fatal, prot, chunk_ok;
     drop_e cause;
     chk_req_t req;
     chk_rsp_t rsp;
@@ -327,6 +339,8 @@ module tb_qp_ctx;
     d = r.desc;
     op = d.th.opcode;
     v.desc = d;
+    // a chunk held for another QP is not offered to this one
+    chunk_ok = rx_chunk.valid && (!rx_owner.valid || int'(rx_owner.data) == int'(d.th.dqpn));
     v.qpn = QPN_W'(d.th.dqpn);
     in_range = d.th.dqpn < QPS;
     if (!in_range) begin
@@ -392,7 +406,7 @@ module tb_qp_ctx;
     else if (op == OP_SEND && (msg_end > slot_size || 33'(d.th.mlen) > slot_size))
       cause = DROP_RQ_OVERRUN;
     else if (need_bmp && m_avail == 0) cause = DROP_BMP_POOL;
-    else if (window && (msn_out || (need_chunk && !rx_chunk.valid))) cause = DROP_MSG_WINDOW;
+    else if (window && (msn_out || (need_chunk && !chunk_ok))) cause = DROP_MSG_WINDOW;
     else if (window && slot_open && m_mlen[q][slot] != d.th.mlen) cause = DROP_MSG_LEN;
     else if (op == OP_READ_REQ && (m_rd[q] >= m_cfg[q].max_rd || m_held[q] >= RD_HELD ||
                                    !rdjob.valid))
@@ -400,6 +414,11 @@ module tb_qp_ctx;
 
     v.cause = cause;
     v.decision = (cause == DROP_NONE) ? VD_ACCEPT : (cause == DROP_DUPLICATE) ? VD_DUP : VD_DROP;
+    if (cause == DROP_MSG_WINDOW && !msn_out) begin
+      exp_want.push_back(q);
+      n_want++;
+      if (rx_chunk.valid) n_owned_refusal++;
+    end
     v.nack = NACK_NONE;
     v.nack_psn = d.th.psn;
     if (prot) v.nack = NACK_PROT;
@@ -566,7 +585,6 @@ module tb_qp_ctx;
         if (o.gen == m_gen[q] && m_state[q] inside {QPS_RTR, QPS_RTS}) begin
           bit any;
           n_retire++;
-          v.credit_moved = 1;
           m_head[q] = wrap(longint'(o.msn) + 1);
           m_open[q][o.msn%MSG_WIN] = 0;
           if (o.opcode == OP_SEND) m_ci[q]++;
@@ -576,6 +594,15 @@ module tb_qp_ctx;
             exp_chunk_free.push_back(m_chunk[q]);
             m_chunk_valid[q] = 0;
             n_chunk_free++;
+          end
+          // a holder of a receive chunk keeps its credit while the pool is short
+          if (pool_short && m_chunk_valid[q]) begin
+            m_lag[q]++;
+            n_frozen++;
+          end else begin
+            if (m_lag[q] != 0) n_thaw++;
+            m_lag[q] = 0;
+            v.credit_moved = 1;
           end
         end
       end
@@ -1033,6 +1060,8 @@ module tb_qp_ctx;
 
   // STREAM SOURCES
   bit desc_v, probe_v, retire_v, job_v, rq_v, cmd_v, chunk_v, rdjob_v;
+  bit owned_v, short_v;
+  int owner_q, short_left;
 
   task automatic drive_sources();
     // descriptors, from the first cycle after reset
@@ -1084,9 +1113,23 @@ module tb_qp_ctx;
       void'(chunk_pool.pop_front());
       chunk_v = 0;
     end
-    if (!chunk_v) chunk_v = (chunk_pool.size() != 0) && ($urandom_range(0, 9) < 8);
+    if (!chunk_v) begin
+      chunk_v = (chunk_pool.size() != 0) && ($urandom_range(0, 9) < 8);
+      owned_v = chunk_v && short_v && ($urandom_range(0, 9) < 4);
+      owner_q = $urandom_range(0, ACTIVE - 1);
+    end
     rx_chunk.valid <= chunk_v;
     rx_chunk.data  <= chunk_v ? chunk_pool[0] : '0;
+    rx_owner.valid <= owned_v && chunk_v;
+    rx_owner.data  <= QPN_W'(owner_q);
+
+    // shortage phases of a few hundred cycles
+    if (short_left != 0) short_left--;
+    else begin
+      short_v = !short_v;
+      short_left = $urandom_range(100, 600);
+    end
+    pool_short <= short_v && traffic;
 
     if (rdjob_v && rdjob.ready) begin
       rdjob_pool.push_back(rdjob_pool.pop_front());
@@ -1126,6 +1169,11 @@ module tb_qp_ctx;
     op_rq.valid <= 1'b0;
     cmd.valid <= 1'b0;
     rx_chunk.valid <= 1'b0;
+    owned_v = 0;
+    short_v = 0;
+    short_left = 0;
+    rx_owner.valid <= 1'b0;
+    pool_short <= 1'b0;
     rdjob.valid <= 1'b0;
     chk.rsp_valid <= 1'b0;
     v_place.hold <= 1'b0;
@@ -1323,6 +1371,10 @@ module tb_qp_ctx;
         else if (rx_chunk_free.data !== exp_chunk_free.pop_front()) fail("wrong chunk returned");
         chunk_pool.push_back(rx_chunk_free.data);
       end
+      if (rx_want.valid) begin
+        if (exp_want.size() == 0) fail("unexpected chunk want");
+        else if (int'(rx_want.data) != exp_want.pop_front()) fail("chunk want for the wrong QP");
+      end
       if (qp_err.valid) begin
         if (exp_err.size() == 0) fail("unexpected error event");
         else if (qp_err.data !== exp_err.pop_front()) fail("wrong error event");
@@ -1368,6 +1420,7 @@ module tb_qp_ctx;
     foreach (seen_cause[i]) seen_cause[i] = 0;
     {n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key} = '0;
     {n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet} = '0;
+    {n_want, n_owned_refusal, n_frozen, n_thaw} = '0;
     last_cmd_cycle = -100;
     last_cmd_qp = -1;
     last_desc_cycle = -10;
@@ -1385,6 +1438,7 @@ module tb_qp_ctx;
     drain();
 
     if (expected.size() != 0 || taken.size() != 0) fail("operations left without a verdict");
+    if (exp_want.size() != 0) fail("chunk refusals without a want");
     foreach (seen_cause[i]) begin
       drop_e cause;
       cause = drop_e'(i);
@@ -1421,6 +1475,11 @@ module tb_qp_ctx;
         "chunks %0d, probes %0d, dead-key duplicates %0d, same-QP pairs %0d, jobs %0d, posts %0d",
         n_chunk_free, n_probe, n_dup_dead_key, n_back_to_back, n_job, n_rq);
     $display("packets right behind a command of their QP %0d", n_cmd_meet);
+    $display("chunk wants %0d (%0d for a chunk held for another QP), frozen credits %0d, thawed %0d",
+             n_want, n_owned_refusal, n_frozen, n_thaw);
+    if (n_want == 0 || n_owned_refusal == 0 || n_frozen == 0 || n_thaw == 0) begin
+      fail("stimulus missed a chunk refusal, a held chunk or a frozen credit");
+    end
     foreach (seen_cause[i]) if (seen_cause[i] != 0) $display("  %s %0d", drop_e'(i), seen_cause[i]);
     if (failures == 0) begin
       $display("TEST PASSED");
