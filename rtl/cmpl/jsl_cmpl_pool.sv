@@ -222,9 +222,11 @@ module jsl_cmpl_pool
   assign list_b_pop = from_b[0] || from_b[1];
 
   // The send register may hold the last free chunk while no send QP needs it, so a
-  // receive window takes it over unless it is held for a send waiter.
+  // receive window takes it over unless it is held for a send waiter. A send
+  // waiter at the head claims it in this cycle instead, because a steal would
+  // pop that waiter for an empty register.
   assign steal = vacate[0] && !list_a_valid && !list_b_valid && out_valid[1] && !out_owned[1] &&
-      !out_take[1];
+      !out_take[1] && !wait_valid[1];
   assign give = {1'b0, steal};
   assign lose = {steal, 1'b0};
 
