@@ -1171,13 +1171,22 @@ Exclusion
 Every rate hook event is a strike against its QP and path. A LOSS or TIMEOUT
 event is charged to the path the PSN was first sent on. For this the
 selector keeps, per QP, the usable set before the last change of its usable
-paths and the PSN after the newest first transmission looked up at that
-change (``epoch``). A PSN ``p`` with ``0 < (epoch - p) mod 2^24 < 2^23`` is
-charged under the older set and every other PSN under the current set, so
-the charge is exact unless the set changed twice while ``p`` was
-outstanding. QP_CREATE and QP_MODIFY start a QP without an older set. The probe timer ticks every ``PROBE_US``
-microseconds, and at each tick a scan visits every QP in turn, one per cycle
-(4,096 cycles), and clears the strikes of its paths that are not excluded.
+paths and ``epoch``, the PSN after the newest first transmission that was
+given a path under that older set. A PSN ``p`` with
+``0 < (epoch - p) mod 2^24 < 2^23`` is charged under the older set and every
+other PSN under the current set.
+
+Only one older set is kept. When the set changes again while PSNs sent under
+the older set can still be outstanding, a later LOSS or TIMEOUT of a PSN
+sent before the previous change is raised with the path that PSN has under
+the older set that is kept, and it strikes nothing. A scan that finds at
+least 256 first transmissions since the last change drops the older set,
+because no PSN sent under it can still be in the window. QP_CREATE and
+QP_MODIFY start a QP without an older set.
+
+The probe timer ticks every ``PROBE_US`` microseconds, and at each tick a
+scan visits every QP in turn, one per cycle (4,096 cycles), and clears the
+strikes of its paths that are not excluded.
 
 * A path is excluded when its strike count reaches ``STRIKE_LIMIT`` (reset
   4) between two scans of its QP. ``2 * STRIKE_LIMIT - 1`` strikes within one
@@ -1254,7 +1263,11 @@ their chunks back:
   started run to completion.
 * A QP that holds a receive chunk keeps advertising the MSN credit it had
   when the shortage began, so the peer starts no message beyond the current
-  window. A QP without a receive chunk advertises its true credit.
+  window. A retirement while the pool is short that leaves the QP holding
+  its receive chunk does not move the advertised credit and sends no ACK.
+  The retirement that gives the chunk back, and the first retirement after
+  the shortage, advertise the true credit again. A QP without a receive
+  chunk advertises its true credit.
 * Every chunk freed while a queue waits goes to the head of a queue, the
   receive queue first. A send waiter is served only while the free count
   is above ``RX_RESERVE``. The chunk is held for that QP direction and
@@ -1263,6 +1276,11 @@ their chunks back:
 
 When no chunk is free in the lists and no send waiter holds the chunk offered
 to the send side, a receive window takes that chunk over.
+
+A chunk held for a waiting QP direction is refused to every other QP
+direction, which joins its queue. A receive message is refused only when
+the packet that would open it passes every earlier check (Drop causes), so
+a QP joins the receive queue only through a ``MSG_WINDOW`` drop of its own.
 
 A test can observe that no QP direction is refused for ever: a refused QP
 whose peer keeps resending gets its chunk once the chunks freed after its
@@ -1450,11 +1468,6 @@ Limitations
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.
-* The waiter queues of the counter chunk pool are built in the completion
-  tracker, but the context pipeline and the scheduler do not yet report
-  refused chunks, honour a grant's owner or act on the shortage. Until they
-  do, no QP waits, ``CHUNK_WAITS`` stays 0 and a refused QP gets a chunk only
-  when it happens to ask while one is free.
 * The completion tracker does not yet take the status of a send message from
   the scheduler's open event, so a WQE whose fetch or payload read failed
   completes with FLUSH instead of ``LOCAL_HOST``.

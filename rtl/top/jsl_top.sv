@@ -145,8 +145,6 @@ module jsl_top
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) rx_owner ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
-  // The context pipeline does not yet report refused receive chunks, so no receive
-  // window waits.
   logic pool_short;
   jsl_stream_if #(.T(rdjob_t)) rdjob ();
   jsl_stream_if #(.T(bytes_t)) bytes ();
@@ -159,8 +157,6 @@ module jsl_top
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
 
-  assign rx_want.valid = 1'b0;
-  assign rx_want.data  = '0;
   jsl_stream_if #(.T(sq_db_t)) sq_db ();
   jsl_lookup_if #(
       .REQ_T(path_req_t),
@@ -295,7 +291,10 @@ module jsl_top
       .op_rq        (op_rq),
       .chk          (chk),
       .rx_chunk     (rx_chunk),
+      .rx_owner     (rx_owner),
       .rx_chunk_free(rx_chunk_free),
+      .rx_want      (rx_want),
+      .pool_short   (pool_short),
       .rdjob        (rdjob),
       .v_place      (v_place),
       .v_cmpl       (v_cmpl),
@@ -375,29 +374,29 @@ module jsl_top
       .SLOTS (TXBUF_SLOTS_P),
       .RDJOBS(RDJOB_NUM_P)
   ) u_tx_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .cmd          (cmd_bus[CMDU_SCHED]),
-      .sq_db        (sq_db),
-      .wqe_rd       (wqe_rd),
-      .pay_rd       (pay_rd),
-      .path         (path),
-      .tx_pkt       (data_pkt),
-      .txbuf_rd     (txbuf_rd),
-      .txbuf_free   (txbuf_free),
-      .sent         (sent),
-      .ackinfo      (ackinfo),
-      .rtq          (rtq),
-      .tx_chunk     (tx_chunk),
-      .tx_chunk_free(tx_chunk_free),
-      .msgopen      (msgopen),
-      .tx_retire    (tx_retire),
-      .rdtab_wr     (rdtab_wr),
-      .rdjob        (rdjob),
-      .verdict      (v_sched),
-      .op_job       (op_job),
-      .qp_err       (qp_err[ERRS_SCHED]),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .cmd           (cmd_bus[CMDU_SCHED]),
+      .sq_db         (sq_db),
+      .wqe_rd        (wqe_rd),
+      .pay_rd        (pay_rd),
+      .path          (path),
+      .tx_pkt        (data_pkt),
+      .txbuf_rd      (txbuf_rd),
+      .txbuf_free    (txbuf_free),
+      .sent          (sent),
+      .ackinfo       (ackinfo),
+      .rtq           (rtq),
+      .tx_chunk      (tx_chunk),
+      .tx_chunk_free (tx_chunk_free),
+      .msgopen       (msgopen),
+      .tx_retire     (tx_retire),
+      .rdtab_wr      (rdtab_wr),
+      .rdjob         (rdjob),
+      .verdict       (v_sched),
+      .op_job        (op_job),
+      .qp_err        (qp_err[ERRS_SCHED]),
       .pool_short    (pool_short),
       .tx_owner_valid(tx_owner.valid),
       .tx_owner_qpn  (tx_owner.data),
