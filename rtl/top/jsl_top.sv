@@ -397,8 +397,7 @@ module jsl_top
       .op_job       (op_job),
       .qp_err       (qp_err[ERRS_SCHED]),
       .pool_short    (pool_short),
-      .tx_owner_valid(tx_owner.valid),
-      .tx_owner_qpn  (tx_owner.data),
+      .tx_owner      (tx_owner),
       .tx_want       (tx_want)
   );
 

@@ -32,8 +32,7 @@ module jsl_tx_sched
           jsl_stream_if.src    op_job,                     // ctx_op_t
           jsl_event_if.src     qp_err,                     // qp_err_t
     input logic                pool_short,
-    input logic                tx_owner_valid,
-    input logic [QPN_W-1:0]    tx_owner_qpn,
+          jsl_event_if.dst     tx_owner,                   // logic [QPN_W-1:0], level
           jsl_event_if.src     tx_want                     // logic [QPN_W-1:0]
 );
 
@@ -59,6 +58,19 @@ module jsl_tx_sched
   logic                retire_wake;
   logic                retire_wake_ready;
   logic       [QW-1:0] retire_wake_qpn;
+  logic                db_wake;
+  logic                db_wake_ready;
+  logic       [QW-1:0] db_wake_qpn;
+  logic                db_wake_fetching;
+  logic                park;
+  logic                chunk_wait;
+  logic                chunk_wait_space;
+  logic                chunk_wake;
+  logic                chunk_wake_ready;
+  logic       [QW-1:0] chunk_wake_qpn;
+  logic       [QW-1:0] park_qpn;
+  logic       [   2:0] stage_valid;
+  logic       [   2:0][QW-1:0] stage_qpn;
   logic                run_valid;
   job_run_t            run;
   logic                run_ready;
@@ -101,11 +113,21 @@ module jsl_tx_sched
       .retire_wake      (retire_wake),
       .retire_wake_ready(retire_wake_ready),
       .retire_wake_qpn  (retire_wake_qpn),
+      .db_wake          (db_wake),
+      .db_wake_ready    (db_wake_ready),
+      .db_wake_qpn      (db_wake_qpn),
+      .db_wake_fetching (db_wake_fetching),
+      .park             (park),
+      .park_qpn         (park_qpn),
+      .stage_valid      (stage_valid),
+      .stage_qpn        (stage_qpn),
       .pool_short       (pool_short),
-      .tx_owner_valid   (tx_owner_valid),
-      .tx_owner_qpn     (tx_owner_qpn),
+      .tx_owner_valid   (tx_owner.valid),
+      .tx_owner_qpn     (tx_owner.data),
       .tx_want_valid    (tx_want.valid),
       .tx_want_qpn      (tx_want.data),
+      .chunk_wait       (chunk_wait),
+      .chunk_wait_space (chunk_wait_space),
       .run_valid     (run_valid),
       .run           (run),
       .run_ready     (run_ready),
@@ -144,9 +166,39 @@ module jsl_tx_sched
       .fetch_wake      (done_valid),
       .fetch_wake_ready(done_ready),
       .fetch_wake_qpn  (done_qpn),
+      .db_wake         (db_wake),
+      .db_wake_ready   (db_wake_ready),
+      .db_wake_qpn     (db_wake_qpn),
+      .db_wake_fetching(db_wake_fetching),
+      .chunk_wake      (chunk_wake),
+      .chunk_wake_ready(chunk_wake_ready),
+      .chunk_wake_qpn  (chunk_wake_qpn),
+      .park            (park),
+      .park_qpn        (park_qpn),
+      .stage_valid     (stage_valid[2:1]),
+      .stage_qpn       (stage_qpn[2:1]),
       .pop_valid       (pop_valid),
       .pop_ready       (pop_ready),
       .pop_qpn         (pop_qpn)
+  );
+
+  // SEND CHUNK WAITERS
+  jsl_tx_sched_chunkq #(
+      .QPS(QPS)
+  ) u_chunkq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wait_valid (chunk_wait),
+      .wait_qpn   (park_qpn),
+      .wait_space (chunk_wait_space),
+      .chunk_free (tx_chunk.valid),
+      .chunk_taken(tx_chunk.valid && tx_chunk.ready),
+      .owner_valid(tx_owner.valid),
+      .decided    (stage_valid[2]),
+      .decided_qpn(stage_qpn[2]),
+      .wake_valid (chunk_wake),
+      .wake_ready (chunk_wake_ready),
+      .wake_qpn   (chunk_wake_qpn)
   );
 
   // WQE FETCH

@@ -29,12 +29,22 @@ module jsl_tx_sched_engine
     output logic                             retire_wake,
     input  logic                             retire_wake_ready,
     output logic             [       QW-1:0] retire_wake_qpn,
+    output logic                             db_wake,
+    input  logic                             db_wake_ready,
+    output logic             [       QW-1:0] db_wake_qpn,
+    output logic                             db_wake_fetching,
+    output logic                             park,
+    output logic             [       QW-1:0] park_qpn,
+    output logic             [          2:0] stage_valid,
+    output logic             [          2:0][QW-1:0] stage_qpn,
     // chunk pool
     input  logic                             pool_short,
     input  logic                             tx_owner_valid,
     input  logic             [    QPN_W-1:0] tx_owner_qpn,
     output logic                             tx_want_valid,
     output logic             [    QPN_W-1:0] tx_want_qpn,
+    output logic                             chunk_wait,
+    input  logic                             chunk_wait_space,
     // read jobs
     input  logic                             run_valid,
     input  job_run_t                         run,
@@ -78,7 +88,6 @@ module jsl_tx_sched_engine
     logic [3:0]             mtu_log2;
     logic [63:0]            sq_base;
     logic [3:0]             sq_log2;
-    logic [15:0]            pi;
     logic [15:0]            ci;
     logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
     logic [MSN_W-1:0]       msn_send;     // message being segmented
@@ -113,7 +122,6 @@ module jsl_tx_sched_engine
     OP_SWEEP,
     OP_CMD,
     OP_RUN,
-    OP_DB,
     OP_RETX,
     OP_POP
   } op_e;
@@ -123,7 +131,6 @@ module jsl_tx_sched_engine
     logic [QW-1:0]        qpn;
     logic [GEN_W-1:0]     gen;
     logic [PSN_W-1:0]     psn;
-    logic [15:0]          pi;
     logic [RDJOB_W-1:0]   job;
     logic [31:0]          mlen;
   } op_t;
@@ -256,7 +263,6 @@ module jsl_tx_sched_engine
   always_comb begin
     op_s0           = '0;
     cmd_issue       = 1'b0;
-    sq_db.ready     = 1'b0;
     run_ready       = 1'b0;
     pop_ready       = 1'b0;
     rtq_take        = 1'b0;
@@ -280,13 +286,6 @@ module jsl_tx_sched_engine
         op_s0.job  = run.job;
         op_s0.mlen = run.mlen;
         run_ready  = 1'b1;
-      end
-    end else if (sq_db.valid) begin
-      if (!busy_qpn(sq_db.data.qpn[QW-1:0])) begin
-        op_s0.kind  = OP_DB;
-        op_s0.qpn   = sq_db.data.qpn[QW-1:0];
-        op_s0.pi    = sq_db.data.pi;
-        sq_db.ready = 1'b1;
       end
     end else if (rtq.valid && pkt_room) begin
       if (!busy_qpn(rtq.data.qpn[QW-1:0])) begin
@@ -461,6 +460,68 @@ module jsl_tx_sched_engine
       .count     (wake_count)
   );
 
+  // DOORBELLS
+  // An SQ doorbell only raises the producer index, so it is written beside
+  // the pipeline and wakes its QP without a decision slot. It waits while a
+  // command is presented or busy, because a command may clear the index.
+  localparam int DBQ = 4;
+
+  logic          db_take;
+  logic          db_space;
+  logic          pi_we;
+  logic [QW-1:0] pi_waddr;
+  logic [  15:0] pi_wdata;
+  logic [  15:0] pi_rdata;
+  logic [  15:0] pi_s2;
+  logic          pi_clear;
+
+  assign sq_db.ready = db_space && init_done && !cmd.valid && !cmd_busy;
+  assign db_take = sq_db.valid && sq_db.ready;
+
+  always_comb begin
+    pi_we    = db_take;
+    pi_waddr = sq_db.data.qpn[QW-1:0];
+    pi_wdata = sq_db.data.pi;
+    if (op_s2.kind == OP_SWEEP || pi_clear) begin
+      pi_we    = 1'b1;
+      pi_waddr = op_s2.qpn;
+      pi_wdata = '0;
+    end
+  end
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(16)
+  ) u_pi_ram (
+      .clk  (clk),
+      .re   (op_s0.kind != OP_NONE),
+      .raddr(op_s0.qpn),
+      .rdata(pi_rdata),
+      .we   (pi_we),
+      .waddr(pi_waddr),
+      .wdata(pi_wdata)
+  );
+
+  jsl_fifo #(
+      .T    (logic [QW-1:0]),
+      .DEPTH(DBQ)
+  ) u_db_wake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(db_take),
+      .push_ready(db_space),
+      .push_data (sq_db.data.qpn[QW-1:0]),
+      .pop_valid (db_wake),
+      .pop_ready (db_wake_ready),
+      .pop_data  (db_wake_qpn),
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // a QP with a fetch out is revisited at its end and needs no doorbell wake
+  assign db_wake_fetching = fetching[db_wake_qpn];
+
   // SEND RECORD LANES
   // One RAM per MSN lane, indexed by chunk, so the eight records of a QP
   // are compared in one cycle and each record is written alone.
@@ -554,6 +615,7 @@ module jsl_tx_sched_engine
 
   always_ff @(posedge clk) begin
     qp_s2      <= qp_rdata;
+    pi_s2      <= pi_rdata;
     ack_s2     <= ack_rdata;
     msn_retire <= ret_rdata;
   end
@@ -574,6 +636,7 @@ module jsl_tx_sched_engine
   logic                 cmd_again;
   logic                 chunk_take;
   logic                 chunk_release;
+  logic                 fetch_after;
 
   // bytes left after an offset, capped at the MTU
   function automatic logic [PAYLEN_W-1:0] pay_of(logic [31:0] len, logic [31:0] moff,
@@ -623,6 +686,8 @@ module jsl_tx_sched_engine
     logic [       3:0] rd_open;
     logic [ MSN_W-1:0] open_span;
     logic              may_take;
+    logic              next_loaded;
+    logic              more_loaded;
 
     sent_span      = '0;
     qp_new         = qp_s2;
@@ -650,8 +715,11 @@ module jsl_tx_sched_engine
     lane_psn_sel   = '0;
     lane_psn_wdata = '0;
     tx_want_valid  = 1'b0;
+    chunk_wait     = 1'b0;
     tx_want_qpn    = QPN_W'(op_s2.qpn);
     ret_clear      = 1'b0;
+    pi_clear       = 1'b0;
+    fetch_after    = 1'b0;
     job_depth      = '0;
     lane           = qp_s2.msn_send[LANE_W-1:0];
     head_slot      = qp_s2.jhead;
@@ -672,7 +740,7 @@ module jsl_tx_sched_engine
     // fetch window
     used           = 4'(qp_s2.msn_fetch - msn_retire);
     free_records   = 4'(MSN_LANES) - used;
-    pending        = qp_s2.pi - qp_s2.ci;
+    pending        = pi_s2 - qp_s2.ci;
     ring_mask      = 16'((17'd1 << qp_s2.sq_log2) - 17'd1);
     ring_idx       = qp_s2.ci & ring_mask;
     ring_left      = (17'd1 << qp_s2.sq_log2) - {1'b0, ring_idx};
@@ -693,6 +761,8 @@ module jsl_tx_sched_engine
     job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];
     msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
         loaded[{qp_s2.chunk[CW-1:0], lane}];
+    next_loaded = qp_s2.msn_send + 1'b1 != qp_s2.msn_fetch && qp_s2.chunk_valid &&
+        loaded[{qp_s2.chunk[CW-1:0], lane + 1'b1}];
 
     // The peer keeps at most max_rd read jobs of the QP, so a further
     // READ_REQ waits for a Read to retire rather than draw a resource NACK.
@@ -734,7 +804,7 @@ module jsl_tx_sched_engine
             qp_new.max_rd = (cmd_q.max_rd > 3'(MAX_RD)) ? 3'(MAX_RD) : cmd_q.max_rd;
             if (cmd_q.op == CMD_QP_CREATE || cmd_q.state == QPS_RESET ||
                 cmd_q.state == QPS_RTR) begin
-              qp_new.pi          = '0;
+              pi_clear           = 1'b1;
               qp_new.ci          = '0;
               qp_new.msn_fetch   = '0;
               qp_new.msn_send    = '0;
@@ -798,11 +868,6 @@ module jsl_tx_sched_engine
           free.gen   = op_s2.gen;
           free.job   = op_s2.job;
         end
-      end
-
-      OP_DB: begin
-        qp_new.pi    = op_s2.pi;
-        want_requeue = qp_s2.state == QPS_RTS || qp_s2.state == QPS_ERROR;
       end
 
       OP_RETX: begin
@@ -928,8 +993,13 @@ module jsl_tx_sched_engine
           qp_new.chunk_valid = 1'b1;
           qp_new.ci          = qp_s2.ci + 16'(batch);
           qp_new.msn_fetch   = qp_s2.msn_fetch + MSN_W'(batch);
+        end else if (can_fetch && !qp_s2.chunk_valid && !may_take && !tx_owner_valid &&
+                     chunk_wait_space) begin
+          // no chunk is free, so the QP waits off the queue for one
+          chunk_wait    = 1'b1;
+          tx_want_valid = 1'b1;
         end else if (can_fetch) begin
-          // waiting for a send chunk or for room, so poll again
+          // waiting for a chunk grant or for room, so poll again
           want_requeue  = 1'b1;
           tx_want_valid = !qp_s2.chunk_valid && !may_take;
         end
@@ -955,8 +1025,12 @@ module jsl_tx_sched_engine
             qp_new.jpkt = '0;
           end
         end
+        // A QP whose loaded messages are all sent while a fetch is out
+        // leaves the queue, and the end of the fetch brings it back.
         progress = emit || fetch_valid || free_valid;
-        if (progress) begin
+        fetch_after = fetching[op_s2.qpn] || fetch_valid;
+        more_loaded = emit ? (!pkt_new.last || next_loaded) : msg_pending;
+        if (progress && (more_loaded || qp_new.jcount != '0 || !fetch_after)) begin
           want_requeue = 1'b1;
         end
       end
@@ -972,6 +1046,13 @@ module jsl_tx_sched_engine
   assign qp_wdata = qp_new;
   assign requeue = want_requeue && op_s2.kind != OP_NONE && op_s2.kind != OP_SWEEP;
   assign requeue_qpn = op_s2.qpn;
+
+  // A QP that leaves without a fetch out is parked, so an ACK or a
+  // retirement brings it back.
+  assign park = op_s2.kind == OP_POP && !want_requeue && !fetch_after;
+  assign park_qpn = op_s2.qpn;
+  assign stage_valid = {s2_live, s1_live, op_s0.kind != OP_NONE};
+  assign stage_qpn = {op_s2.qpn, op_s1.qpn, op_s0.qpn};
   assign tx_chunk.ready = chunk_take;
   assign tx_chunk_free.valid = chunk_release;
   assign tx_chunk_free.data = qp_s2.chunk;

@@ -24,9 +24,9 @@ module jsl_tx_sched_fetch
     output qp_err_t                      err
 );
 
-  localparam int TAGS = 8;
+  localparam int TAGS = 16;
   localparam int TAG_W = $clog2(TAGS);
-  localparam int BEATQ = 8;  // beats buffered per port
+  localparam int BEATQ = 16;  // beats buffered per port
 
   typedef struct packed {
     fetch_req_t req;
@@ -220,6 +220,11 @@ module jsl_tx_sched_fetch
   logic                        entry_err;
   logic        [          6:0] position;
   logic signed [          7:0] index;
+  logic signed [          7:0] low_index;
+  logic                        low_in;
+  logic                        high_in;
+  logic                        upper;
+  logic                        beat_done;
   logic                        in_batch;
   logic                        batch_last;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved WQE bytes are ignored
@@ -238,11 +243,18 @@ module jsl_tx_sched_fetch
   assign entry = tags[beat.tag].req;
   assign entry_half = tags[beat.tag].half;
   assign entry_err = tag_failed[beat.tag];
-  assign position = {beat.beat, half};
+  // A half outside the batch is skipped in the same cycle, so every
+  // serializer cycle opens one WQE.
+  assign low_index = $signed({1'b0, beat.beat, 1'b0}) - $signed({7'd0, entry_half});
+  assign low_in = low_index >= 0 && low_index < $signed({4'd0, entry.count});
+  assign high_in = low_index + 8'sd1 < $signed({4'd0, entry.count});
+  assign upper = half || !low_in;
+  assign beat_done = upper || !high_in;
+  assign position = {beat.beat, upper};
   assign index = $signed({1'b0, position}) - $signed({7'd0, entry_half});
   assign in_batch = index >= 0 && index < $signed({4'd0, entry.count});
   assign batch_last = in_batch && index == $signed({4'd0, entry.count}) - 8'sd1;
-  assign wqe = wqe_t'(beat.data[half*(WQE_BYTES*8)+:WQE_BYTES*8]);
+  assign wqe = wqe_t'(beat.data[upper*(WQE_BYTES*8)+:WQE_BYTES*8]);
   assign msn = entry.msn + MSN_W'(index);
   assign cnt_idx = {entry.chunk, msn[LANE_W-1:0]};
 
@@ -321,16 +333,16 @@ module jsl_tx_sched_fetch
   assign done_qpn = end_head.qpn;
   assign err_valid = end_valid && done_ready && end_head.err;
   assign err = '{qpn: QPN_W'(end_head.qpn), gen: end_head.gen, status: ST_LOCAL_HOST};
-  assign beat_pop[0] = advance && half && !port_sel;
-  assign beat_pop[1] = advance && half && port_sel;
+  assign beat_pop[0] = advance && beat_done && !port_sel;
+  assign beat_pop[1] = advance && beat_done && port_sel;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       half      <= 1'b0;
       port_turn <= 1'b0;
     end else if (advance) begin
-      half <= !half;
-      if (half) begin
+      half <= !beat_done;
+      if (beat_done) begin
         port_turn <= !port_sel;
       end
     end

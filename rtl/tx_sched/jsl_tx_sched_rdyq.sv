@@ -17,6 +17,17 @@ module jsl_tx_sched_rdyq
     input  logic          fetch_wake,
     output logic          fetch_wake_ready,
     input  logic [QW-1:0] fetch_wake_qpn,
+    input  logic          db_wake,
+    output logic          db_wake_ready,
+    input  logic [QW-1:0] db_wake_qpn,
+    input  logic          db_wake_fetching,
+    input  logic          chunk_wake,
+    output logic          chunk_wake_ready,
+    input  logic [QW-1:0] chunk_wake_qpn,
+    input  logic          park,              // left the engine waiting for an ACK or retirement
+    input  logic [QW-1:0] park_qpn,
+    input  logic [   2:1] stage_valid,       // engine stages after the pop
+    input  logic [   2:1][QW-1:0] stage_qpn,
     output logic          pop_valid,
     input  logic          pop_ready,
     output logic [QW-1:0] pop_qpn
@@ -40,34 +51,81 @@ module jsl_tx_sched_rdyq
     return !queued[qpn] || (popped && popped_qpn == qpn);
   endfunction
 
+  // An ACK or a retirement matters only to a parked QP, and to one in the
+  // engine whose decision may have read the state before the event. Such a
+  // QP is marked as it passes, and it is queued again rather than parked.
+  logic [QPS-1:0] parked;
+  logic [    2:1] missed;
+  logic           missed_now;
+  logic           park_push;
+
+  function automatic logic hit(logic [QW-1:0] qpn);
+    return (ack_wake && ack_wake_qpn == qpn) || (retire_wake && retire_wake_qpn == qpn);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      missed <= '0;
+    end else begin
+      missed[1] <= popped && hit(popped_qpn);
+      missed[2] <= stage_valid[1] && (missed[1] || hit(stage_qpn[1]));
+    end
+  end
+
+  assign missed_now = missed[2] || hit(stage_qpn[2]);
+  assign park_push  = park && missed_now;
+
   // PUSH FILTER
+  // One wake is pushed per cycle, so a wake that needs no push never waits.
   logic push_own;
   logic push_wake;
   logic [QW-1:0] wake_push_qpn;
+  logic ack_push;
+  logic retire_push;
+  logic fetch_push;
+  logic db_push;
+  logic chunk_push;
+
+  function automatic logic fresh(logic [QW-1:0] qpn);
+    return absent(qpn) && !(push_own && requeue_qpn == qpn);
+  endfunction
 
   always_comb begin
-    push_own = requeue && absent(requeue_qpn);
-    push_wake = 1'b0;
-    wake_push_qpn = ack_wake_qpn;
-    retire_wake_ready = !ack_wake;
-    fetch_wake_ready = !ack_wake && !retire_wake;
-    if (ack_wake) begin
-      push_wake = absent(ack_wake_qpn) && !(push_own && requeue_qpn == ack_wake_qpn);
-    end else if (retire_wake) begin
+    push_own = (requeue || park_push) && absent(requeue_qpn);
+    ack_push = ack_wake && fresh(ack_wake_qpn) && parked[ack_wake_qpn];
+    retire_push = retire_wake && fresh(retire_wake_qpn) && parked[retire_wake_qpn];
+    fetch_push = fetch_wake && fresh(fetch_wake_qpn);
+    db_push = db_wake && fresh(db_wake_qpn) && !db_wake_fetching;
+    chunk_push = chunk_wake && fresh(chunk_wake_qpn);
+    retire_wake_ready = !(retire_push && ack_push);
+    fetch_wake_ready = !(fetch_push && (ack_push || retire_push));
+    db_wake_ready = !(db_push && (ack_push || retire_push || fetch_push));
+    chunk_wake_ready = !(chunk_push && (ack_push || retire_push || fetch_push || db_push));
+    push_wake = ack_push || retire_push || fetch_push || db_push || chunk_push;
+    if (ack_push) begin
+      wake_push_qpn = ack_wake_qpn;
+    end else if (retire_push) begin
       wake_push_qpn = retire_wake_qpn;
-      push_wake = absent(retire_wake_qpn) && !(push_own && requeue_qpn == retire_wake_qpn);
-    end else if (fetch_wake) begin
+    end else if (fetch_push) begin
       wake_push_qpn = fetch_wake_qpn;
-      push_wake = absent(fetch_wake_qpn) && !(push_own && requeue_qpn == fetch_wake_qpn);
+    end else if (db_push) begin
+      wake_push_qpn = db_wake_qpn;
+    end else begin
+      wake_push_qpn = chunk_wake_qpn;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued <= '0;
+      parked <= '0;
     end else begin
       if (popped) begin
         queued[popped_qpn] <= 1'b0;
+        parked[popped_qpn] <= 1'b0;
+      end
+      if (park && !missed_now) begin
+        parked[park_qpn] <= 1'b1;
       end
       if (push_own) begin
         queued[requeue_qpn] <= 1'b1;

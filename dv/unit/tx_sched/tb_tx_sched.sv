@@ -46,9 +46,11 @@ module tb_tx_sched;
   jsl_stream_if #(.T(ctx_op_t)) op_job ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
   logic pool_short = 1'b0;
-  logic tx_owner_valid = 1'b0;
-  logic [QPN_W-1:0] tx_owner_qpn = '0;
+
+  assign tx_owner.valid = 1'b0;
+  assign tx_owner.data  = '0;
 
   jsl_tx_sched #(
       .QPS   (QPS),
@@ -79,8 +81,7 @@ module tb_tx_sched;
       .op_job       (op_job),
       .qp_err       (qp_err),
       .pool_short    (pool_short),
-      .tx_owner_valid(tx_owner_valid),
-      .tx_owner_qpn  (tx_owner_qpn),
+      .tx_owner      (tx_owner),
       .tx_want       (tx_want)
   );
 
@@ -969,6 +970,91 @@ module tb_tx_sched;
     end
   end
 
+
+  // DECISION SLOT ACCOUNTING (diagnostic)
+  bit counting = 1'b0;
+  int slot_count[string];
+  int s0_class[3];
+  string s0_tag[4];
+  string push_src[QPS];
+  int fetch_at[QPS];
+  int done_at[QPS];
+  longint rt_issue_done = 0;
+  longint rt_done_pop = 0;
+  int rt_n = 0;
+  int rt_batch = 0;
+  always @(posedge clk) begin
+    if (rst_n && counting) begin
+      if (dut.u_engine.fetch_valid) begin
+        fetch_at[dut.u_engine.op_s2.qpn] = cycle;
+        rt_batch += int'(dut.u_engine.fetch.count);
+        slot_count[$sformatf("batch: count %0d free %0d pending %0d", dut.u_engine.fetch.count,
+            8 - int'(4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire)),
+            int'(dut.u_engine.pi_s2 - dut.u_engine.qp_s2.ci))]++;
+      end
+      if (dut.done_valid && dut.done_ready) begin
+        done_at[dut.done_qpn] = cycle;
+        rt_issue_done += cycle - fetch_at[dut.done_qpn];
+        rt_n++;
+      end
+      if (dut.u_engine.op_s2.kind == 3'd5 && done_at[dut.u_engine.op_s2.qpn] > 0) begin
+        rt_done_pop += cycle - done_at[dut.u_engine.op_s2.qpn];
+        done_at[dut.u_engine.op_s2.qpn] = 0;
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_rdyq.push_own) push_src[dut.u_rdyq.requeue_qpn] = "own";
+      if (dut.u_rdyq.push_wake) push_src[dut.u_rdyq.wake_push_qpn] =
+          dut.u_rdyq.ack_push ? "ack" : dut.u_rdyq.retire_push ? "retire" : dut.u_rdyq.fetch_push ? "fetch" : dut.u_rdyq.db_push ? "db" : "chunk";
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      string t0;
+      if (dut.u_engine.op_s0.kind == 3'd5) t0 = "pop";
+      else if (dut.u_engine.op_s0.kind != 3'd0) t0 = "other op";
+      else if (!dut.u_engine.pop_valid) t0 = "ready queue empty";
+      else t0 = "head QP busy in pipeline";
+      s0_tag[3] = s0_tag[2];
+      s0_tag[2] = s0_tag[1];
+      s0_tag[1] = t0;
+      if (counting) begin
+        string t;
+        t = s0_tag[3];
+        if (dut.u_engine.op_s2.kind == 3'd5) begin
+          automatic int q = int'(dut.u_engine.op_s2.qpn);
+          automatic logic loaded = dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch &&
+              dut.u_engine.qp_s2.chunk_valid && dut.u_engine.loaded[{dut.u_engine.qp_s2.chunk[8:0], dut.u_engine.qp_s2.msn_send[2:0]}];
+          if (dut.u_engine.emit) t = "pop: packet";
+          else if (!loaded && dut.u_engine.fetching[q]) t = {"pop: WQE still being fetched, pushed by ", push_src[q]};
+          else if (!loaded && dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch) t = "pop: WQE fetched, record not loaded";
+          else if (!loaded && dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) t = "pop: nothing posted";
+          else if (!loaded && 4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'd8) t = "pop: records full, awaiting retirement";
+          else if (!loaded && dut.u_engine.fetch_level >= 3'd4) t = "pop: fetch request queue full";
+          else if (!loaded && !dut.u_engine.qp_s2.chunk_valid) t = "pop: waiting for a send chunk";
+          else if (!loaded) t = "pop: fetch not issued, other";
+          else if (!dut.u_engine.window_room || !dut.u_engine.credit_ok) t = "pop: window or credit";
+          else t = "pop: other gate (queue full, read room)";
+        end
+        slot_count[t]++;
+        if (dut.u_engine.tx_retire.valid && !dut.u_engine.tx_retire.ready) slot_count["aux: retire held"]++;
+        if (dut.done_valid && !dut.done_ready) slot_count["aux: fetch done held"]++;
+        if (dut.u_engine.ack_wake) slot_count["aux: ack wake"]++;
+        if (dut.u_engine.fetch_valid) slot_count["aux: fetch issued"]++;
+        if (dut.wqe_wr_valid) slot_count["aux: WQE loaded"]++;
+        if (dut.u_fetch.head_valid && !dut.u_fetch.head_take) slot_count["aux: fetch head waits"]++;
+        if (dut.u_fetch.head_valid && !dut.u_fetch.tag_free) slot_count["aux: fetch head waits, no tag"]++;
+        else if (dut.u_fetch.head_valid && int'(dut.u_fetch.reserved[dut.u_fetch.head_port]) + int'(dut.u_fetch.head_beats) > 16) slot_count["aux: fetch head waits, beat room"]++;
+        else if (dut.u_fetch.head_valid && !dut.u_fetch.head_take) slot_count["aux: fetch head waits, AR busy"]++;
+        if (dut.u_fetch.bq_valid != 0 && !dut.u_fetch.advance) slot_count["aux: serializer stalled"]++;
+        if (dut.u_fetch.bq_valid != 0 && dut.u_fetch.advance && !dut.u_fetch.in_batch) slot_count["aux: serializer skips a half"]++;
+        if (dut.u_fetch.bq_valid == 0) slot_count["aux: serializer idle"]++;
+      end
+    end
+  end
+
   // TRAFFIC PHASES
   function automatic bit all_done();
     foreach (qp_live[q]) begin
@@ -1136,6 +1222,7 @@ module tb_tx_sched;
     while (packets < start_packets + 40) @(posedge clk);
     start_cycle   = cycle;
     start_packets = packets;
+    counting = 1'b1;
     while (packets < start_packets + 1000) begin
       @(posedge clk);
       for (int q = 0; q < QPS; q++) begin
@@ -1144,6 +1231,10 @@ module tb_tx_sched;
     end
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
+    counting = 1'b0;
+    foreach (slot_count[k]) $display("slots %-40s %0d", k, slot_count[k]);
+    $display("fetch: %0d batches, %0.2f WQEs each, %0.1f cycles to done, %0.1f from done to decision",
+             rt_n, real'(rt_batch) / rt_n, real'(rt_issue_done) / rt_n, real'(rt_done_pop) / rt_n);
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
              real'(packets - start_packets) / real'(cycle - start_cycle));
     if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
