@@ -37,6 +37,7 @@ rtl/cmpl/jsl_cmpl.sv
 rtl/ack_gen/jsl_ack_gen.sv
 rtl/tx_sched/jsl_tx_sched_pkg.sv
 rtl/tx_sched/jsl_tx_sched_rdyq.sv
+rtl/tx_sched/jsl_tx_sched_qpq.sv
 rtl/tx_sched/jsl_tx_sched_chunkq.sv
 rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv

@@ -69,8 +69,8 @@ module jsl_tx_sched
   logic                chunk_wake_ready;
   logic       [QW-1:0] chunk_wake_qpn;
   logic       [QW-1:0] park_qpn;
-  logic       [   2:0] stage_valid;
-  logic       [   2:0][QW-1:0] stage_qpn;
+  logic       [   2:1] stage_valid;
+  logic       [   2:1][QW-1:0] stage_qpn;
   logic                run_valid;
   job_run_t            run;
   logic                run_ready;
@@ -175,8 +175,8 @@ module jsl_tx_sched
       .chunk_wake_qpn  (chunk_wake_qpn),
       .park            (park),
       .park_qpn        (park_qpn),
-      .stage_valid     (stage_valid[2:1]),
-      .stage_qpn       (stage_qpn[2:1]),
+      .stage_valid     (stage_valid),
+      .stage_qpn       (stage_qpn),
       .pop_valid       (pop_valid),
       .pop_ready       (pop_ready),
       .pop_qpn         (pop_qpn)

@@ -35,8 +35,8 @@ module jsl_tx_sched_engine
     output logic                             db_wake_fetching,
     output logic                             park,
     output logic             [       QW-1:0] park_qpn,
-    output logic             [          2:0] stage_valid,
-    output logic             [          2:0][QW-1:0] stage_qpn,
+    output logic             [          2:1] stage_valid,
+    output logic             [          2:1][QW-1:0] stage_qpn,
     // chunk pool
     input  logic                             pool_short,
     input  logic                             tx_owner_valid,
@@ -519,9 +519,6 @@ module jsl_tx_sched_engine
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // a QP with a fetch out is revisited at its end and needs no doorbell wake
-  assign db_wake_fetching = fetching[db_wake_qpn];
-
   // SEND RECORD LANES
   // One RAM per MSN lane, indexed by chunk, so the eight records of a QP
   // are compared in one cycle and each record is written alone.
@@ -563,7 +560,8 @@ module jsl_tx_sched_engine
   // A record counts as loaded one cycle after its lane write, so that a
   // lane read which sees the flag also sees the data.
   logic [CHUNKS*MSN_LANES-1:0] loaded;
-  logic [             QPS-1:0] fetching;
+  logic [             QPS-1:0] fetching;   // at least one batch out
+  logic [             QPS-1:0] fetching2;  // two batches out
   logic [             QPS-1:0] halted;  // a fetch failed, no further fetch until a command
   logic                        loaded_set;
   logic [       CNT_IDX_W-1:0] loaded_idx;
@@ -574,6 +572,7 @@ module jsl_tx_sched_engine
       loaded_set <= 1'b0;
       loaded     <= '0;
       fetching   <= '0;
+      fetching2  <= '0;
       halted     <= '0;
     end else begin
       loaded_set <= lane_wr_valid;
@@ -583,10 +582,15 @@ module jsl_tx_sched_engine
       if (rt_hit) begin
         loaded[rt.cnt_idx[LANE_W+CW-1:0]] <= 1'b0;
       end
-      if (fetch_done) begin
+      if (fetch_done && fetching2[fetch_done_qpn]) begin
+        fetching2[fetch_done_qpn] <= 1'b0;
+      end else if (fetch_done) begin
         fetching[fetch_done_qpn] <= 1'b0;
       end
-      if (fetch_set) begin
+      if (fetch_set && fetching[op_s2.qpn] &&
+          !(fetch_done && fetch_done_qpn == op_s2.qpn && !fetching2[op_s2.qpn])) begin
+        fetching2[op_s2.qpn] <= 1'b1;
+      end else if (fetch_set) begin
         fetching[op_s2.qpn] <= 1'b1;
       end
       if (fetch_done && fetch_done_err) begin
@@ -601,6 +605,9 @@ module jsl_tx_sched_engine
   always_ff @(posedge clk) begin
     loaded_idx <= lane_wr_idx;
   end
+
+  // a QP with two fetches out is revisited at their ends and needs no doorbell wake
+  assign db_wake_fetching = fetching2[db_wake_qpn];
 
   // STAGE REGISTERS
   always_ff @(posedge clk) begin
@@ -720,6 +727,7 @@ module jsl_tx_sched_engine
     ret_clear      = 1'b0;
     pi_clear       = 1'b0;
     fetch_after    = 1'b0;
+    more_loaded    = 1'b0;
     job_depth      = '0;
     lane           = qp_s2.msn_send[LANE_W-1:0];
     head_slot      = qp_s2.jhead;
@@ -750,10 +758,12 @@ module jsl_tx_sched_engine
     if ({1'b0, pending} < batch) batch = {1'b0, pending};
     if (ring_left < batch) batch = ring_left;
     if ({10'd0, page_left} < batch) batch = {10'd0, page_left};
+    // a batch from the upper half of a beat stays within four beats
+    if (sq_addr[6] && batch > 17'd7) batch = 17'd7;
     // While the pool is short, a QP that holds a send chunk opens no new
     // message, so its window drains and the chunk goes back.
     can_fetch = (qp_s2.state == QPS_RTS && !halted[op_s2.qpn] || qp_s2.state == QPS_ERROR) &&
-        !fetching[op_s2.qpn] && pending != '0 && free_records != '0 &&
+        !fetching2[op_s2.qpn] && pending != '0 && free_records != '0 &&
         !(pool_short && qp_s2.chunk_valid);
     may_take = tx_chunk.valid && (!tx_owner_valid || tx_owner_qpn == QPN_W'(op_s2.qpn));
 
@@ -761,6 +771,7 @@ module jsl_tx_sched_engine
     job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];
     msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
         loaded[{qp_s2.chunk[CW-1:0], lane}];
+    // message after the one being segmented
     next_loaded = qp_s2.msn_send + 1'b1 != qp_s2.msn_fetch && qp_s2.chunk_valid &&
         loaded[{qp_s2.chunk[CW-1:0], lane + 1'b1}];
 
@@ -1051,8 +1062,8 @@ module jsl_tx_sched_engine
   // retirement brings it back.
   assign park = op_s2.kind == OP_POP && !want_requeue && !fetch_after;
   assign park_qpn = op_s2.qpn;
-  assign stage_valid = {s2_live, s1_live, op_s0.kind != OP_NONE};
-  assign stage_qpn = {op_s2.qpn, op_s1.qpn, op_s0.qpn};
+  assign stage_valid = {s2_live, s1_live};
+  assign stage_qpn = {op_s2.qpn, op_s1.qpn};
   assign tx_chunk.ready = chunk_take;
   assign tx_chunk_free.valid = chunk_release;
   assign tx_chunk_free.data = qp_s2.chunk;

@@ -26,17 +26,21 @@ module jsl_tx_sched_fetch
 
   localparam int TAGS = 16;
   localparam int TAG_W = $clog2(TAGS);
-  localparam int BEATQ = 16;  // beats buffered per port
+  localparam int TAG_BEATS = 4;  // a batch never spans more than four beats
+  localparam int BEAT_W = $clog2(TAG_BEATS);
+  localparam int BEATQ = 3;
 
   typedef struct packed {
-    fetch_req_t req;
-    logic       half;      // first WQE sits in the upper half of beat 0
-    logic [5:0] received;
+    fetch_req_t        req;
+    logic              half;      // first WQE sits in the upper half of beat 0
+    logic              port;
+    logic [BEAT_W:0]   beats;
+    logic [BEAT_W:0]   received;
   } tag_t;
 
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
-    logic [5:0]        beat;
+    logic [BEAT_W-1:0] beat;
     logic              err;
     logic [AXI_DW-1:0] data;
   } beat_t;
@@ -65,50 +69,33 @@ module jsl_tx_sched_fetch
 
   assign req_level = 3'(req_count);
 
-  // TAGS AND CREDITS
-  tag_t [      TAGS-1:0]      tags;
-  logic [      TAGS-1:0]      tag_busy;
-  logic [     TAG_W-1:0]      free_tag;
-  logic                       tag_free;
-  logic [           5:0]      head_beats;
-  logic                       head_port;
-  logic [HOST_PORTS-1:0][5:0] reserved;  // beats issued and not yet serialized
-  logic                       tag_release;
-  logic [     TAG_W-1:0]      release_tag;
-  logic                       advance;
-  logic [HOST_PORTS-1:0]      beat_pop;
+  // TAG RING
+  // Tags are taken and released in request order, and the batches are
+  // opened in that order whatever order their beats come back in, so a QP
+  // may have more than one batch out.
+  tag_t [TAGS-1:0]      tags;
+  logic [TAG_W-1:0]     alloc_tag;
+  logic [TAG_W-1:0]     open_tag;
+  logic [TAG_W:0]       tags_used;
+  logic                 tag_release;
+  logic [BEAT_W:0]      head_beats;
+  logic                 head_port;
 
-  always_comb begin
-    tag_free = 1'b0;
-    free_tag = '0;
-    for (int t = TAGS - 1; t >= 0; t--) begin
-      if (!tag_busy[t]) begin
-        tag_free = 1'b1;
-        free_tag = TAG_W'(t);
-      end
-    end
-  end
-
-  assign head_beats = 6'((11'(head.addr[6:0]) + 11'({head.count, 6'd0}) + 11'd127) >> 7);
+  assign head_beats = (BEAT_W + 1)'((11'(head.addr[6:0]) + 11'({head.count, 6'd0}) + 11'd127) >> 7);
   assign head_port  = head.addr[steer_bit];
 
   // PORT SIGNALS
   logic   [HOST_PORTS-1:0] ar_load;
   logic   [HOST_PORTS-1:0] ar_busy;
-  logic   [HOST_PORTS-1:0] r_valid;
-  axi_r_t [HOST_PORTS-1:0] r_beat;
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_port
     assign ar_busy[port] = wqe_rd[port].ar_valid && !wqe_rd[port].ar_ready;
-    assign r_valid[port] = wqe_rd[port].r_valid;
-    assign r_beat[port]  = wqe_rd[port].r;
   end
 
   always_comb begin
     head_take = 1'b0;
     ar_load   = '0;
-    if (head_valid && tag_free && int'(reserved[head_port]) + int'(head_beats) <= BEATQ &&
-        !ar_busy[head_port]) begin
+    if (head_valid && tags_used != (TAG_W + 1)'(TAGS) && !ar_busy[head_port]) begin
       head_take          = 1'b1;
       ar_load[head_port] = 1'b1;
     end
@@ -129,61 +116,71 @@ module jsl_tx_sched_fetch
       if (ar_load[port]) begin
         wqe_rd[port].ar.addr <= {head.addr[AXI_AW-1:7], 7'd0};
         wqe_rd[port].ar.len  <= 8'(head_beats - 1'b1);
-        wqe_rd[port].ar.user <= AXI_USER_W'(free_tag);
+        wqe_rd[port].ar.user <= AXI_USER_W'(alloc_tag);
       end
     end
   end
 
-  // BEAT CAPTURE
-  logic  [HOST_PORTS-1:0] bq_valid;
-  beat_t [HOST_PORTS-1:0] bq_head;
-  beat_t [HOST_PORTS-1:0] bq_in;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_tag <= '0;
+      open_tag  <= '0;
+      tags_used <= '0;
+    end else begin
+      if (head_take) begin
+        alloc_tag <= alloc_tag + 1'b1;
+      end
+      if (tag_release) begin
+        open_tag <= open_tag + 1'b1;
+      end
+      tags_used <= tags_used + (TAG_W + 1)'(head_take) - (TAG_W + 1)'(tag_release);
+    end
+  end
 
-  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_beat
-    logic [TAG_W-1:0] rtag;
-    logic             bq_space;
+  // BEAT STORE
+  // Each port writes its beats at {tag, beat}, and the arrival bits tell the
+  // reader which beats are in.
+  logic [TAGS-1:0][TAG_BEATS-1:0] arrived;
+  logic [TAGS-1:0][TAG_BEATS-1:0] beat_err;
+  logic [HOST_PORTS-1:0]             r_valid;
+  logic [HOST_PORTS-1:0]             r_err;
+  logic [HOST_PORTS-1:0][TAG_W-1:0] r_tag;
+  logic [HOST_PORTS-1:0][BEAT_W-1:0] r_beat;
+  logic [HOST_PORTS-1:0][AXI_DW-1:0] store_rdata;
+  logic                              store_re;
+  logic [TAG_W+BEAT_W-1:0]           store_raddr;
 
-    assign rtag = wqe_rd[port].r.user[TAG_W-1:0];
-    assign bq_in[port] = '{
-            tag: rtag,
-            beat: tags[rtag].received,
-            err: wqe_rd[port].r.err,
-            data: wqe_rd[port].r.data
-        };
+  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_store
+    assign r_valid[port] = wqe_rd[port].r_valid;
+    assign r_err[port]  = wqe_rd[port].r.err;
+    assign r_tag[port]  = wqe_rd[port].r.user[TAG_W-1:0];
+    assign r_beat[port] = tags[r_tag[port]].received[BEAT_W-1:0];
 
-    jsl_fifo #(
-        .T    (beat_t),
-        .DEPTH(BEATQ)
-    ) u_beats (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(wqe_rd[port].r_valid && bq_space),
-        .push_ready(bq_space),
-        .push_data (bq_in[port]),
-        .pop_valid (bq_valid[port]),
-        .pop_ready (beat_pop[port]),
-        .pop_data  (bq_head[port]),
-        /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-        .count     ()
-        /* verilator lint_on PINCONNECTEMPTY */
+    jsl_ram_1r1w #(
+        .DEPTH(TAGS * TAG_BEATS),
+        .WIDTH(AXI_DW)
+    ) u_store (
+        .clk  (clk),
+        .re   (store_re),
+        .raddr(store_raddr),
+        .rdata(store_rdata[port]),
+        .we   (wqe_rd[port].r_valid),
+        .waddr({r_tag[port], r_beat[port]}),
+        .wdata(wqe_rd[port].r.data)
     );
   end
 
-  // TAG TABLE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_busy <= '0;
-      reserved <= '0;
+      arrived <= '0;
     end else begin
       for (int port = 0; port < HOST_PORTS; port++) begin
-        reserved[port] <= reserved[port] + ((head_take && head_port == 1'(port)) ? head_beats : 6'd0) -
-            6'(beat_pop[port]);
-      end
-      if (tag_release) begin
-        tag_busy[release_tag] <= 1'b0;
+        if (r_valid[port]) begin
+          arrived[r_tag[port]][r_beat[port]] <= 1'b1;
+        end
       end
       if (head_take) begin
-        tag_busy[free_tag] <= 1'b1;
+        arrived[alloc_tag] <= '0;
       end
     end
   end
@@ -191,26 +188,97 @@ module jsl_tx_sched_fetch
   always_ff @(posedge clk) begin
     for (int port = 0; port < HOST_PORTS; port++) begin
       if (r_valid[port]) begin
-        tags[r_beat[port].user[TAG_W-1:0]].received <= tags[r_beat[port].user[TAG_W-1:0]].received +
-            1'b1;
+        tags[r_tag[port]].received   <= tags[r_tag[port]].received + 1'b1;
+        beat_err[r_tag[port]][r_beat[port]] <= r_err[port];
       end
     end
     if (head_take) begin
-      tags[free_tag].req      <= head;
-      tags[free_tag].half     <= head.addr[6];
-      tags[free_tag].received <= '0;
+      tags[alloc_tag].req      <= head;
+      tags[alloc_tag].half     <= head.addr[6];
+      tags[alloc_tag].port     <= head_port;
+      tags[alloc_tag].beats    <= head_beats;
+      tags[alloc_tag].received <= '0;
     end
   end
 
+  // IN-ORDER READ
+  logic                read_valid;
+  logic [TAG_W-1:0]    read_tag;
+  logic [BEAT_W-1:0]   read_beat;
+  logic                read_q;
+  logic [TAG_W-1:0]    read_tag_q;
+  logic [BEAT_W-1:0]   read_beat_q;
+  logic                read_port_q;
+  logic                read_err_q;
+  logic                read_last;
+  logic [$clog2(BEATQ+1)-1:0] bq_count;
+  logic                bq_valid;
+  beat_t               bq_head;
+  logic                beat_pop;
+  logic [TAG_W:0]      read_ahead;  // tags from open_tag to read_tag
+
+  assign read_ahead = {1'b0, read_tag - open_tag};
+  assign read_valid = read_ahead < tags_used && arrived[read_tag][read_beat] &&
+      int'(bq_count) + int'(read_q) < BEATQ;
+  assign read_last = {1'b0, read_beat} + 1'b1 == tags[read_tag].beats;
+  assign store_re = read_valid;
+  assign store_raddr = {read_tag, read_beat};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_tag  <= '0;
+      read_beat <= '0;
+      read_q    <= 1'b0;
+    end else begin
+      read_q <= read_valid;
+      if (read_valid) begin
+        read_beat <= read_last ? '0 : read_beat + 1'b1;
+        if (read_last) begin
+          read_tag <= read_tag + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      read_tag_q  <= read_tag;
+      read_beat_q <= read_beat;
+      read_port_q <= tags[read_tag].port;
+      read_err_q  <= beat_err[read_tag][read_beat];
+    end
+  end
+
+  jsl_fifo #(
+      .T    (beat_t),
+      .DEPTH(BEATQ)
+  ) u_beats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(read_q),
+      /* verilator lint_off PINCONNECTEMPTY */  // reads are issued only with room
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data ('{
+          tag: read_tag_q,
+          beat: read_beat_q,
+          err: read_err_q,
+          data: store_rdata[read_port_q]
+      }),
+      .pop_valid (bq_valid),
+      .pop_ready (beat_pop),
+      .pop_data  (bq_head),
+      .count     (bq_count)
+  );
+
   // A batch fails from the first WQE the serializer sees in a failed beat,
-  // so the outcome does not depend on when later beats arrive.
+  // so the outcome does not depend on when later beats arrive. Later batches
+  // of the QP already out are flushed without a second error.
   logic [TAGS-1:0] tag_failed;
+  logic [TAGS-1:0] tag_flushed;
   logic            fail_now;
 
-
   // SERIALIZER
-  logic                        port_sel;
-  logic                        port_turn;
   logic                        half;
   beat_t                       beat;
   /* verilator lint_off UNUSEDSIGNAL */  // the address is only needed at issue
@@ -218,6 +286,7 @@ module jsl_tx_sched_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        entry_half;
   logic                        entry_err;
+  logic                        entry_flushed;
   logic        [          6:0] position;
   logic signed [          7:0] index;
   logic signed [          7:0] low_index;
@@ -227,30 +296,27 @@ module jsl_tx_sched_fetch
   logic                        beat_done;
   logic                        in_batch;
   logic                        batch_last;
+  logic                        advance;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved WQE bytes are ignored
   wqe_t                        wqe;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [    MSN_W-1:0] msn;
   logic        [CNT_IDX_W-1:0] cnt_idx;
 
-  // The port is held for the second half of a beat and while a WQE waits
-  // on msgopen, so the offered message never changes.
-  logic                        port_held;
-  logic                        stalled;
-
-  assign port_sel = (half || stalled) ? port_held : bq_valid[1] && (port_turn || !bq_valid[0]);
-  assign beat = bq_head[port_sel];
+  assign beat = bq_head;
   assign entry = tags[beat.tag].req;
   assign entry_half = tags[beat.tag].half;
   assign entry_err = tag_failed[beat.tag];
+  assign entry_flushed = tag_flushed[beat.tag];
+
   // A half outside the batch is skipped in the same cycle, so every
   // serializer cycle opens one WQE.
-  assign low_index = $signed({1'b0, beat.beat, 1'b0}) - $signed({7'd0, entry_half});
+  assign low_index = $signed({1'b0, 7'({beat.beat, 1'b0})}) - $signed({7'd0, entry_half});
   assign low_in = low_index >= 0 && low_index < $signed({4'd0, entry.count});
   assign high_in = low_index + 8'sd1 < $signed({4'd0, entry.count});
   assign upper = half || !low_in;
   assign beat_done = upper || !high_in;
-  assign position = {beat.beat, upper};
+  assign position = 7'({beat.beat, upper});
   assign index = $signed({1'b0, position}) - $signed({7'd0, entry_half});
   assign in_batch = index >= 0 && index < $signed({4'd0, entry.count});
   assign batch_last = in_batch && index == $signed({4'd0, entry.count}) - 8'sd1;
@@ -266,18 +332,74 @@ module jsl_tx_sched_fetch
   } end_t;
 
   logic failed;
+  logic own_fail;
 
-  assign failed = entry_err || beat.err;
+  assign failed   = entry_err || entry_flushed || beat.err;
+  assign own_fail = (entry_err || beat.err) && !entry_flushed;
+
+  // The first failure of a batch marks every later batch of the QP still
+  // out, and the QP is kept in a short list of failures so that a batch
+  // requested before the engine halts the QP is flushed too.
+  localparam int FAILS = 4;
+  localparam int FW = $clog2(FAILS);
+
+  logic                        spread;
+  logic [TAGS-1:0]             same_qp;
+  logic [FAILS-1:0]            fail_valid;
+  logic [FAILS-1:0][QPN_W-1:0] fail_qpn;
+  logic [FAILS-1:0][GEN_W-1:0] fail_gen;
+  logic [FW-1:0]               fail_ptr;
+  logic                        inherit;
+
+  assign spread = fail_now && !entry_err && !entry_flushed;
+
+  always_comb begin
+    inherit = spread && entry.qpn == head.qpn && entry.gen == head.gen;
+    for (int f = 0; f < FAILS; f++) begin
+      if (fail_valid[f] && fail_qpn[f] == head.qpn && fail_gen[f] == head.gen) begin
+        inherit = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tag_failed <= '0;
+      fail_valid <= '0;
+      fail_ptr   <= '0;
+    end else if (spread) begin
+      fail_valid[fail_ptr] <= 1'b1;
+      fail_ptr             <= fail_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spread) begin
+      fail_qpn[fail_ptr] <= entry.qpn;
+      fail_gen[fail_ptr] <= entry.gen;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      same_qp[t] = TAG_W'(t) != beat.tag && {1'b0, TAG_W'(TAG_W'(t) - open_tag)} < tags_used &&
+          tags[t].req.qpn == entry.qpn && tags[t].req.gen == entry.gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_failed  <= '0;
+      tag_flushed <= '0;
     end else begin
       if (fail_now) begin
         tag_failed[beat.tag] <= 1'b1;
       end
+      if (spread) begin
+        tag_flushed <= tag_flushed | same_qp;
+      end
       if (head_take) begin
-        tag_failed[free_tag] <= 1'b0;
+        tag_failed[alloc_tag]  <= 1'b0;
+        tag_flushed[alloc_tag] <= inherit;
       end
     end
   end
@@ -295,7 +417,7 @@ module jsl_tx_sched_fetch
       .rst_n     (rst_n),
       .push_valid(end_push),
       .push_ready(end_space),
-      .push_data ('{qpn: entry.qpn[QW-1:0], err: failed && !entry.flush, gen: entry.gen}),
+      .push_data ('{qpn: entry.qpn[QW-1:0], err: own_fail && !entry.flush, gen: entry.gen}),
       .pop_valid (end_valid),
       .pop_ready (done_ready),
       .pop_data  (end_head),
@@ -311,7 +433,7 @@ module jsl_tx_sched_fetch
     rdtab_wr.valid = 1'b0;
     end_push       = 1'b0;
     fail_now       = 1'b0;
-    if (bq_valid[port_sel]) begin
+    if (bq_valid) begin
       if (!in_batch) begin
         advance = 1'b1;
       end else begin
@@ -328,36 +450,18 @@ module jsl_tx_sched_fetch
   end
 
   assign tag_release = end_push;
-  assign release_tag = beat.tag;
   assign done_valid = end_valid;
   assign done_qpn = end_head.qpn;
   assign err_valid = end_valid && done_ready && end_head.err;
   assign err = '{qpn: QPN_W'(end_head.qpn), gen: end_head.gen, status: ST_LOCAL_HOST};
-  assign beat_pop[0] = advance && beat_done && !port_sel;
-  assign beat_pop[1] = advance && beat_done && port_sel;
+  assign beat_pop = advance && beat_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      half      <= 1'b0;
-      port_turn <= 1'b0;
+      half <= 1'b0;
     end else if (advance) begin
       half <= !beat_done;
-      if (beat_done) begin
-        port_turn <= !port_sel;
-      end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stalled <= 1'b0;
-    end else begin
-      stalled <= bq_valid[port_sel] && !advance;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    port_held <= port_sel;
   end
 
   // OUTPUTS
@@ -391,7 +495,7 @@ module jsl_tx_sched_fetch
   always_comb begin
     open_status = ST_OK;
     if (failed) begin
-      open_status = (entry.flush || entry_err) ? ST_FLUSH : ST_LOCAL_HOST;
+      open_status = (entry.flush || entry_err || entry_flushed) ? ST_FLUSH : ST_LOCAL_HOST;
     end else if (entry.flush) begin
       open_status = ST_FLUSH;
     end

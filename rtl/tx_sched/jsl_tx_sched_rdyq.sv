@@ -72,7 +72,7 @@ module jsl_tx_sched_rdyq
     end
   end
 
-  assign missed_now = missed[2] || hit(stage_qpn[2]);
+  assign missed_now = stage_valid[2] && (missed[2] || hit(stage_qpn[2]));
   assign park_push  = park && missed_now;
 
   // PUSH FILTER
@@ -137,39 +137,28 @@ module jsl_tx_sched_rdyq
   end
 
   // QUEUES
-  // The in-queue bits keep each queue within QPS entries, so the counts are not used.
-  localparam int QCW = $clog2(QPS + 5);
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [QCW-1:0] own_count;
-  logic [QCW-1:0] wake_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  jsl_ram_fifo #(
-      .T    (logic [QW-1:0]),
-      .DEPTH(QPS)
+  jsl_tx_sched_qpq #(
+      .QPS(QPS)
   ) u_own (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push_own),
-      .push_data (requeue_qpn),
+      .push_qpn  (requeue_qpn),
       .pop_valid (own_valid),
       .pop_ready (pop_ready && !pick_wake),
-      .pop_data  (own_qpn),
-      .count     (own_count)
+      .pop_qpn   (own_qpn)
   );
 
-  jsl_ram_fifo #(
-      .T    (logic [QW-1:0]),
-      .DEPTH(QPS)
+  jsl_tx_sched_qpq #(
+      .QPS(QPS)
   ) u_wake (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(push_wake),
-      .push_data (wake_push_qpn),
+      .push_qpn  (wake_push_qpn),
       .pop_valid (wake_valid),
       .pop_ready (pop_ready && pick_wake),
-      .pop_data  (wake_qpn),
-      .count     (wake_count)
+      .pop_qpn   (wake_qpn)
   );
 
   // ROUND ROBIN

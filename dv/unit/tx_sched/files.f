@@ -10,6 +10,7 @@ rtl/common/jsl_fifo.sv
 rtl/common/jsl_ram_fifo.sv
 rtl/tx_sched/jsl_tx_sched_pkg.sv
 rtl/tx_sched/jsl_tx_sched_rdyq.sv
+rtl/tx_sched/jsl_tx_sched_qpq.sv
 rtl/tx_sched/jsl_tx_sched_chunkq.sv
 rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv

@@ -980,6 +980,36 @@ module tb_tx_sched;
   int fetch_at[QPS];
   int done_at[QPS];
   longint rt_issue_done = 0;
+  int msg_fetch_at[QPS][int];
+  int msg_sent_at[QPS][int];
+  int msg_emit_at[QPS][int];
+  longint life_emit_sent = 0;
+  longint life_fetch_sent = 0;
+  longint life_sent_retire = 0;
+  int life_n = 0;
+  always @(posedge clk) begin
+    if (rst_n && counting) begin
+      if (dut.u_engine.fetch_valid) begin
+        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++)
+          msg_fetch_at[int'(dut.u_engine.op_s2.qpn)][int'(dut.u_engine.fetch.msn) + k] = cycle;
+      end
+      if (dut.u_engine.emit && !dut.u_engine.pkt.resp)
+        msg_emit_at[int'(dut.u_engine.pkt.qpn)][int'(dut.u_engine.pkt.msn)] = cycle;
+      if (tx_pkt.valid && tx_pkt.ready) begin
+        msg_sent_at[int'(tx_pkt.data.th.dqpn) - RQPN_BASE][int'(tx_pkt.data.th.msn)] = cycle;
+      end
+      if (tx_retire.valid && tx_retire.ready) begin
+        int q; int m;
+        q = int'(tx_retire.data.qpn); m = int'(tx_retire.data.msn);
+        if (msg_fetch_at[q].exists(m) && msg_sent_at[q].exists(m)) begin
+          life_fetch_sent += msg_sent_at[q][m] - msg_fetch_at[q][m];
+          life_sent_retire += cycle - msg_sent_at[q][m];
+          life_emit_sent += msg_sent_at[q][m] - msg_emit_at[q][m];
+          life_n++;
+        end
+      end
+    end
+  end
   longint rt_done_pop = 0;
   int rt_n = 0;
   int rt_batch = 0;
@@ -988,9 +1018,6 @@ module tb_tx_sched;
       if (dut.u_engine.fetch_valid) begin
         fetch_at[dut.u_engine.op_s2.qpn] = cycle;
         rt_batch += int'(dut.u_engine.fetch.count);
-        slot_count[$sformatf("batch: count %0d free %0d pending %0d", dut.u_engine.fetch.count,
-            8 - int'(4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire)),
-            int'(dut.u_engine.pi_s2 - dut.u_engine.qp_s2.ci))]++;
       end
       if (dut.done_valid && dut.done_ready) begin
         done_at[dut.done_qpn] = cycle;
@@ -1028,6 +1055,7 @@ module tb_tx_sched;
           automatic logic loaded = dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch &&
               dut.u_engine.qp_s2.chunk_valid && dut.u_engine.loaded[{dut.u_engine.qp_s2.chunk[8:0], dut.u_engine.qp_s2.msn_send[2:0]}];
           if (dut.u_engine.emit) t = "pop: packet";
+          else if (dut.u_engine.fetch_valid) t = "pop: fetch only";
           else if (!loaded && dut.u_engine.fetching[q]) t = {"pop: WQE still being fetched, pushed by ", push_src[q]};
           else if (!loaded && dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch) t = "pop: WQE fetched, record not loaded";
           else if (!loaded && dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) t = "pop: nothing posted";
@@ -1045,12 +1073,7 @@ module tb_tx_sched;
         if (dut.u_engine.fetch_valid) slot_count["aux: fetch issued"]++;
         if (dut.wqe_wr_valid) slot_count["aux: WQE loaded"]++;
         if (dut.u_fetch.head_valid && !dut.u_fetch.head_take) slot_count["aux: fetch head waits"]++;
-        if (dut.u_fetch.head_valid && !dut.u_fetch.tag_free) slot_count["aux: fetch head waits, no tag"]++;
-        else if (dut.u_fetch.head_valid && int'(dut.u_fetch.reserved[dut.u_fetch.head_port]) + int'(dut.u_fetch.head_beats) > 16) slot_count["aux: fetch head waits, beat room"]++;
-        else if (dut.u_fetch.head_valid && !dut.u_fetch.head_take) slot_count["aux: fetch head waits, AR busy"]++;
-        if (dut.u_fetch.bq_valid != 0 && !dut.u_fetch.advance) slot_count["aux: serializer stalled"]++;
-        if (dut.u_fetch.bq_valid != 0 && dut.u_fetch.advance && !dut.u_fetch.in_batch) slot_count["aux: serializer skips a half"]++;
-        if (dut.u_fetch.bq_valid == 0) slot_count["aux: serializer idle"]++;
+        if (!dut.u_fetch.bq_valid) slot_count["aux: serializer idle"]++;
       end
     end
   end
@@ -1233,6 +1256,8 @@ module tb_tx_sched;
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
     counting = 1'b0;
     foreach (slot_count[k]) $display("slots %-40s %0d", k, slot_count[k]);
+    $display("message life: %0d messages, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
+             life_n, real'(life_fetch_sent) / life_n, real'(life_emit_sent) / life_n, real'(life_sent_retire) / life_n);
     $display("fetch: %0d batches, %0.2f WQEs each, %0.1f cycles to done, %0.1f from done to decision",
              rt_n, real'(rt_batch) / rt_n, real'(rt_issue_done) / rt_n, real'(rt_done_pop) / rt_n);
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
