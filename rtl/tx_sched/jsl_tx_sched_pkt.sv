@@ -476,10 +476,11 @@ module jsl_tx_sched_pkt
     end
   end
 
-  // IN-ORDER RELEASE
+  // RELEASE IN QP ORDER
+  // A packet leaves once its payload is in and the packet built before it on
+  // the same QP has left, so a slow payload read holds back only its own QP.
   logic                       order_valid;
   logic  [            SW-1:0] order_head;
-  logic                       order_space;
   logic                       out_read;
   logic                       out_read_q;
   desc_t                      out_rdata;
@@ -495,24 +496,86 @@ module jsl_tx_sched_pkt
 
   out_t out_head;
   logic out_pop;
-  logic head_done;
 
-  jsl_fifo #(
-      .T    (logic [SW-1:0]),
-      .DEPTH(SLOTS)
-  ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(build && order_space),
-      .push_ready(order_space),
-      .push_data (build_slot),
-      .pop_valid (order_valid),
-      .pop_ready (out_read),
-      .pop_data  (order_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  logic [SLOTS-1:0]                pend;        // built and not yet released
+  logic [SLOTS-1:0]                tail;        // newest pending slot of its QP
+  logic [SLOTS-1:0][QW-1:0]        slot_qpn;
+  logic [SLOTS-1:0]                pred_valid;  // waits for the slot in pred
+  logic [SLOTS-1:0][SW-1:0]        pred;
+  logic [SLOTS-1:0]                same_tail;
+  logic                            build_pred_valid;
+  logic [SW-1:0]                   build_pred;
+  logic [SLOTS-1:0]                slot_ready;
+  logic [SLOTS-1:0]                ahead;
+  logic [SW-1:0]                   turn;
+
+  // the new packet follows the QP's newest packet still held, if any
+  always_comb begin
+    build_pred = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      same_tail[slot] = pend[slot] && tail[slot] && slot_qpn[slot] == pj.qpn[QW-1:0] &&
+          !(out_read && order_head == SW'(slot));
+      if (same_tail[slot]) begin
+        build_pred = SW'(slot);
+      end
+    end
+    build_pred_valid = same_tail != '0;
+  end
+
+  // PICK
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_ready[slot] = pend[slot] && !pred_valid[slot] && written0[slot] == expect0[slot] &&
+          written1[slot] == expect1[slot];
+      ahead[slot] = SW'(slot) >= turn;
+    end
+    order_valid = slot_ready != '0;
+    order_head  = '0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_ready[slot]) begin
+        order_head = SW'(slot);
+      end
+    end
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (slot_ready[slot] && ahead[slot]) begin
+        order_head = SW'(slot);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend       <= '0;
+      tail       <= '0;
+      pred_valid <= '0;
+      turn       <= '0;
+    end else begin
+      if (out_read) begin
+        pend[order_head] <= 1'b0;
+        turn             <= order_head + 1'b1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (pred[slot] == order_head) begin
+            pred_valid[slot] <= 1'b0;
+          end
+        end
+      end
+      if (build) begin
+        pend[build_slot]       <= 1'b1;
+        pred_valid[build_slot] <= build_pred_valid;
+        if (build_pred_valid) begin
+          tail[build_pred] <= 1'b0;
+        end
+        tail[build_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build) begin
+      slot_qpn[build_slot] <= pj.qpn[QW-1:0];
+      pred[build_slot]     <= build_pred;
+    end
+  end
 
   jsl_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -527,9 +590,7 @@ module jsl_tx_sched_pkt
       .wdata(desc)
   );
 
-  assign head_done = written0[order_head] == expect0[order_head] &&
-      written1[order_head] == expect1[order_head];
-  assign out_read = order_valid && head_done && int'(out_count) + int'(out_read_q) < OUTQ;
+  assign out_read = order_valid && int'(out_count) + int'(out_read_q) < OUTQ;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

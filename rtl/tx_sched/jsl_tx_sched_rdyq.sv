@@ -172,8 +172,19 @@ module jsl_tx_sched_rdyq
     end
   end
 
-  assign pick_wake = wake_valid && (wake_turn || !own_valid);
-  assign pop_valid = own_valid || wake_valid;
+  // A head whose QP is still in the engine would be refused, so the other
+  // queue goes instead.
+  logic own_free;
+  logic wake_free;
+
+  function automatic logic in_engine(logic [QW-1:0] qpn);
+    return (stage_valid[1] && stage_qpn[1] == qpn) || (stage_valid[2] && stage_qpn[2] == qpn);
+  endfunction
+
+  assign own_free  = own_valid && !in_engine(own_qpn);
+  assign wake_free = wake_valid && !in_engine(wake_qpn);
+  assign pick_wake = wake_free && (wake_turn || !own_free);
+  assign pop_valid = own_free || wake_free;
   assign pop_qpn   = pick_wake ? wake_qpn : own_qpn;
 
 endmodule
