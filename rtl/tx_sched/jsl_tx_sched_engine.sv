@@ -69,63 +69,6 @@ module jsl_tx_sched_engine
     input  smt_lane_t                        lane_wr
 );
 
-  localparam int JOB_SLOTS = RD_HELD;  // jobs not fully sent plus sent ones awaiting their ACK
-  localparam int JSLOT_W = $clog2(JOB_SLOTS);
-
-  typedef struct packed {
-    logic [PSN_W-1:0]   first_psn;
-    logic [PSN_W-1:0]   npkts;
-    logic [31:0]        mlen;
-    logic [RDJOB_W-1:0] job;
-  } job_slot_t;
-
-  typedef struct packed {
-    qp_state_e              state;
-    logic [GEN_W-1:0]       gen;
-    logic [PEER_W-1:0]      peer;
-    logic [WIRE_QPN_W-1:0]  rqpn;
-    logic [GEN_W-1:0]       rgen;
-    logic [3:0]             mtu_log2;
-    logic [63:0]            sq_base;
-    logic [3:0]             sq_log2;
-    logic [15:0]            ci;
-    logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
-    logic [MSN_W-1:0]       msn_send;     // message being segmented
-    logic [PSN_W-1:0]       pkt_idx;      // packets sent of msn_send
-    logic [PSN_W-1:0]       next_psn;
-    logic [PSN_W-1:0]       psn0;
-    logic [CHUNK_W-1:0]     chunk;
-    logic                   chunk_valid;
-    logic [23:0]            send_count;
-    logic [JSLOT_W-1:0]     jhead;
-    logic [JSLOT_W:0]       jcount;
-    logic [JSLOT_W:0]       jdone;        // jobs from the head fully sent
-    logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
-    job_slot_t [JOB_SLOTS-1:0] jobs;
-    logic [2:0]             max_rd;
-  } qp_t;
-
-  typedef struct packed {
-    logic             valid;
-    logic [GEN_W-1:0] gen;
-    logic [PSN_W-1:0] una;
-    logic [MSN_W-1:0] credit;
-  } ack_t;
-
-  typedef struct packed {
-    logic [PSN_W-1:0] first_psn;
-    logic [23:0]      recv_idx;
-  } lane_psn_t;
-
-  typedef enum logic [2:0] {
-    OP_NONE,
-    OP_SWEEP,
-    OP_CMD,
-    OP_RUN,
-    OP_RETX,
-    OP_POP
-  } op_e;
-
   typedef struct packed {
     op_e                  kind;
     logic [QW-1:0]        qpn;
@@ -173,20 +116,6 @@ module jsl_tx_sched_engine
   logic cmd_issue;
   logic cmd_inflight;
   logic cmd_repeat;
-  typedef struct packed {
-    cmd_op_e               op;
-    logic [QPN_W-1:0]      qpn;
-    logic [GEN_W-1:0]      gen;
-    qp_state_e             state;
-    logic [PEER_W-1:0]     peer;
-    logic [WIRE_QPN_W-1:0] rqpn;
-    logic [GEN_W-1:0]      rgen;
-    logic [3:0]            mtu_log2;
-    logic [63:0]           sq_base;
-    logic [3:0]            sq_log2;
-    logic [PSN_W-1:0]      send_psn;
-    logic [2:0]            max_rd;
-  } cmd_latch_t;
 
   cmd_latch_t    cmd_q;
   logic [QW-1:0] cmd_qpn;
@@ -628,427 +557,75 @@ module jsl_tx_sched_engine
   end
 
   // DECISION
-  qp_t                  qp_new;
-  logic     [PSN_W-1:0] una;
-  logic     [MSN_W-1:0] credit;
-  logic                 window_room;
-  logic                 credit_ok;
-  logic     [     12:0] mtu;
-  logic                 emit;
-  pkt_job_t             pkt_new;
-  logic                 progress;
-  logic                 want_requeue;
-  logic                 need_ack_init;
-  logic                 cmd_finish;
-  logic                 cmd_again;
-  logic                 chunk_take;
-  logic                 chunk_release;
-  logic                 fetch_after;
+  qp_t              qp_new;
+  logic             emit;
+  pkt_job_t         pkt_new;
+  logic             want_requeue;
+  logic             need_ack_init;
+  logic             cmd_finish;
+  logic             cmd_again;
+  logic             chunk_take;
+  logic             chunk_release;
+  logic             fetch_after;
+  logic [LANE_W-1:0] lane_now;
 
-  // bytes left after an offset, capped at the MTU
-  function automatic logic [PAYLEN_W-1:0] pay_of(logic [31:0] len, logic [31:0] moff,
-                                                 logic [12:0] mtu_bytes);
-    logic [31:0] left;
-    left = len - moff;
-    return (left > 32'(mtu_bytes)) ? PAYLEN_W'(mtu_bytes) : PAYLEN_W'(left);
-  endfunction
+  assign lane_now = qp_s2.msn_send[LANE_W-1:0];
 
-  function automatic logic psn_covered(logic [PSN_W-1:0] psn, logic [PSN_W-1:0] first,
-                                       logic [PSN_W-1:0] count);
-    return PSN_W'(psn - first) < count;
-  endfunction
-
-  // PSN at or past the end of a range of count PSNs from first
-  function automatic logic psn_passed(logic [PSN_W-1:0] una_psn, logic [PSN_W-1:0] first,
-                                      logic [PSN_W-1:0] count);
-    logic [PSN_W-1:0] gap;
-    gap = una_psn - first;
-    return gap >= count && !gap[PSN_W-1];
-  endfunction
-
-  always_comb begin
-    logic [LANE_W-1:0] lane;
-    logic [       3:0] used;
-    logic [       3:0] free_records;
-    logic [      15:0] pending;
-    logic [      15:0] ring_mask;
-    logic [      15:0] ring_idx;
-    logic [      16:0] ring_left;
-    logic [      63:0] sq_addr;
-    logic [       6:0] page_left;
-    logic [      16:0] batch;
-    logic              can_fetch;
-    logic              job_pending;
-    logic [JSLOT_W-1:0] job_slot;
-    logic              msg_pending;
-    logic              found;
-    logic [ MSN_W-1:0] sent_span;
-    logic [ MSN_W-1:0] credit_gap;
-    logic [       2:0] depth;
-    logic [ JSLOT_W:0] job_depth;
-    logic              started;
-    logic [JSLOT_W-1:0] head_slot;
-    logic              head_free;
-    logic              read_room;
-    logic [       3:0] rd_open;
-    logic [ MSN_W-1:0] open_span;
-    logic              may_take;
-    logic              next_loaded;
-    logic              more_loaded;
-
-    sent_span      = '0;
-    qp_new         = qp_s2;
-    una            = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.una : qp_s2.psn0;
-    credit         = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.credit : '0;
-    window_room    = PSN_W'(qp_s2.next_psn - una) < PSN_W'(WIN);
-    credit_gap     = qp_s2.msn_send - credit;
-    credit_ok      = credit_gap[MSN_W-1] || credit_gap < MSN_W'(MSG_WIN);
-    mtu            = 13'd1 << qp_s2.mtu_log2;
-    emit           = 1'b0;
-    pkt_new        = '0;
-    progress       = 1'b0;
-    want_requeue   = 1'b0;
-    need_ack_init  = 1'b0;
-    cmd_finish     = 1'b0;
-    cmd_again      = 1'b0;
-    chunk_take     = 1'b0;
-    chunk_release  = 1'b0;
-    fetch_valid    = 1'b0;
-    fetch          = '0;
-    fetch_set      = 1'b0;
-    free_valid     = 1'b0;
-    free           = '0;
-    lane_psn_we    = 1'b0;
-    lane_psn_sel   = '0;
-    lane_psn_wdata = '0;
-    tx_want_valid  = 1'b0;
-    chunk_wait     = 1'b0;
-    tx_want_qpn    = QPN_W'(op_s2.qpn);
-    ret_clear      = 1'b0;
-    pi_clear       = 1'b0;
-    fetch_after    = 1'b0;
-    more_loaded    = 1'b0;
-    job_depth      = '0;
-    lane           = qp_s2.msn_send[LANE_W-1:0];
-    head_slot      = qp_s2.jhead;
-    head_free      = 1'b0;
-    found          = 1'b0;
-    started        = 1'b0;
-    depth          = '0;
-    job_slot       = '0;
-
-    // common packet fields
-    pkt_new.qpn    = QPN_W'(op_s2.qpn);
-    pkt_new.gen    = qp_s2.gen;
-    pkt_new.psn    = qp_s2.next_psn;
-    pkt_new.peer   = qp_s2.peer;
-    pkt_new.rqpn   = qp_s2.rqpn;
-    pkt_new.rgen   = qp_s2.rgen;
-
-    // fetch window
-    used           = 4'(qp_s2.msn_fetch - msn_retire);
-    free_records   = 4'(MSN_LANES) - used;
-    pending        = pi_s2 - qp_s2.ci;
-    ring_mask      = 16'((17'd1 << qp_s2.sq_log2) - 17'd1);
-    ring_idx       = qp_s2.ci & ring_mask;
-    ring_left      = (17'd1 << qp_s2.sq_log2) - {1'b0, ring_idx};
-    sq_addr        = qp_s2.sq_base + {42'd0, ring_idx, 6'd0};
-    page_left      = 7'd64 - {1'b0, sq_addr[11:6]};
-    batch          = {13'd0, free_records};
-    if ({1'b0, pending} < batch) batch = {1'b0, pending};
-    if (ring_left < batch) batch = ring_left;
-    if ({10'd0, page_left} < batch) batch = {10'd0, page_left};
-    // a batch from the upper half of a beat stays within four beats
-    if (sq_addr[6] && batch > 17'd7) batch = 17'd7;
-    // While the pool is short, a QP that holds a send chunk opens no new
-    // message, so its window drains and the chunk goes back.
-    can_fetch = (qp_s2.state == QPS_RTS && !halted[op_s2.qpn] || qp_s2.state == QPS_ERROR) &&
-        !fetching2[op_s2.qpn] && pending != '0 && free_records != '0 &&
-        !(pool_short && qp_s2.chunk_valid);
-    may_take = tx_chunk.valid && (!tx_owner_valid || tx_owner_qpn == QPN_W'(op_s2.qpn));
-
-    job_pending = qp_s2.jcount > qp_s2.jdone;
-    job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];
-    msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
-        loaded[{qp_s2.chunk[CW-1:0], lane}];
-    // message after the one being segmented
-    next_loaded = qp_s2.msn_send + 1'b1 != qp_s2.msn_fetch && qp_s2.chunk_valid &&
-        loaded[{qp_s2.chunk[CW-1:0], lane + 1'b1}];
-
-    // The peer keeps at most max_rd read jobs of the QP, so a further
-    // READ_REQ waits for a Read to retire rather than draw a resource NACK.
-    // Reads sent and not yet retired, counted from the lanes of the window
-    open_span = qp_s2.msn_send - msn_retire;
-    rd_open = '0;
-    for (int l = 0; l < MSN_LANES; l++) begin
-      depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
-      if (qp_s2.chunk_valid && MSN_W'(depth) < open_span && lane_wqe[l].opcode == OP_READ_REQ) begin
-        rd_open = rd_open + 1'b1;
-      end
-    end
-    read_room = lane_wqe[lane].opcode != OP_READ_REQ || rd_open < {1'b0, qp_s2.max_rd};
-
-    // read job at the head whose PSNs are all acknowledged
-    if (qp_s2.jcount != '0 && qp_s2.jdone != '0 && psn_passed(
-            una, qp_s2.jobs[head_slot].first_psn, qp_s2.jobs[head_slot].npkts
-        )) begin
-      head_free = 1'b1;
-    end
-
-    case (op_s2.kind)
-      OP_SWEEP: begin
-        qp_new = '0;
-      end
-
-      OP_CMD: begin
-        case (cmd_q.op)
-          CMD_QP_CREATE, CMD_QP_MODIFY: begin
-            qp_new.state = (cmd_q.op == CMD_QP_CREATE) ? QPS_RESET : cmd_q.state;
-            qp_new.gen = cmd_q.gen;
-            qp_new.peer = cmd_q.peer;
-            qp_new.rqpn = cmd_q.rqpn;
-            qp_new.rgen = cmd_q.rgen;
-            qp_new.mtu_log2 = (cmd_q.mtu_log2 < 4'd8) ? 4'd8 :
-                (cmd_q.mtu_log2 > 4'd12) ? 4'd12 : cmd_q.mtu_log2;
-            qp_new.sq_base = cmd_q.sq_base;
-            qp_new.sq_log2 = cmd_q.sq_log2;
-            qp_new.max_rd = (cmd_q.max_rd > 3'(MAX_RD)) ? 3'(MAX_RD) : cmd_q.max_rd;
-            if (cmd_q.op == CMD_QP_CREATE || cmd_q.state == QPS_RESET ||
-                cmd_q.state == QPS_RTR) begin
-              pi_clear           = 1'b1;
-              qp_new.ci          = '0;
-              qp_new.msn_fetch   = '0;
-              qp_new.msn_send    = '0;
-              ret_clear          = 1'b1;
-              qp_new.pkt_idx     = '0;
-              qp_new.chunk_valid = 1'b0;
-              qp_new.send_count  = '0;
-              qp_new.jhead       = '0;
-              qp_new.jcount      = '0;
-              qp_new.jdone       = '0;
-              qp_new.jpkt        = '0;
-            end
-            if (cmd_q.state != QPS_ERROR) begin
-              qp_new.next_psn = cmd_q.send_psn;
-              qp_new.psn0     = cmd_q.send_psn;
-              need_ack_init   = 1'b1;
-            end
-          end
-          CMD_QP_ERROR: begin
-            qp_new.state = QPS_ERROR;
-          end
-          CMD_QP_DESTROY: begin
-            qp_new.state = QPS_NONE;
-            qp_new.gen   = cmd_q.gen;
-          end
-          default: ;
-        endcase
-
-        // read jobs return to the pool one per pass
-        if ((qp_new.state == QPS_ERROR || qp_new.state == QPS_NONE) && qp_s2.jcount != '0) begin
-          free_valid    = 1'b1;
-          free.qpn      = QPN_W'(op_s2.qpn);
-          free.gen      = qp_s2.gen;
-          free.job      = qp_s2.jobs[head_slot].job;
-          qp_new.jhead  = qp_s2.jhead + 1'b1;
-          qp_new.jcount = qp_s2.jcount - 1'b1;
-          qp_new.jdone  = (qp_s2.jdone != '0) ? qp_s2.jdone - 1'b1 : '0;
-          qp_new.jpkt   = (qp_s2.jdone != '0) ? qp_s2.jpkt : '0;
-          cmd_again     = qp_s2.jcount != 1;
-        end
-        cmd_finish   = !cmd_again;
-        want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR;
-      end
-
-      OP_RUN: begin
-        // A zero-length Read is done at the requester once its READ_REQ is
-        // acknowledged, so it gets no READ_RESP, which would arrive after
-        // the Read retired and fail the read tag check there.
-        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen && qp_s2.jcount < (JSLOT_W + 1)'(JOB_SLOTS) &&
-            op_s2.mlen != '0) begin
-          job_slot                        = qp_s2.jhead + qp_s2.jcount[JSLOT_W-1:0];
-          qp_new.jobs[job_slot].job       = op_s2.job;
-          qp_new.jobs[job_slot].mlen      = op_s2.mlen;
-          qp_new.jobs[job_slot].npkts     = packets_of(op_s2.mlen, qp_s2.mtu_log2);
-          qp_new.jobs[job_slot].first_psn = '0;
-          qp_new.jcount                   = qp_s2.jcount + 1'b1;
-          want_requeue                    = 1'b1;
-        end else begin
-          free_valid = 1'b1;
-          free.qpn   = QPN_W'(op_s2.qpn);
-          free.gen   = op_s2.gen;
-          free.job   = op_s2.job;
-        end
-      end
-
-      OP_RETX: begin
-        // the send record or read job that holds the PSN
-        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_s2.gen &&
-            PSN_W'(op_s2.psn - una) < PSN_W'(qp_s2.next_psn - una)) begin
-          sent_span = qp_s2.msn_send - msn_retire;
-          for (int l = 0; l < MSN_LANES; l++) begin
-            depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
-            started = MSN_W'(depth) < sent_span || (MSN_W'(depth) == sent_span && qp_s2.pkt_idx != '0);
-            if (!found && qp_s2.chunk_valid && started && psn_covered(
-                    op_s2.psn, lane_psn[l].first_psn, lane_wqe[l].npkts
-                )) begin
-              found = 1'b1;
-              pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], LANE_W'(l)};
-              pkt_new.msn = msn_retire + MSN_W'(depth);
-              pkt_new.moff = 32'(PSN_W'(op_s2.psn - lane_psn[l].first_psn)) << qp_s2.mtu_log2;
-              pkt_new.pay_len = (lane_wqe[l].opcode == OP_READ_REQ) ? '0 :
-                  pay_of(lane_wqe[l].len, pkt_new.moff, mtu);
-              pkt_new.last = PSN_W'(op_s2.psn - lane_psn[l].first_psn) == lane_wqe[l].npkts - 1'b1;
-              pkt_new.recv_idx = lane_psn[l].recv_idx;
-            end
-          end
-          for (int s = 0; s < JOB_SLOTS; s++) begin
-            job_depth = {1'b0, JSLOT_W'(JSLOT_W'(s) - qp_s2.jhead)};
-            started   = job_depth < qp_s2.jdone || (job_depth == qp_s2.jdone && qp_s2.jpkt != '0);
-            if (!found && job_depth < qp_s2.jcount && started && psn_covered(
-                    op_s2.psn, qp_s2.jobs[s].first_psn, qp_s2.jobs[s].npkts
-                )) begin
-              found = 1'b1;
-              pkt_new.resp = 1'b1;
-              pkt_new.job = qp_s2.jobs[s].job;
-              pkt_new.moff = 32'(PSN_W'(op_s2.psn - qp_s2.jobs[s].first_psn)) << qp_s2.mtu_log2;
-              pkt_new.pay_len = pay_of(qp_s2.jobs[s].mlen, pkt_new.moff, mtu);
-              pkt_new.last    = PSN_W'(op_s2.psn - qp_s2.jobs[s].first_psn) ==
-                  qp_s2.jobs[s].npkts - 1'b1;
-            end
-          end
-        end
-        if (found) begin
-          emit         = 1'b1;
-          pkt_new.psn  = op_s2.psn;
-          pkt_new.retx = 1'b1;
-        end
-      end
-
-      OP_POP: begin
-        if (qp_s2.state != QPS_RTS) begin
-          // jobs of a QP that left RTS
-          if (qp_s2.jcount != '0) begin
-            head_free = 1'b1;
-          end
-        end else if (job_pending && window_room && qp_s2.pkt_idx == '0 && !(pkt_space && free_space)) begin
-          want_requeue = 1'b1;
-        end else if (job_pending && window_room && qp_s2.pkt_idx == '0) begin
-          // A job waits for the message in progress, so every record keeps
-          // consecutive PSNs for the retransmit lookup.
-          emit            = 1'b1;
-          pkt_new.resp    = 1'b1;
-          pkt_new.job     = qp_s2.jobs[job_slot].job;
-          pkt_new.moff    = 32'(qp_s2.jpkt) << qp_s2.mtu_log2;
-          pkt_new.pay_len = pay_of(qp_s2.jobs[job_slot].mlen, pkt_new.moff, mtu);
-          pkt_new.last    = qp_s2.jpkt == qp_s2.jobs[job_slot].npkts - 1'b1;
-          qp_new.next_psn = qp_s2.next_psn + 1'b1;
-          if (qp_s2.jpkt == '0) begin
-            qp_new.jobs[job_slot].first_psn = qp_s2.next_psn;
-          end
-          if (pkt_new.last) begin
-            qp_new.jpkt  = '0;
-            qp_new.jdone = qp_s2.jdone + 1'b1;
-            // the job no longer counts against max_rd at the context pipeline
-            free_valid   = 1'b1;
-            free.qpn     = QPN_W'(op_s2.qpn);
-            free.gen     = qp_s2.gen;
-            free.job     = qp_s2.jobs[job_slot].job;
-            free.sent    = 1'b1;
-          end else begin
-            qp_new.jpkt = qp_s2.jpkt + 1'b1;
-          end
-        end else if (msg_pending && window_room && credit_ok && read_room && !pkt_space) begin
-          want_requeue = 1'b1;
-        end else if (msg_pending && window_room && credit_ok && read_room) begin
-          emit = 1'b1;
-          pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], lane};
-          pkt_new.msn = qp_s2.msn_send;
-          pkt_new.moff = 32'(qp_s2.pkt_idx) << qp_s2.mtu_log2;
-          pkt_new.pay_len = (lane_wqe[lane].opcode == OP_READ_REQ) ? '0 :
-              pay_of(lane_wqe[lane].len, pkt_new.moff, mtu);
-          pkt_new.last = qp_s2.pkt_idx == lane_wqe[lane].npkts - 1'b1;
-          pkt_new.recv_idx = (qp_s2.pkt_idx == '0) ? qp_s2.send_count : lane_psn[lane].recv_idx;
-          qp_new.next_psn = qp_s2.next_psn + 1'b1;
-          if (qp_s2.pkt_idx == '0) begin
-            lane_psn_we              = 1'b1;
-            lane_psn_sel             = lane;
-            lane_psn_wdata.first_psn = qp_s2.next_psn;
-            lane_psn_wdata.recv_idx  = qp_s2.send_count;
-            if (lane_wqe[lane].opcode == OP_SEND) begin
-              qp_new.send_count = qp_s2.send_count + 1'b1;
-            end
-          end
-          if (pkt_new.last) begin
-            qp_new.pkt_idx  = '0;
-            qp_new.msn_send = qp_s2.msn_send + 1'b1;
-          end else begin
-            qp_new.pkt_idx = qp_s2.pkt_idx + 1'b1;
-          end
-        end
-
-        if (can_fetch && (qp_s2.chunk_valid || may_take) && fetch_space) begin
-          fetch_valid        = 1'b1;
-          fetch_set          = 1'b1;
-          fetch.qpn          = QPN_W'(op_s2.qpn);
-          fetch.gen          = qp_s2.gen;
-          fetch.chunk        = qp_s2.chunk_valid ? qp_s2.chunk : tx_chunk.data;
-          fetch.msn          = qp_s2.msn_fetch;
-          fetch.wqe_idx      = ring_idx;
-          fetch.addr         = sq_addr;
-          fetch.count        = 4'(batch);
-          fetch.mtu_log2     = qp_s2.mtu_log2;
-          fetch.flush        = qp_s2.state == QPS_ERROR;
-          chunk_take         = !qp_s2.chunk_valid;
-          qp_new.chunk       = fetch.chunk;
-          qp_new.chunk_valid = 1'b1;
-          qp_new.ci          = qp_s2.ci + 16'(batch);
-          qp_new.msn_fetch   = qp_s2.msn_fetch + MSN_W'(batch);
-        end else if (can_fetch && !qp_s2.chunk_valid && !may_take && !tx_owner_valid &&
-                     chunk_wait_space) begin
-          // no chunk is free, so the QP waits off the queue for one
-          chunk_wait    = 1'b1;
-          tx_want_valid = 1'b1;
-        end else if (can_fetch) begin
-          // waiting for a chunk grant or for room, so poll again
-          want_requeue  = 1'b1;
-          tx_want_valid = !qp_s2.chunk_valid && !may_take;
-        end
-
-        // the window is empty, so the chunk goes back
-        if (qp_s2.chunk_valid && !fetch_valid && !fetching[op_s2.qpn] &&
-            msn_retire == qp_s2.msn_fetch) begin
-          chunk_release      = 1'b1;
-          qp_new.chunk_valid = 1'b0;
-        end
-
-        if (head_free && (free_valid || !free_space)) begin
-          want_requeue = 1'b1;
-        end else if (head_free) begin
-          free_valid    = 1'b1;
-          free.qpn      = QPN_W'(op_s2.qpn);
-          free.gen      = qp_s2.gen;
-          free.job      = qp_s2.jobs[head_slot].job;
-          qp_new.jhead  = qp_s2.jhead + 1'b1;
-          qp_new.jcount = qp_s2.jcount - 1'b1;
-          qp_new.jdone  = (qp_s2.jdone != '0) ? qp_new.jdone - 1'b1 : '0;
-          if (qp_s2.jdone == '0) begin
-            qp_new.jpkt = '0;
-          end
-        end
-        // A QP whose loaded messages are all sent while a fetch is out
-        // leaves the queue, and the end of the fetch brings it back.
-        progress = emit || fetch_valid || free_valid;
-        fetch_after = fetching[op_s2.qpn] || fetch_valid;
-        more_loaded = emit ? (!pkt_new.last || next_loaded) : msg_pending;
-        if (progress && (more_loaded || qp_new.jcount != '0 || !fetch_after)) begin
-          want_requeue = 1'b1;
-        end
-      end
-
-      default: ;
-    endcase
-  end
+  jsl_tx_sched_decide #(
+      .QPS   (QPS),
+      .CHUNKS(CHUNKS)
+  ) u_decide (
+      .kind             (op_s2.kind),
+      .qpn              (op_s2.qpn),
+      .op_gen           (op_s2.gen),
+      .op_psn           (op_s2.psn),
+      .op_job           (op_s2.job),
+      .op_mlen          (op_s2.mlen),
+      .qp_s2            (qp_s2),
+      .ack_s2           (ack_s2),
+      .msn_retire       (msn_retire),
+      .pi_s2            (pi_s2),
+      .cmd_q            (cmd_q),
+      .lane_wqe         (lane_wqe),
+      .lane_psn         (lane_psn),
+      .loaded_now       (loaded[{qp_s2.chunk[CW-1:0], lane_now}]),
+      .loaded_next      (loaded[{qp_s2.chunk[CW-1:0], LANE_W'(lane_now + 1'b1)}]),
+      .fetching_now     (fetching[op_s2.qpn]),
+      .fetching2_now    (fetching2[op_s2.qpn]),
+      .halted_now       (halted[op_s2.qpn]),
+      .pkt_space        (pkt_space),
+      .free_space       (free_space),
+      .fetch_space      (fetch_space),
+      .pool_short       (pool_short),
+      .chunk_offer_valid(tx_chunk.valid),
+      .chunk_offer      (tx_chunk.data),
+      .tx_owner_valid   (tx_owner_valid),
+      .tx_owner_qpn     (tx_owner_qpn),
+      .chunk_wait_space (chunk_wait_space),
+      .qp_new           (qp_new),
+      .emit             (emit),
+      .pkt_new          (pkt_new),
+      .fetch_valid      (fetch_valid),
+      .fetch            (fetch),
+      .fetch_set        (fetch_set),
+      .free_valid       (free_valid),
+      .free             (free),
+      .lane_psn_we      (lane_psn_we),
+      .lane_psn_sel     (lane_psn_sel),
+      .lane_psn_wdata   (lane_psn_wdata),
+      .tx_want_valid    (tx_want_valid),
+      .tx_want_qpn      (tx_want_qpn),
+      .chunk_wait       (chunk_wait),
+      .chunk_take       (chunk_take),
+      .chunk_release    (chunk_release),
+      .want_requeue     (want_requeue),
+      .need_ack_init    (need_ack_init),
+      .cmd_finish       (cmd_finish),
+      .cmd_again        (cmd_again),
+      .ret_clear        (ret_clear),
+      .pi_clear         (pi_clear),
+      .fetch_after      (fetch_after)
+  );
 
   assign pkt_valid = emit;
   assign pkt = pkt_new;

@@ -87,6 +87,81 @@ package jsl_tx_sched_pkg;
     logic               sent;  // fully sent, the record stays until acknowledged
   } job_free_t;
 
+  // ENGINE STATE
+  localparam int JOB_SLOTS = RD_HELD;  // jobs not fully sent plus sent ones awaiting their ACK
+  localparam int JSLOT_W = $clog2(JOB_SLOTS);
+
+  typedef struct packed {
+    logic [PSN_W-1:0]   first_psn;
+    logic [PSN_W-1:0]   npkts;
+    logic [31:0]        mlen;
+    logic [RDJOB_W-1:0] job;
+  } job_slot_t;
+
+  typedef struct packed {
+    qp_state_e              state;
+    logic [GEN_W-1:0]       gen;
+    logic [PEER_W-1:0]      peer;
+    logic [WIRE_QPN_W-1:0]  rqpn;
+    logic [GEN_W-1:0]       rgen;
+    logic [3:0]             mtu_log2;
+    logic [63:0]            sq_base;
+    logic [3:0]             sq_log2;
+    logic [15:0]            ci;
+    logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
+    logic [MSN_W-1:0]       msn_send;     // message being segmented
+    logic [PSN_W-1:0]       pkt_idx;      // packets sent of msn_send
+    logic [PSN_W-1:0]       next_psn;
+    logic [PSN_W-1:0]       psn0;
+    logic [CHUNK_W-1:0]     chunk;
+    logic                   chunk_valid;
+    logic [23:0]            send_count;
+    logic [JSLOT_W-1:0]     jhead;
+    logic [JSLOT_W:0]       jcount;
+    logic [JSLOT_W:0]       jdone;        // jobs from the head fully sent
+    logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
+    job_slot_t [JOB_SLOTS-1:0] jobs;
+    logic [2:0]             max_rd;
+  } qp_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [GEN_W-1:0] gen;
+    logic [PSN_W-1:0] una;
+    logic [MSN_W-1:0] credit;
+  } ack_t;
+
+  typedef struct packed {
+    logic [PSN_W-1:0] first_psn;
+    logic [23:0]      recv_idx;
+  } lane_psn_t;
+
+  // engine operations
+  typedef enum logic [2:0] {
+    OP_NONE,
+    OP_SWEEP,
+    OP_CMD,
+    OP_RUN,
+    OP_RETX,
+    OP_POP
+  } op_e;
+
+
+  typedef struct packed {
+    cmd_op_e               op;
+    logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;
+    qp_state_e             state;
+    logic [PEER_W-1:0]     peer;
+    logic [WIRE_QPN_W-1:0] rqpn;
+    logic [GEN_W-1:0]      rgen;
+    logic [3:0]            mtu_log2;
+    logic [63:0]           sq_base;
+    logic [3:0]            sq_log2;
+    logic [PSN_W-1:0]      send_psn;
+    logic [2:0]            max_rd;
+  } cmd_latch_t;
+
   // packets for a payload of len bytes at an MTU of 2^mtu_log2
   function automatic logic [PSN_W-1:0] packets_of(logic [31:0] len, logic [3:0] mtu_log2);
     logic [32:0] rounded;

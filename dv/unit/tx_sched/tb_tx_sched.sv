@@ -1024,7 +1024,7 @@ module tb_tx_sched;
         rt_issue_done += cycle - fetch_at[dut.done_qpn];
         rt_n++;
       end
-      if (dut.u_engine.op_s2.kind == 3'd5 && done_at[dut.u_engine.op_s2.qpn] > 0) begin
+      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[dut.u_engine.op_s2.qpn] > 0) begin
         rt_done_pop += cycle - done_at[dut.u_engine.op_s2.qpn];
         done_at[dut.u_engine.op_s2.qpn] = 0;
       end
@@ -1040,7 +1040,7 @@ module tb_tx_sched;
   always @(posedge clk) begin
     if (rst_n) begin
       string t0;
-      if (dut.u_engine.op_s0.kind == 3'd5) t0 = "pop";
+      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) t0 = "pop";
       else if (dut.u_engine.op_s0.kind != 3'd0) t0 = "other op";
       else if (!dut.u_engine.pop_valid) t0 = "ready queue empty";
       else t0 = "head QP busy in pipeline";
@@ -1050,7 +1050,7 @@ module tb_tx_sched;
       if (counting) begin
         string t;
         t = s0_tag[3];
-        if (dut.u_engine.op_s2.kind == 3'd5) begin
+        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) begin
           automatic int q = int'(dut.u_engine.op_s2.qpn);
           automatic logic loaded = dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch &&
               dut.u_engine.qp_s2.chunk_valid && dut.u_engine.loaded[{dut.u_engine.qp_s2.chunk[8:0], dut.u_engine.qp_s2.msn_send[2:0]}];
@@ -1063,7 +1063,7 @@ module tb_tx_sched;
           else if (!loaded && dut.u_engine.fetch_level >= 3'd4) t = "pop: fetch request queue full";
           else if (!loaded && !dut.u_engine.qp_s2.chunk_valid) t = "pop: waiting for a send chunk";
           else if (!loaded) t = "pop: fetch not issued, other";
-          else if (!dut.u_engine.window_room || !dut.u_engine.credit_ok) t = "pop: window or credit";
+          else if (!dut.u_engine.u_decide.window_room || !dut.u_engine.u_decide.credit_ok) t = "pop: window or credit";
           else t = "pop: other gate (queue full, read room)";
         end
         slot_count[t]++;
