@@ -39,6 +39,7 @@ rtl/tx_sched/jsl_tx_sched_pkg.sv
 rtl/tx_sched/jsl_tx_sched_rdyq.sv
 rtl/tx_sched/jsl_tx_sched_qpq.sv
 rtl/tx_sched/jsl_tx_sched_chunkq.sv
+rtl/tx_sched/jsl_tx_sched_side.sv
 rtl/tx_sched/jsl_tx_sched_decide.sv
 rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv

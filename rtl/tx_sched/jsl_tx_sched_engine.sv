@@ -279,173 +279,47 @@ module jsl_tx_sched_engine
       .wdata(ack_wdata)
   );
 
-  // RETIREMENTS
-  // Retirements bypass the decision pipeline, so they never take an issue
-  // slot. msn_retire lives in its own RAM, updated by a read-modify-write
-  // with a one-entry bypass, with a second copy read by the decision. The
-  // decision may see a value a few cycles old, which only delays a fetch or
-  // a chunk release, and each retirement wakes its QP.
-  localparam int WAKEQ = 4;
-
-  logic                       rt_take;
-  logic                       rt_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // generation, opcode and status are not needed here
-  retire_t                    rt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [    MSN_W-1:0]   rt_rdata;
-  logic     [    MSN_W-1:0]   rt_cur;
-  logic                       rt_hit;
-  logic                       fw_valid;
-  logic     [       QW-1:0]   fw_qpn;
-  logic     [    MSN_W-1:0]   fw_msn;
-  logic                       ret_we;
-  logic     [       QW-1:0]   ret_waddr;
-  logic     [    MSN_W-1:0]   ret_wdata;
-  logic     [    MSN_W-1:0]   ret_rdata;
-  logic     [    MSN_W-1:0]   msn_retire;
-  logic                       cmd_near;
-  /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a retirement is taken
-  logic                       wake_space;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     [$clog2(WAKEQ+1)-1:0] wake_count;
-  logic                       ret_clear;
+  // RETIREMENTS AND DOORBELLS
+  logic                 cmd_near;
+  logic                 rt_hit;
+  logic [CNT_IDX_W-1:0] rt_cnt_idx;
+  logic [    MSN_W-1:0] ret_rdata;
+  logic [    MSN_W-1:0] msn_retire;
+  logic                 ret_clear;
+  logic [         15:0] pi_rdata;
+  logic [         15:0] pi_s2;
+  logic                 pi_clear;
 
   assign cmd_near = op_s0.kind == OP_CMD || op_s1.kind == OP_CMD || op_s2.kind == OP_CMD ||
       sweeping || init_pipe || !init_done;
-  assign tx_retire.ready = !cmd_near && int'(wake_count) + int'(rt_valid) < WAKEQ;
-  assign rt_take = tx_retire.valid && tx_retire.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rt_valid <= 1'b0;
-      fw_valid <= 1'b0;
-    end else begin
-      rt_valid <= rt_take;
-      fw_valid <= rt_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rt_take) begin
-      rt <= tx_retire.data;
-    end
-    fw_qpn <= rt.qpn[QW-1:0];
-    fw_msn <= ret_wdata;
-  end
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH(MSN_W)
-  ) u_ret_rmw (
-      .clk  (clk),
-      .re   (rt_take),
-      .raddr(tx_retire.data.qpn[QW-1:0]),
-      .rdata(rt_rdata),
-      .we   (ret_we),
-      .waddr(ret_waddr),
-      .wdata(ret_wdata)
-  );
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH(MSN_W)
-  ) u_ret_view (
-      .clk  (clk),
-      .re   (op_s0.kind != OP_NONE),
-      .raddr(op_s0.qpn),
-      .rdata(ret_rdata),
-      .we   (ret_we),
-      .waddr(ret_waddr),
-      .wdata(ret_wdata)
-  );
-
-  // stale retirements of an earlier incarnation do not match msn_retire
-  assign rt_cur = (fw_valid && fw_qpn == rt.qpn[QW-1:0]) ? fw_msn : rt_rdata;
-  assign rt_hit = rt_valid && rt.msn == rt_cur;
-
-  always_comb begin
-    ret_we    = rt_hit;
-    ret_waddr = rt.qpn[QW-1:0];
-    ret_wdata = rt.msn + 1'b1;
-    if (op_s2.kind == OP_SWEEP || ret_clear) begin
-      ret_we    = 1'b1;
-      ret_waddr = op_s2.qpn;
-      ret_wdata = '0;
-    end
-  end
-
-  jsl_fifo #(
-      .T    (logic [QW-1:0]),
-      .DEPTH(WAKEQ)
-  ) u_wake (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rt_hit),
-      .push_ready(wake_space),
-      .push_data (rt.qpn[QW-1:0]),
-      .pop_valid (retire_wake),
-      .pop_ready (retire_wake_ready),
-      .pop_data  (retire_wake_qpn),
-      .count     (wake_count)
-  );
-
-  // DOORBELLS
-  // An SQ doorbell only raises the producer index, so it is written beside
-  // the pipeline and wakes its QP without a decision slot. It waits while a
-  // command is presented or busy, because a command may clear the index.
-  localparam int DBQ = 4;
-
-  logic          db_take;
-  logic          db_space;
-  logic          pi_we;
-  logic [QW-1:0] pi_waddr;
-  logic [  15:0] pi_wdata;
-  logic [  15:0] pi_rdata;
-  logic [  15:0] pi_s2;
-  logic          pi_clear;
-
-  assign sq_db.ready = db_space && init_done && !cmd.valid && !cmd_busy;
-  assign db_take = sq_db.valid && sq_db.ready;
-
-  always_comb begin
-    pi_we    = db_take;
-    pi_waddr = sq_db.data.qpn[QW-1:0];
-    pi_wdata = sq_db.data.pi;
-    if (op_s2.kind == OP_SWEEP || pi_clear) begin
-      pi_we    = 1'b1;
-      pi_waddr = op_s2.qpn;
-      pi_wdata = '0;
-    end
-  end
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH(16)
-  ) u_pi_ram (
-      .clk  (clk),
-      .re   (op_s0.kind != OP_NONE),
-      .raddr(op_s0.qpn),
-      .rdata(pi_rdata),
-      .we   (pi_we),
-      .waddr(pi_waddr),
-      .wdata(pi_wdata)
-  );
-
-  jsl_fifo #(
-      .T    (logic [QW-1:0]),
-      .DEPTH(DBQ)
-  ) u_db_wake (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(db_take),
-      .push_ready(db_space),
-      .push_data (sq_db.data.qpn[QW-1:0]),
-      .pop_valid (db_wake),
-      .pop_ready (db_wake_ready),
-      .pop_data  (db_wake_qpn),
-      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  // A doorbell waits while a command is presented or busy, because a command
+  // may clear the producer index.
+  jsl_tx_sched_side #(
+      .QPS(QPS)
+  ) u_side (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tx_retire        (tx_retire),
+      .sq_db            (sq_db),
+      .retire_hold      (cmd_near),
+      .db_hold          (!init_done || cmd.valid || cmd_busy),
+      .read             (op_s0.kind != OP_NONE),
+      .read_qpn         (op_s0.qpn),
+      .ret_rdata        (ret_rdata),
+      .pi_rdata         (pi_rdata),
+      .clear_all        (op_s2.kind == OP_SWEEP),
+      .ret_clear        (ret_clear),
+      .pi_clear         (pi_clear),
+      .clear_qpn        (op_s2.qpn),
+      .rt_hit           (rt_hit),
+      .rt_cnt_idx       (rt_cnt_idx),
+      .retire_wake      (retire_wake),
+      .retire_wake_ready(retire_wake_ready),
+      .retire_wake_qpn  (retire_wake_qpn),
+      .db_wake          (db_wake),
+      .db_wake_ready    (db_wake_ready),
+      .db_wake_qpn      (db_wake_qpn)
   );
 
   // SEND RECORD LANES
@@ -509,7 +383,7 @@ module jsl_tx_sched_engine
         loaded[loaded_idx[LANE_W+CW-1:0]] <= 1'b1;
       end
       if (rt_hit) begin
-        loaded[rt.cnt_idx[LANE_W+CW-1:0]] <= 1'b0;
+        loaded[rt_cnt_idx[LANE_W+CW-1:0]] <= 1'b0;
       end
       if (fetch_done && fetching2[fetch_done_qpn]) begin
         fetching2[fetch_done_qpn] <= 1'b0;
