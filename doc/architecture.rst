@@ -91,13 +91,16 @@ Transmit path
 -------------
 
 1. Software posts WQEs in a per-QP send ring and writes a doorbell.
-2. The scheduler keeps a FIFO of ready QPs with one in-queue bit per QP, so no
-   RAM is searched. A QP is ready when it has runnable read jobs, or WQEs and
-   room: a free SMT record, window room (``next - una < 256``) and message
+2. The scheduler keeps two FIFOs of ready QPs, one for QPs it queues again
+   after a decision and one for woken QPs, with one in-queue bit per QP, so
+   no RAM is searched. A QP is ready when it has runnable read jobs, or
+   fetched WQEs and room: window room (``next - una < 256``) and message
    credit (``msn < credit + 8``).
 3. A popped QP emits one packet with its PSN, path and TX buffer slot. The
    payload is read over AXI into the slot, and the packet is offered to the
    builder only when the slot holds all of it, so a frame never underruns.
+   Packets of one QP leave in decision order, and a packet waits only for the
+   packet before it on its own QP.
 4. The builder arbitrates per packet (ACK and NACK, probes, ACK_REQ, then the
    scheduler's own order of retransmissions, read responses and new data),
    builds the headers, the IPv4 checksum and the CRC-32C, and streams the frame.
@@ -109,6 +112,35 @@ Transmit path
    message window. A READ_REQ takes a read job record (pool of 512, at most 4
    per QP) before commit. The job becomes runnable when the READ_REQ retires in
    MSN order, so a Read never overtakes an earlier Write's data.
+
+Scheduler throughput
+--------------------
+
+We keep every decision slot for packets, so nothing that can be done beside
+the pipeline goes through it.
+
+* Doorbells, retirements and ACK updates are written into their own RAMs
+  beside the pipeline and only wake the QP.
+* A QP leaves the queues when its decision finds nothing to send. A QP with
+  a WQE fetch out is brought back by the end of the fetch, and any other is
+  marked parked, so that its next ACK or retirement brings it back. Events
+  for a QP that is neither parked nor in the pipeline are dropped.
+* An event that arrives while the QP is in the pipeline marks the operation,
+  and the decision then queues the QP again instead of parking it.
+* A QP that finds no free send chunk waits in an eight-entry queue of its own
+  and is woken when the pool offers a chunk, one waiter per chunk.
+* Each QP may have two WQE bursts out. Bursts take tags from a ring of 16 in
+  request order, their beats are stored by tag and beat in one RAM per host
+  port, and the beats are read back in tag order, so messages open in MSN
+  order whatever order the bursts return in. The serializer skips a half beat
+  outside the burst in the same cycle.
+* Packets leave the TX buffer in QP order, not build order. Each slot records
+  the slot built before it on the same QP, found by comparing the 64 slot
+  owners in parallel.
+
+Each QP is held to its eight send records, which stay in use from the WQE
+fetch until the message retires, so the rate with ten QPs depends on the
+host and ACK latencies.
 
 Reliability
 -----------

@@ -1268,11 +1268,16 @@ Send side
 Scheduling
 ~~~~~~~~~~
 
-The scheduler keeps a FIFO of ready QPs and decides one operation per cycle
+The scheduler keeps queues of ready QPs and decides one operation per cycle
 in a pipeline of three stages (state read, send record read, decision and
 write-back). A QP has at most one operation in the pipeline, so it gets a
-decision at most every 5 cycles. Retirements and ACK updates are written
-beside the pipeline and never take a decision slot.
+decision at most every 3 cycles. SQ doorbells, retirements and ACK updates
+are written beside the pipeline and never take a decision slot.
+
+A QP leaves the queues when it has nothing to send. It comes back when a
+WQE fetch of the QP ends, when a doorbell raises its producer index while no
+fetch of the QP is out, when a send chunk is offered to it, or, if it left
+waiting for window, credit or send records, on its next ACK or retirement.
 
 * A QP that has a message ready sends at least one packet every 8 cycles
   while nothing else is ready.
@@ -1281,12 +1286,18 @@ beside the pipeline and never take a decision slot.
   up, it must send at least 0.9 packets per cycle. This figure is not met
   yet (see Limitations).
 * Which ready QP goes next is free. Within a QP, read responses go before a
-  new message only between messages, and packets of one message leave in PSN
-  order.
+  new message only between messages, and packets leave in the order they are
+  decided, so first sends leave in PSN order. Packets of different QPs may
+  pass each other.
+* A QP may have two WQE bursts out. Its messages are opened in MSN order
+  whatever order the bursts return in.
 * While the pool is short (Counter chunks), a QP that holds a send chunk
   fetches no new WQE, so it opens no new send message until its window has
   emptied and the chunk has gone back. A QP that waits for a chunk takes only
   the chunk granted to it and reports each refusal to the completion tracker.
+  While no QP holds the grant, a QP that finds no free chunk reports the
+  refusal once and waits until a chunk is offered, and the waiters are
+  offered free chunks one at a time in the order they were refused.
 
 Read responses
 ~~~~~~~~~~~~~~
@@ -1311,10 +1322,12 @@ Host read errors
 The outcomes of a failed WQE fetch or payload read are listed under Error
 responses. The scheduler applies them as follows.
 
-* WQEs are fetched in bursts of up to eight and taken in ring order. A WQE
+* WQEs are fetched in bursts of up to eight, or seven when the first WQE
+  sits in the upper half of a 128-byte beat, and taken in ring order. A WQE
   fails when its own beat or an earlier beat of the same burst carries an
   error. WQEs in earlier beats are fetched normally and their packets are
-  sent until the QP enters ERROR.
+  sent until the QP enters ERROR. Every WQE of a later burst of the QP that
+  was requested before the failure reached the scheduler opens with FLUSH.
 * The CQE of a WQE whose fetch failed carries its QPN, MSN, generation and
   status. ``wr_id``, ``byte_len``, ``imm`` and ``opcode`` are zero, because
   the WQE was never read. The MSN counts the WQEs fetched since the QP's
@@ -1427,10 +1440,12 @@ Where requests meet on one address or resource, the outcome is as follows.
 Limitations
 -----------
 
-* The scheduler sends about 0.4 packets per cycle across ten QPs with
-  one-packet messages, not the 0.9 stated under Scheduling. A QP fetches one
-  batch of WQEs at a time and every retirement wakes its QP, so about half of
-  the decisions find nothing to send.
+* The scheduler sends about 0.89 packets per cycle across ten QPs with
+  one-packet messages, not the 0.9 stated under Scheduling. Each QP is held
+  to its eight send records, and a record stays in use from the WQE fetch
+  until the message retires (about 75 cycles with the unit testbench's host
+  and ACK latencies), so a QP now and then has no fetched WQE left and about
+  one decision in ten finds nothing to send.
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.

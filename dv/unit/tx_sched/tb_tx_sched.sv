@@ -971,112 +971,111 @@ module tb_tx_sched;
   end
 
 
-  // DECISION SLOT ACCOUNTING (diagnostic)
-  bit counting = 1'b0;
-  int slot_count[string];
-  int s0_class[3];
-  string s0_tag[4];
-  string push_src[QPS];
-  int fetch_at[QPS];
-  int done_at[QPS];
-  longint rt_issue_done = 0;
-  int msg_fetch_at[QPS][int];
-  int msg_sent_at[QPS][int];
-  int msg_emit_at[QPS][int];
-  longint life_emit_sent = 0;
-  longint life_fetch_sent = 0;
-  longint life_sent_retire = 0;
-  int life_n = 0;
+  // DECISION SLOT ACCOUNTING
+  // The rate phase counts what each decision slot was used for, and how long
+  // fetches and messages take, from the scheduler's internal signals. These
+  // lines are printed only and never checked.
+  bit          counting = 1'b0;
+  int          slot_count        [string];
+  string       issue_tag         [3:1];
+  string       woken_by          [QPS];
+  int          fetch_at          [QPS];
+  int          done_at           [QPS];
+  int          msg_fetch_at      [QPS][int];
+  int          msg_emit_at       [QPS][int];
+  int          msg_sent_at       [QPS][int];
+  longint      fetch_cycles = 0;
+  longint      done_to_decision = 0;
+  int          fetches = 0;
+  int          fetched_wqes = 0;
+  longint      fetch_to_send = 0;
+  longint      decision_to_send = 0;
+  longint      send_to_retire = 0;
+  int          retired = 0;
+
+  function automatic string pop_use();
+    automatic int q = int'(dut.u_engine.op_s2.qpn);
+    if (dut.u_engine.emit) return "pop: packet";
+    if (dut.u_engine.fetch_valid) return "pop: WQE fetch only";
+    if (dut.u_engine.u_decide.loaded_now) return "pop: window, credit or queue room";
+    if (dut.u_engine.fetching[q]) return {"pop: WQE still being fetched, woken by ", woken_by[q]};
+    if (dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) return "pop: nothing posted";
+    if (4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'(MSG_WIN)) begin
+      return "pop: send records full";
+    end
+    if (!dut.u_engine.qp_s2.chunk_valid) return "pop: waiting for a send chunk";
+    return "pop: other";
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_rdyq.push_own) woken_by[dut.u_rdyq.requeue_qpn] = "own decision";
+      if (dut.u_rdyq.push_wake) begin
+        woken_by[dut.u_rdyq.wake_push_qpn] = dut.u_rdyq.ack_push ? "ACK" :
+            dut.u_rdyq.retire_push ? "retirement" : dut.u_rdyq.fetch_push ? "fetch end" :
+            dut.u_rdyq.db_push ? "doorbell" : "send chunk";
+      end
+
+      // use of the slot that reaches the decision now
+      issue_tag[3] = issue_tag[2];
+      issue_tag[2] = issue_tag[1];
+      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) issue_tag[1] = "pop";
+      else if (dut.u_engine.op_s0.kind != jsl_tx_sched_pkg::OP_NONE) issue_tag[1] = "other operation";
+      else issue_tag[1] = "no QP ready";
+      if (counting) begin
+        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) slot_count[pop_use()]++;
+        else slot_count[issue_tag[3]]++;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && counting) begin
+      automatic int q = int'(dut.u_engine.op_s2.qpn);
       if (dut.u_engine.fetch_valid) begin
-        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++)
-          msg_fetch_at[int'(dut.u_engine.op_s2.qpn)][int'(dut.u_engine.fetch.msn) + k] = cycle;
+        fetch_at[q] = cycle;
+        fetched_wqes += int'(dut.u_engine.fetch.count);
+        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++) begin
+          msg_fetch_at[q][int'(dut.u_engine.fetch.msn) + k] = cycle;
+        end
       end
-      if (dut.u_engine.emit && !dut.u_engine.pkt.resp)
+      if (dut.done_valid && dut.done_ready) begin
+        done_at[dut.done_qpn] = cycle;
+        fetch_cycles += cycle - fetch_at[dut.done_qpn];
+        fetches++;
+      end
+      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[q] > 0) begin
+        done_to_decision += cycle - done_at[q];
+        done_at[q] = 0;
+      end
+      if (dut.u_engine.emit && !dut.u_engine.pkt.resp) begin
         msg_emit_at[int'(dut.u_engine.pkt.qpn)][int'(dut.u_engine.pkt.msn)] = cycle;
+      end
       if (tx_pkt.valid && tx_pkt.ready) begin
         msg_sent_at[int'(tx_pkt.data.th.dqpn) - RQPN_BASE][int'(tx_pkt.data.th.msn)] = cycle;
       end
       if (tx_retire.valid && tx_retire.ready) begin
-        int q; int m;
-        q = int'(tx_retire.data.qpn); m = int'(tx_retire.data.msn);
-        if (msg_fetch_at[q].exists(m) && msg_sent_at[q].exists(m)) begin
-          life_fetch_sent += msg_sent_at[q][m] - msg_fetch_at[q][m];
-          life_sent_retire += cycle - msg_sent_at[q][m];
-          life_emit_sent += msg_sent_at[q][m] - msg_emit_at[q][m];
-          life_n++;
+        automatic int rq = int'(tx_retire.data.qpn);
+        automatic int m = int'(tx_retire.data.msn);
+        if (msg_fetch_at[rq].exists(m) && msg_emit_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
+          fetch_to_send += msg_sent_at[rq][m] - msg_fetch_at[rq][m];
+          decision_to_send += msg_sent_at[rq][m] - msg_emit_at[rq][m];
+          send_to_retire += cycle - msg_sent_at[rq][m];
+          retired++;
         end
       end
     end
   end
-  longint rt_done_pop = 0;
-  int rt_n = 0;
-  int rt_batch = 0;
-  always @(posedge clk) begin
-    if (rst_n && counting) begin
-      if (dut.u_engine.fetch_valid) begin
-        fetch_at[dut.u_engine.op_s2.qpn] = cycle;
-        rt_batch += int'(dut.u_engine.fetch.count);
-      end
-      if (dut.done_valid && dut.done_ready) begin
-        done_at[dut.done_qpn] = cycle;
-        rt_issue_done += cycle - fetch_at[dut.done_qpn];
-        rt_n++;
-      end
-      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[dut.u_engine.op_s2.qpn] > 0) begin
-        rt_done_pop += cycle - done_at[dut.u_engine.op_s2.qpn];
-        done_at[dut.u_engine.op_s2.qpn] = 0;
-      end
-    end
-  end
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_rdyq.push_own) push_src[dut.u_rdyq.requeue_qpn] = "own";
-      if (dut.u_rdyq.push_wake) push_src[dut.u_rdyq.wake_push_qpn] =
-          dut.u_rdyq.ack_push ? "ack" : dut.u_rdyq.retire_push ? "retire" : dut.u_rdyq.fetch_push ? "fetch" : dut.u_rdyq.db_push ? "db" : "chunk";
-    end
-  end
-  always @(posedge clk) begin
-    if (rst_n) begin
-      string t0;
-      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) t0 = "pop";
-      else if (dut.u_engine.op_s0.kind != 3'd0) t0 = "other op";
-      else if (!dut.u_engine.pop_valid) t0 = "ready queue empty";
-      else t0 = "head QP busy in pipeline";
-      s0_tag[3] = s0_tag[2];
-      s0_tag[2] = s0_tag[1];
-      s0_tag[1] = t0;
-      if (counting) begin
-        string t;
-        t = s0_tag[3];
-        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) begin
-          automatic int q = int'(dut.u_engine.op_s2.qpn);
-          automatic logic loaded = dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch &&
-              dut.u_engine.qp_s2.chunk_valid && dut.u_engine.loaded[{dut.u_engine.qp_s2.chunk[8:0], dut.u_engine.qp_s2.msn_send[2:0]}];
-          if (dut.u_engine.emit) t = "pop: packet";
-          else if (dut.u_engine.fetch_valid) t = "pop: fetch only";
-          else if (!loaded && dut.u_engine.fetching[q]) t = {"pop: WQE still being fetched, pushed by ", push_src[q]};
-          else if (!loaded && dut.u_engine.qp_s2.msn_send != dut.u_engine.qp_s2.msn_fetch) t = "pop: WQE fetched, record not loaded";
-          else if (!loaded && dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) t = "pop: nothing posted";
-          else if (!loaded && 4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'd8) t = "pop: records full, awaiting retirement";
-          else if (!loaded && dut.u_engine.fetch_level >= 3'd4) t = "pop: fetch request queue full";
-          else if (!loaded && !dut.u_engine.qp_s2.chunk_valid) t = "pop: waiting for a send chunk";
-          else if (!loaded) t = "pop: fetch not issued, other";
-          else if (!dut.u_engine.u_decide.window_room || !dut.u_engine.u_decide.credit_ok) t = "pop: window or credit";
-          else t = "pop: other gate (queue full, read room)";
-        end
-        slot_count[t]++;
-        if (dut.u_engine.tx_retire.valid && !dut.u_engine.tx_retire.ready) slot_count["aux: retire held"]++;
-        if (dut.done_valid && !dut.done_ready) slot_count["aux: fetch done held"]++;
-        if (dut.u_engine.ack_wake) slot_count["aux: ack wake"]++;
-        if (dut.u_engine.fetch_valid) slot_count["aux: fetch issued"]++;
-        if (dut.wqe_wr_valid) slot_count["aux: WQE loaded"]++;
-        if (dut.u_fetch.head_valid && !dut.u_fetch.head_take) slot_count["aux: fetch head waits"]++;
-        if (!dut.u_fetch.bq_valid) slot_count["aux: serializer idle"]++;
-      end
-    end
-  end
+
+  function automatic void print_slots();
+    foreach (slot_count[k]) $display("slots: %-50s %0d", k, slot_count[k]);
+    $display("fetches: %0d bursts of %0.2f WQEs, %0.1f cycles to the end, %0.1f more to a decision",
+             fetches, real'(fetched_wqes) / fetches, real'(fetch_cycles) / fetches,
+             real'(done_to_decision) / fetches);
+    $display("messages: %0d, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
+             retired, real'(fetch_to_send) / retired, real'(decision_to_send) / retired,
+             real'(send_to_retire) / retired);
+  endfunction
 
   // TRAFFIC PHASES
   function automatic bit all_done();
@@ -1255,11 +1254,7 @@ module tb_tx_sched;
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
     counting = 1'b0;
-    foreach (slot_count[k]) $display("slots %-40s %0d", k, slot_count[k]);
-    $display("message life: %0d messages, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
-             life_n, real'(life_fetch_sent) / life_n, real'(life_emit_sent) / life_n, real'(life_sent_retire) / life_n);
-    $display("fetch: %0d batches, %0.2f WQEs each, %0.1f cycles to done, %0.1f from done to decision",
-             rt_n, real'(rt_batch) / rt_n, real'(rt_issue_done) / rt_n, real'(rt_done_pop) / rt_n);
+    print_slots();
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
              real'(packets - start_packets) / real'(cycle - start_cycle));
     if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
