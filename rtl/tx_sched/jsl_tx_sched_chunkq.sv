@@ -7,13 +7,13 @@ module jsl_tx_sched_chunkq
 ) (
     input  logic          clk,
     input  logic          rst_n,
-    input  logic          wait_valid,     // from the decision, only with room
+    input  logic          wait_valid,   // from the decision, only with room
     input  logic [QW-1:0] wait_qpn,
     output logic          wait_space,
-    input  logic          chunk_free,     // a chunk is offered by the pool
+    input  logic          chunk_free,   // a chunk is offered by the pool
     input  logic          chunk_taken,
-    input  logic          owner_valid,    // the pool grants to one QP only
-    input  logic          decided,        // a POP decision of decided_qpn
+    input  logic          owner_valid,  // the pool grants to one QP only
+    input  logic          decided,      // a POP decision of decided_qpn
     input  logic [QW-1:0] decided_qpn,
     output logic          wake_valid,
     input  logic          wake_ready,

@@ -9,58 +9,60 @@ module jsl_tx_sched_decide
     localparam int CW     = $clog2(CHUNKS)
 ) (
     // operation and state
-    input  op_e                                kind,
-    input  logic             [         QW-1:0] qpn,
-    input  logic             [      GEN_W-1:0] op_gen,
-    input  logic             [      PSN_W-1:0] op_psn,
-    input  logic             [    RDJOB_W-1:0] op_job,
-    input  logic             [           31:0] op_mlen,
-    input  qp_t                                qp_s2,
-    input  ack_t                               ack_s2,
-    input  logic             [      MSN_W-1:0] msn_retire,
-    input  logic             [           15:0] pi_s2,
-    input  cmd_latch_t                         cmd_q,
-    input  smt_lane_t        [  MSN_LANES-1:0] lane_wqe,
-    input  lane_psn_t        [  MSN_LANES-1:0] lane_psn,
-    input  logic                               loaded_now,     // record of the message being segmented
-    input  logic                               loaded_next,    // record of the message after it
-    input  logic                               fetching_now,
-    input  logic                               fetching2_now,
-    input  logic                               halted_now,
+    input  op_e                        kind,
+    input  logic       [       QW-1:0] qpn,
+    input  logic       [    GEN_W-1:0] op_gen,
+    input  logic       [    PSN_W-1:0] op_psn,
+    input  logic       [  RDJOB_W-1:0] op_job,
+    input  logic       [         31:0] op_mlen,
+    input  qp_t                        qp_s2,
+    input  ack_t                       ack_s2,
+    input  logic       [    MSN_W-1:0] msn_retire,
+    input  logic       [         15:0] pi_s2,
+    /* verilator lint_off UNUSEDSIGNAL */  // the QP number comes with the operation
+    input  cmd_latch_t                 cmd_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  smt_lane_t  [MSN_LANES-1:0] lane_wqe,
+    input  lane_psn_t  [MSN_LANES-1:0] lane_psn,
+    input  logic                       loaded_now,         // record of the message being segmented
+    input  logic                       loaded_next,        // record of the message after it
+    input  logic                       fetching_now,
+    input  logic                       fetching2_now,
+    input  logic                       halted_now,
     // room and chunk pool
-    input  logic                               pkt_space,
-    input  logic                               free_space,
-    input  logic                               fetch_space,
-    input  logic                               pool_short,
-    input  logic                               chunk_offer_valid,
-    input  chunk_t                             chunk_offer,
-    input  logic                               tx_owner_valid,
-    input  logic             [      QPN_W-1:0] tx_owner_qpn,
-    input  logic                               chunk_wait_space,
+    input  logic                       pkt_space,
+    input  logic                       free_space,
+    input  logic                       fetch_space,
+    input  logic                       pool_short,
+    input  logic                       chunk_offer_valid,
+    input  chunk_t                     chunk_offer,
+    input  logic                       tx_owner_valid,
+    input  logic       [    QPN_W-1:0] tx_owner_qpn,
+    input  logic                       chunk_wait_space,
     // results
-    output qp_t                                qp_new,
-    output logic                               emit,
-    output pkt_job_t                           pkt_new,
-    output logic                               fetch_valid,
-    output fetch_req_t                         fetch,
-    output logic                               fetch_set,
-    output logic                               free_valid,
-    output job_free_t                          free,
-    output logic                               lane_psn_we,
-    output logic             [     LANE_W-1:0] lane_psn_sel,
-    output lane_psn_t                          lane_psn_wdata,
-    output logic                               tx_want_valid,
-    output logic             [      QPN_W-1:0] tx_want_qpn,
-    output logic                               chunk_wait,
-    output logic                               chunk_take,
-    output logic                               chunk_release,
-    output logic                               want_requeue,
-    output logic                               need_ack_init,
-    output logic                               cmd_finish,
-    output logic                               cmd_again,
-    output logic                               ret_clear,
-    output logic                               pi_clear,
-    output logic                               fetch_after
+    output qp_t                        qp_new,
+    output logic                       emit,
+    output pkt_job_t                   pkt_new,
+    output logic                       fetch_valid,
+    output fetch_req_t                 fetch,
+    output logic                       fetch_set,
+    output logic                       free_valid,
+    output job_free_t                  free,
+    output logic                       lane_psn_we,
+    output logic       [   LANE_W-1:0] lane_psn_sel,
+    output lane_psn_t                  lane_psn_wdata,
+    output logic                       tx_want_valid,
+    output logic       [    QPN_W-1:0] tx_want_qpn,
+    output logic                       chunk_wait,
+    output logic                       chunk_take,
+    output logic                       chunk_release,
+    output logic                       want_requeue,
+    output logic                       need_ack_init,
+    output logic                       cmd_finish,
+    output logic                       cmd_again,
+    output logic                       ret_clear,
+    output logic                       pi_clear,
+    output logic                       fetch_after
 );
 
   logic [PSN_W-1:0] una;
@@ -92,34 +94,34 @@ module jsl_tx_sched_decide
   endfunction
 
   always_comb begin
-    logic [LANE_W-1:0] lane;
-    logic [       3:0] used;
-    logic [       3:0] free_records;
-    logic [      15:0] pending;
-    logic [      15:0] ring_mask;
-    logic [      15:0] ring_idx;
-    logic [      16:0] ring_left;
-    logic [      63:0] sq_addr;
-    logic [       6:0] page_left;
-    logic [      16:0] batch;
-    logic              can_fetch;
-    logic              job_pending;
+    logic [ LANE_W-1:0] lane;
+    logic [        3:0] used;
+    logic [        3:0] free_records;
+    logic [       15:0] pending;
+    logic [       15:0] ring_mask;
+    logic [       15:0] ring_idx;
+    logic [       16:0] ring_left;
+    logic [       63:0] sq_addr;
+    logic [        6:0] page_left;
+    logic [       16:0] batch;
+    logic               can_fetch;
+    logic               job_pending;
     logic [JSLOT_W-1:0] job_slot;
-    logic              msg_pending;
-    logic              found;
-    logic [ MSN_W-1:0] sent_span;
-    logic [ MSN_W-1:0] credit_gap;
-    logic [       2:0] depth;
-    logic [ JSLOT_W:0] job_depth;
-    logic              started;
+    logic               msg_pending;
+    logic               found;
+    logic [  MSN_W-1:0] sent_span;
+    logic [  MSN_W-1:0] credit_gap;
+    logic [        2:0] depth;
+    logic [  JSLOT_W:0] job_depth;
+    logic               started;
     logic [JSLOT_W-1:0] head_slot;
-    logic              head_free;
-    logic              read_room;
-    logic [       3:0] rd_open;
-    logic [ MSN_W-1:0] open_span;
-    logic              may_take;
-    logic              next_loaded;
-    logic              more_loaded;
+    logic               head_free;
+    logic               read_room;
+    logic [        3:0] rd_open;
+    logic [  MSN_W-1:0] open_span;
+    logic               may_take;
+    logic               next_loaded;
+    logic               more_loaded;
 
     sent_span      = '0;
     qp_new         = qp_s2;
@@ -194,11 +196,9 @@ module jsl_tx_sched_decide
 
     job_pending = qp_s2.jcount > qp_s2.jdone;
     job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];
-    msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid &&
-        loaded_now;
+    msg_pending = qp_s2.msn_send != qp_s2.msn_fetch && qp_s2.chunk_valid && loaded_now;
     // message after the one being segmented
-    next_loaded = qp_s2.msn_send + 1'b1 != qp_s2.msn_fetch && qp_s2.chunk_valid &&
-        loaded_next;
+    next_loaded = qp_s2.msn_send + 1'b1 != qp_s2.msn_fetch && qp_s2.chunk_valid && loaded_next;
 
     // The peer keeps at most max_rd read jobs of the QP, so a further
     // READ_REQ waits for a Read to retire rather than draw a resource NACK.
@@ -338,8 +338,7 @@ module jsl_tx_sched_decide
               pkt_new.job = qp_s2.jobs[s].job;
               pkt_new.moff = 32'(PSN_W'(op_psn - qp_s2.jobs[s].first_psn)) << qp_s2.mtu_log2;
               pkt_new.pay_len = pay_of(qp_s2.jobs[s].mlen, pkt_new.moff, mtu);
-              pkt_new.last    = PSN_W'(op_psn - qp_s2.jobs[s].first_psn) ==
-                  qp_s2.jobs[s].npkts - 1'b1;
+              pkt_new.last = PSN_W'(op_psn - qp_s2.jobs[s].first_psn) == qp_s2.jobs[s].npkts - 1'b1;
             end
           end
         end

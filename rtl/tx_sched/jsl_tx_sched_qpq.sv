@@ -19,13 +19,13 @@ module jsl_tx_sched_qpq
 
   // A push goes to the front only while the RAM part is empty, so every
   // entry in RAM is younger than every entry in the front and order holds.
-  logic                         front_push;
-  logic                         front_space;
-  logic                         front_valid;
-  logic [QW-1:0]                front_qpn;
-  logic                         back_valid;
-  logic [QW-1:0]                back_qpn;
-  logic [QCW-1:0]               back_count;
+  logic           front_push;
+  logic           front_space;
+  logic           front_valid;
+  logic [ QW-1:0] front_qpn;
+  logic           back_valid;
+  logic [ QW-1:0] back_qpn;
+  logic [QCW-1:0] back_count;
 
   assign front_push = push_valid && front_space && back_count == '0;
 

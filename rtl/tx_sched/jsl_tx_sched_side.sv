@@ -5,31 +5,31 @@ module jsl_tx_sched_side
     parameter  int QPS = QP_NUM,
     localparam int QW  = $clog2(QPS)
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-           jsl_stream_if.dst       tx_retire,    // retire_t
-           jsl_stream_if.dst       sq_db,        // sq_db_t
-    input  logic                   retire_hold,  // a command is near
-    input  logic                   db_hold,      // a command is presented or busy, or the sweep runs
+    input logic clk,
+    input logic rst_n,
+    jsl_stream_if.dst tx_retire,  // retire_t
+    jsl_stream_if.dst sq_db,  // sq_db_t
+    input logic retire_hold,  // a command is near
+    input logic db_hold,  // a command is presented or busy, or the sweep runs
     // reads by the engine
-    input  logic                   read,
-    input  logic [         QW-1:0] read_qpn,
-    output logic [      MSN_W-1:0] ret_rdata,
-    output logic [           15:0] pi_rdata,
+    input logic read,
+    input logic [QW-1:0] read_qpn,
+    output logic [MSN_W-1:0] ret_rdata,
+    output logic [15:0] pi_rdata,
     // clears by the engine
-    input  logic                   clear_all,    // reset sweep
-    input  logic                   ret_clear,
-    input  logic                   pi_clear,
-    input  logic [         QW-1:0] clear_qpn,
+    input logic clear_all,  // reset sweep
+    input logic ret_clear,
+    input logic pi_clear,
+    input logic [QW-1:0] clear_qpn,
     // retired records and wakes
-    output logic                   rt_hit,
-    output logic [  CNT_IDX_W-1:0] rt_cnt_idx,
-    output logic                   retire_wake,
-    input  logic                   retire_wake_ready,
-    output logic [         QW-1:0] retire_wake_qpn,
-    output logic                   db_wake,
-    input  logic                   db_wake_ready,
-    output logic [         QW-1:0] db_wake_qpn
+    output logic rt_hit,
+    output logic [CNT_IDX_W-1:0] rt_cnt_idx,
+    output logic retire_wake,
+    input logic retire_wake_ready,
+    output logic [QW-1:0] retire_wake_qpn,
+    output logic db_wake,
+    input logic db_wake_ready,
+    output logic [QW-1:0] db_wake_qpn
 );
 
   // RETIREMENTS
@@ -40,23 +40,23 @@ module jsl_tx_sched_side
   // a chunk release, and each retirement offers a wake of its QP.
   localparam int WAKEQ = 4;
 
-  logic                       rt_take;
-  logic                       rt_valid;
+  logic                          rt_take;
+  logic                          rt_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // generation, opcode and status are not needed here
-  retire_t                    rt;
+  retire_t                       rt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [    MSN_W-1:0]   rt_rdata;
-  logic     [    MSN_W-1:0]   rt_cur;
-  logic                       fw_valid;
-  logic     [       QW-1:0]   fw_qpn;
-  logic     [    MSN_W-1:0]   fw_msn;
-  logic                       ret_we;
-  logic     [       QW-1:0]   ret_waddr;
-  logic     [    MSN_W-1:0]   ret_wdata;
+  logic    [          MSN_W-1:0] rt_rdata;
+  logic    [          MSN_W-1:0] rt_cur;
+  logic                          fw_valid;
+  logic    [             QW-1:0] fw_qpn;
+  logic    [          MSN_W-1:0] fw_msn;
+  logic                          ret_we;
+  logic    [             QW-1:0] ret_waddr;
+  logic    [          MSN_W-1:0] ret_wdata;
   /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a retirement is taken
-  logic                       wake_space;
+  logic                          wake_space;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [$clog2(WAKEQ+1)-1:0] wake_count;
+  logic    [$clog2(WAKEQ+1)-1:0] wake_count;
 
   assign tx_retire.ready = !retire_hold && int'(wake_count) + int'(rt_valid) < WAKEQ;
   assign rt_take = tx_retire.valid && tx_retire.ready;
