@@ -1289,6 +1289,9 @@ waiting for window, credit or send records, on its next ACK or retirement.
   new message only between messages, and packets leave in the order they are
   decided, so first sends leave in PSN order. Packets of different QPs may
   pass each other.
+* A resend queued by the retransmission tracker is decided ahead of new
+  packets. No new packet is decided while a resend waits, so a resend waits
+  only for the packet jobs already queued.
 * A QP may have two WQE bursts out. Its messages are opened in MSN order
   whatever order the bursts return in.
 * While the pool is short (Counter chunks), a QP that holds a send chunk

@@ -163,7 +163,8 @@ module jsl_tx_sched_engine
   // An operation that must not fail (command, job run, retransmission) is
   // issued only when its queue has room for it and for every operation ahead
   // of it that may push. A POP checks the queues when it decides, at s2, and
-  // retries later if one is full, so it is never held at issue.
+  // retries later if one is full. It is held at issue only while a resend
+  // waits, so the resend is not starved by new data.
   localparam int JOBQ = 8;
   localparam int FREEQ = 8;
   localparam int FETCHQ = 4;
@@ -226,7 +227,7 @@ module jsl_tx_sched_engine
           op_s0.psn  = rtq.data.psn + PSN_W'(rtq_step);
         end
       end
-    end else if (pop_valid) begin
+    end else if (pop_valid && !rtq.valid) begin
       if (!busy_qpn(pop_qpn)) begin
         op_s0.kind = OP_POP;
         op_s0.qpn  = pop_qpn;
