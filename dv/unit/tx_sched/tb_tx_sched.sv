@@ -46,9 +46,11 @@ module tb_tx_sched;
   jsl_stream_if #(.T(ctx_op_t)) op_job ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_want ();
+  jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
   logic pool_short = 1'b0;
-  logic tx_owner_valid = 1'b0;
-  logic [QPN_W-1:0] tx_owner_qpn = '0;
+
+  assign tx_owner.valid = 1'b0;
+  assign tx_owner.data  = '0;
 
   jsl_tx_sched #(
       .QPS   (QPS),
@@ -79,8 +81,7 @@ module tb_tx_sched;
       .op_job       (op_job),
       .qp_err       (qp_err),
       .pool_short    (pool_short),
-      .tx_owner_valid(tx_owner_valid),
-      .tx_owner_qpn  (tx_owner_qpn),
+      .tx_owner      (tx_owner),
       .tx_want       (tx_want)
   );
 
@@ -969,6 +970,113 @@ module tb_tx_sched;
     end
   end
 
+
+  // DECISION SLOT ACCOUNTING
+  // The rate phase counts what each decision slot was used for, and how long
+  // fetches and messages take, from the scheduler's internal signals. These
+  // lines are printed only and never checked.
+  bit          counting = 1'b0;
+  int          slot_count        [string];
+  string       issue_tag         [3:1];
+  string       woken_by          [QPS];
+  int          fetch_at          [QPS];
+  int          done_at           [QPS];
+  int          msg_fetch_at      [QPS][int];
+  int          msg_emit_at       [QPS][int];
+  int          msg_sent_at       [QPS][int];
+  longint      fetch_cycles = 0;
+  longint      done_to_decision = 0;
+  int          fetches = 0;
+  int          fetched_wqes = 0;
+  longint      fetch_to_send = 0;
+  longint      decision_to_send = 0;
+  longint      send_to_retire = 0;
+  int          retired = 0;
+
+  function automatic string pop_use();
+    automatic int q = int'(dut.u_engine.op_s2.qpn);
+    if (dut.u_engine.emit) return "pop: packet";
+    if (dut.u_engine.fetch_valid) return "pop: WQE fetch only";
+    if (dut.u_engine.u_decide.loaded_now) return "pop: window, credit or queue room";
+    if (dut.u_engine.fetching[q]) return {"pop: WQE still being fetched, woken by ", woken_by[q]};
+    if (dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) return "pop: nothing posted";
+    if (4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'(MSG_WIN)) begin
+      return "pop: send records full";
+    end
+    if (!dut.u_engine.qp_s2.chunk_valid) return "pop: waiting for a send chunk";
+    return "pop: other";
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_rdyq.push_own) woken_by[dut.u_rdyq.requeue_qpn] = "own decision";
+      if (dut.u_rdyq.push_wake) begin
+        woken_by[dut.u_rdyq.wake_push_qpn] = dut.u_rdyq.ack_push ? "ACK" :
+            dut.u_rdyq.retire_push ? "retirement" : dut.u_rdyq.fetch_push ? "fetch end" :
+            dut.u_rdyq.db_push ? "doorbell" : "send chunk";
+      end
+
+      // use of the slot that reaches the decision now
+      issue_tag[3] = issue_tag[2];
+      issue_tag[2] = issue_tag[1];
+      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) issue_tag[1] = "pop";
+      else if (dut.u_engine.op_s0.kind != jsl_tx_sched_pkg::OP_NONE) issue_tag[1] = "other operation";
+      else issue_tag[1] = "no QP ready";
+      if (counting) begin
+        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) slot_count[pop_use()]++;
+        else slot_count[issue_tag[3]]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && counting) begin
+      automatic int q = int'(dut.u_engine.op_s2.qpn);
+      if (dut.u_engine.fetch_valid) begin
+        fetch_at[q] = cycle;
+        fetched_wqes += int'(dut.u_engine.fetch.count);
+        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++) begin
+          msg_fetch_at[q][int'(dut.u_engine.fetch.msn) + k] = cycle;
+        end
+      end
+      if (dut.done_valid && dut.done_ready) begin
+        done_at[dut.done_qpn] = cycle;
+        fetch_cycles += cycle - fetch_at[dut.done_qpn];
+        fetches++;
+      end
+      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[q] > 0) begin
+        done_to_decision += cycle - done_at[q];
+        done_at[q] = 0;
+      end
+      if (dut.u_engine.emit && !dut.u_engine.pkt.resp) begin
+        msg_emit_at[int'(dut.u_engine.pkt.qpn)][int'(dut.u_engine.pkt.msn)] = cycle;
+      end
+      if (tx_pkt.valid && tx_pkt.ready) begin
+        msg_sent_at[int'(tx_pkt.data.th.dqpn) - RQPN_BASE][int'(tx_pkt.data.th.msn)] = cycle;
+      end
+      if (tx_retire.valid && tx_retire.ready) begin
+        automatic int rq = int'(tx_retire.data.qpn);
+        automatic int m = int'(tx_retire.data.msn);
+        if (msg_fetch_at[rq].exists(m) && msg_emit_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
+          fetch_to_send += msg_sent_at[rq][m] - msg_fetch_at[rq][m];
+          decision_to_send += msg_sent_at[rq][m] - msg_emit_at[rq][m];
+          send_to_retire += cycle - msg_sent_at[rq][m];
+          retired++;
+        end
+      end
+    end
+  end
+
+  function automatic void print_slots();
+    foreach (slot_count[k]) $display("slots: %-50s %0d", k, slot_count[k]);
+    $display("fetches: %0d bursts of %0.2f WQEs, %0.1f cycles to the end, %0.1f more to a decision",
+             fetches, real'(fetched_wqes) / fetches, real'(fetch_cycles) / fetches,
+             real'(done_to_decision) / fetches);
+    $display("messages: %0d, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
+             retired, real'(fetch_to_send) / retired, real'(decision_to_send) / retired,
+             real'(send_to_retire) / retired);
+  endfunction
+
   // TRAFFIC PHASES
   function automatic bit all_done();
     foreach (qp_live[q]) begin
@@ -1136,6 +1244,7 @@ module tb_tx_sched;
     while (packets < start_packets + 40) @(posedge clk);
     start_cycle   = cycle;
     start_packets = packets;
+    counting = 1'b1;
     while (packets < start_packets + 1000) begin
       @(posedge clk);
       for (int q = 0; q < QPS; q++) begin
@@ -1144,6 +1253,8 @@ module tb_tx_sched;
     end
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
+    counting = 1'b0;
+    print_slots();
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
              real'(packets - start_packets) / real'(cycle - start_cycle));
     if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
