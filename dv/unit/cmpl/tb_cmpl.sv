@@ -182,6 +182,7 @@ module tb_cmpl;
   int msg_limit;
   int lat_max;
   int lat_checked;
+  int lat_exempt_until;  // CQEs before this cycle may wait for write IDs
   int stale_sent;
   int noise_sent;
 
@@ -569,7 +570,7 @@ module tb_cmpl;
         msgs[k].release_time = cycle;
         msgs[k].released = 1;
         rel = release_before(dir, int'(e.qpn), int'(e.msn));
-        if (msgs[k].lat_check && rel >= 0 && msgs[k].done) begin
+        if (msgs[k].lat_check && rel >= 0 && msgs[k].done && cycle >= lat_exempt_until) begin
           int start;
           start = (rel > msgs[k].done_time) ? rel : msgs[k].done_time;
           if (full_time[cq_of(int'(e.qpn), dir)] >= start - LAT_LIMIT) start = cycle;
@@ -1453,6 +1454,7 @@ module tb_cmpl;
     err_seen = 0;
     retire_stall = 0;
     stall_time = -(1 << 20);
+    lat_exempt_until = 0;
     place_hold = 0;
     watch_qpn = -1;
     waits_counted = 0;
@@ -1570,6 +1572,31 @@ module tb_cmpl;
     traffic = 0;
     wait_idle(40000);
     $display("[%0d] traffic after reset drained", cycle);
+
+    // receive retirements held by the pipeline, then released with no later event to start them
+    traffic = 1;
+    retire_stall = 1;
+    stall_time = 1 << 30;
+    repeat (1500) @(posedge clk);
+    traffic = 0;
+    repeat (1500) @(posedge clk);
+    retire_stall = 0;
+    stall_time   = cycle;
+    wait_idle(4000);
+    $display("[%0d] held receive retirements drained with nothing else arriving", cycle);
+
+    // Every CQ full at once, then returned by software alone. The CQEs of all CQs then wait for the write IDs
+    // kept for them, so the latency bound does not hold until they are written.
+    traffic = 1;
+    for (int c = 0; c < CQS; c++) cq_stall[c] = 1;
+    repeat (2000) @(posedge clk);
+    traffic = 0;
+    repeat (1500) @(posedge clk);
+    lat_exempt_until = 1 << 30;
+    for (int c = 0; c < CQS; c++) cq_stall[c] = 0;
+    wait_idle(6000);
+    lat_exempt_until = cycle;
+    $display("[%0d] retirements held by full CQs drained with nothing else arriving", cycle);
     waiter_test();
     $display("[%0d] chunk waiters served in order, reserve kept, unclaimed grant passed on", cycle);
 
