@@ -110,6 +110,11 @@ module tb_tx_build;
   int                       valid_pct = 100;
   bit                       stop_sources = 1'b0;
 
+  // long MAC stalls
+  int stall_permille = 0;  // chance per cycle that one starts
+  int stall_left = 0;
+  int stalls = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
@@ -323,7 +328,12 @@ module tb_tx_build;
           rx_frame = {};
         end
       end
-      mac_tx.tready <= ($urandom_range(99) < ready_pct);
+      if (stall_left > 0) stall_left--;
+      else if (stall_permille > 0 && $urandom_range(999) < stall_permille) begin
+        stall_left = $urandom_range(1500, 200);
+        stalls++;
+      end
+      mac_tx.tready <= (stall_left == 0) && ($urandom_range(99) < ready_pct);
     end
   end
 
@@ -526,6 +536,8 @@ module tb_tx_build;
     while (to_send.sum() != 0 || src[0].valid || src[1].valid || src[2].valid || src[3].valid)
       @(posedge clk);
     ready_pct = 100;
+    stall_permille = 0;
+    while (stall_left > 0) @(posedge clk);
     repeat (600) @(posedge clk);
     foreach (expect_q[s]) begin
       while (expect_q[s].size() != 0 && expect_q[s][0].drop) begin
@@ -615,6 +627,11 @@ module tb_tx_build;
     rst_n <= 1'b1;
     write_peers();
     traffic("after reset", 300, 70, 90);
+
+    // long MAC stalls with every source busy fill the egress beat queue to its depth
+    stall_permille = 4;
+    traffic("MAC stalls", 300, 100, 100);
+    if (stalls < 5) fail($sformatf("only %0d MAC stalls", stalls), 0);
 
     if (loop_descs == 0 || loop_drops == 0) fail("loopback saw no traffic", 0);
     if (errors != 0) $fatal(1, "%0d errors", errors);
