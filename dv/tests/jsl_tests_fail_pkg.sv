@@ -125,20 +125,6 @@ package jsl_tests_fail_pkg;
     env.sw[side].expect_irq_error(1);
   endtask
 
-  task automatic wait_sends(jsl_tb_env env, jsl_tb_msg list[$], longint unsigned limit, string who);
-    longint unsigned deadline = tb_cycle + limit;
-    foreach (list[i]) begin
-      while (!list[i].send_cqe_seen) begin
-        if (tb_cycle >= deadline) begin
-          env.model.report_open(16);
-          env.dump_counters();
-          tb_fail(who, $sformatf("no send CQE for %s", list[i].describe()));
-        end
-        env.cycles(64);
-      end
-    end
-  endtask
-
   task automatic drain_host(jsl_tb_env env, int side);
     longint unsigned deadline = tb_cycle + 100000;
     while (env.axi[2*side].wr_outstanding > 0 || env.axi[2*side+1].wr_outstanding > 0) begin
@@ -337,10 +323,7 @@ package jsl_tests_fail_pkg;
     end
     env.ring(0, QPN);
     env.ring(1, QPN);
-    fork
-      random_traffic(env, 0, healthy, 6, 8192);
-      random_traffic(env, 1, healthy, 6, 8192);
-    join
+    traffic_both_ways(env, healthy, 6, 8192);
     env.wait_done(600000);
 
     for (int s = 0; s < 2; s++) begin
@@ -532,23 +515,47 @@ package jsl_tests_fail_pkg;
     return port;
   endfunction
 
+  function automatic bit [1:0] port_resp(int port);
+    return port[0] ? RESP_DECERR : RESP_SLVERR;
+  endfunction
+
+  task automatic axi_setup(jsl_tb_env env, int qpn, output int port, output jsl_tb_qp a, output jsl_tb_qp b);
+    port = port_arg();
+    start(env);
+    pair(env, qpn, 200, a, b);
+  endtask
+
+  // a LOCAL_HOST error at A alone: its QP reaches ERROR and B's stays in RTS
+  function automatic void want_local_error(jsl_tb_env env);
+    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
+    env.sw[1].want_counter(CNT_QP_ERRORS, 0);
+  endfunction
+
+  task automatic expect_local_error(jsl_tb_env env, int qpn, jsl_tb_fault fault, string who, string what);
+    env.wait_done(200000);
+    if (fault.hits == 0) tb_fail(who, $sformatf("no %s was answered with an error", what));
+    expect_error(env, 0, qpn, ST_LOCAL_HOST);
+    env.sw[1].expect_state(qpn, QPS_RTS);
+    check_counters(env);
+    env.finish();
+  endtask
+
   task automatic test_fail_axi_wqe(jsl_tb_env env);
     localparam int QPN = 35;
-    int port = port_arg();
+    int port;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_msg first;
     jsl_tb_fault fault;
     addr_t base;
-    start(env);
-    pair(env, QPN, 200, a, b);
+    axi_setup(env, QPN, port, a, b);
     a.sq_log2 = 6;
     base = a.sq_base;
     base[env.cfg.steer_bit] = port[0];
     a.sq_base = base;
     env.connect(a, b);
-    fault = env.axi[port].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1, port[0] ? RESP_DECERR : RESP_SLVERR);
+    fault = env.axi[port].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1, port_resp(port));
     snapshot(env);
     for (int n = 0; n < 3; n++) begin
       env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, n == 2);
@@ -556,92 +563,69 @@ package jsl_tests_fail_pkg;
       if (n == 0) first = m;
     end
     env.model.fail_sends(0, QPN, first.msn, ST_LOCAL_HOST);
-    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
-    env.sw[1].want_counter(CNT_QP_ERRORS, 0);
+    want_local_error(env);
     env.sw[1].want_counter(CNT_RX_PKTS, 0);
-    env.wait_done(200000);
-    if (fault.hits == 0) tb_fail("WQE fetch error", "no WQE fetch was answered with an error");
-    expect_error(env, 0, QPN, ST_LOCAL_HOST);
-    env.sw[1].expect_state(QPN, QPS_RTS);
-    check_counters(env);
-    env.finish();
+    expect_local_error(env, QPN, fault, "WQE fetch error", "WQE fetch");
   endtask
 
   task automatic test_fail_axi_req_read(jsl_tb_env env);
     localparam int QPN = 37;
-    int port = port_arg();
+    int port;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_msg first;
     jsl_tb_fault fault;
-    start(env);
-    pair(env, QPN, 200, a, b);
+    axi_setup(env, QPN, port, a, b);
     env.connect(a, b);
     snapshot(env);
     env.sw[0].align_port(port);
     env.post(first, 0, QPN, OP_WRITE, 2048, 0, 0, 0);
-    fault = env.axi[port].add_fault(0, first.local_va, first.local_va + 2048, 0, 0,
-                                    port[0] ? RESP_DECERR : RESP_SLVERR);
+    fault = env.axi[port].add_fault(0, first.local_va, first.local_va + 2048, 0, 0, port_resp(port));
     for (int n = 0; n < 2; n++) begin
       env.sw[0].align_port(1 - port);
       env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, 0);
     end
     env.ring(0, QPN);
     env.model.fail_sends(0, QPN, first.msn, ST_LOCAL_HOST);
-    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
-    env.sw[1].want_counter(CNT_QP_ERRORS, 0);
+    want_local_error(env);
     env.sw[1].want_counter(CNT_RX_PKTS, 0);
-    env.wait_done(200000);
-    if (fault.hits == 0) tb_fail("requester read error", "no payload read was answered with an error");
-    expect_error(env, 0, QPN, ST_LOCAL_HOST);
-    env.sw[1].expect_state(QPN, QPS_RTS);
-    check_counters(env);
-    env.finish();
+    expect_local_error(env, QPN, fault, "requester read error", "payload read");
   endtask
 
   task automatic test_fail_axi_place(jsl_tb_env env);
     localparam int QPN = 39;
-    int port = port_arg();
+    int port;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_fault fault;
-    start(env);
+    axi_setup(env, QPN, port, a, b);
     env.sw[0].apb.write(R_ACK_COUNT, 1);
-    pair(env, QPN, 200, a, b);
     env.connect(a, b);
     snapshot(env);
     env.sw[0].align_port(port);
     env.post(m, 1, QPN, OP_WRITE_IMM, 2048, 0, 0, 1);
-    fault = env.axi[port].add_fault(1, m.dst_addr, m.dst_addr + 2048, 0, 0, port[0] ? RESP_DECERR : RESP_SLVERR);
+    fault = env.axi[port].add_fault(1, m.dst_addr, m.dst_addr + 2048, 0, 0, port_resp(port));
     m.recv_status = ST_LOCAL_HOST;
     env.model.loosen(m);
-    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
-    env.sw[1].want_counter(CNT_QP_ERRORS, 0);
-    env.wait_done(200000);
-    if (fault.hits == 0) tb_fail("placement error", "no placement write was answered with an error");
-    expect_error(env, 0, QPN, ST_LOCAL_HOST);
-    env.sw[1].expect_state(QPN, QPS_RTS);
-    check_counters(env);
-    env.finish();
+    want_local_error(env);
+    expect_local_error(env, QPN, fault, "placement error", "placement write");
   endtask
 
   task automatic test_fail_axi_cqe(jsl_tb_env env);
     localparam int QPN = 41;
-    int port = port_arg();
+    int port;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_fault fault;
     jsl_tb_cq cq;
-    start(env);
-    pair(env, QPN, 200, a, b);
+    axi_setup(env, QPN, port, a, b);
     env.connect(a, b);
     move_cq(env, 0, a.send_cq, port);
     cq = env.model.cqs[0][a.send_cq];
-    fault = env.axi[port].add_fault(1, cq.base, cq.base + addr_t'(CQE_BYTES << cq.log2), 0, 1,
-                                    port[0] ? RESP_DECERR : RESP_SLVERR);
+    fault = env.axi[port].add_fault(1, cq.base, cq.base + addr_t'(CQE_BYTES << cq.log2), 0, 1, port_resp(port));
     snapshot(env);
     env.post(m, 0, QPN, OP_WRITE, 1024);
     env.wait_done(200000);
@@ -728,10 +712,7 @@ package jsl_tests_fail_pkg;
     env.sw[1].apb.write(R_ACK_DELAY, 32);
     env.epoch++;
     connect_many(env, 4, 24'h000400, 0, fresh, 100);
-    fork
-      random_traffic(env, 0, fresh, 4, 16384);
-      random_traffic(env, 1, fresh, 4, 16384);
-    join
+    traffic_both_ways(env, fresh, 4, 16384);
     env.wait_done(600000);
     env.finish();
   endtask

@@ -6,6 +6,15 @@ package jsl_tests_loss_pkg;
   localparam int LOSS_PPM = 10000;  // 1 % of every frame kind
   localparam int CHUNK_WAITS = 57;  // counter id, QP directions queued for a counter chunk
   localparam bit [15:0] R_RX_RESERVE = 16'h0044;
+  localparam int US_CYCLES = 384;
+  localparam int TAIL_LATE = 64 + 48 + 256;  // wheel, send path and the fabric's line model
+  localparam int TAIL_FRAME = 64;  // from the MAC to the fabric's log, a 4 KB frame and the egress check
+  localparam int SLOW_READ = 1500;
+  localparam int FETCH_SLOW = 3000;  // cycles added to A's host reads while a flush meets its WQE fetch
+  localparam int FETCH_WQES = 16;
+  localparam int FETCH_RESERVE = 8;
+  localparam int RETIRE_TIMEOUT_US = 50;
+  localparam int MASS_TIMEOUT_US = 20;  // cycles added to the responder's host reads in read_jobs_resend
 
   // HOOKS
   // log of the data packets of one direction and of the ACKs and NACKs of the other
@@ -289,27 +298,6 @@ package jsl_tests_loss_pkg;
     env.sw[side].read_counter(int'(CNT_ACK_REQ), c.ack_req);
   endtask
 
-  task automatic drain(jsl_tb_env env);
-    while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
-    env.cycles(1000);
-  endtask
-
-  // GOODPUT OF ONE ROUND OF 64 KB WRITES FROM A
-  task automatic write_round(jsl_tb_env env, jsl_tb_qp qps[$], int per_qp, output real pct);
-    jsl_tb_msg m;
-    env.model.trace_side = 1;
-    env.model.trace_total = longint'(qps.size() * per_qp) * 65536;
-    env.model.seen_bytes[1] = 0;
-    env.model.t_lo = 0;
-    env.model.t_hi = 0;
-    for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 65536, 0, 0, 0);
-    foreach (qps[i]) env.ring(0, qps[i].qpn);
-    env.wait_done();
-    if (env.model.t_hi <= env.model.t_lo) tb_fail("write round", "no goodput window was traced");
-    pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
-        (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
-  endtask
-
   // TESTS
   // reorder gap, timeout and path mask of a live QP on both sides
   task automatic set_gap(jsl_tb_env env, jsl_tb_qp qps[$], int gap);
@@ -347,9 +335,7 @@ package jsl_tests_loss_pkg;
     longint unsigned queued;
     void'($value$plusargs("MSGS=%d", per_qp));
     void'($value$plusargs("TIMEOUT_US=%d", timeout_us));
-    env.cfg.reorder_depth = 128;
-    env.cfg.reorder_hold = 4096;
-    env.cfg.host_lat = 384;
+    figure_fabric(env);
     start(env);
     connect_many(env, 64, 24'h000100, 0, qps, timeout_us, 64);
 
@@ -492,7 +478,9 @@ package jsl_tests_loss_pkg;
     env.finish();
   endtask
 
-  // more Reads in flight than the responder has read job records
+  // More Reads in flight than the responder has read job records. The responder's payload reads are slow, so
+  // the later READ_REQs of every QP arrive while its first max_rd Reads still wait for their responses, and the
+  // first round alone holds more records than the pool.
   task automatic test_read_jobs_resend(jsl_tb_env env);
     shared_cqs cqs = new();
     jsl_tb_qp qps[$];
@@ -506,7 +494,9 @@ package jsl_tests_loss_pkg;
     retx_counts_t second;
     int refused;
     int count = 160;
+    int per_qp = RD_HELD;
     start(env);
+    for (int p = 2; p < 4; p++) env.axi[p].rd_extra = SLOW_READ;
     env.fabric[0].hooks.push_back(data_log);
     env.fabric[1].hooks.push_back(nack_log);
     make_shared_cqs(env, cqs);
@@ -517,7 +507,7 @@ package jsl_tests_loss_pkg;
       qps.push_back(a);
     end
     read_retx(env, 0, first);
-    for (int n = 0; n < MAX_RD; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 4096, 0, 0, 0);
+    for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 4096, 0, 0, 0);
     foreach (qps[i]) env.ring(0, qps[i].qpn);
     env.wait_done();
     drain(env);
@@ -679,8 +669,14 @@ package jsl_tests_loss_pkg;
   endtask
 
   // COUNTER CHUNKS
+  // The pool may run short on either side of a QP: a send window waits in the scheduler, a receive window is
+  // refused with a resource NACK and its peer resends. Either is allowed, so the test asks only that the pool
+  // was short (some join was counted), that every refusal on the wire was counted, that each refused QP joined
+  // a waiter queue, and that no QP failed. Every message completing shows that no QP direction was refused for
+  // ever.
   task automatic check_chunk_refusals(jsl_tb_env env, psn_log nack_log[2], string who);
     bit [31:0] drops[2];
+    bit [31:0] bitmap_drops[2];
     bit [31:0] waits[2];
     bit [31:0] errors[2];
     int refused_qps[2];
@@ -689,6 +685,7 @@ package jsl_tests_loss_pkg;
     for (int s = 0; s < 2; s++) begin
       bit seen[int];
       env.sw[s].read_counter(int'(DROP_MSG_WINDOW), drops[s]);
+      env.sw[s].read_counter(int'(DROP_BMP_POOL), bitmap_drops[s]);
       env.sw[s].read_counter(CHUNK_WAITS, waits[s]);
       env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors[s]);
       foreach (nack_log[s].nack_key[i]) begin
@@ -697,23 +694,25 @@ package jsl_tests_loss_pkg;
         seen[q] = 1;
       end
       refused_qps[s] = seen.size();
-      $display("%s: %s counts %0d MSG_WINDOW drops, %0d chunk waits and sent %0d resource NACKs to %0d QPs", who,
-               side_name(s), drops[s], waits[s], nack_log[s].nacks(NACK_RESOURCE), refused_qps[s]);
+      $display("%s: %s counts %0d MSG_WINDOW and %0d BMP_POOL drops, %0d chunk waits, sent %0d resource NACKs to %0d QPs",
+               who, side_name(s), drops[s], bitmap_drops[s], waits[s], nack_log[s].nacks(NACK_RESOURCE),
+               refused_qps[s]);
     end
     foreach (per_qp[q]) if (per_qp[q] > most) most = per_qp[q];
     $display("%s: one QP refused at most %0d times", who, most);
     for (int s = 0; s < 2; s++) begin
-      if (drops[s] != nack_log[s].nacks(NACK_RESOURCE))
-        tb_fail(who, $sformatf("%s counts %0d MSG_WINDOW drops, it sent %0d resource NACKs", side_name(s), drops[s],
-                               nack_log[s].nacks(NACK_RESOURCE)));
+      if (drops[s] + bitmap_drops[s] != nack_log[s].nacks(NACK_RESOURCE))
+        tb_fail(who, $sformatf("%s counts %0d MSG_WINDOW and %0d BMP_POOL drops, it sent %0d resource NACKs",
+                               side_name(s), drops[s], bitmap_drops[s], nack_log[s].nacks(NACK_RESOURCE)));
       if (errors[s] != 0) tb_fail(who, $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors[s]));
-      if (waits[s] < refused_qps[s])
+
+      // a QP refused only for want of a bitmap need not join a chunk queue
+      if (bitmap_drops[s] == 0 && waits[s] < refused_qps[s])
         tb_fail(who, $sformatf("%s counts %0d chunk waits, %0d QPs were refused a receive chunk", side_name(s),
                                waits[s], refused_qps[s]));
     end
-    if (drops[0] + drops[1] == 0 || waits[0] + waits[1] == 0)
-      tb_fail(who, $sformatf("%0d refusals and %0d chunk waits, the pool was never short", drops[0] + drops[1],
-                             waits[0] + waits[1]));
+    if (waits[0] + waits[1] == 0)
+      tb_fail(who, $sformatf("%0d refusals and no chunk wait, the pool was never short", drops[0] + drops[1]));
   endtask
 
   // more busy QPs than the send share of the pool, Writes both ways, among 4,096 created QPs
@@ -893,6 +892,390 @@ package jsl_tests_loss_pkg;
     env.finish();
   endtask
 
+  // TAIL LOSS
+  // Loses the first copy of the last packet of one message of one QP, logs every copy sent after it, and the
+  // first cycle at which each cumulative PSN of the QP's ACKs passed the fabric.
+  class tail_hook extends jsl_tb_hook;
+    int qpn;
+    int msn = -1;  // message whose last packet is lost, none while negative
+    int psn;
+    int path;
+    longint unsigned t_drop;
+    longint unsigned t_resend;
+    int resend_path;
+    int resent;  // copies of the lost PSN with the retransmission flag
+    int others;  // other data packets of the QP with the flag
+    longint unsigned first_ack[int];
+
+    function void arm(int m);
+      msn = m;
+      psn = -1;
+      resent = 0;
+      others = 0;
+      t_resend = 0;
+      first_ack.delete();
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      int cum;
+      if (f.dqpn != qpn || msn < 0) return;
+      if (fabric.src_side == 1) begin
+        if (f.opcode != OP_ACK) return;
+        cum = f.get24(f.th + TH_OFF_ACK_PSN + 1);
+        if (!first_ack.exists(cum)) first_ack[cum] = tb_cycle;
+        return;
+      end
+      if (f.opcode > OP_READ_RESP) return;
+      if (f.flags[FLAG_RETX]) begin
+        if (f.psn != psn) others++;
+        else if (resent++ == 0) begin
+          t_resend = tb_cycle;
+          resend_path = f.path;
+        end
+      end else if (psn < 0 && f.msn == msn && f.flags[FLAG_LAST]) begin
+        psn = f.psn;
+        path = f.path;
+        t_drop = tb_cycle;
+        f.drop = 1;
+      end
+    endfunction
+  endclass
+
+  // One round: messages of the given lengths from A, the last packet of the last one lost. Nothing follows it,
+  // so no SACK or GAP NACK shows the hole, and the QP's timer alone repairs it with one retry.
+  task automatic tail_round(jsl_tb_env env, tail_hook hook, jsl_tb_qp a, opcode_e ops[$], int lens[$]);
+    jsl_tb_msg m;
+    retx_counts_t c0;
+    retx_counts_t c1;
+    int events0 = env.rate.count(0, 2, a.qpn);
+    longint unsigned t0 = env.model.timeout_cycles(a.timeout_us, 1, US_CYCLES);
+    longint unsigned t_ref;
+    longint unsigned early;
+    longint unsigned late;
+    int delay = 0;
+    jsl_tb_rate_event e;
+    string text;
+    read_retx(env, 0, c0);
+    foreach (ops[i]) begin
+      env.post(m, 0, a.qpn, ops[i], lens[i], 0, 0, 0);
+      if (i == ops.size() - 1) hook.arm(m.msn);
+    end
+    env.ring(0, a.qpn);
+    env.wait_done(20 * t0);
+    drain(env);
+    read_retx(env, 0, c1);
+    hook.msn = -1;
+    text = $sformatf("QP %0d PSN 0x%06x lost on path %0d at %0d, resent %0d times on path %0d at %0d", a.qpn,
+                     hook.psn, hook.path, hook.t_drop, hook.resent, hook.resend_path, hook.t_resend);
+    $display("tail_loss: %s, RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d, ACK_REQ +%0d", text,
+             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
+             c1.ack_req - c0.ack_req);
+    if (hook.psn < 0) tb_fail("tail_loss", "the last packet was never sent");
+    if (hook.resent != 1 || hook.others != 0)
+      tb_fail("tail_loss", $sformatf("%s, and %0d other PSNs resent; the lost PSN alone must leave once more", text,
+                                     hook.others));
+    if (c1.timeouts - c0.timeouts != 1 || c1.retx_timeout - c0.retx_timeout != 1 || c1.retx_nack != c0.retx_nack ||
+        c1.ack_req != c0.ack_req)
+      tb_fail("tail_loss", $sformatf("%s, expected one timeout resending one PSN and nothing else", text));
+    if (hook.resend_path != path_of(hook.psn, a.qpn, a.path_mask, 1))
+      tb_fail("tail_loss", $sformatf("%s, a resend goes on path %0d", text, path_of(hook.psn, a.qpn, a.path_mask,
+                                                                                     1)));
+
+    // The timer was last restarted when una reached the lost PSN, or started when it was sent if una was there
+    // already. Cycles are taken at the fabric, so the send is seen a frame later and the ACK a path earlier.
+    foreach (env.fabric[1].path_delay[p]) if (env.fabric[1].path_delay[p] > delay) delay = env.fabric[1].path_delay[p];
+    t_ref = hook.first_ack.exists(hook.psn) ? hook.first_ack[hook.psn] : hook.t_drop - TAIL_FRAME;
+    early = t_ref + t0 - US_CYCLES;
+    late = t_ref + longint'(delay) + TAIL_FRAME + t0 + TAIL_LATE + 2 * env.cfg.host_lat;
+    if (hook.t_resend < early || hook.t_resend > late)
+      tb_fail("tail_loss", $sformatf("%s, the timer was restarted at %0d, so the resend was due in [%0d, %0d]", text,
+                                     t_ref, early, late));
+
+    // one TIMEOUT event, charged to the path of una
+    if (env.rate.count(0, 2, a.qpn) != events0 + 1)
+      tb_fail("tail_loss", $sformatf("%s, %0d TIMEOUT events on the rate hook", text,
+                                     env.rate.count(0, 2, a.qpn) - events0));
+    foreach (env.rate.events[0][i])
+      if (env.rate.events[0][i].kind == 2 && env.rate.events[0][i].qpn == a.qpn) e = env.rate.events[0][i];
+    if (e.path != hook.path) tb_fail("tail_loss", $sformatf("%s, TIMEOUT event on path %0d", text, e.path));
+  endtask
+
+  // the last packet of a QP's sequence lost, for tails of one, three and five packets and behind other messages
+  task automatic test_tail_loss(jsl_tb_env env);
+    tail_hook hook = new();
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    bit [31:0] errors;
+    env.cfg.reorder_depth = 1;
+    env.cfg.path_jitter = 0;
+    env.cfg.host_jitter = 0;
+    start(env);
+    hook.qpn = 29;
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[1].hooks.push_back(hook);
+    a = env.new_qp(0, 29, 29, 24'h00D000, 24'h00E000);
+    b = env.new_qp(1, 29, 29, 24'h00E000, 24'h00D000);
+    a.timeout_us = 20;
+    b.timeout_us = 20;
+    env.connect(a, b);
+    tail_round(env, hook, a, '{OP_WRITE}, '{1024});
+    tail_round(env, hook, a, '{OP_WRITE_IMM}, '{3 * 4096});
+    tail_round(env, hook, a, '{OP_SEND}, '{4 * 4096 + 100});
+    tail_round(env, hook, a, '{OP_WRITE, OP_SEND, OP_WRITE_IMM}, '{8192, 300, 2 * 4096 + 1});
+    tail_round(env, hook, a, '{OP_WRITE_IMM, OP_WRITE}, '{64, 0});
+    env.sw[0].expect_state(29, QPS_RTS);
+    env.sw[1].expect_state(29, QPS_RTS);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("tail_loss", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
+  // FLUSH WHILE FETCHING
+  // delays every ACK of every QP by a fixed time while enabled
+  class hold_acks extends jsl_tb_hook;
+    bit enable;
+    int unsigned delay;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (enable && f.opcode == OP_ACK) f.extra_delay = delay;
+    endfunction
+  endclass
+
+  // A QP of A is moved to ERROR, or destroyed, while the WQE fetch of its sixteen posted WQEs waits on slow host
+  // reads. After a move to ERROR the fetch goes on and every WQE completes with FLUSH, in order. A destroy stops
+  // the fetch, so FLUSH CQEs may stop at any WQE, and none may follow a gap. B receives no packet of the QP.
+  task automatic flush_fetch_round(jsl_tb_env env, shared_cqs cqs, int qpn, bit destroy);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_msg list[$];
+    bit [31:0] rx0;
+    bit [31:0] rx1;
+    int seen = 0;
+    a = env.new_qp(0, qpn, qpn, 24'h00F100 + 24'(qpn), 24'h00F200 + 24'(qpn));
+    b = env.new_qp(1, qpn, qpn, a.recv_psn, a.send_psn);
+    connect_shared(env, cqs, a, b);
+    env.sw[1].read_counter(int'(CNT_RX_PKTS), rx0);
+    for (int p = 0; p < 2; p++) env.axi[p].rd_extra = FETCH_SLOW;
+    for (int n = 0; n < FETCH_WQES; n++) begin
+      env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, 0);
+      list.push_back(m);
+    end
+    env.model.fail_sends(0, qpn, list[0].msn, ST_FLUSH);
+    env.ring(0, qpn);
+    env.cycles(64);
+    if (destroy) begin
+      if (a.wire_gen < 0) a.wire_gen = a.gen;
+      a.gen = a.gen + 8'd1;
+      env.sw[0].destroy(qpn);
+      env.cycles(FETCH_SLOW + 4 * env.cfg.host_lat + 2000);
+      foreach (list[i]) begin
+        if (list[i].send_cqe_seen && seen != i)
+          tb_fail("flush_fetching", $sformatf("QP %0d destroyed: FLUSH CQE of WQE %0d after a WQE without one", qpn, i));
+        if (list[i].send_cqe_seen) seen++;
+      end
+      $display("flush_fetching: QP %0d destroyed while fetching, %0d of %0d WQEs flushed", qpn, seen, FETCH_WQES);
+      env.model.pending_cqes -= a.exp_send.size();
+      a.exp_send.delete();
+    end else begin
+      env.sw[0].modify_error(a);
+      wait_sends(env, list, 100000, "flush_fetching");
+      $display("flush_fetching: QP %0d moved to ERROR while fetching, every WQE flushed", qpn);
+      env.sw[0].destroy(qpn);
+    end
+    for (int p = 0; p < 2; p++) env.axi[p].rd_extra = 0;
+    env.sw[1].destroy(qpn);
+    drain(env);
+    env.sw[1].read_counter(int'(CNT_RX_PKTS), rx1);
+    if (rx1 != rx0) tb_fail("flush_fetching", $sformatf("B accepted %0d packets of QP %0d", rx1 - rx0, qpn));
+    env.model.qps[0].delete(qpn);
+    env.model.qps[1].delete(qpn);
+
+    // the same number again, used at once
+    a = env.new_qp(0, qpn, qpn, 24'h00F300 + 24'(qpn), 24'h00F400 + 24'(qpn));
+    b = env.new_qp(1, qpn, qpn, a.recv_psn, a.send_psn);
+    connect_shared(env, cqs, a, b);
+    for (int n = 0; n < 4; n++) env.post(m, n % 2, qpn, n < 2 ? OP_WRITE : OP_SEND, 2048 + 100 * n, 0, 0);
+    env.wait_done(200000);
+  endtask
+
+  // Flush rounds, then one Write on each of more QPs than A's send share of the pool less a chunk, with every ACK
+  // held so that all their windows are open at once. A chunk lost by a flush makes one of them wait.
+  task automatic test_flush_fetching(jsl_tb_env env);
+    shared_cqs cqs = new();
+    hold_acks hold = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    bit [31:0] waits0;
+    bit [31:0] waits1;
+    bit [31:0] errors;
+    int count = CHUNK_NUM - FETCH_RESERVE - 1;
+    start(env);
+    env.fabric[1].hooks.push_back(hold);
+    make_shared_cqs(env, cqs);
+    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
+    flush_fetch_round(env, cqs, qpn_of(0), 0);
+    flush_fetch_round(env, cqs, qpn_of(1), 1);
+    flush_fetch_round(env, cqs, qpn_of(2), 0);
+    flush_fetch_round(env, cqs, qpn_of(3), 1);
+
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      if (i < 4) begin
+        env.sw[0].destroy(qpn_of(i));
+        env.sw[1].destroy(qpn_of(i));
+        env.model.qps[0].delete(qpn_of(i));
+        env.model.qps[1].delete(qpn_of(i));
+      end
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("flush_fetching: %0d QPs up at cycle %0d", count, tb_cycle);
+    env.sw[0].read_counter(CHUNK_WAITS, waits0);
+    hold.delay = 6000;
+    hold.enable = 1;
+    foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 1024, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+    hold.enable = 0;
+    drain(env);
+    env.sw[0].read_counter(CHUNK_WAITS, waits1);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (waits1 != waits0)
+      tb_fail("flush_fetching", $sformatf("%0d send windows open at once with a receive reserve of %0d, A counts %0d chunk waits",
+                                          count, FETCH_RESERVE, waits1 - waits0));
+    if (errors != 0) tb_fail("flush_fetching", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
+  // READS RETIRED AT FULL RATE
+  // one-beat Reads on many QPs, so the requester retires them faster than one every few cycles; no timer may fire
+  // during the traffic or in the three timeouts after it
+  task automatic test_read_retire_many(jsl_tb_env env);
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    retx_counts_t first[2];
+    retx_counts_t second[2];
+    bit [31:0] errors;
+    int count = 512;
+    start(env);
+    make_shared_cqs(env, cqs);
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      a.timeout_us = RETIRE_TIMEOUT_US;
+      b.timeout_us = RETIRE_TIMEOUT_US;
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("read_retire_many: %0d QPs up at cycle %0d", count, tb_cycle);
+    for (int s = 0; s < 2; s++) read_retx(env, s, first[s]);
+    for (int n = 0; n < 2; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(AXI_SW), rnd(64), rnd(64), 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+    $display("read_retire_many: %0d Reads done at cycle %0d", 2 * count, tb_cycle);
+    env.cycles(3 * RETIRE_TIMEOUT_US * US_CYCLES);
+    for (int s = 0; s < 2; s++) begin
+      read_retx(env, s, second[s]);
+      $display("read_retire_many: %s resent %0d and %0d, %0d timeouts, %0d ACK_REQ", side_name(s),
+               second[s].retx_nack - first[s].retx_nack, second[s].retx_timeout - first[s].retx_timeout,
+               second[s].timeouts - first[s].timeouts, second[s].ack_req - first[s].ack_req);
+      if (second[s].retx_nack != first[s].retx_nack || second[s].retx_timeout != first[s].retx_timeout ||
+          second[s].timeouts != first[s].timeouts || second[s].ack_req != first[s].ack_req)
+        tb_fail("read_retire_many", $sformatf("%s counted a resend, timeout or ACK_REQ", side_name(s)));
+      env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors);
+      if (errors != 0) tb_fail("read_retire_many", $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors));
+    end
+    env.finish();
+  endtask
+
+  // MANY TIMEOUTS AT ONCE
+  // drops every ACK of the chosen QPs until the QP has sent its first retransmission, and counts those
+  class ack_hole extends jsl_tb_hook;
+    bit chosen[int];
+    int resent[int];
+    int dropped;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (!chosen.exists(f.dqpn)) return;
+      if (fabric.src_side == 0) begin
+        if (f.opcode <= OP_READ_RESP && f.flags[FLAG_RETX]) resent[f.dqpn] = resent.exists(f.dqpn) ? resent[f.dqpn] + 1 : 1;
+      end else if (f.opcode == OP_ACK && !resent.exists(f.dqpn)) begin
+        f.drop = 1;
+        dropped++;
+      end
+    endfunction
+  endclass
+
+  // One one-packet Write on each of 1,024 QPs whose ACKs are lost until its timeout, beside random traffic both
+  // ways on eight other pairs. Each of the 1,024 resends its PSN exactly once, after one timeout.
+  task automatic test_mass_timeout(jsl_tb_env env);
+    shared_cqs cqs = new();
+    ack_hole hole = new();
+    jsl_tb_qp busy[$];
+    jsl_tb_qp mass[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    retx_counts_t first;
+    retx_counts_t second;
+    bit [31:0] errors;
+    int count = 1024;
+    int twice = 0;
+    start(env);
+    env.fabric[0].hooks.push_back(hole);
+    env.fabric[1].hooks.push_back(hole);
+    make_shared_cqs(env, cqs);
+    connect_many(env, 8, 24'h000000, 0, busy);
+    for (int i = 8; i < 8 + count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      a.timeout_us = MASS_TIMEOUT_US;
+      b.timeout_us = MASS_TIMEOUT_US;
+      connect_shared(env, cqs, a, b);
+      mass.push_back(a);
+      hole.chosen[a.qpn] = 1;
+    end
+    $display("mass_timeout: %0d QPs up at cycle %0d", count + 8, tb_cycle);
+    read_retx(env, 0, first);
+    fork
+      traffic_both_ways(env, busy, 16, 20000);
+      begin
+        foreach (mass[i]) env.post(m, 0, mass[i].qpn, OP_WRITE, 1 + rnd(4096), 0, 0, 0);
+        foreach (mass[i]) env.ring(0, mass[i].qpn);
+      end
+    join
+    env.wait_done();
+    drain(env);
+    read_retx(env, 0, second);
+    foreach (mass[i]) begin
+      int n = hole.resent.exists(mass[i].qpn) ? hole.resent[mass[i].qpn] : 0;
+      if (n != 1) begin
+        twice++;
+        if (twice <= 8) $display("mass_timeout: QP %0d resent its Write %0d times", mass[i].qpn, n);
+      end
+    end
+    $display("mass_timeout: %0d ACKs dropped, A resent %0d after %0d timeouts with %0d ACK_REQ, %0d by refusal",
+             hole.dropped, second.retx_timeout - first.retx_timeout, second.timeouts - first.timeouts,
+             second.ack_req - first.ack_req, second.retx_nack - first.retx_nack);
+    if (twice != 0) tb_fail("mass_timeout", $sformatf("%0d of %0d QPs did not resend their Write exactly once", twice,
+                                                      count));
+    if (second.retx_timeout - first.retx_timeout != count ||
+        second.timeouts - first.timeouts != count + (second.ack_req - first.ack_req))
+      tb_fail("mass_timeout", $sformatf("%0d timeouts with %0d ACK_REQ resent %0d PSNs, expected %0d timeout resends",
+                                        second.timeouts - first.timeouts, second.ack_req - first.ack_req,
+                                        second.retx_timeout - first.retx_timeout, count));
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("mass_timeout", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
   // CORNER-CASE TESTS UNDER RANDOM LOSS
   task automatic expect_loss(jsl_tb_env env, string who);
     if (env.fabric[0].lost + env.fabric[1].lost == 0) tb_fail(who, "no frame was lost");
@@ -902,25 +1285,10 @@ package jsl_tests_loss_pkg;
 
   task automatic test_psn_wrap_loss(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
-    bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
     env.cfg.loss_ppm = LOSS_PPM;
     start(env);
-    for (int i = 0; i < 4; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), near[i], near[3-i]);
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
-      a.timeout_us = 50;
-      b.timeout_us = 50;
-      a.reorder_gap = 8;
-      b.reorder_gap = 8;
-      env.connect(a, b);
-      qps.push_back(a);
-    end
-    fork
-      random_traffic(env, 0, qps, 12, 20000);
-      random_traffic(env, 1, qps, 12, 20000);
-    join
+    wrap_pairs(env, qps, 50, 8);
+    traffic_both_ways(env, qps, 12, 20000);
     env.wait_done();
     expect_loss(env, "psn_wrap_loss");
     env.finish();
@@ -1010,6 +1378,10 @@ package jsl_tests_loss_pkg;
       "read_retire_ack": test_read_retire_ack(env);
       "nack_lost_timeout": test_nack_lost_timeout(env);
       "nack_at_timeout": test_nack_at_timeout(env);
+      "tail_loss": test_tail_loss(env);
+      "flush_fetching": test_flush_fetching(env);
+      "read_retire_many": test_read_retire_many(env);
+      "mass_timeout": test_mass_timeout(env);
       "chunk_fair_writes": test_chunk_fair_writes(env);
       "chunk_reserve_sends": test_chunk_reserve_sends(env);
       "bitmap_reuse": test_bitmap_reuse(env);

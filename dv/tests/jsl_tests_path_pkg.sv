@@ -29,20 +29,6 @@ package jsl_tests_path_pkg;
   localparam int STRIDE_BASES[4] = '{1, 2, 3, 5};
   localparam int STRIDE_PACKETS = 8;  // n of the specification's bound
 
-  // PATH OF A PSN, from the specification's path selection
-  function automatic int path_of(int psn, int qpn, bit [31:0] usable, bit retx);
-    bit [9:0] key;
-    int list[$];
-    int index;
-    for (int i = 0; i < 10; i++) key[i] = psn[9-i];
-    key ^= 10'(((qpn * 1673) % 4096) >> 2);
-    for (int p = 0; p < PATH_NUM; p++) if (usable[p]) list.push_back(p);
-    if (list.size() == 0) return 0;
-    index = (int'(key) * list.size()) >> 10;
-    if (retx) index = (index + 1) % list.size();
-    return list[index];
-  endfunction
-
   function automatic int popcount(bit [31:0] mask);
     int n = 0;
     foreach (mask[p]) n += int'(mask[p]);
@@ -586,19 +572,11 @@ package jsl_tests_path_pkg;
     int per_qp = 4;
     real pct;
     void'($value$plusargs("MSGS=%d", per_qp));
-    env.cfg.reorder_depth = 128;
-    env.cfg.reorder_hold = 4096;
-    env.cfg.host_lat = 384;
+    figure_fabric(env);
     start(env);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, FIGURE_HOLE, BLACK_HOLE, 0, 0);
     connect_many(env, 64, 24'h000100, 0, qps, 100, 64);
-    env.model.trace_side = 1;
-    env.model.trace_total = longint'(64 * per_qp) * 65536;
-    env.model.seen_bytes[1] = 0;
-    post_writes(env, 0, qps, per_qp, 65536);
-    env.wait_done();
-    pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
-        (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
+    write_round(env, qps, per_qp, pct);
     $display("goodput_black_hole: %0d and %0d frames lost on path %0d", holes[0].dropped, holes[1].dropped,
              FIGURE_HOLE);
     if (holes[0].dropped == 0) tb_fail("goodput_black_hole", "no frame was lost on the black-holed path");
@@ -1270,14 +1248,10 @@ package jsl_tests_path_pkg;
     join_none
 
     // NORMAL TRAFFIC UNDER THE DEFECTS
-    fork
-      random_traffic(env, 0, qps, 10, 20000);
-      random_traffic(env, 1, qps, 10, 20000);
-    join
+    traffic_both_ways(env, qps, 10, 20000);
     env.wait_done();
     hook.enable = 0;
-    while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
-    env.cycles(4000);
+    drain(env, 4000);
 
     // DROPS BY CAUSE AGAINST THE FABRIC'S TALLY
     for (int s = 0; s < 2; s++) begin

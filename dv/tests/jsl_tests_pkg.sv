@@ -246,6 +246,88 @@ package jsl_tests_pkg;
     foreach (qps[i]) env.ring(side, qps[i].qpn);
   endtask
 
+  task automatic traffic_both_ways(jsl_tb_env env, jsl_tb_qp qps[$], int per_qp, int max_len);
+    fork
+      random_traffic(env, 0, qps, per_qp, max_len);
+      random_traffic(env, 1, qps, per_qp, max_len);
+    join
+  endtask
+
+  // four pairs whose first PSNs sit just below the wrap
+  task automatic wrap_pairs(jsl_tb_env env, ref jsl_tb_qp qps[$], input int timeout_us = 200,
+                            input int reorder_gap = 32);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
+    for (int i = 0; i < 4; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), near[i], near[3-i]);
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
+      a.timeout_us = timeout_us;
+      b.timeout_us = timeout_us;
+      a.reorder_gap = reorder_gap;
+      b.reorder_gap = reorder_gap;
+      env.connect(a, b);
+      qps.push_back(a);
+    end
+  endtask
+
+  task automatic drain(jsl_tb_env env, int settle = 1000);
+    while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
+    env.cycles(settle);
+  endtask
+
+  task automatic wait_sends(jsl_tb_env env, jsl_tb_msg list[$], longint unsigned limit, string who);
+    longint unsigned deadline = tb_cycle + limit;
+    foreach (list[i]) begin
+      while (!list[i].send_cqe_seen) begin
+        if (tb_cycle >= deadline) begin
+          env.model.report_open(16);
+          env.dump_counters();
+          tb_fail(who, $sformatf("no send CQE for %s", list[i].describe()));
+        end
+        env.cycles(64);
+      end
+    end
+  endtask
+
+  // PATH OF A PSN, from the specification's path selection
+  function automatic int path_of(int psn, int qpn, bit [31:0] usable, bit retx);
+    bit [9:0] key;
+    int list[$];
+    int index;
+    for (int i = 0; i < 10; i++) key[i] = psn[9-i];
+    key ^= 10'(((qpn * 1673) % 4096) >> 2);
+    for (int p = 0; p < PATH_NUM; p++) if (usable[p]) list.push_back(p);
+    if (list.size() == 0) return 0;
+    index = (int'(key) * list.size()) >> 10;
+    if (retx) index = (index + 1) % list.size();
+    return list[index];
+  endfunction
+
+  // FIGURE-1 CONFIGURATION
+  // reordering up to 128 packets deep and 1 us host latency
+  function automatic void figure_fabric(jsl_tb_env env);
+    env.cfg.reorder_depth = 128;
+    env.cfg.reorder_hold = 4096;
+    env.cfg.host_lat = 384;
+  endfunction
+
+  // 64 KB Writes from A on every pair, with the goodput of the middle 80 % of the bytes at B
+  task automatic write_round(jsl_tb_env env, jsl_tb_qp qps[$], int per_qp, output real pct);
+    jsl_tb_msg m;
+    env.model.trace_side = 1;
+    env.model.trace_total = longint'(qps.size() * per_qp) * 65536;
+    env.model.seen_bytes[1] = 0;
+    env.model.t_lo = 0;
+    env.model.t_hi = 0;
+    for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 65536, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+    if (env.model.t_hi <= env.model.t_lo) tb_fail("write round", "no goodput window was traced");
+    pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
+        (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
+  endtask
+
   // TESTS
   task automatic test_write_single(jsl_tb_env env);
     jsl_tb_qp a;
@@ -295,20 +377,9 @@ package jsl_tests_pkg;
 
   task automatic test_psn_wrap(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
-    bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
     start(env);
-    for (int i = 0; i < 4; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), near[i], near[3-i]);
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
-      env.connect(a, b);
-      qps.push_back(a);
-    end
-    fork
-      random_traffic(env, 0, qps, 12, 20000);
-      random_traffic(env, 1, qps, 12, 20000);
-    join
+    wrap_pairs(env, qps);
+    traffic_both_ways(env, qps, 12, 20000);
     env.wait_done(3000000);
     env.finish();
   endtask
@@ -320,33 +391,20 @@ package jsl_tests_pkg;
     env.cfg.backpressure(70);
     start(env);
     connect_many(env, 16, 24'h000000, 0, qps, 200, 32, 1);
-    fork
-      random_traffic(env, 0, qps, per_qp, 20000);
-      random_traffic(env, 1, qps, per_qp, 20000);
-    join
+    traffic_both_ways(env, qps, per_qp, 20000);
     env.wait_done();
     env.finish();
   endtask
 
   task automatic goodput(jsl_tb_env env, bit same_psn);
     jsl_tb_qp qps[$];
-    jsl_tb_msg m;
     int per_qp = 4;
     real pct;
     void'($value$plusargs("MSGS=%d", per_qp));
-    env.cfg.reorder_depth = 128;
-    env.cfg.reorder_hold = 4096;
-    env.cfg.host_lat = 384;
+    figure_fabric(env);
     start(env);
     connect_many(env, 64, 24'h000100, same_psn, qps, 1000, 64);
-    env.model.trace_side = 1;
-    env.model.trace_total = longint'(64 * per_qp) * 65536;
-    env.model.seen_bytes[1] = 0;
-    for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE, 65536, 0, 0, 0);
-    foreach (qps[i]) env.ring(0, qps[i].qpn);
-    env.wait_done();
-    pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
-        (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
+    write_round(env, qps, per_qp, pct);
     $display("FIGURE goodput_pct=%0.2f", pct);
     if (pct < 93.0) tb_fail("goodput", $sformatf("%0.2f%% of 400 Gb/s, at least 93%% required", pct));
     env.finish();
@@ -498,20 +556,14 @@ package jsl_tests_pkg;
     env.cfg.backpressure(80);
     start(env);
     connect_many(env, 8, 24'h000000, 0, qps);
-    fork
-      random_traffic(env, 0, qps, 6, 20000);
-      random_traffic(env, 1, qps, 6, 20000);
-    join
+    traffic_both_ways(env, qps, 6, 20000);
     env.cycles(1500 + rnd(1500));
     env.reset_both(16);
     env.release_with_access();
     env.bring_up();
     qps.delete();
     connect_many(env, 8, 24'h000000, 0, qps);
-    fork
-      random_traffic(env, 0, qps, 6, 20000);
-      random_traffic(env, 1, qps, 6, 20000);
-    join
+    traffic_both_ways(env, qps, 6, 20000);
     env.wait_done();
     env.finish();
   endtask
@@ -558,10 +610,7 @@ package jsl_tests_pkg;
     else env.cfg.loss_ppm = 10000;
     start(env);
     connect_many(env, 8, 24'h000000, 0, qps, 20, 16, 1);
-    fork
-      random_traffic(env, 0, qps, 8, 20000);
-      random_traffic(env, 1, qps, 8, 20000);
-    join
+    traffic_both_ways(env, qps, 8, 20000);
     env.wait_done();
     $display("fabric: %0d and %0d frames, %0d and %0d lost, %0d and %0d corrupted", env.fabric[0].frames,
              env.fabric[1].frames, env.fabric[0].lost, env.fabric[1].lost, env.fabric[0].corrupted,
@@ -597,13 +646,9 @@ package jsl_tests_pkg;
       env.fabric[s].hooks.push_back(hook[s]);
     end
     connect_many(env, 8, 24'h000000, 0, qps);
-    fork
-      random_traffic(env, 0, qps, 8, 20000);
-      random_traffic(env, 1, qps, 8, 20000);
-    join
+    traffic_both_ways(env, qps, 8, 20000);
     env.wait_done();
-    while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
-    env.cycles(1000);
+    drain(env);
     for (int s = 0; s < 2; s++) begin
       for (int cause = 1; cause <= int'(DROP_PSN_WINDOW); cause++) begin
         drop_e name = drop_e'(cause);
