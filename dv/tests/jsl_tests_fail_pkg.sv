@@ -134,7 +134,8 @@ package jsl_tests_fail_pkg;
   endtask
 
   // a reset of one instance alone, with an APB read and a MAC beat waiting in the first cycle after it
-  task automatic reset_one(jsl_tb_env env, int side, int length, jsl_tb_frame waiting);
+  task automatic reset_one(jsl_tb_env env, int side, int length, jsl_tb_frame waiting,
+                           output longint unsigned frames_at_release);
     bit [31:0] value;
     env.apb[side].lock.get();
     env.apb_vif[side].rst_n <= 1'b0;
@@ -149,6 +150,8 @@ package jsl_tests_fail_pkg;
       env.mac[side].rx_q.push_back(waiting.copy());
     env.cycles(2);
 
+    // frames counted from here on reach the released instance
+    frames_at_release = env.mac[side].rx_frames;
     env.apb_vif[side].rst_n <= 1'b1;
     env.apb_vif[side].psel <= 1'b1;
     env.apb_vif[side].penable <= 1'b0;
@@ -319,7 +322,8 @@ package jsl_tests_fail_pkg;
         lost[s].push_back(m);
       end
       env.model.fail_sends(s, QPN, lost[s][0].msn, ST_RETRY);
-      want_retry_limit(env, s, SPEC_RETRIES * MSGS, 0, SPEC_RETRIES);
+      // the timer starts with the first PSN, so the first expiry resends it alone and the later ones all three
+      want_retry_limit(env, s, 1 + (SPEC_RETRIES - 1) * MSGS, 0, SPEC_RETRIES);
     end
     env.ring(0, QPN);
     env.ring(1, QPN);
@@ -363,7 +367,7 @@ package jsl_tests_fail_pkg;
     env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, 0);
     env.ring(0, QPN);
     env.model.fail_sends(0, QPN, read.msn, ST_RETRY);
-    want_retry_limit(env, 1, SPEC_RETRIES * read_pkts, 0, SPEC_RETRIES);
+    want_retry_limit(env, 1, 1 + (SPEC_RETRIES - 1) * read_pkts, 0, SPEC_RETRIES);
     env.wait_done(600000);
 
     // B reaches its own retry limit first, because A's ACK_REQs are answered until then
@@ -434,6 +438,7 @@ package jsl_tests_fail_pkg;
   task automatic test_fail_peer_reset_512(jsl_tb_env env);
     localparam int COUNT = 512;
     jsl_tb_qp qa[$];
+    longint unsigned frames_at_release;
     jsl_tb_cq scq[2];
     jsl_tb_cq rcq[2];
     jsl_tb_msg m;
@@ -465,7 +470,7 @@ package jsl_tests_fail_pkg;
       join
     end
 
-    reset_one(env, 1, 16, null);
+    reset_one(env, 1, 16, null, frames_at_release);
     snapshot(env);
     foreach (qa[i]) begin
       jsl_tb_msg first;
@@ -670,8 +675,7 @@ package jsl_tests_fail_pkg;
 
     snapshot(env);
     foreach (qps[i]) env.model.may_fail_sends(0, qps[i].qpn, ST_RETRY);
-    reset_one(env, 1, 16, watch.last);
-    frames_before = env.mac[1].rx_frames;
+    reset_one(env, 1, 16, watch.last, frames_before);
     env.wait_done(600000);
 
     // a QP with work left at the reset reaches ERROR, the others stay in RTS

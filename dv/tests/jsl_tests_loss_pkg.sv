@@ -605,7 +605,7 @@ package jsl_tests_loss_pkg;
     env.connect(a, b);
   endtask
 
-  // the NACK is lost, so the timeout alone resends the three PSNs, each once
+  // the NACK is lost, so the timeout resends the hole alone, the one PSN outstanding when the timer started
   task automatic test_nack_lost_timeout(jsl_tb_env env);
     race_hook hook = new();
     jsl_tb_qp a;
@@ -616,9 +616,9 @@ package jsl_tests_loss_pkg;
       race_round(env, hook, a, int'(a.send_psn) + 3 * k, 1, 0, t_timeout, d);
       $display("nack_lost_timeout: %s", round_text(hook, d, t_timeout));
       if (hook.nacks != 1) tb_fail("nack_lost_timeout", $sformatf("%0d GAP NACKs for the hole", hook.nacks));
-      if (d.timeouts != 1 || d.retx_timeout != 3 || d.retx_nack != 0 || hook.resent[0] != 1 || hook.resent[1] != 1 ||
-          hook.resent[2] != 1)
-        tb_fail("nack_lost_timeout", $sformatf("expected one timeout resending each PSN once: %s",
+      if (d.timeouts != 1 || d.retx_timeout != 1 || d.retx_nack != 0 || hook.resent[0] != 1 || hook.resent[1] != 0 ||
+          hook.resent[2] != 0)
+        tb_fail("nack_lost_timeout", $sformatf("expected one timeout resending the hole alone: %s",
                                                round_text(hook, d, t_timeout)));
     end
     env.sw[0].expect_state(27, QPS_RTS);
@@ -649,8 +649,8 @@ package jsl_tests_loss_pkg;
       if (hook.nacks != 1) tb_fail("nack_at_timeout", $sformatf("%0d GAP NACKs for the hole: %s", hook.nacks, text));
       if (hook.resent[0] != 1) tb_fail("nack_at_timeout", $sformatf("the hole must leave once more: %s", text));
       if (d.timeouts == 1) begin
-        if (d.retx_timeout != 3 || d.retx_nack != 0 || hook.resent[1] != 1 || hook.resent[2] != 1)
-          tb_fail("nack_at_timeout", $sformatf("expiry first, it resends all three PSNs and nothing else: %s", text));
+        if (d.retx_timeout != 1 || d.retx_nack != 0 || hook.resent[1] != 0 || hook.resent[2] != 0)
+          tb_fail("nack_at_timeout", $sformatf("expiry first, it resends the hole alone and nothing else: %s", text));
         if (t_timeout < t_ref - 384 || t_timeout > t_ref + 384)
           tb_fail("nack_at_timeout", $sformatf("expiry at %0d, the initial timeout expired at %0d: %s", t_timeout,
                                                t_ref, text));
