@@ -39,8 +39,16 @@ def read_known(path):
 def build_paths(build):
     if build == "tb":
         return "dv/tb/tb.f", "tb_top"
-    unit = build.split("/", 1)[1]
-    return f"dv/unit/{unit}/files.f", f"tb_{unit}"
+    kind, name = build.split("/", 1)
+    if kind == "formal":
+        # the checker of a proof runs in the testbench of the unit whose list sim.f includes
+        filelist = f"formal/{name}/sim.f"
+        for line in open(os.path.join(ROOT, filelist)):
+            match = re.match(r"^-f\s+dv/unit/(\w+)/files\.f\s*$", line)
+            if match:
+                return filelist, f"tb_{match.group(1)}"
+        sys.exit(f"{filelist}: no unit file list to take the testbench from")
+    return f"dv/unit/{name}/files.f", f"tb_{name}"
 
 
 def run(cmd, log, timeout):
@@ -60,7 +68,7 @@ def run(cmd, log, timeout):
 
 def verilator_build(build, outdir, timeout, coverage=False):
     filelist, top = build_paths(build)
-    mdir = os.path.join(outdir, "verilator", build.replace("/", "_"))
+    mdir = os.path.join(outdir, "verilator-coverage" if coverage else "verilator", build.replace("/", "_"))
     os.makedirs(mdir, exist_ok=True)
     extra = "--coverage-line --coverage-user " if coverage else ""
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
@@ -70,9 +78,21 @@ def verilator_build(build, outdir, timeout, coverage=False):
     return code, os.path.join(mdir, "sim")
 
 
-def result_of(code, log):
+def untriggered(text):
+    """Properties of a bound proof checker whose antecedent never held, or a note that none reported."""
+    counts = re.findall(r"^PROPERTY (\S+) triggered (\d+) times", text, re.M)
+    if not counts:
+        return "no property of the proof checker reported"
+    idle = [name.rsplit(".", 1)[-1] for name, count in counts if int(count) == 0]
+    return f"never triggered: {', '.join(sorted(set(idle)))}" if idle else ""
+
+
+def result_of(code, log, build=""):
     text = open(log, errors="replace").read()
     if code == 0 and PASS_LINE in text:
+        idle = untriggered(text) if build.startswith("formal/") else ""
+        if idle:
+            return "fail", idle
         return "pass", ""
     figures = ""
     for line in text.splitlines()[::-1]:
@@ -95,7 +115,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--timeout", type=int, default=1500)
     parser.add_argument("--coverage", action="store_true",
-                        help="Verilator only, with line, branch and cover point data per test")
+                        help="Verilator builds with line, branch and cover point data, one file per test")
     args = parser.parse_args()
 
     tests = read_tests(os.path.join(ROOT, args.tests))
@@ -106,6 +126,15 @@ def main():
     os.makedirs(outdir, exist_ok=True)
     if not tests:
         sys.exit("no test selected")
+
+    # Data of an earlier run never stands in for a test of this one.
+    coverage_dir = os.path.join(outdir, "coverage")
+    for test in tests:
+        stale = os.path.join(coverage_dir, test["name"] + ".dat")
+        if os.path.exists(stale):
+            os.remove(stale)
+    if args.coverage:
+        os.makedirs(coverage_dir, exist_ok=True)
 
     # BUILD
     builds = sorted({t["build"] for t in tests})
@@ -132,14 +161,14 @@ def main():
         plusargs = " ".join(shlex.quote(p) for p in plain)
         random_init = "+verilator+rand+reset+2 " if init_module else ""
         if args.coverage:
-            random_init += f"+verilator+coverage+file+{os.path.join(outdir, test['name'] + '.dat')} "
+            random_init += f"+verilator+coverage+file+{os.path.join(coverage_dir, test['name'] + '.dat')} "
         code, binary = binaries[test["build"]]
         log = os.path.join(outdir, f"{test['name']}.verilator.log")
         if code != 0:
             runs.append((test, "verilator", None, log, binary))
         else:
             runs.append((test, "verilator", f"{binary} +verilator+seed+{seed} {random_init}{plusargs}", log, binary))
-        for spec in ([] if args.coverage else args.sim):
+        for spec in args.sim:
             name, template = spec.split("=", 1)
             filelist, top = build_paths(test["build"])
             log = os.path.join(outdir, f"{test['name']}.{name}.log")
@@ -155,7 +184,7 @@ def main():
         if cmd is None:
             return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0
         code, seconds = run(cmd, log, args.timeout)
-        verdict, why = result_of(code, log)
+        verdict, why = result_of(code, log, test["build"])
         return item, verdict, why, seconds
 
     passed = failed = known_failed = 0

@@ -148,4 +148,31 @@ module jsl_place_prot_props
       limit, CHK_LAT
   ));
 
+  // TRIGGER COUNTS
+  // A simulation run passes only when each antecedent above was met at least once.
+  int unsigned hits_request = 0;
+  int unsigned hits_ok = 0;
+  int unsigned hits_ok_resp = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_valid) hits_request <= hits_request + 1;
+      if (ok) hits_ok <= hits_ok + 1;
+      if (ok && $past(is_resp, CHK_LAT)) hits_ok_resp <= hits_ok_resp + 1;
+    end
+  end
+
+  final begin
+    $display("PROPERTY %m.a_latency triggered %0d times", hits_request);
+    $display("PROPERTY %m.a_read_tag_live triggered %0d times", hits_ok_resp);
+    $display("PROPERTY %m.a_key_in_range triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_entry_valid triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_tag_match triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_pd_match triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_right triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_address triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_above_base triggered %0d times", hits_ok);
+    $display("PROPERTY %m.a_below_limit triggered %0d times", hits_ok);
+  end
+
 endmodule

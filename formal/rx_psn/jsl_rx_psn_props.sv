@@ -53,4 +53,30 @@ module jsl_rx_psn_props
   assert property (@(posedge clk) disable iff (!rst_n)
       commit |-> (res_cum - m2_cum) <= PSN_W'(WINDOW));
 
+  // TRIGGER COUNTS
+  // A simulation run passes only when each antecedent above was met at least once.
+  int unsigned hits_in_window = 0;
+  int unsigned hits_not_received = 0;
+  int unsigned hits_marked = 0;
+  int unsigned hits_at_cum = 0;
+  int unsigned hits_commit = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m2_valid && res_new) hits_in_window <= hits_in_window + 1;
+      if (m2_valid && res_new && !m2_at_cum) hits_not_received <= hits_not_received + 1;
+      if (commit && !m2_at_cum && !res_release) hits_marked <= hits_marked + 1;
+      if (commit && m2_at_cum) hits_at_cum <= hits_at_cum + 1;
+      if (commit) hits_commit <= hits_commit + 1;
+    end
+  end
+
+  final begin
+    $display("PROPERTY %m.a_new_in_window triggered %0d times", hits_in_window);
+    $display("PROPERTY %m.a_new_not_received triggered %0d times", hits_not_received);
+    $display("PROPERTY %m.a_new_marked triggered %0d times", hits_marked);
+    $display("PROPERTY %m.a_cum_passes triggered %0d times", hits_at_cum);
+    $display("PROPERTY %m.a_cum_forward triggered %0d times", hits_commit);
+  end
+
 endmodule
