@@ -4,6 +4,7 @@ SHELL := /bin/bash
 OUT   ?= build
 JOBS  ?= $(shell nproc)
 ONLY  ?=
+COVERAGE ?= 0
 
 include tools/tools.mk
 
@@ -15,7 +16,17 @@ LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
 all: ci
 
-ci: lint elab test mutants
+# The formal jobs run beside the tests, and any step that fails fails the run after
+# the later steps have reported.
+ci: lint elab
+	@mkdir -p $(OUT); status=0; \
+	$(MAKE) --no-print-directory formal > $(OUT)/formal.log 2>&1 & formal_pid=$$!; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	wait $$formal_pid || status=1; \
+	cat $(OUT)/formal.log; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
 check-tools:
 	@for tool in verilator slang python3 $(TOOLS_REQUIRED); do \
@@ -33,8 +44,11 @@ header:
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/jsl_regs.h
 
 # SELF-CHECKING TESTS IN BOTH SIMULATORS
+# With COVERAGE=1 the Verilator builds also count lines, branches and cover points,
+# and each test leaves its data in $(OUT)/test/coverage.
 test: check-tools
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --only '$(ONLY)' \
+	  $(if $(filter 1,$(COVERAGE)),--coverage) \
 	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
 
 # SYNTHESIS READ OF THE WHOLE DESIGN
@@ -46,20 +60,14 @@ elab: check-tools
 synth: check-tools
 	$(SYNTH_RUN)
 
-# LINE, BRANCH AND COVER POINTS, outside CI
-# Every test runs once in Verilator. The report fails below the target or when
-# a test leaves no data, and a test failure fails the target after the report.
-# The instrumented top-level build takes far longer than the plain one, so the
-# time limit per build and run is raised to 90 minutes.
+# LINE, BRANCH AND COVER POINTS
+# Reads the data that make test COVERAGE=1 left, so the tests run only once. It
+# fails below the target, on a test without data, and on a line it cannot parse.
 coverage:
-	@for tool in verilator verilator_coverage python3; do \
+	@for tool in verilator_coverage python3; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
-	rm -f $(OUT)/coverage/*.dat
-	status=0; \
-	python3 dv/run_tests.py --coverage --timeout 5400 --out $(OUT)/coverage --jobs $(JOBS) --only '$(ONLY)' || status=1; \
-	python3 dv/coverage.py --data $(OUT)/coverage --only '$(ONLY)' --target 90 || status=1; \
-	exit $$status
+	python3 dv/coverage.py --data $(OUT)/test/coverage --only '$(ONLY)' --target 90
 
 # ONE-LINE RTL FAULTS OF THE UNITS IN CI
 mutants:
@@ -68,7 +76,9 @@ mutants:
 # FORMAL PROOFS AT SMALL SIZES
 # The jobs run side by side, and the target fails on any job that fails or stays undecided.
 formal:
-	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@for tool in sby yosys yosys-smtbmc bitwuzla; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 	@mkdir -p $(OUT)/formal; status=0; pids=""; \
 	for job in $(notdir $(wildcard formal/*)); do \
 	  (cd formal/$$job && sby -f --prefix $(abspath $(OUT))/formal/$$job $$job.sby \

@@ -7,7 +7,7 @@ import re
 import subprocess
 import sys
 
-from run_tests import read_tests
+from run_tests import read_known, read_tests
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -77,6 +77,7 @@ def main():
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--only", default="")
     parser.add_argument("--exclude", default="dv/coverage_exclude.txt")
+    parser.add_argument("--known", default="doc/known_issues.rst")
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
 
@@ -84,7 +85,18 @@ def main():
     names = [t["name"] for t in read_tests(os.path.join(ROOT, args.tests))
              if re.search(args.only, t["name"])]
     files = [os.path.join(args.data, f"{name}.dat") for name in names]
-    absent = [os.path.basename(f) for f in files if not os.path.exists(f)]
+    # A test listed as failing in Verilator may stop before it writes its data. It is named and
+    # left out, and any other test without data fails the target.
+    known = read_known(os.path.join(ROOT, args.known))
+    absent = []
+    left_out = []
+    for name, path in zip(names, files):
+        if os.path.exists(path):
+            continue
+        if (name, "verilator") in known or (name, None) in known:
+            left_out.append(name)
+        else:
+            absent.append(name)
     files = [f for f in files if os.path.exists(f)]
     if not files:
         fail("no coverage data")
@@ -139,6 +151,9 @@ def main():
     print(f"FIGURE coverage_line_pct {line_pct:.1f}")
     print(f"FIGURE coverage_branch_pct {branch_pct:.1f}")
     print(f"points never hit are listed in {os.path.relpath(os.path.join(args.data, 'missed.txt'), ROOT)}")
+    print(f"tests with data: {len(files)} of {len(names)}")
+    if left_out:
+        print(f"left out, listed as known failures without data: {', '.join(left_out)}")
     if absent:
         fail(f"no coverage data of {', '.join(absent)}, so the figures above leave those tests out")
     if line_pct < args.target or branch_pct < args.target:
