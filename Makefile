@@ -45,10 +45,11 @@ header:
 
 # SELF-CHECKING TESTS IN BOTH SIMULATORS
 # With COVERAGE=1 the Verilator builds also count lines, branches and cover points,
-# and each test leaves its data in $(OUT)/test/coverage.
+# and each test leaves its data in $(OUT)/test/coverage. The instrumented top-level
+# build takes longer than the plain one, so its time limit is raised to an hour.
 test: check-tools
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --only '$(ONLY)' \
-	  $(if $(filter 1,$(COVERAGE)),--coverage) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 3600) \
 	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
 
 # SYNTHESIS READ OF THE WHOLE DESIGN
