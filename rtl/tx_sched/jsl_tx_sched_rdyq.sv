@@ -59,20 +59,25 @@ module jsl_tx_sched_rdyq
   logic           missed_now;
   logic           park_push;
 
-  function automatic logic hit(logic [QW-1:0] qpn);
-    return (ack_wake && ack_wake_qpn == qpn) || (retire_wake && retire_wake_qpn == qpn);
-  endfunction
+  // wakes that name a QP in flight
+  logic hit_popped;
+  logic hit_stage1;
+  logic hit_stage2;
+
+  assign hit_popped = (ack_wake && ack_wake_qpn == popped_qpn) || (retire_wake && retire_wake_qpn == popped_qpn);
+  assign hit_stage1 = (ack_wake && ack_wake_qpn == stage_qpn[1]) || (retire_wake && retire_wake_qpn == stage_qpn[1]);
+  assign hit_stage2 = (ack_wake && ack_wake_qpn == stage_qpn[2]) || (retire_wake && retire_wake_qpn == stage_qpn[2]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       missed <= '0;
     end else begin
-      missed[1] <= popped && hit(popped_qpn);
-      missed[2] <= stage_valid[1] && (missed[1] || hit(stage_qpn[1]));
+      missed[1] <= popped && hit_popped;
+      missed[2] <= stage_valid[1] && (missed[1] || hit_stage1);
     end
   end
 
-  assign missed_now = stage_valid[2] && (missed[2] || hit(stage_qpn[2]));
+  assign missed_now = stage_valid[2] && (missed[2] || hit_stage2);
   assign park_push  = park && missed_now;
 
   // PUSH FILTER
@@ -177,12 +182,10 @@ module jsl_tx_sched_rdyq
   logic own_free;
   logic wake_free;
 
-  function automatic logic in_engine(logic [QW-1:0] qpn);
-    return (stage_valid[1] && stage_qpn[1] == qpn) || (stage_valid[2] && stage_qpn[2] == qpn);
-  endfunction
-
-  assign own_free  = own_valid && !in_engine(own_qpn);
-  assign wake_free = wake_valid && !in_engine(wake_qpn);
+  assign own_free = own_valid && !((stage_valid[1] && stage_qpn[1] == own_qpn) ||
+                                    (stage_valid[2] && stage_qpn[2] == own_qpn));
+  assign wake_free = wake_valid && !((stage_valid[1] && stage_qpn[1] == wake_qpn) ||
+                                     (stage_valid[2] && stage_qpn[2] == wake_qpn));
   assign pick_wake = wake_free && (wake_turn || !own_free);
   assign pop_valid = own_free || wake_free;
   assign pop_qpn   = pick_wake ? wake_qpn : own_qpn;
