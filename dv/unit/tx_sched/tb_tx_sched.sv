@@ -1281,8 +1281,9 @@ module tb_tx_sched;
       if (errors == 0) begin
         $display("TEST PASSED");
         $finish;
+      end else begin
+        $fatal(1, "%0d errors", errors);
       end
-      $fatal(1, "%0d errors", errors);
     end
 
     // host read errors on the WQE fetch, a Write payload and a READ_RESP payload
