@@ -17,12 +17,12 @@ LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 all: ci
 
 # The formal jobs run beside the tests, and any step that fails fails the run after
-# the later steps have reported.
+# the later steps have reported. Coverage stays outside CI, because the instrumented
+# top-level builds take far longer to compile than the whole CI budget.
 ci: lint elab
 	@mkdir -p $(OUT); status=0; \
 	$(MAKE) --no-print-directory formal > $(OUT)/formal.log 2>&1 & formal_pid=$$!; \
-	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
 	wait $$formal_pid || status=1; \
 	cat $(OUT)/formal.log; \
 	$(MAKE) --no-print-directory mutants || status=1; \
