@@ -267,7 +267,7 @@ against ``syn/jsl_top.sdc``, which gives every port a third of the period and
 50 ps of clock uncertainty. ``syn/jsl_top_synth.sdc`` adds a fan-out limit of
 32, so that synthesis builds buffer trees for RAM addresses and wide enables,
 and leaves the reset net untimed until the router has built its tree.
-``make synth`` writes the summary (see ``tools/README.rst``).
+``make synth`` writes the summary (see the Tools notes).
 
 RAM wrappers of more than 4,096 bits are built from the platform's two-port
 register files (128 x 64, 64 x 64 and 32 x 46) when ``JSL_RAM_MACROS`` is
@@ -290,6 +290,12 @@ Paths that were cut for the clock:
 * The ACK generator registers a timer entry before it enters the timer queue.
   The deadline is taken in the cycle of the arm, so a timer ACK with
   ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
+* The retransmit queue registers its run length before the counter adders.
+
+The scheduler's packet release still misses the clock. Its slot-order list
+updates the tail and predecessor registers from the written flags of all 64
+slots in one cycle, and ``make synth`` finds these the only failing
+endpoints. The figures are in the Known issues document.
 
 Protocol models
 ---------------

@@ -149,8 +149,8 @@ Cases of the second reading
        later lands in memory given to someone else.
      - critical
      - MR_WRITE, QP_DESTROY and QP_ERROR report done only after every
-       placement burst accepted before them has its write response. Flush
-       CQEs are not yet held for those responses.
+       placement burst accepted before them has its write response, and
+       flush CQEs wait for the same responses.
      - unit tests ``place`` (commands while writes are outstanding) and
        ``cmpl`` (flush held while placement is busy); top-level
        ``fail_flush_slow``
@@ -179,7 +179,141 @@ Cases of the second reading
      - Holders stop opening messages while the pool is empty, and freed chunks
        go first to the QPs that waited longest, through a waiter queue per
        direction with one pending bit per QP.
-     - unit tests ``cmpl`` (waiter order, reserve, grant expiry) and
-       ``tx_sched`` (holders open nothing while the pool is short); top-level
-       ``chunk_fair_writes``. The receive side does not yet wait, which is
-       listed
+     - unit tests ``cmpl`` (waiter order, reserve, grant expiry),
+       ``qp_ctx`` (held chunks, refusals reported, credit kept while short)
+       and ``tx_sched`` (holders open nothing while the pool is short);
+       top-level ``chunk_fair_writes`` and ``chunk_reserve_sends``
+
+Review of the later changes
+---------------------------
+
+Four changes went into the design after the second reading: the refused-PSN
+scoreboard of the retransmission tracker, the counter-chunk waiter queues, the
+lossless hardware error queues and the scheduler's retirement path. They were
+reviewed from the RTL against the specification, reading in full
+``jsl_retx.sv``, ``jsl_retx_win.sv``, ``jsl_retx_pkg.sv``, ``jsl_retx_pool.sv``,
+``jsl_retx_rtq.sv``, ``jsl_retx_chk.sv``, ``jsl_cmpl_pool.sv``,
+``jsl_csr_err.sv``, ``jsl_csr_cmd.sv``, ``jsl_tx_sched_engine.sv``,
+``jsl_tx_sched_rdyq.sv``, ``jsl_tx_sched_jobs.sv`` and ``jsl_ram_fifo.sv``, and
+the parts of the other files of those units that the cases run through. No
+simulation was run for the review. The scheduler was restructured after it, so
+its rows below were checked against the new code only where the last column
+says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A WQE fetch is outstanding when software moves the QP to ERROR or
+       destroys it. The fetched WQEs open with the old generation, the
+       completion window drops them, and they never get a CQE. The send
+       chunk is never returned.
+     - critical
+     - While a QP flushes, the completion window takes opens of the previous
+       generation and completes them with FLUSH. The destroy case is not
+       fixed.
+     - top-level ``flush_fetching`` (the move to ERROR passes, the destroy
+       fails and is listed)
+   * - The Read retirement queue of the retransmission tracker (8 entries)
+       has no back-pressure, and its drain waits for the timer wheel. Small
+       Reads on many QPs can overrun it, and a lost retirement keeps the
+       QP's timer armed for its life.
+     - major
+     - Open. Back-pressure to the retirement source, or retirements taken
+       without a timer relink.
+     - top-level ``read_retire_many`` (512 QPs of one-beat Reads) passes, so
+       the overrun was not reached there
+   * - Timer expiries go ahead of ACKs and sent packets for every QP, so a
+       mass timeout stalls sent packets and, through the full ACK queue, the
+       receive pipeline.
+     - major
+     - Open. An expiry goes first only against an event of its own QP.
+     - top-level ``mass_timeout`` (fails on the next row's fault first)
+   * - A chunk pool waiter that is reset or destroyed keeps its queue entry
+       and is later granted a chunk it never takes, which holds the pool
+       short for 2 ms.
+     - major
+     - Open. Pending bits cleared by the QP commands, and stale heads
+       skipped.
+     - top-level ``mass_timeout`` (three QPs wait for a send chunk without
+       end, listed)
+   * - The scheduler's retirement filter compares the MSN alone, so a FLUSH
+       retirement of an old incarnation that arrives after RESET matches.
+     - major
+     - Open. The generation is kept beside the retirement MSN.
+     - none
+   * - Timer relinks take priority over the wheel's walk, which caps intake
+       on many lightly loaded QPs and delays timeouts.
+     - minor
+     - Open.
+     - none
+   * - A refused PSN kept without a scoreboard is resent at expiry even when
+       it has been SACKed, and a QP with only refused PSNs takes a
+       scoreboard.
+     - minor
+     - Open.
+     - none
+   * - Send chunk waiters are queued again at every decision and take slots
+       from holders during a shortage.
+     - minor
+     - QPs that wait for a send chunk are kept off the ready queue.
+     - unit test ``tx_sched``
+   * - An old-generation hardware error event can replace the waiting event
+       of a recreated QP, which then stays in RTS.
+     - minor
+     - Open.
+     - none
+   * - The context pipeline takes a receive chunk without comparing the
+       pool's owner, which breaks grant order once receive windows wait.
+     - note
+     - A chunk is taken only when it is unowned or held for that QP.
+     - unit test ``qp_ctx`` (held chunks and refusals)
+
+Changes made at the same time
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A Read open at a software flush completes OK when its last write
+       response arrives during the settle wait.
+     - major
+     - The QP's send window retires nothing from the moment the flushing
+       command is taken until its flush runs.
+     - top-level ``fail_flush_slow``
+   * - QP_INFO shows a hardware ERROR before QP_ERR is recorded.
+     - minor
+     - The QP table takes ERROR when the hardware error run finishes.
+     - top-level ``fail_axi_place_p0``, unit test ``csr``
+   * - ``rx_tready`` is high during the init sweep after reset.
+     - minor
+     - The MAC receive port opens with STATUS[0].
+     - top-level ``fail_reset_one``, ``reset``
+   * - A loss is charged under the wrong usable set and strikes healthy
+       paths.
+     - major
+     - The epoch of a PSN is exact by forwarding, a loss after two changes of
+       the set strikes nothing, and the probe scan drops the older set.
+     - unit test ``path_sel``; top-level ``path_exclude`` still fails on
+       false losses under deep reordering, listed
+   * - A timeout resends the whole window, most of it only late.
+     - major
+     - A timeout resends only the PSNs outstanding when the timer last
+       started.
+     - unit test ``retx`` (timeout age); top-level ``nack_lost_timeout``,
+       ``loss_figure``
+   * - The RAM macro form is not simulated, and the TX buffer's 4,096 tiles
+       cannot be placed.
+     - major
+     - Narrow arrays are folded into one tile row and written through the
+       bit mask, and the TX buffer takes 512 tiles.
+     - top-level ``goodput_macros``, ``loss_macros``

@@ -33,10 +33,20 @@ after all its write responses
 Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
 after a timeout
 The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
+The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
+to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
+needs no slot, idles only without an eligible
+request, and a descriptor that lost wins its next
+eligible cycle
 =================================================  ================  ===============  ==========================  ======  ===============
 
 A full ``make formal`` takes about 12 minutes, of which the protection check
-takes 11.
+takes 11 and the arbiter proof 15 seconds. ``make ci`` runs it beside the
+tests. The arbiter proof needs one helper assertion that names the arbiter's
+descriptor turn, and it treats the operation that entered the pipeline last
+as the previous cycle's grant, which is how the RTL wires it. With the
+same-QP hold taken out of a copy of the arbiter, the ownership assertion fails
+at step 2.
 
 Both bounded jobs also run a cover task that reaches the case the property
 guards. For the protection check this is an accepted READ_RESP and an accepted
@@ -122,10 +132,14 @@ Context pipeline    Not proved. A reference context table updated in commit orde
 Simulation of the properties
 ----------------------------
 
-Each checker was compiled with its unit's testbench, from a file list that adds
-the checker and its bind file to the unit's own list, and run in the
-simulator. To show that the bind is active, each checker was also run once
-with one property inverted, and the simulator reported that property failing.
+Each checker is compiled with its unit's testbench, from a file list that adds
+the checker and its bind file to the unit's own list. ``make test`` runs them
+as ``place_prot_props``, ``rx_psn_props`` and ``qp_ctx_arb_props`` in both
+simulators. Each checker prints how often every property's antecedent held,
+and the runner fails a run that prints no counts or a count of zero, so a
+bind that is not active cannot pass. With one property inverted in the
+``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
+checker, both simulators failed the run.
 
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
@@ -136,6 +150,7 @@ place_prot          ``tb_place``        the simulator, seed 1, and with random i
 rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random initial   pass
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
+qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
 
 Simulation
@@ -177,17 +192,24 @@ random initial state.
 Coverage
 --------
 
-``make coverage`` builds every testbench in Verilator with line, branch and
-user coverage, runs every test of ``dv/tests.txt`` once, merges the data and
-reports each unit against 90 % of lines and branches
-(``dv/coverage.py``). Every exclusion is listed with its reason in
-``dv/coverage_exclude.txt``. The target is outside CI, because the
-instrumented top-level build and its runs take far longer than the CI budget.
-It has not completed at this landing. In one partial run, on the
-design before the path selector's last change, the 16 unit-test runs that
-finished reached 95.6 % of lines and 97.4 % of branches, with
-``jsl_csr`` at 86.8 % of lines. The path selector's five cover points were all
-hit.
+``make test COVERAGE=1`` builds the Verilator testbenches with line, branch
+and user coverage and leaves one data file per test. ``make coverage`` then
+only reads those files and reports each unit against 90 % of lines and
+branches and the test plan's cover points (``dv/coverage.py``). It fails
+below the target, on a line it cannot parse and on a test without data. A
+test listed in the known issues as failing in Verilator is named and left
+out, because a run that stops early leaves no data. Every exclusion is listed
+with its reason in ``dv/coverage_exclude.txt``: the bound checkers, the CRC
+constant functions, the command engine's transition functions (Verilator
+never counts their return lines, although every QP command runs through
+them) and the unreachable default of its state case.
+
+Coverage is outside CI. In one CI run the instrumented top-level builds took
+24 minutes and more than 50 minutes to compile, most of it in the
+testbench's own classes, so the CI run would not have finished in its
+budget. The last measurement covered the unit tests, the proof checkers and
+``goodput`` only: 98.7 % of lines, 96.8 % of branches and all 7 cover
+points. The other top-level tests were not measured with coverage.
 
 Protocol models
 ---------------
@@ -203,7 +225,7 @@ Counterexample                                         Test
 PSN class decided after the protection check           top-level ``late_duplicate``, unit ``qp_ctx``
 Read job runnable at acceptance                        top-level ``read_after_write``
 No credit recovery                                     unit ``retx`` (ACK_REQ on expiry)
-No timer while a Read is unanswered                    not written (the rule is not built)
+No timer while a Read is unanswered                    top-level ``fail_read_unanswered``, ``fail_resp_read``
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
 No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-back packets)
 =====================================================  ==========================================
@@ -230,8 +252,10 @@ traffic on QP 0). Row 23 exposed a QPN hash that cancelled its own low bits,
 which was fixed, so its line is gone and row 31 replaced it. At this landing
 the scheduler engine was rewritten, so row 4 left the table and row 32 (the
 egress beat queue) was drawn. Rows whose lines only moved are followed by
-their text. In the run on the integrated design, row 16 (the completion
-window's replay budget) survived the ``cmpl`` unit test and row 32 (the
-egress beat queue's full check) survived the ``tx_build`` unit test. Both are
-waived with their reasons in the table, which is the most the rules allow.
-Every other row was killed.
+their text. Row 16 (the completion window's replay budget) survived the
+``cmpl`` unit test for one landing and is now killed by its case in which a
+single CQ doorbell must release every retirement held by full CQs, as the
+specification's completion rules require. Row 32 (the egress beat queue's
+full check) survives the ``tx_build`` unit test, including its MAC stalls of
+200 to 1,500 cycles with every source busy, and is the one row waived, with
+its reason in the table. Every other row was killed in the CI run.
