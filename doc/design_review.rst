@@ -225,8 +225,8 @@ says so.
      - major
      - Open. Back-pressure to the retirement source, or retirements taken
        without a timer relink.
-     - top-level ``read_retire_many`` (512 QPs of one-beat Reads) passes, so
-       the overrun was not reached there
+     - top-level ``read_retire_many`` (512 QPs of one-beat Reads) overruns
+       the queue since the scheduler's rate went up, listed
    * - Timer expiries go ahead of ACKs and sent packets for every QP, so a
        mass timeout stalls sent packets and, through the full ACK queue, the
        receive pipeline.

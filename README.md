@@ -34,9 +34,9 @@ NACK-driven selective repeat. Stale, corrupted and hostile input is dropped and 
             two 1,024-bit AXI4 managers to host memory
 ```
 
-Units and their interfaces are described in `doc/architecture.rst`; everything seen at the ports
-and registers is specified in `doc/interface.rst`. The register header for software is
-`sw/include/jsl_regs.h`.
+Units and their interfaces are described in the Architecture notes, and everything seen at the
+ports and registers in the Jaslo-RDMA interface specification, both in `doc/`. The register
+header for software is `sw/include/jsl_regs.h`.
 
 ## Features
 
@@ -49,12 +49,15 @@ and registers is specified in `doc/interface.rst`. The register header for softw
 - Protection table of 16,384 keys; placement at any byte alignment over both host ports.
 - In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
   with consumer index and full-CQ hold, flush CQEs held until earlier placement writes have
-  their responses.
-- Send scheduler with WQE prefetch, MTU segmentation up to 4 KB, read responses outside the
-  message window, selective retransmission from host memory.
+  their responses, WQEs fetched before a move to ERROR flushed in order.
+- Counter chunks shared through waiter queues in grant order, with a receive reserve.
+- Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
+  released in QP order, read responses outside the message window, selective retransmission
+  from host memory.
 - Retransmission tracker with SACK scoreboards, a reorder-gap loss decision, memory of every
   refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
-  awaited, and the retry limit with flush.
+  awaited, timeouts that resend only what was outstanding when the timer started, and the
+  retry limit with flush.
 - Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
   per mark and a rate hook queue with a drop counter.
 - Host error responses on every client end in a defined QP state, CQE status or error
@@ -62,24 +65,24 @@ and registers is specified in `doc/interface.rst`. The register header for softw
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
 Each feature above runs between two instances in the top-level tests. Some of those tests
-fail at this landing: path exclusion with reinstatement by probe, the counter-chunk tests,
-a Read flushed while its writes are outstanding, a placement write error on host port 0, and
-the loss figure. They are listed, with everything not built yet, in `doc/known_issues.rst`.
+fail: path exclusion under reordering deeper than the reorder gap, a QP destroyed while its
+WQEs are fetched, three QPs left waiting for a send chunk after a timeout on 1,024 QPs, and the
+loss figure. They are listed, with everything not built yet, in the Known issues document.
 
 ## Build and test
 
-The project needs Verilator, slang, Python 3, SymbiYosys and the team's simulator and
-synthesis tools (see `tools/README.rst`); `tshark` is installed by CI.
+The project needs Verilator, slang, Python 3, SymbiYosys with yosys and bitwuzla, and the
+team's simulator and synthesis tools (see the Tools notes in `tools/`). CI installs `tshark`.
 
 | command | what it does |
 |---|---|
-| `make ci` | the CI checks: `lint`, `elab`, `test`, `mutants` |
+| `make ci` | the CI checks: `lint`, `elab`, `test` with `formal` beside it, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects) |
+| `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
+| `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % (outside CI) |
+| `make formal` | proofs at small sizes |
 | `make mutants` | the mutant table's rows for units whose tests pass |
-| `make coverage` | line, branch and cover points in Verilator against 90 % (outside CI) |
-| `make formal` | bounded proofs at small sizes (outside CI) |
 | `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
@@ -94,29 +97,35 @@ The CQE latency is the larger of the two simulators.
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| CQE latency from the last write response | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 25 cycles | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 11.06 (missed) | `make test ONLY=loss_figure` |
+| the same on the RAM macro form | at least 93 % | 97.48 % | `make test ONLY=goodput_macros` |
+| CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 3.91 simulator, 4.18 Verilator (missed) | `make test ONLY=loss_figure` |
 | goodput under 1 % loss, share of the loss-free round | at least 85 % | 100 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.05 % of frames over 26 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.97 % of frames over 31 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
 | goodput with one of 16 paths black-holed | none stated | 97.48 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
-| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.40 (missed) | `make test ONLY=tx_sched_rate` |
+| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.911 Verilator, 0.905 simulator | `make test ONLY=tx_sched_rate` |
+| line and branch coverage | at least 90 % each | 98.7 % lines, 96.8 % branches, 7 of 7 cover points, over the unit tests, the proof checkers and `goodput` only | `make coverage` after `make test COVERAGE=1` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -131.9 ps, 128 of 572,688 endpoints (missed) | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
+`make synth` also reports 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area.
 
-Other checks at this landing:
+Other checks of this revision:
 
-- `make test`: 84 tests, each in both simulators. In the last full run of the integrated design
-  the tests listed in `doc/known_issues.rst` failed and every other test passed.
-- `make mutants`: 30 rows; row 4 left the table because its line is gone, and row 32 was drawn
-  in its place. Rows 16 and 32 survive and are waived with their reasons (see `doc/verification.rst`).
-- `make formal`: bounded proofs of the protection check (12 cycles) and the PSN tracker (28 cycles)
-  pass; the other three proofs are not written.
-- `make model`: the five protocol model configurations pass, the pipeline model now cycle by cycle
-  as the RTL is built (see `doc/architecture.rst`).
-- `make synth` and `make coverage` have not completed a run (see `doc/known_issues.rst`).
+- `make test`: 93 tests, each in both simulators. In the last full run of this revision the
+  tests listed in the Known issues document failed and every other test passed.
+- `make mutants`: 30 rows. Row 32 survives and is waived with its reason (see the Verification
+  notes); every other row is killed.
+- `make formal`: the protection check (bounded, 12 cycles), the PSN tracker (bounded, 28
+  cycles) and the context pipeline's arbiter (unbounded, by induction) pass. The proofs of
+  the completion tracker, the retransmission tracker and the whole context pipeline are not
+  written.
+- `make model`: the five protocol model configurations pass with the timeout rule of this
+  revision.
 
-Known issues, missed targets and features not yet built are listed in `doc/known_issues.rst`.
+Known issues, missed targets and features not yet built are listed in the Known issues
+document in `doc/`.
 
 ## Layout
 
