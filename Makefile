@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 OUT   ?= build
 JOBS  ?= $(shell nproc)
+BUILD_JOBS ?= 4
 ONLY  ?=
 COVERAGE ?= 0
 
@@ -48,7 +49,7 @@ header:
 # and each test leaves its data in $(OUT)/test/coverage. The instrumented top-level
 # build takes longer than the plain one, so its time limit is raised to an hour.
 test: check-tools
-	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --only '$(ONLY)' \
+	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --only '$(ONLY)' \
 	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 3600) \
 	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
 

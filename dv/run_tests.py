@@ -66,13 +66,13 @@ def run(cmd, log, timeout):
     return code, time.time() - start
 
 
-def verilator_build(build, outdir, timeout, coverage=False):
+def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4):
     filelist, top = build_paths(build)
     mdir = os.path.join(outdir, "verilator-coverage" if coverage else "verilator", build.replace("/", "_"))
     os.makedirs(mdir, exist_ok=True)
     extra = "--coverage-line --coverage-user " if coverage else ""
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
-           f"--x-assign unique --x-initial unique -j 4 "
+           f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
     code, _ = run(cmd, os.path.join(mdir, "build.log"), timeout)
     return code, os.path.join(mdir, "sim")
@@ -114,6 +114,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2)))
     parser.add_argument("--timeout", type=int, default=1500)
+    parser.add_argument("--build-jobs", type=int, default=4,
+                        help="compiler jobs of each Verilator build")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator builds with line, branch and cover point data, one file per test")
     args = parser.parse_args()
@@ -140,7 +142,7 @@ def main():
     builds = sorted({t["build"] for t in tests})
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {pool.submit(verilator_build, b, outdir, args.timeout, args.coverage): b for b in builds}
+        jobs = {pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs): b for b in builds}
         for job in concurrent.futures.as_completed(jobs):
             binaries[jobs[job]] = job.result()
 
