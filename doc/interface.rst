@@ -627,7 +627,13 @@ reported, and only then does ``busy`` clear.
 * A QP in ERROR sends nothing but keeps fetching its send ring up to the
   producer index, and every WQE fetched then completes with FLUSH, so every
   WQE that software posts gets a CQE. Doorbells written in ERROR are served
-  the same way. A move to RESET or NONE stops the fetch.
+  the same way. A move to RESET or NONE stops the fetch (QP lifecycle and
+  flush).
+* Once the scheduler has taken QP_MODIFY to ERROR, QP_ERROR or QP_DESTROY,
+  it drops every packet of the QP that has not yet passed to the egress
+  builder, including packets decided before the command, until QP_MODIFY to
+  RESET or QP_CREATE. It takes QP_MODIFY to ERROR and QP_ERROR within a few
+  cycles, and QP_DESTROY as stated under QP lifecycle and flush.
 * MR_WRITE, QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR are reported done
   only after every placement write accepted before them has its write
   response, so no write under an old key or to a destroyed QP is outstanding
@@ -1319,7 +1325,8 @@ waiting for window, credit or send records, on its next ACK or retirement.
   packets. No new packet is decided while a resend waits, so a resend waits
   only for the packet jobs already queued.
 * A QP may have two WQE bursts out. Its messages are opened in MSN order
-  whatever order the bursts return in.
+  whatever order the bursts return in. A command that restarts the QP waits
+  until both have returned (QP lifecycle and flush).
 * While the pool is short (Counter chunks), a QP that holds a send chunk
   fetches no new WQE, so it opens no new send message until its window has
   emptied and the chunk has gone back. A QP that waits for a chunk takes only
@@ -1356,7 +1363,8 @@ responses. The scheduler applies them as follows.
   fails when its own beat or an earlier beat of the same burst carries an
   error. WQEs in earlier beats are fetched normally and their packets are
   sent until the QP enters ERROR. Every WQE of a later burst of the QP that
-  was requested before the failure reached the scheduler opens with FLUSH.
+  was requested before the failure reached the scheduler opens with FLUSH,
+  whatever the number of QPs that fail at the same time.
 * The CQE of a WQE whose fetch failed carries its QPN, MSN, generation and
   status. ``wr_id``, ``byte_len``, ``imm`` and ``opcode`` are zero, because
   the WQE was never read. The MSN counts the WQEs fetched since the QP's
@@ -1384,6 +1392,26 @@ cause ``GEN``.
 
 FLUSH CQEs carry the generation the QP has after the flushing command (the
 value QP_MODIFY returns in ``CMD_STATUS``, unchanged by QP_ERROR).
+
+QP_CREATE, QP_DESTROY and QP_MODIFY to RESET restart the QP. The scheduler
+takes such a command only when no WQE burst of the QP is out, and from the
+cycle after the command is presented it requests no WQE and decides no packet
+of the QP. A burst that is out therefore returns and opens its WQEs before
+the command takes effect there, and no WQE fetched for one incarnation ever
+opens in the next. Such a command can wait for the host's read latency. The
+WQEs of a burst out at the command complete as follows.
+
+* QP_DESTROY: every one of them completes with FLUSH after the WQEs opened
+  before it. The send WQEs of a destroyed QP that were posted but not yet
+  requested get no CQE, so the FLUSH CQEs of a destroyed QP cover a prefix
+  of its posted WQEs in MSN order.
+* QP_MODIFY to RESET (the QP is in ERROR): each of them completes with FLUSH
+  or gets no CQE. Which is free, but those that complete form a prefix in MSN
+  order.
+
+Completions of an earlier incarnation never retire work of a later one. Every
+retirement carries the generation of its CQE, and the scheduler ignores a
+retirement with a generation from before the QP's last restart.
 
 A flush posts its CQEs only after placement of the QP has settled. Every FLUSH
 CQE of the QP, and the CQE of every Read that was open when the flush began

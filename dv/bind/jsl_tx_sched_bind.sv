@@ -5,6 +5,7 @@ bind jsl_tx_sched jsl_tx_sched_chk u_chk (
     .cmd_valid   (cmd.valid),
     .cmd_ready   (cmd.ready),
     .cmd_done    (cmd.done),
+    .cmd         (cmd.cmd),
     .pkt_valid   (tx_pkt.valid),
     .pkt_ready   (tx_pkt.ready),
     .pkt         (tx_pkt.data),

@@ -1041,16 +1041,22 @@ package jsl_tests_loss_pkg;
     endfunction
   endclass
 
-  // A QP of A is moved to ERROR, or destroyed, while the WQE fetch of its sixteen posted WQEs waits on slow host
-  // reads. After a move to ERROR the fetch goes on and every WQE completes with FLUSH, in order. A destroy stops
-  // the fetch, so FLUSH CQEs may stop at any WQE, and none may follow a gap. B receives no packet of the QP.
-  task automatic flush_fetch_round(jsl_tb_env env, shared_cqs cqs, int qpn, bit destroy);
+  localparam int ROUND_ERROR = 0;
+  localparam int ROUND_DESTROY = 1;
+  localparam int ROUND_RESET = 2;
+
+  // A QP of A is moved to ERROR, destroyed, or moved to ERROR and at once to RESET, while the WQE fetch of its
+  // sixteen posted WQEs waits on slow host reads. After a move to ERROR the fetch goes on and every WQE completes
+  // with FLUSH, in order. A destroy or a RESET stops the fetch, so FLUSH CQEs may stop at any WQE, and none may
+  // follow a gap. B receives no packet of the QP.
+  task automatic flush_fetch_round(jsl_tb_env env, shared_cqs cqs, int qpn, int kind, string name);
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_msg list[$];
     bit [31:0] rx0;
     bit [31:0] rx1;
+    bit [7:0] gen;
     int seen = 0;
     a = env.new_qp(0, qpn, qpn, 24'h00F100 + 24'(qpn), 24'h00F200 + 24'(qpn));
     b = env.new_qp(1, qpn, qpn, a.recv_psn, a.send_psn);
@@ -1064,30 +1070,42 @@ package jsl_tests_loss_pkg;
     env.model.fail_sends(0, qpn, list[0].msn, ST_FLUSH);
     env.ring(0, qpn);
     env.cycles(64);
-    if (destroy) begin
-      if (a.wire_gen < 0) a.wire_gen = a.gen;
-      a.gen = a.gen + 8'd1;
+    if (kind == ROUND_ERROR) begin
+      env.sw[0].modify_error(a);
+      wait_sends(env, list, 100000, name);
+      $display("%s: QP %0d moved to ERROR while fetching, every WQE flushed", name, qpn);
       env.sw[0].destroy(qpn);
+    end else begin
+      if (kind == ROUND_DESTROY) begin
+        if (a.wire_gen < 0) a.wire_gen = a.gen;
+        a.gen = a.gen + 8'd1;
+        env.sw[0].destroy(qpn);
+      end else begin
+        // FLUSH CQEs carry the generation of the ERROR
+        env.sw[0].modify_error(a);
+        env.sw[0].qp_args(a, QPS_RESET);
+        env.sw[0].command_ok(CMD_QP_MODIFY, qpn, 13, gen);
+        if (gen != a.gen + 8'd1)
+          tb_fail(name, $sformatf("QP_MODIFY to RESET of QP %0d gave generation %0d, expected %0d", qpn, gen,
+                                  a.gen + 8'd1));
+      end
       env.cycles(FETCH_SLOW + 4 * env.cfg.host_lat + 2000);
       foreach (list[i]) begin
         if (list[i].send_cqe_seen && seen != i)
-          tb_fail("flush_fetching", $sformatf("QP %0d destroyed: FLUSH CQE of WQE %0d after a WQE without one", qpn, i));
+          tb_fail(name, $sformatf("QP %0d: FLUSH CQE of WQE %0d after a WQE without one", qpn, i));
         if (list[i].send_cqe_seen) seen++;
       end
-      $display("flush_fetching: QP %0d destroyed while fetching, %0d of %0d WQEs flushed", qpn, seen, FETCH_WQES);
+      $display("%s: QP %0d %s while fetching, %0d of %0d WQEs flushed", name, qpn,
+               kind == ROUND_DESTROY ? "destroyed" : "reset", seen, FETCH_WQES);
       env.model.pending_cqes -= a.exp_send.size();
       a.exp_send.delete();
-    end else begin
-      env.sw[0].modify_error(a);
-      wait_sends(env, list, 100000, "flush_fetching");
-      $display("flush_fetching: QP %0d moved to ERROR while fetching, every WQE flushed", qpn);
-      env.sw[0].destroy(qpn);
+      if (kind == ROUND_RESET) env.sw[0].destroy(qpn);
     end
     for (int p = 0; p < 2; p++) env.axi[p].rd_extra = 0;
     env.sw[1].destroy(qpn);
     drain(env);
     env.sw[1].read_counter(int'(CNT_RX_PKTS), rx1);
-    if (rx1 != rx0) tb_fail("flush_fetching", $sformatf("B accepted %0d packets of QP %0d", rx1 - rx0, qpn));
+    if (rx1 != rx0) tb_fail(name, $sformatf("B accepted %0d packets of QP %0d", rx1 - rx0, qpn));
     env.model.qps[0].delete(qpn);
     env.model.qps[1].delete(qpn);
 
@@ -1099,11 +1117,9 @@ package jsl_tests_loss_pkg;
     env.wait_done(200000);
   endtask
 
-  // Flush rounds, then one Write on each of more QPs than A's send share of the pool less a chunk, with every ACK
-  // held so that all their windows are open at once. A chunk lost by a flush makes one of them wait.
-  task automatic test_flush_fetching(jsl_tb_env env);
-    shared_cqs cqs = new();
-    hold_acks hold = new();
+  // One Write on each of more QPs than A's send share of the pool less a chunk, with every ACK held so that all
+  // their windows are open at once. A chunk lost by a flush makes one of them wait.
+  task automatic every_chunk_round(jsl_tb_env env, shared_cqs cqs, hold_acks hold, string name);
     jsl_tb_qp qps[$];
     jsl_tb_qp a;
     jsl_tb_qp b;
@@ -1112,15 +1128,6 @@ package jsl_tests_loss_pkg;
     bit [31:0] waits1;
     bit [31:0] errors;
     int count = CHUNK_NUM - FETCH_RESERVE - 1;
-    start(env);
-    env.fabric[1].hooks.push_back(hold);
-    make_shared_cqs(env, cqs);
-    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
-    flush_fetch_round(env, cqs, qpn_of(0), 0);
-    flush_fetch_round(env, cqs, qpn_of(1), 1);
-    flush_fetch_round(env, cqs, qpn_of(2), 0);
-    flush_fetch_round(env, cqs, qpn_of(3), 1);
-
     for (int i = 0; i < count; i++) begin
       a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
       b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
@@ -1133,7 +1140,7 @@ package jsl_tests_loss_pkg;
       connect_shared(env, cqs, a, b);
       qps.push_back(a);
     end
-    $display("flush_fetching: %0d QPs up at cycle %0d", count, tb_cycle);
+    $display("%s: %0d QPs up at cycle %0d", name, count, tb_cycle);
     env.sw[0].read_counter(CHUNK_WAITS, waits0);
     hold.delay = 6000;
     hold.enable = 1;
@@ -1145,9 +1152,38 @@ package jsl_tests_loss_pkg;
     env.sw[0].read_counter(CHUNK_WAITS, waits1);
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (waits1 != waits0)
-      tb_fail("flush_fetching", $sformatf("%0d send windows open at once with a receive reserve of %0d, A counts %0d chunk waits",
-                                          count, FETCH_RESERVE, waits1 - waits0));
-    if (errors != 0) tb_fail("flush_fetching", $sformatf("A moved %0d QPs to ERROR", errors));
+      tb_fail(name, $sformatf("%0d send windows open at once with a receive reserve of %0d, A counts %0d chunk waits",
+                              count, FETCH_RESERVE, waits1 - waits0));
+    if (errors != 0) tb_fail(name, $sformatf("A moved %0d QPs to ERROR", errors));
+  endtask
+
+  // flush rounds, then every chunk in use at once
+  task automatic test_flush_fetching(jsl_tb_env env);
+    shared_cqs cqs = new();
+    hold_acks hold = new();
+    start(env);
+    env.fabric[1].hooks.push_back(hold);
+    make_shared_cqs(env, cqs);
+    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
+    flush_fetch_round(env, cqs, qpn_of(0), ROUND_ERROR, "flush_fetching");
+    flush_fetch_round(env, cqs, qpn_of(1), ROUND_DESTROY, "flush_fetching");
+    flush_fetch_round(env, cqs, qpn_of(2), ROUND_ERROR, "flush_fetching");
+    flush_fetch_round(env, cqs, qpn_of(3), ROUND_DESTROY, "flush_fetching");
+    every_chunk_round(env, cqs, hold, "flush_fetching");
+    env.finish();
+  endtask
+
+  // RESET right behind ERROR while the fetch is out, so the burst returns after the RESET, then every chunk in use
+  // at once
+  task automatic test_reset_fetching(jsl_tb_env env);
+    shared_cqs cqs = new();
+    hold_acks hold = new();
+    start(env);
+    env.fabric[1].hooks.push_back(hold);
+    make_shared_cqs(env, cqs);
+    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
+    for (int i = 0; i < 4; i++) flush_fetch_round(env, cqs, qpn_of(i), ROUND_RESET, "reset_fetching");
+    every_chunk_round(env, cqs, hold, "reset_fetching");
     env.finish();
   endtask
 
@@ -1380,6 +1416,7 @@ package jsl_tests_loss_pkg;
       "nack_at_timeout": test_nack_at_timeout(env);
       "tail_loss": test_tail_loss(env);
       "flush_fetching": test_flush_fetching(env);
+      "reset_fetching": test_reset_fetching(env);
       "read_retire_many": test_read_retire_many(env);
       "mass_timeout": test_mass_timeout(env);
       "chunk_fair_writes": test_chunk_fair_writes(env);

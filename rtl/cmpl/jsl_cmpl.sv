@@ -167,7 +167,10 @@ module jsl_cmpl
     cmd_flush = 1'b0;
     case (hold_op)
       CMD_QP_CREATE: cmd_kind = WCMD_CREATE;
-      CMD_QP_DESTROY: cmd_kind = WCMD_DESTROY;
+      CMD_QP_DESTROY: begin
+        cmd_kind  = WCMD_DESTROY;
+        cmd_flush = 1'b1;
+      end
       CMD_QP_ERROR: begin
         cmd_kind  = WCMD_ERROR;
         cmd_flush = 1'b1;

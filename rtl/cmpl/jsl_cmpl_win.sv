@@ -270,6 +270,7 @@ module jsl_cmpl_win
   logic live;
   logic gen_ok;
   logic late_open;
+  logic [GEN_W-1:0] late_gap;
   logic [2:0] head_slot;
   logic head_done;
   logic can_retire;
@@ -288,9 +289,12 @@ module jsl_cmpl_win
   assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
-  // WQEs fetched before QP_MODIFY to ERROR open with the generation before it, once the flush
-  // may already be over. They are taken, so they post FLUSH and the send head moves past them.
-  assign late_open = (cur.state == WS_FLUSH) && (s1_ev.gen == cur.gen - GEN_W'(1));
+  // WQEs fetched before QP_MODIFY to ERROR or QP_DESTROY open with an earlier generation, once
+  // the flush may already be over. They are taken, so they post FLUSH and the send head moves
+  // past them. The scheduler restarts a QP only after its fetches end, so an open from an
+  // earlier incarnation never meets a flushing window.
+  assign late_gap = cur.gen - s1_ev.gen;
+  assign late_open = (cur.state == WS_FLUSH) && (late_gap != '0) && !late_gap[GEN_W-1];
 
   // event
   always_comb begin
@@ -316,6 +320,16 @@ module jsl_cmpl_win
             end
             if (s1_ev.dir == DIR_RECV) begin
               ev_applied.open = '0;
+            end
+          end
+          // a destroyed QP flushes its send window as ERROR does
+          WCMD_DESTROY: begin
+            ev_applied.gen = s1_ev.gen;
+            if (s1_ev.dir == DIR_SEND && cur.state != WS_IDLE) begin
+              ev_applied.state = WS_FLUSH;
+            end else begin
+              ev_applied.state = WS_IDLE;
+              ev_applied.open  = '0;
             end
           end
           default: begin

@@ -43,7 +43,9 @@ module jsl_tx_sched
 
   // ENGINE
   logic                halt_clr;
-  logic       [QW-1:0] halt_clr_qpn;
+  logic                halt_set;
+  logic       [QW-1:0] halt_qpn;
+  logic                restarted;
   logic                fetch_err_valid;
   qp_err_t             fetch_err;
   logic                jobs_ready;
@@ -144,7 +146,9 @@ module jsl_tx_sched
       .fetch_done_qpn(done_qpn),
       .fetch_done_err(fetch_err_valid),
       .halt_clr      (halt_clr),
-      .halt_clr_qpn  (halt_clr_qpn),
+      .halt_set      (halt_set),
+      .halt_qpn      (halt_qpn),
+      .restarted     (restarted),
       .lane_wr_valid (wqe_wr_valid),
       .lane_wr_idx   (wqe_wr.cnt_idx),
       .lane_wr       (wqe_wr.lane)
@@ -222,7 +226,9 @@ module jsl_tx_sched
       .done_qpn    (done_qpn),
       .done_ready  (done_ready),
       .err_valid   (fetch_err_valid),
-      .err         (fetch_err)
+      .err         (fetch_err),
+      .restart     (restarted),
+      .restart_qpn (halt_qpn)
   );
 
   // READ JOBS
@@ -286,7 +292,8 @@ module jsl_tx_sched
       .err         (pkt_err),
       .err_ready   (!fetch_err_valid),
       .halt_clr    (halt_clr),
-      .halt_clr_qpn(halt_clr_qpn),
+      .halt_set    (halt_set),
+      .halt_qpn    (halt_qpn),
       .mark_valid  (mark_valid),
       .mark        (mark),
       .mark_ready  (mark_ready)

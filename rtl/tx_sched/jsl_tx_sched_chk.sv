@@ -8,6 +8,7 @@ module jsl_tx_sched_chk
     input logic                      cmd_valid,
     input logic                      cmd_ready,
     input logic                      cmd_done,
+    input cmd_t                      cmd,
     input logic                      pkt_valid,
     input logic                      pkt_ready,
     input tx_pkt_t                   pkt,
@@ -118,5 +119,39 @@ module jsl_tx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |-> cmd_open);
   a_no_ready_while_open :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_open |-> !cmd_ready);
+
+
+  // NO OPEN AFTER A RESTART
+  // Once a restart of a QP is taken, no WQE fetched for an earlier incarnation
+  // opens. The last restart taken is kept.
+  logic             restart_taken;
+  logic             restart_now;
+  logic [QPN_W-1:0] restart_qpn;
+  logic [GEN_W-1:0] restart_gen;
+  logic [GEN_W-1:0] open_age;
+
+  assign restart_now = cmd_valid && cmd_ready && (cmd.op == CMD_QP_CREATE ||
+      cmd.op == CMD_QP_DESTROY || cmd.op == CMD_QP_MODIFY && cmd.cfg.state == QPS_RESET);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_taken <= 1'b0;
+    end else if (restart_now) begin
+      restart_taken <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart_now) begin
+      restart_qpn <= cmd.qpn;
+      restart_gen <= cmd.gen;
+    end
+  end
+
+  assign open_age = open.gen - restart_gen;
+
+  a_no_open_after_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_valid && !open.mark && restart_taken && open.qpn == restart_qpn |-> !open_age[GEN_W-1]);
 
 endmodule

@@ -29,6 +29,7 @@ module jsl_tx_sched_decide
     input  logic                       fetching_now,
     input  logic                       fetching2_now,
     input  logic                       halted_now,
+    input  logic                       stop_now,           // a restart of the QP waits
     // room and chunk pool
     input  logic                       pkt_space,
     input  logic                       free_space,
@@ -190,7 +191,7 @@ module jsl_tx_sched_decide
     // While the pool is short, a QP that holds a send chunk opens no new
     // message, so its window drains and the chunk goes back.
     can_fetch = (qp_s2.state == QPS_RTS && !halted_now || qp_s2.state == QPS_ERROR) &&
-        !fetching2_now && pending != '0 && free_records != '0 &&
+        !stop_now && !fetching2_now && pending != '0 && free_records != '0 &&
         !(pool_short && qp_s2.chunk_valid);
     may_take = chunk_offer_valid && (!tx_owner_valid || tx_owner_qpn == QPN_W'(qpn));
 
@@ -241,6 +242,7 @@ module jsl_tx_sched_decide
             if (cmd_q.op == CMD_QP_CREATE || cmd_q.state == QPS_RESET ||
                 cmd_q.state == QPS_RTR) begin
               pi_clear           = 1'b1;
+              chunk_release      = qp_s2.chunk_valid;
               qp_new.ci          = '0;
               qp_new.msn_fetch   = '0;
               qp_new.msn_send    = '0;
@@ -282,7 +284,9 @@ module jsl_tx_sched_decide
           cmd_again     = qp_s2.jcount != 1;
         end
         cmd_finish   = !cmd_again;
-        want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR;
+        // a destroyed QP keeps its chunk until the flushed messages have retired
+        want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR ||
+            qp_new.state == QPS_NONE && qp_new.chunk_valid;
       end
 
       OP_RUN: begin
@@ -308,7 +312,7 @@ module jsl_tx_sched_decide
 
       OP_RETX: begin
         // the send record or read job that holds the PSN
-        if (qp_s2.state == QPS_RTS && qp_s2.gen == op_gen &&
+        if (qp_s2.state == QPS_RTS && !stop_now && qp_s2.gen == op_gen &&
             PSN_W'(op_psn - una) < PSN_W'(qp_s2.next_psn - una)) begin
           sent_span = qp_s2.msn_send - msn_retire;
           for (int l = 0; l < MSN_LANES; l++) begin
@@ -355,6 +359,8 @@ module jsl_tx_sched_decide
           if (qp_s2.jcount != '0) begin
             head_free = 1'b1;
           end
+        end else if (stop_now) begin
+          // nothing new leaves while a restart of the QP waits
         end else if (job_pending && window_room && qp_s2.pkt_idx == '0 && !(pkt_space && free_space)) begin
           want_requeue = 1'b1;
         end else if (job_pending && window_room && qp_s2.pkt_idx == '0) begin

@@ -63,7 +63,9 @@ module jsl_tx_sched_engine
     input  logic             [       QW-1:0] fetch_done_qpn,
     input  logic                             fetch_done_err,
     output logic                             halt_clr,
-    output logic             [       QW-1:0] halt_clr_qpn,
+    output logic                             halt_set,
+    output logic             [       QW-1:0] halt_qpn,
+    output logic                             restarted,
     input  logic                             lane_wr_valid,
     input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
     input  smt_lane_t                        lane_wr
@@ -141,6 +143,40 @@ module jsl_tx_sched_engine
     end
   end
 
+  // RESTART HOLD
+  // A command that restarts a QP (create, destroy, move to RESET) is taken only
+  // while no WQE burst of the QP is out, so no burst opens WQEs after it. From
+  // the cycle after it is presented, the QP fetches and decides nothing. The
+  // fetch flags are read a cycle early, at their next value, to keep the issue
+  // logic short.
+  logic          restart_op;
+  logic          restart_free;
+  logic          restart_seen;
+  logic          stop_valid;
+  logic [QW-1:0] stop_qpn;
+  logic          fetching_next;
+  logic [QW-1:0] presented_qpn;
+
+  assign restart_op = cmd.cmd.op == CMD_QP_CREATE || cmd.cmd.op == CMD_QP_DESTROY ||
+      (cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET);
+  assign presented_qpn = cmd.cmd.qpn[QW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_seen <= 1'b0;
+      restart_free <= 1'b0;
+      stop_valid   <= 1'b0;
+    end else begin
+      restart_seen <= cmd.valid && !cmd_busy && !cmd_issue;
+      restart_free <= !fetching_next;
+      stop_valid   <= cmd.valid && !cmd_busy && !cmd_issue && restart_op;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stop_qpn <= presented_qpn;
+  end
+
   // RETRANSMIT EXPANSION
   logic [   8:0] rtq_step;
   logic          rtq_take;
@@ -202,7 +238,8 @@ module jsl_tx_sched_engine
       op_s0.qpn  = sweep_qpn;
     end else if (init_pipe || !init_done || !units_ready) begin
       op_s0.kind = OP_NONE;
-    end else if ((cmd.valid && !cmd_busy || cmd_repeat && !cmd_inflight) && free_room) begin
+    end else if ((cmd.valid && !cmd_busy && (!restart_op || restart_seen && restart_free) ||
+                  cmd_repeat && !cmd_inflight) && free_room) begin
       if (!busy_qpn(cmd_qpn)) begin
         op_s0.kind = OP_CMD;
         op_s0.qpn  = cmd_qpn;
@@ -313,6 +350,7 @@ module jsl_tx_sched_engine
       .ret_clear        (ret_clear),
       .pi_clear         (pi_clear),
       .clear_qpn        (op_s2.qpn),
+      .clear_gen        (cmd_q.gen),
       .rt_hit           (rt_hit),
       .rt_cnt_idx       (rt_cnt_idx),
       .retire_wake      (retire_wake),
@@ -370,6 +408,7 @@ module jsl_tx_sched_engine
   logic                        loaded_set;
   logic [       CNT_IDX_W-1:0] loaded_idx;
   logic                        fetch_set;
+  logic                        chunk_release;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -385,6 +424,10 @@ module jsl_tx_sched_engine
       end
       if (rt_hit) begin
         loaded[rt_cnt_idx[LANE_W+CW-1:0]] <= 1'b0;
+      end
+      // a chunk given back by a restart may hold records that never retired
+      if (chunk_release) begin
+        loaded[{qp_s2.chunk[CW-1:0], LANE_W'(0)}+:MSN_LANES] <= '0;
       end
       if (fetch_done && fetching2[fetch_done_qpn]) begin
         fetching2[fetch_done_qpn] <= 1'b0;
@@ -409,6 +452,10 @@ module jsl_tx_sched_engine
   always_ff @(posedge clk) begin
     loaded_idx <= lane_wr_idx;
   end
+
+  assign fetching_next = fetch_set && op_s2.qpn == presented_qpn ||
+      fetching[presented_qpn] && !(fetch_done && fetch_done_qpn == presented_qpn &&
+      !fetching2[presented_qpn]);
 
   // a QP with two fetches out is revisited at their ends and needs no doorbell wake
   assign db_wake_fetching = fetching2[db_wake_qpn];
@@ -440,7 +487,6 @@ module jsl_tx_sched_engine
   logic             cmd_finish;
   logic             cmd_again;
   logic             chunk_take;
-  logic             chunk_release;
   logic             fetch_after;
   logic [LANE_W-1:0] lane_now;
 
@@ -468,6 +514,7 @@ module jsl_tx_sched_engine
       .fetching_now     (fetching[op_s2.qpn]),
       .fetching2_now    (fetching2[op_s2.qpn]),
       .halted_now       (halted[op_s2.qpn]),
+      .stop_now         (stop_valid && stop_qpn == op_s2.qpn),
       .pkt_space        (pkt_space),
       .free_space       (free_space),
       .fetch_space      (fetch_space),
@@ -520,10 +567,15 @@ module jsl_tx_sched_engine
   assign tx_chunk_free.valid = chunk_release;
   assign tx_chunk_free.data = qp_s2.chunk;
 
-  // payload failures stop the QP's packets until it is reset or destroyed
+  // Packets of a QP in ERROR or destroyed are dropped on their way out, as are
+  // those behind a failed payload read, until the QP is reset or created.
   assign halt_clr = op_s2.kind == OP_CMD && (qp_new.state == QPS_RESET ||
-      qp_new.state == QPS_NONE || cmd_q.op == CMD_QP_CREATE);
-  assign halt_clr_qpn = op_s2.qpn;
+      cmd_q.op == CMD_QP_CREATE);
+  assign halt_set = op_s2.kind == OP_CMD && (qp_new.state == QPS_ERROR ||
+      qp_new.state == QPS_NONE);
+  assign halt_qpn = op_s2.qpn;
+  assign restarted = op_s2.kind == OP_CMD && (cmd_q.op == CMD_QP_CREATE ||
+      cmd_q.op == CMD_QP_DESTROY || cmd_q.op == CMD_QP_MODIFY && cmd_q.state == QPS_RESET);
 
   // ACK STATE
   logic          ack_pend;

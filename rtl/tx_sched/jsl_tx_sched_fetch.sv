@@ -21,7 +21,9 @@ module jsl_tx_sched_fetch
     output logic                [QW-1:0] done_qpn,
     input  logic                         done_ready,
     output logic                         err_valid,
-    output qp_err_t                      err
+    output qp_err_t                      err,
+    input  logic                         restart,      // the engine restarted a QP
+    input  logic                [QW-1:0] restart_qpn
 );
 
   localparam int TAGS = 16;
@@ -338,44 +340,28 @@ module jsl_tx_sched_fetch
   assign own_fail = (entry_err || beat.err) && !entry_flushed;
 
   // The first failure of a batch marks every later batch of the QP still
-  // out, and the QP is kept in a short list of failures so that a batch
-  // requested before the engine halts the QP is flushed too.
-  localparam int FAILS = 4;
-  localparam int FW = $clog2(FAILS);
+  // out, and a flag per QP flushes the batches taken from the request queue
+  // afterwards, until the QP is restarted. Batches requested before the
+  // engine halts the QP are flushed in this way.
+  logic            spread;
+  logic [TAGS-1:0] same_qp;
+  logic [ QPS-1:0] qp_failed;
+  logic            inherit;
 
-  logic                        spread;
-  logic [TAGS-1:0]             same_qp;
-  logic [FAILS-1:0]            fail_valid;
-  logic [FAILS-1:0][QPN_W-1:0] fail_qpn;
-  logic [FAILS-1:0][GEN_W-1:0] fail_gen;
-  logic [FW-1:0]               fail_ptr;
-  logic                        inherit;
-
-  assign spread = fail_now && !entry_err && !entry_flushed;
-
-  always_comb begin
-    inherit = spread && entry.qpn == head.qpn && entry.gen == head.gen;
-    for (int f = 0; f < FAILS; f++) begin
-      if (fail_valid[f] && fail_qpn[f] == head.qpn && fail_gen[f] == head.gen) begin
-        inherit = 1'b1;
-      end
-    end
-  end
+  assign spread  = fail_now && !entry_err && !entry_flushed;
+  assign inherit = qp_failed[head.qpn[QW-1:0]] ||
+      spread && entry.qpn == head.qpn && entry.gen == head.gen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fail_valid <= '0;
-      fail_ptr   <= '0;
-    end else if (spread) begin
-      fail_valid[fail_ptr] <= 1'b1;
-      fail_ptr             <= fail_ptr + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (spread) begin
-      fail_qpn[fail_ptr] <= entry.qpn;
-      fail_gen[fail_ptr] <= entry.gen;
+      qp_failed <= '0;
+    end else begin
+      if (restart) begin
+        qp_failed[restart_qpn] <= 1'b0;
+      end
+      if (spread) begin
+        qp_failed[entry.qpn[QW-1:0]] <= 1'b1;
+      end
     end
   end
 

@@ -35,7 +35,8 @@ module jsl_tx_sched_pkt
     output qp_err_t err,
     input logic err_ready,
     input logic halt_clr,
-    input logic [QW-1:0] halt_clr_qpn,
+    input logic halt_set,  // the QP left RTS, its queued packets are dropped
+    input logic [QW-1:0] halt_qpn,
     output logic mark_valid,
     output msgopen_t mark,
     input logic mark_ready
@@ -637,7 +638,10 @@ module jsl_tx_sched_pkt
       halted <= '0;
     end else begin
       if (halt_clr) begin
-        halted[halt_clr_qpn] <= 1'b0;
+        halted[halt_qpn] <= 1'b0;
+      end
+      if (halt_set) begin
+        halted[halt_qpn] <= 1'b1;
       end
       if (drop_free && first_fail) begin
         halted[out_head.desc.info.qpn[QW-1:0]] <= 1'b1;

@@ -21,6 +21,7 @@ module jsl_tx_sched_side
     input logic ret_clear,
     input logic pi_clear,
     input logic [QW-1:0] clear_qpn,
+    input logic [GEN_W-1:0] clear_gen,  // first generation of the new incarnation
     // retired records and wakes
     output logic rt_hit,
     output logic [CNT_IDX_W-1:0] rt_cnt_idx,
@@ -40,19 +41,25 @@ module jsl_tx_sched_side
   // a chunk release, and each retirement offers a wake of its QP.
   localparam int WAKEQ = 4;
 
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;  // generation at the last restart of the QP
+    logic [MSN_W-1:0] msn;
+  } ret_t;
+
   logic                          rt_take;
   logic                          rt_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // generation, opcode and status are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */  // opcode and status are not needed here
   retire_t                       rt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic    [          MSN_W-1:0] rt_rdata;
-  logic    [          MSN_W-1:0] rt_cur;
+  ret_t                          rt_rdata;
+  ret_t                          rt_cur;
+  logic    [          GEN_W-1:0] rt_age;
   logic                          fw_valid;
   logic    [             QW-1:0] fw_qpn;
-  logic    [          MSN_W-1:0] fw_msn;
+  ret_t                          fw_data;
   logic                          ret_we;
   logic    [             QW-1:0] ret_waddr;
-  logic    [          MSN_W-1:0] ret_wdata;
+  ret_t                          ret_wdata;
   /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a retirement is taken
   logic                          wake_space;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -75,13 +82,13 @@ module jsl_tx_sched_side
     if (rt_take) begin
       rt <= tx_retire.data;
     end
-    fw_qpn <= rt.qpn[QW-1:0];
-    fw_msn <= ret_wdata;
+    fw_qpn  <= rt.qpn[QW-1:0];
+    fw_data <= ret_wdata;
   end
 
   jsl_ram_1r1w #(
       .DEPTH(QPS),
-      .WIDTH(MSN_W)
+      .WIDTH($bits(ret_t))
   ) u_ret_rmw (
       .clk  (clk),
       .re   (rt_take),
@@ -102,21 +109,24 @@ module jsl_tx_sched_side
       .rdata(ret_rdata),
       .we   (ret_we),
       .waddr(ret_waddr),
-      .wdata(ret_wdata)
+      .wdata(ret_wdata.msn)
   );
 
-  // stale retirements of an earlier incarnation do not match msn_retire
-  assign rt_cur = (fw_valid && fw_qpn == rt.qpn[QW-1:0]) ? fw_msn : rt_rdata;
-  assign rt_hit = rt_valid && rt.msn == rt_cur;
+  // A retirement of an earlier incarnation carries a generation from before
+  // the last restart and is dropped, whatever its MSN. Generations after the
+  // restart (RTS, ERROR, destroy) all belong to the incarnation.
+  assign rt_cur = (fw_valid && fw_qpn == rt.qpn[QW-1:0]) ? fw_data : rt_rdata;
+  assign rt_age = rt.gen - rt_cur.gen;
+  assign rt_hit = rt_valid && rt.msn == rt_cur.msn && !rt_age[GEN_W-1];
 
   always_comb begin
     ret_we    = rt_hit;
     ret_waddr = rt.qpn[QW-1:0];
-    ret_wdata = rt.msn + 1'b1;
+    ret_wdata = '{gen: rt_cur.gen, msn: rt.msn + 1'b1};
     if (clear_all || ret_clear) begin
       ret_we    = 1'b1;
       ret_waddr = clear_qpn;
-      ret_wdata = '0;
+      ret_wdata = '{gen: clear_all ? '0 : clear_gen, msn: '0};
     end
   end
 

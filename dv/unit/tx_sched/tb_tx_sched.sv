@@ -195,6 +195,7 @@ module tb_tx_sched;
   } job_m;
 
   bit qp_live[QPS];
+  bit qp_stop[QPS];  // a restart was presented, no packet may follow
   int qp_gen[QPS];
   int qp_mtu_log2[QPS];
   longint unsigned qp_sq_base[QPS];
@@ -269,7 +270,13 @@ module tb_tx_sched;
     command(CMD_QP_CREATE, qpn, QPS_RESET, send_psn, mtu_log2);
     command(CMD_QP_MODIFY, qpn, QPS_RTR, send_psn, mtu_log2);
     command(CMD_QP_MODIFY, qpn, QPS_RTS, send_psn, mtu_log2);
+    clear_qp(qpn, send_psn, mtu_log2);
+  endtask
+
+  // model state of a QP that starts again in RTS
+  task automatic clear_qp(int qpn, int send_psn, int mtu_log2);
     qp_live[qpn] = 1'b1;
+    qp_stop[qpn] = 1'b0;
     qp_mtu_log2[qpn] = mtu_log2;
     qp_posted[qpn] = 0;
     qp_retired[qpn] = 0;
@@ -581,6 +588,10 @@ module tb_tx_sched;
     last_packet_cycle = cycle;
     if (q < 0 || q >= QPS || !qp_live[q]) begin
       fail($sformatf("packet to unknown QP %0d", q));
+      return;
+    end
+    if (qp_stop[q]) begin
+      fail($sformatf("packet of qp %0d after its restart was presented", q));
       return;
     end
     if (p.th.path != model_path(
@@ -1329,6 +1340,65 @@ module tb_tx_sched;
     $display("host read errors: fetch from msn %0d, payload and read response failed",
              qp_fail_msn[12]);
     err_beat.delete();
+
+    // RESTARTS
+    // A destroy presented while a WQE burst is out is taken once the burst
+    // has opened its WQEs, and the QP sends nothing from then on.
+    acks_on = 1'b0;
+    drain();
+    min_latency = 400;
+    max_latency = 600;
+    begin
+      int opened = qp_open_msn[9];
+      post(9, 6, 1000, 1'b0);
+      repeat (40) @(posedge clk);
+      qp_stop[9] = 1'b1;
+      qp_expect[9].delete();
+      command(CMD_QP_DESTROY, 9, QPS_NONE, 0, qp_mtu_log2[9]);
+      min_latency = 2;
+      max_latency = 40;
+      // an open after the destroy would carry the old generation
+      if (qp_open_msn[9] == opened) fail("destroy taken before the burst out had opened its WQEs");
+    end
+    // the flushed messages retire with the generation of the destroy
+    qp_flushing[9] = 1'b1;
+    ack_qp(9);
+    repeat (200) @(posedge clk);
+    if (chunk_pool.size() != CHUNK_POOL) begin
+      fail($sformatf("%0d of %0d send chunks back after a destroy", chunk_pool.size(), CHUNK_POOL));
+    end
+    qp_live[9] = 1'b0;
+    open_qp(9, 'h123456, 9);
+
+    // FLUSH retirements of the ERROR before a RESET come back after the QP
+    // runs again from MSN 0, and must not retire its new messages.
+    command(CMD_QP_MODIFY, 9, QPS_ERROR, 0, qp_mtu_log2[9]);
+    qp_flushing[9] = 1'b1;
+    post(9, 2, 1000, 1'b0);
+    while (qp_open_msn[9] != 2) @(posedge clk);
+    repeat (40) @(posedge clk);
+    begin
+      retire_t stale[$];
+      for (int m = 0; m < 2; m++) begin
+        stale.push_back('{qpn: QPN_W'(9), gen: GEN_W'(qp_gen[9]), msn: MSN_W'(m),
+                        cnt_idx: CNT_IDX_W'(qp_cnt_idx[9][m]), opcode: qp_wqe[9][m].opcode,
+                        status: ST_FLUSH});
+      end
+      // a restart abandons what the tracker has not retired
+      qp_open[9] = 0;
+      command(CMD_QP_MODIFY, 9, QPS_RESET, 'h200, 8);
+      command(CMD_QP_MODIFY, 9, QPS_RTR, 'h200, 8);
+      command(CMD_QP_MODIFY, 9, QPS_RTS, 'h200, 8);
+      clear_qp(9, 'h200, 8);
+      foreach (stale[i]) retire_q.push_back(stale[i]);
+    end
+    acks_on = 1'b1;
+    post(9, 5, 1000, 1'b0);
+    drain();
+    if (chunk_pool.size() != CHUNK_POOL) begin
+      fail($sformatf("%0d of %0d send chunks back after a reset", chunk_pool.size(), CHUNK_POOL));
+    end
+    $display("restarts: destroy while fetching, stale retirements after a reset");
 
     foreach (violations[i]) begin
       if (violations[i] != 0) fail("host read rule broken");

@@ -37,7 +37,7 @@ module tb_tx_sched_mem
         b.beats = int'(rd.ar.len) + 1;
         b.sent = 0;
         b.user = rd.ar.user;
-        b.ready_at = now + int'($urandom_range(2, max_latency));
+        b.ready_at = now + int'($urandom_range(min_latency, max_latency));
         if (b.beats > AXI_RD_MAX_BEATS || (b.addr & 4095) + b.beats * AXI_BEAT_BYTES > 4096 ||
             (b.addr & 127) != 0 || int'(rd.ar.addr[steer_bit]) != port_index) begin
           violations++;

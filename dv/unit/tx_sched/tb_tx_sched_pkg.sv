@@ -2,6 +2,7 @@
 package tb_tx_sched_pkg;
 
   byte unsigned wqe_mem[longint unsigned];
+  int min_latency = 2;
   int max_latency = 40;
   bit ready_random = 1'b1;
   bit err_beat[longint unsigned];  // 128-byte beats answered with an error
