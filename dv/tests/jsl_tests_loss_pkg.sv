@@ -1041,6 +1041,16 @@ package jsl_tests_loss_pkg;
     endfunction
   endclass
 
+  // counts the frames that one side sends to one QP number
+  class qp_frames extends jsl_tb_hook;
+    int qpn = -1;
+    int count;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (f.dqpn == qpn) count++;
+    endfunction
+  endclass
+
   localparam int ROUND_ERROR = 0;
   localparam int ROUND_DESTROY = 1;
   localparam int ROUND_RESET = 2;
@@ -1050,6 +1060,7 @@ package jsl_tests_loss_pkg;
   // with FLUSH, in order. A destroy or a RESET stops the fetch, so FLUSH CQEs may stop at any WQE, and none may
   // follow a gap. B receives no packet of the QP.
   task automatic flush_fetch_round(jsl_tb_env env, shared_cqs cqs, int qpn, int kind, string name);
+    qp_frames sent = new();
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
@@ -1061,7 +1072,11 @@ package jsl_tests_loss_pkg;
     a = env.new_qp(0, qpn, qpn, 24'h00F100 + 24'(qpn), 24'h00F200 + 24'(qpn));
     b = env.new_qp(1, qpn, qpn, a.recv_psn, a.send_psn);
     connect_shared(env, cqs, a, b);
+    // ACKs of the last round may still be on their way to B
+    drain(env);
     env.sw[1].read_counter(int'(CNT_RX_PKTS), rx0);
+    sent.qpn = qpn;
+    env.fabric[0].hooks.push_back(sent);
     for (int p = 0; p < 2; p++) env.axi[p].rd_extra = FETCH_SLOW;
     for (int n = 0; n < FETCH_WQES; n++) begin
       env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, 0);
@@ -1105,7 +1120,9 @@ package jsl_tests_loss_pkg;
     env.sw[1].destroy(qpn);
     drain(env);
     env.sw[1].read_counter(int'(CNT_RX_PKTS), rx1);
+    if (sent.count != 0) tb_fail(name, $sformatf("A sent %0d packets to QP %0d", sent.count, qpn));
     if (rx1 != rx0) tb_fail(name, $sformatf("B accepted %0d packets of QP %0d", rx1 - rx0, qpn));
+    sent.qpn = -1;
     env.model.qps[0].delete(qpn);
     env.model.qps[1].delete(qpn);
 

@@ -1392,8 +1392,14 @@ module tb_tx_sched;
       clear_qp(9, 'h200, 8);
       foreach (stale[i]) retire_q.push_back(stale[i]);
     end
+    // Taken as retirements of the new MSNs 0 and 1, they would empty the
+    // window of the two new messages and give its chunk back while they are
+    // open.
+    while (retire_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    post(9, 2, 1000, 1'b0);
+    repeat (400) @(posedge clk);
     acks_on = 1'b1;
-    post(9, 5, 1000, 1'b0);
     drain();
     if (chunk_pool.size() != CHUNK_POOL) begin
       fail($sformatf("%0d of %0d send chunks back after a reset", chunk_pool.size(), CHUNK_POOL));
