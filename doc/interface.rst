@@ -1322,8 +1322,10 @@ waiting for window, credit or send records, on its next ACK or retirement.
   whatever order the bursts return in.
 * While the pool is short (Counter chunks), a QP that holds a send chunk
   fetches no new WQE, so it opens no new send message until its window has
-  emptied and the chunk has gone back. A QP that waits for a chunk takes only
-  the chunk granted to it and reports each refusal to the completion tracker.
+  emptied and the chunk has gone back. If WQEs are left to fetch, the QP
+  asks for a chunk again at once and is refused like any other. A QP that
+  waits for a chunk takes only the chunk granted to it and reports each
+  refusal to the completion tracker.
   While no QP holds the grant, a QP that finds no free chunk reports the
   refusal once and waits until a chunk is offered, and the waiters are
   offered free chunks one at a time in the order they were refused.

@@ -444,6 +444,11 @@ module jsl_tx_sched_decide
             msn_retire == qp_s2.msn_fetch) begin
           chunk_release      = 1'b1;
           qp_new.chunk_valid = 1'b0;
+          // A chunk given back while the pool is short leaves WQEs unfetched, and no
+          // ACK or retirement is left to wake the QP, so it polls for a chunk again.
+          if (pending != '0) begin
+            want_requeue = 1'b1;
+          end
         end
 
         if (head_free && (free_valid || !free_space)) begin
