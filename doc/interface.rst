@@ -1028,6 +1028,20 @@ cycles and the tracker keeps up with every QP at full rate. A sent packet
 is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
 one another.
 
+Commands and Read retirements are taken first. Timer expiries, ACKs and sent
+packets are then taken in turn, and the kind just taken goes behind the
+other two. An event that the tracker can take (its QP has no event in the
+last two cycles and its results have room) is therefore passed over by at
+most two events of the other kinds. While ACKs or sent packets wait,
+expiries get at most every second event, and every third when both wait,
+so a mass timeout slows the ACK and sent streams by at most a half and
+never stops them. The one exception is the order stated under Lost NACK
+against the timeout: an expiry goes ahead of an ACK of its own QP.
+
+Read retirements wait in a queue of 8. When it is full, the completion
+tracker holds the next Read retirement and every retirement behind it
+until there is room, so no retirement is lost and their order is kept.
+
 Timeouts
 ~~~~~~~~
 
@@ -1081,7 +1095,11 @@ eighth expiry moves it to ERROR. That expiry comes
 ``sum(T(k), k = 0..7)`` microseconds after the last progress or answer, for
 example 5,500 us for ``T0`` = 100 and 1,020 us for ``T0`` = 4. Each interval
 may end up to 1 us early, because deadlines are kept in whole slots, and up
-to 64 cycles late while few timers expire together.
+to 64 cycles late while few timers expire together. Timers that expire
+together are taken in turn with ACKs and sent packets (see Tracker event
+rate), so the last of many timers due in one slot can end later than that.
+The wheel's walk and the moves of deadlines take turns, so deadlines that
+keep moving never hold back an expiry.
 
 A PSN resent by case 3 has been outstanding for at least one timeout. With an
 initial timeout well above the round trip under load, case 3 therefore resends

@@ -6,6 +6,12 @@ bind jsl_retx jsl_retx_chk u_retx_chk (
     .cmd_ready        (cmd.ready),
     .cmd_done         (cmd.done),
     .sent_ready       (sent.ready),
+    .retire_in_valid  (tx_retire.valid),
+    .retire_in_ready  (tx_retire.ready),
+    .retire_in_data   (tx_retire.data),
+    .retire_out_valid (sched_retire.valid),
+    .retire_out_ready (sched_retire.ready),
+    .retire_out_data  (sched_retire.data),
     .rtq_valid        (rtq.valid),
     .rtq_ready        (rtq.ready),
     .rtq_data         (rtq.data),
@@ -31,5 +37,12 @@ bind jsl_retx jsl_retx_chk u_retx_chk (
     .link_push        (link_push),
     .link_push_ready  (link_push_ready),
     .retire_push      (retire_push),
-    .retire_push_ready(retire_push_ready)
+    .retire_push_ready(retire_push_ready),
+    .take_first       (u_win.take_cmd || u_win.take_retire),
+    .ok_exp           (u_win.ok_exp),
+    .ok_ack           (u_win.ok_ack),
+    .ok_sent          (u_win.ok_sent),
+    .take_exp         (u_win.take_exp),
+    .take_ack         (u_win.take_ack),
+    .take_sent        (u_win.take_sent)
 );

@@ -13,16 +13,17 @@ module jsl_retx
     input cfg_t             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit   cmd,
-          jsl_bcast_if.dst  verdict,  // verdict_t
-          jsl_stream_if.dst sent,     // sent_t
-          jsl_stream_if.mon tx_retire,  // retire_t, watched for Read retirements
-          jsl_event_if.src  ackinfo,  // ackinfo_t
-          jsl_stream_if.src rtq,      // rtq_t
-          jsl_stream_if.src msgack,   // msgack_t
-          jsl_stream_if.src loss,     // loss_t
-          jsl_stream_if.src ctl_pkt,  // tx_pkt_t
-          jsl_event_if.src  cnt,      // cnt_id_t
-          jsl_event_if.src  qp_err    // qp_err_t
+          jsl_bcast_if.dst  verdict,       // verdict_t
+          jsl_stream_if.dst sent,          // sent_t
+          jsl_stream_if.dst tx_retire,     // retire_t, from the completion tracker
+          jsl_stream_if.src sched_retire,  // retire_t, on to the scheduler
+          jsl_event_if.src  ackinfo,       // ackinfo_t
+          jsl_stream_if.src rtq,           // rtq_t
+          jsl_stream_if.src msgack,        // msgack_t
+          jsl_stream_if.src loss,          // loss_t
+          jsl_stream_if.src ctl_pkt,       // tx_pkt_t
+          jsl_event_if.src  cnt,           // cnt_id_t
+          jsl_event_if.src  qp_err         // qp_err_t
 );
 
   localparam int SLOTS = TIMER_SLOTS;
@@ -112,20 +113,25 @@ module jsl_retx
   );
 
   // READ RETIREMENTS
-  // The completion tracker retires at most one message per cycle and Reads
-  // are a fraction of them, while this queue drains at one per cycle, so it
-  // is not guarded by a ready.
-  logic                                   retire_push;
-  read_done_t                             retire_push_data;
-  logic                                   retire_valid;
-  logic                                   retire_ready;
-  read_done_t                             retire_data;
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Retirements pass through to the scheduler unchanged. A Read waits at the
+  // completion tracker while this queue is full, and every other retirement
+  // waits behind it, so a Read is never lost and order is kept.
+  logic                                    retire_push;
+  read_done_t                              retire_push_data;
+  logic                                    retire_valid;
+  logic                                    retire_ready;
+  read_done_t                              retire_data;
   logic       [$clog2(RETIRE_DEPTH+1)-1:0] retire_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    retire_is_read;
+  logic                                    retire_room;
 
-  assign retire_push = rst_n && !sweep && tx_retire.valid && tx_retire.ready &&
-      (tx_retire.data.opcode == OP_READ_REQ);
+  assign retire_is_read = (tx_retire.data.opcode == OP_READ_REQ);
+  assign retire_room = rst_n && !sweep && (32'(retire_count) < RETIRE_DEPTH);
+  assign sched_retire.valid = tx_retire.valid && (retire_room || !retire_is_read);
+  assign sched_retire.data = tx_retire.data;
+  assign tx_retire.ready = sched_retire.ready && (retire_room || !retire_is_read);
+
+  assign retire_push = tx_retire.valid && tx_retire.ready && retire_is_read;
   assign retire_push_data = '{
       qpn: tx_retire.data.qpn,
       gen: tx_retire.data.gen,

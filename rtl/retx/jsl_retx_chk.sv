@@ -9,6 +9,12 @@ module jsl_retx_chk
     input logic    cmd_ready,
     input logic    cmd_done,
     input logic    sent_ready,
+    input logic    retire_in_valid,
+    input logic    retire_in_ready,
+    input retire_t retire_in_data,
+    input logic    retire_out_valid,
+    input logic    retire_out_ready,
+    input retire_t retire_out_data,
     input logic    rtq_valid,
     input logic    rtq_ready,
     input rtq_t    rtq_data,
@@ -34,7 +40,14 @@ module jsl_retx_chk
     input logic    link_push,
     input logic    link_push_ready,
     input logic    retire_push,
-    input logic    retire_push_ready
+    input logic    retire_push_ready,
+    input logic    take_first,  // a command or a Read retirement
+    input logic    ok_exp,
+    input logic    ok_ack,
+    input logic    ok_sent,
+    input logic    take_exp,
+    input logic    take_ack,
+    input logic    take_sent
 );
 
   // OUTPUT STREAMS HOLD UNTIL TAKEN
@@ -58,6 +71,37 @@ module jsl_retx_chk
       ctl_valid && !ctl_ready |=> ctl_valid && $stable(
       ctl_data
   ));
+
+  // RETIREMENTS PASS THROUGH IN ORDER, A READ ONLY WITH ROOM
+  a_retire_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_in_valid && retire_in_ready |-> retire_out_valid && retire_out_ready);
+  a_retire_data :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_out_valid |-> retire_in_valid && (
+      retire_out_data == retire_in_data));
+  a_retire_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_out_valid && !retire_out_ready |=> retire_out_valid && $stable(
+      retire_out_data
+  ));
+  a_retire_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_in_valid && (retire_in_data.opcode != OP_READ_REQ) |-> retire_out_valid);
+
+  // EXPIRIES, ACKS AND SENT PACKETS IN TURN
+  // An event that can be taken is passed over by at most two events of the
+  // other two kinds.
+  a_exp_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not (ok_exp && !take_exp && !take_first) [* 3]);
+  a_ack_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not (ok_ack && !take_ack && !take_first) [* 3]);
+  a_sent_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      not (ok_sent && !take_sent && !take_first) [* 3]);
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take_exp, take_ack, take_sent}));
 
   // RUN LENGTHS
   a_rtq_count :

@@ -165,14 +165,33 @@ module jsl_retx_timer
 
   link_t                             new_head;  // head of the target slot, kept for waves 2 and 3
 
+  // Relinks and the walk take turns. After a relink the walk gets the next
+  // idle cycle if it has a step to make, so a steady stream of relinks
+  // cannot hold the walk back and stop the wheel clock.
+  logic walk_turn;
+  logic walk_step;  // the walk has a read, a slot head or a list end to take
+  logic link_first;
+
   assign walk_cur = walk_rd_q ? next_rdata : walk_ptr;
   assign exp_room = (32'(exp_count) + 32'(walk_rd_q)) < EXP_DEPTH;
+  assign walk_step = walking ? (!walk_cur.valid || exp_room) : (lag != '0);
+  assign link_first = link_valid && !(walk_turn && walk_step);
   assign walk_rd = (state == TS_IDLE) && !sweep && walking && walk_cur.valid && exp_room &&
-      !(link_valid && !walk_rd_q);
-  assign start_link = (state == TS_IDLE) && !sweep && link_valid && !walk_rd_q;
-  assign start_head = (state == TS_IDLE) && !sweep && !link_valid && !walking && !walk_rd_q &&
+      !(link_first && !walk_rd_q);
+  assign start_link = (state == TS_IDLE) && !sweep && link_first && !walk_rd_q;
+  assign start_head = (state == TS_IDLE) && !sweep && !link_first && !walking && !walk_rd_q &&
       (lag != '0);
   assign link_ready = start_link;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep) begin
+      walk_turn <= 1'b0;
+    end else if (start_link) begin
+      walk_turn <= 1'b1;
+    end else if ((state == TS_IDLE) && !walk_rd_q) begin
+      walk_turn <= 1'b0;
+    end
+  end
 
   assign exp_push = walk_rd_q;
   assign exp_push_data = '{qpn: QPN_W'(walk_ptr.qpn), slot: SLOT_IDX_W'(walk_slot)};

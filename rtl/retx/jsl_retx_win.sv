@@ -70,6 +70,12 @@ module jsl_retx_win
     OK_RETIRE
   } op_kind_e;
 
+  typedef enum logic [1:0] {
+    TURN_EXP,
+    TURN_ACK,
+    TURN_SENT
+  } turn_e;
+
   typedef struct packed {
     op_kind_e              kind;
     logic [QPN_W-1:0]      qpn;
@@ -168,7 +174,7 @@ module jsl_retx_win
   op_t  s1_op;
   logic s2_valid;
   op_t  s2_op;
-  logic fair;  // ACKs and sent packets take turns
+  turn_e turn;  // kind served first among expiries, ACKs and sent packets
   op_t  cand_cmd;
   op_t  cand_ack;
   op_t  cand_sent;
@@ -222,29 +228,53 @@ module jsl_retx_win
   assign busy_exp = in_flight(cand_exp.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
   assign busy_retire = in_flight(cand_retire.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
 
-  // An expiry goes ahead of an ACK offered in the same cycle, which the
-  // specification states as the order of a NACK racing the timeout.
+  // Expiries, ACKs and sent packets are served in turn, and the kind taken
+  // moves to the back, so a mass timeout cannot stall the ACK queue and the
+  // sent stream. An expiry still goes ahead of an ACK of its own QP, which
+  // the specification states as the order of a NACK racing the timeout.
+  logic ok_exp;
+  logic ok_ack;
+  logic ok_sent;
+  logic ack_yields;
+
+  // A sent packet or a Read retirement pushes only a timer link, so it
+  // needs only that room. Holding a sent packet for the resend queue would
+  // close a loop through the scheduler, whose resends wait for packets
+  // that wait for this intake.
+  assign ok_exp = rst_n && !sweep && room && exp_valid && !busy_exp;
+  assign ack_yields = ok_exp && (cand_exp.qpn == cand_ack.qpn);
+  assign ok_ack = rst_n && !sweep && room && ack_valid && !busy_ack && !ack_yields;
+  assign ok_sent = rst_n && !sweep && link_room && sent_valid && !busy_sent;
+
   always_comb begin
     take_cmd    = 1'b0;
     take_retire = 1'b0;
     take_exp    = 1'b0;
     take_ack    = 1'b0;
     take_sent   = 1'b0;
-    // A sent packet or a Read retirement pushes only a timer link, so it
-    // needs only that room. Holding a sent packet for the resend queue would
-    // close a loop through the scheduler, whose resends wait for packets
-    // that wait for this intake.
     if (rst_n && !sweep) begin
       if (room && cmd_valid && !busy_cmd) begin
         take_cmd = 1'b1;
       end else if (link_room && retire_valid && !busy_retire) begin
         take_retire = 1'b1;
-      end else if (room && exp_valid && !busy_exp) begin
-        take_exp = 1'b1;
-      end else if (room && ack_valid && !busy_ack && (fair || !sent_valid || busy_sent)) begin
-        take_ack = 1'b1;
-      end else if (link_room && sent_valid && !busy_sent) begin
-        take_sent = 1'b1;
+      end else begin
+        case (turn)
+          TURN_ACK: begin
+            take_ack  = ok_ack;
+            take_sent = !ok_ack && ok_sent;
+            take_exp  = !ok_ack && !ok_sent && ok_exp;
+          end
+          TURN_SENT: begin
+            take_sent = ok_sent;
+            take_exp  = !ok_sent && ok_exp;
+            take_ack  = !ok_sent && !ok_exp && ok_ack;
+          end
+          default: begin
+            take_exp  = ok_exp;
+            take_ack  = !ok_exp && ok_ack;
+            take_sent = !ok_exp && !ok_ack && ok_sent;
+          end
+        endcase
       end
     end
   end
@@ -288,14 +318,16 @@ module jsl_retx_win
     if (!rst_n || sweep) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
-      fair     <= 1'b0;
+      turn     <= TURN_EXP;
     end else begin
       s1_valid <= take;
       s2_valid <= s1_valid;
-      if (take_ack) begin
-        fair <= 1'b0;
+      if (take_exp) begin
+        turn <= TURN_ACK;
+      end else if (take_ack) begin
+        turn <= TURN_SENT;
       end else if (take_sent) begin
-        fair <= 1'b1;
+        turn <= TURN_EXP;
       end
     end
   end

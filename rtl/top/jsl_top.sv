@@ -153,6 +153,7 @@ module jsl_top
   jsl_stream_if #(.T(msgack_t)) msgack ();
   jsl_stream_if #(.T(msgopen_t)) msgopen ();
   jsl_stream_if #(.T(retire_t)) tx_retire ();
+  jsl_stream_if #(.T(retire_t)) sched_retire ();
   jsl_stream_if #(.T(cq_db_t)) cq_db ();
   jsl_event_if #(.T(logic [CQ_W-1:0])) cq_irq ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
@@ -391,7 +392,7 @@ module jsl_top
       .tx_chunk      (tx_chunk),
       .tx_chunk_free (tx_chunk_free),
       .msgopen       (msgopen),
-      .tx_retire     (tx_retire),
+      .tx_retire     (sched_retire),
       .rdtab_wr      (rdtab_wr),
       .rdjob         (rdjob),
       .verdict       (v_sched),
@@ -406,20 +407,21 @@ module jsl_top
       .QPS   (QP_NUM_P),
       .BOARDS(BMP_NUM_P)
   ) u_retx (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg      (cfg),
-      .cmd      (cmd_bus[CMDU_RETX]),
-      .verdict  (v_retx),
-      .sent     (sent),
-      .tx_retire(tx_retire),
-      .ackinfo  (ackinfo),
-      .rtq      (rtq),
-      .msgack   (msgack),
-      .loss     (loss),
-      .ctl_pkt  (ctl_pkt),
-      .cnt      (cnt[CNTS_RETX]),
-      .qp_err   (qp_err[ERRS_RETX])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .cmd         (cmd_bus[CMDU_RETX]),
+      .verdict     (v_retx),
+      .sent        (sent),
+      .tx_retire   (tx_retire),
+      .sched_retire(sched_retire),
+      .ackinfo     (ackinfo),
+      .rtq         (rtq),
+      .msgack      (msgack),
+      .loss        (loss),
+      .ctl_pkt     (ctl_pkt),
+      .cnt         (cnt[CNTS_RETX]),
+      .qp_err      (qp_err[ERRS_RETX])
   );
 
   jsl_path_sel #(

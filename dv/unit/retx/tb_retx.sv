@@ -30,6 +30,7 @@ module tb_retx;
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_stream_if #(.T(sent_t)) sent ();
   jsl_stream_if #(.T(retire_t)) tx_retire ();
+  jsl_stream_if #(.T(retire_t)) sched_retire ();
   jsl_event_if #(.T(ackinfo_t)) ackinfo ();
   jsl_stream_if #(.T(rtq_t)) rtq ();
   jsl_stream_if #(.T(msgack_t)) msgack ();
@@ -42,20 +43,21 @@ module tb_retx;
       .QPS   (QPS),
       .BOARDS(BOARDS)
   ) dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cfg    (cfg),
-      .cmd    (cmd),
-      .verdict(verdict),
-      .sent     (sent),
-      .tx_retire(tx_retire),
-      .ackinfo(ackinfo),
-      .rtq    (rtq),
-      .msgack (msgack),
-      .loss   (loss),
-      .ctl_pkt(ctl_pkt),
-      .cnt    (cnt),
-      .qp_err (qp_err)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .cmd         (cmd),
+      .verdict     (verdict),
+      .sent        (sent),
+      .tx_retire   (tx_retire),
+      .sched_retire(sched_retire),
+      .ackinfo     (ackinfo),
+      .rtq         (rtq),
+      .msgack      (msgack),
+      .loss        (loss),
+      .ctl_pkt     (ctl_pkt),
+      .cnt         (cnt),
+      .qp_err      (qp_err)
   );
 
   function automatic void fail(string text);
@@ -589,8 +591,10 @@ module tb_retx;
 
   // BACKPRESSURE
   bit bp;
+  bit sched_hold;  // the scheduler takes no retirement
 
   always @(negedge clk) begin
+    sched_retire.ready <= !sched_hold && (!bp || ($urandom_range(0, 3) != 0));
     rtq.ready     <= !bp || ($urandom_range(0, 3) != 0);
     msgack.ready  <= !bp || ($urandom_range(0, 2) != 0);
     loss.ready    <= !bp || ($urandom_range(0, 3) != 0);
@@ -722,8 +726,12 @@ module tb_retx;
     clear_of_deadline(q);
     @(negedge clk);
     tx_retire.valid = 1'b1;
-    tx_retire.ready = 1'b1;
     tx_retire.data  = r;
+    #1;
+    while (!tx_retire.ready) begin
+      @(negedge clk);
+      #1;
+    end
     @(posedge clk);
     if (opcode == OP_READ_REQ) m_retire(q, r.gen);
     @(negedge clk);
@@ -1683,6 +1691,137 @@ module tb_retx;
     close_qp(13);
   endtask
 
+  // Read retirements back to back on every QP, faster than the window takes
+  // them, with the scheduler side held for a while. Every retirement must
+  // reach the scheduler in order and every Read must stop its timer.
+  int retire_held;  // cycles a retirement waited for room on this side only
+  retire_t sched_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tx_retire.valid && !tx_retire.ready && sched_retire.ready) begin
+      retire_held <= retire_held + 1;
+    end
+    if (rst_n && sched_retire.valid && sched_retire.ready) sched_seen.push_back(sched_retire.data);
+  end
+
+  task automatic test_retire_burst();
+    retire_t list[$];
+    retire_t one;
+    for (int q = 0; q < QPS; q++) begin
+      open_qp(q, 24'(q * 1000 + 5), 200);
+      for (int n = 0; n < 4; n++) send(q, m_next[q], 24'(n), OP_READ_REQ, 0);
+      ack(q, m_next[q], 4);
+      if (m_reads[q] != 4) fail($sformatf("model counts %0d acknowledged Reads on QP %0d", m_reads[q], q));
+    end
+    checkpoint("Reads acknowledged on every QP");
+
+    // The Reads of one QP follow one another, so the window takes them only
+    // every third cycle and the queue fills. Other retirements ride along.
+    for (int q = 0; q < QPS; q++) begin
+      for (int n = 0; n < 4; n++) begin
+        one = '0;
+        one.qpn = 12'(q);
+        one.gen = m_gen[q];
+        one.msn = 24'(n);
+        one.opcode = OP_READ_REQ;
+        list.push_back(one);
+      end
+      if (q % 3 == 0) begin
+        one.opcode = OP_WRITE;
+        one.msn = 24'(9);
+        list.push_back(one);
+      end
+    end
+
+    retire_held = 0;
+    sched_seen.delete();
+    fork
+      begin
+        idle(40);
+        sched_hold = 1;
+        idle(16);
+        sched_hold = 0;
+      end
+      begin
+        foreach (list[i]) begin
+          @(negedge clk);
+          tx_retire.valid = 1'b1;
+          tx_retire.data  = list[i];
+          #1;
+          while (!tx_retire.ready) begin
+            @(negedge clk);
+            #1;
+          end
+          @(posedge clk);
+          if (list[i].opcode == OP_READ_REQ) m_retire(int'(list[i].qpn), list[i].gen);
+        end
+        @(negedge clk);
+        tx_retire.valid = 1'b0;
+      end
+    join
+    idle(20);
+    if (sched_seen.size() != list.size()) begin
+      fail($sformatf("%0d retirements offered, %0d reached the scheduler", list.size(), sched_seen.size()));
+    end else begin
+      foreach (list[i]) begin
+        if (sched_seen[i] != list[i]) fail($sformatf("retirement %0d reached the scheduler changed", i));
+      end
+    end
+    if (retire_held == 0) fail("no retirement waited for room in the Read queue");
+    for (int q = 0; q < QPS; q++) begin
+      if (m_armed[q]) fail($sformatf("model keeps the timer of QP %0d armed", q));
+    end
+    // a lost retirement would leave its timer armed and send an ACK_REQ
+    idle(240 * US);
+    checkpoint("Read retirements back to back");
+    $display("%0t: retirement burst, %0d cycles of waiting for room", $time, retire_held);
+    for (int q = 0; q < QPS; q++) close_qp(q);
+  endtask
+
+  // expiries of twelve QPs in one wheel slot beside a run of ACKs of another
+  // QP. An ACK that could be taken may see at most one expiry taken ahead of
+  // it, while its own QP is not in the pipeline.
+  int exp_ahead;  // expiries taken since the last ACK, while one waited
+  int exp_ahead_max;
+  int both_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.ack_valid && dut.ack_ready) begin
+      exp_ahead <= 0;
+    end else if (rst_n && dut.ack_valid && !dut.u_win.busy_ack && dut.exp_valid && dut.exp_ready) begin
+      exp_ahead <= exp_ahead + 1;
+      if (exp_ahead + 1 > exp_ahead_max) exp_ahead_max <= exp_ahead + 1;
+    end
+    if (rst_n && dut.ack_valid && dut.exp_valid) both_cycles <= both_cycles + 1;
+  end
+
+  task automatic test_mass_expiry();
+    int timeouts_before;
+    // a long microsecond puts every deadline of the run into one or two slots
+    cfg.us_cycles = 10'(64);
+    open_qp(13, 24'h2000, 1000, 3);
+    for (int i = 0; i < 32; i++) send(13, m_next[13], 24'(i / 8), OP_WRITE, (i % 8) == 7);
+    for (int q = 0; q < 12; q++) open_qp(q, 24'(q * 100 + 40), 4);
+    for (int q = 0; q < 12; q++) send_message(q, 1);
+    exp_ahead = 0;
+    exp_ahead_max = 0;
+    both_cycles = 0;
+    timeouts_before = obs_cnt[CNT_TIMEOUTS];
+    while (!dut.exp_valid) @(posedge clk);
+    for (int i = 0; i < 32; i++) ack(13, m_una[13] + 24'd1, 24'(i / 8));
+    checkpoint("expiries beside an ACK run");
+    if (obs_cnt[CNT_TIMEOUTS] - timeouts_before != 12) begin
+      fail($sformatf("%0d timeouts counted, 12 expected", obs_cnt[CNT_TIMEOUTS] - timeouts_before));
+    end
+    for (int q = 0; q < 12; q++) close_qp(q);
+    close_qp(13);
+    cfg.us_cycles = 10'(US);
+    $display("%0t: mass expiry, at most %0d expiries taken ahead of a waiting ACK, %0d cycles with both offered",
+             $time, exp_ahead_max, both_cycles);
+    if (both_cycles < 4) fail("the ACK run did not meet the expiries");
+    if (exp_ahead_max > 1) fail($sformatf("%0d expiries were taken ahead of a waiting ACK", exp_ahead_max));
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -1695,8 +1834,8 @@ module tb_retx;
     sent.valid = 1'b0;
     sent.data = '0;
     tx_retire.valid = 1'b0;
-    tx_retire.ready = 1'b0;
     tx_retire.data = '0;
+    sched_hold = 0;
     verdict.valid = 1'b0;
     verdict.data = '0;
     bp = 0;
@@ -1728,6 +1867,8 @@ module tb_retx;
     for (int delay = 1; delay < 8; delay++) begin
       if (delay != 4) test_rate(delay, 100);
     end
+    test_retire_burst();
+    test_mass_expiry();
     test_burst();
     test_loop();
     test_reset();
