@@ -131,7 +131,26 @@ cycle where valid and ready are both high.
   the APB write that clears ``enable``, and the frame being sent is
   finished. Packets of every source (ACKs, probes, ACK_REQ, data) wait in
   the builder and in their units, and leave in the usual order once
-  ``enable`` is set. Nothing is discarded.
+  ``enable`` is set. The only packets discarded are those of the ACK
+  generator's output queue rule below.
+* ACK output: the ACK generator queues at most four packets for the
+  builder. While ``enable`` is clear, a NACK or an ECN echo that finds this
+  queue full is discarded and counted under ``ACK_FULL`` (37). Its QP
+  then owes an ACK as after a coalesced one: at the QP's next ACK timer
+  expiry, at most ``ACK_DELAY`` cycles later, an ACK with the cumulative
+  PSN, credit and SACK bitmap of that moment is queued if there is room,
+  and otherwise the QP waits for the following expiry. That ACK carries no
+  ECN echo for the discarded one, and a discarded echo gives no rate hook
+  event at the peer. Plain ACKs are coalesced as usual and never
+  discarded. Discarding is safe because the peer recovers by its own
+  means: a hole named by a GAP NACK is repaired through the later ACK's
+  SACK bitmap or by a timeout, a refused PSN is resent at the peer's next
+  timeout as a retry, and after a discarded fatal NACK the peer's QP
+  reaches its retry limit and completes with ``RETRY`` instead of the
+  remote status.
+* While ``enable`` is clear the ACK generator keeps taking verdicts, so
+  retirements, commands and RQ doorbells never wait on ACKs held in the
+  builder.
 * Commands, doorbells, host traffic and timers are not gated. A QP with
   unacknowledged packets can therefore time out, and eventually reach ERROR,
   while the block is disabled. Probes are not scheduled while ``enable`` is
@@ -450,7 +469,7 @@ Notes on single registers:
 Counter ids
 ~~~~~~~~~~~
 
-Ids 1 to 36 count drops by cause (see Drop causes). The others are:
+Ids 1 to 37 count drops by cause (see Drop causes). The others are:
 
 == ============== ====================================================
 id name           counts
@@ -468,7 +487,7 @@ id name           counts
 58 RATE_DROP      rate hook events discarded on a full queue
 == ============== ====================================================
 
-Ids 0, 37 to 47 and 59 to 63 have no source and read 0 unless a unit sends
+Ids 0, 38 to 47 and 59 to 63 have no source and read 0 unless a unit sends
 them. Several events on one counter in one cycle are all counted.
 
 Commands
@@ -650,11 +669,17 @@ NONE. Other events are discarded. A run records ``QP_ERR``, counts
 ``QP_ERRORS`` and sets ``IRQ_STATUS[1]`` once it is done. Software commands
 and hardware errors take turns when both wait.
 
-No event is lost, whatever the number. Each of the four sources (context
-pipeline, completion tracker, scheduler, retransmission tracker) can deliver
-one event per cycle, and the engine keeps one waiting entry per QP and
-source, in arrival order. An event for a QP that already waits from the same
-source replaces the waiting one (generation and status) and keeps its place.
+No event of the live QP is lost, whatever the number. Each of the four
+sources (context pipeline, completion tracker, scheduler, retransmission
+tracker) can deliver one event per cycle, and the engine keeps one waiting
+entry per QP and source, in arrival order. An event is compared with the
+QP's generation in the engine's table when it arrives. An event of another
+generation belongs to an old incarnation and is discarded at once, so it
+never takes or replaces a waiting entry. An event of the current generation
+for a QP that already waits from the same source replaces the waiting one
+(generation and status) and keeps its place. Discarded events are not
+counted. The generation is checked again when the event runs, because the
+QP may have been destroyed or created again while the event waited.
 A peer that fails with every QP open therefore moves all of them to ERROR,
 and ``QP_ERRORS`` rises by exactly the number of QPs in RTR or RTS with that
 peer once their flushes are done. Events from different sources wait in
@@ -728,7 +753,8 @@ the ECN echo flag (flags bit 2) set and the packet's path in the ECN path
 field. One CE mark gives one echo, and one echo that passes the sender's
 ACK window check gives one ECN event. Like a NACK, an echo is never
 coalesced: when the receiver's ACK output queue is full it waits for room,
-and the verdicts behind it wait too. Duplicates and dropped packets are not
+and the verdicts behind it wait too. While ``CTRL.enable`` is clear it is
+discarded instead (see MAC streams). Duplicates and dropped packets are not
 echoed.
 
 Drop causes
@@ -738,6 +764,8 @@ Each dropped packet is counted once, under the first check that failed, in
 the counter with the id of its cause. Parser checks run on every frame.
 Pipeline checks run in the order of the table for the frames that passed the
 parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
+``ACK_FULL`` counts packets that the block generates, not received
+frames.
 
 The Ethernet header decides ``ETHERTYPE`` and ``VLAN`` on its own. A frame
 that holds its Ethernet header (14 bytes, or 18 when the first EtherType is
@@ -898,6 +926,10 @@ headers and the CRC.
    * - 33
      - ACK_WINDOW
      - ACK outside the sender's ``[una, next]``
+     - none
+   * - 37
+     - ACK_FULL
+     - NACK or ECN echo of the local receiver found the ACK output queue full while ``CTRL.enable`` was clear
      - none
 
 A fatal NACK moves the responder QP to ERROR and names the refused PSN. The

@@ -6,14 +6,15 @@ module jsl_ack_gen
 ) (
     input logic             clk,
     input logic             rst_n,
-    // Only the ACK count and delay are used.
+    // Only the enable, the ACK count and the delay are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
           jsl_cmd_if.unit   cmd,
           jsl_bcast_if.dst  verdict,  // verdict_t
           jsl_stream_if.src probe,    // ctx_op_t
-          jsl_stream_if.src ack_pkt   // tx_pkt_t
+          jsl_stream_if.src ack_pkt,  // tx_pkt_t
+          jsl_event_if.src  cnt       // cnt_id_t
 );
 
   localparam int QAW = $clog2(QPS);
@@ -204,10 +205,12 @@ module jsl_ack_gen
   ack_vd_t issue_ev;
 
   // A NACK or a CE echo is never coalesced away, so it waits at the queue head
-  // until the output queue has room for it.
+  // until the output queue has room for it. While the block is disabled the
+  // builder takes nothing, so it goes ahead and is dropped at the modify stage
+  // if the queue is still full, to keep the verdict broadcast moving.
   assign nack_room = (OCW'(out_count) + OCW'(s1_valid) < OCW'(OUT_DEPTH));
   assign vq_pop = !sweeping && !cmd_inject && vq_valid &&
-      ((vq_head.nack == NACK_NONE && !vq_head.ecn_ce) || nack_room);
+      ((vq_head.nack == NACK_NONE && !vq_head.ecn_ce) || nack_room || !cfg.enable);
   assign issue = cmd_inject || vq_pop;
   assign issue_ev = cmd_inject ? cmd_ev : vq_head;
 
@@ -256,7 +259,9 @@ module jsl_ack_gen
   ack_state_t upd;
   ack_state_t counted;
   logic trigger;
+  logic urgent;
   logic send;
+  logic discard;
   logic out_push_ready;
   logic [PATH_W-1:0] ack_path;
   logic arm;
@@ -299,9 +304,13 @@ module jsl_ack_gen
     end
   end
 
-  // A plain ACK that finds the output queue full is left pending, and the
-  // timer sends it later with the state of that moment.
-  assign send = s1_valid && trigger && (out_push_ready || (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce);
+  // An ACK that finds the output queue full is left pending, and the timer
+  // sends it later with the state of that moment. A NACK or CE echo only
+  // finds it full when it was let through while disabled, and it is dropped
+  // with its echo so that a later ACK does not repeat it.
+  assign urgent = (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce;
+  assign send = s1_valid && trigger && out_push_ready;
+  assign discard = s1_valid && trigger && urgent && !out_push_ready;
 
   always_comb begin
     upd = counted;
@@ -310,6 +319,9 @@ module jsl_ack_gen
       upd.ecn   = 1'b0;
     end else if (trigger && (counted.count == '0)) begin
       upd.count = 8'd1;
+    end
+    if (discard) begin
+      upd.ecn = 1'b0;
     end
     arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed;
     if (arm) begin
@@ -346,6 +358,20 @@ module jsl_ack_gen
       st_wdata = upd;
     end
   end
+
+  // DISABLED DROP COUNT
+  logic discard_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_q <= 1'b0;
+    end else begin
+      discard_q <= discard;
+    end
+  end
+
+  assign cnt.valid = discard_q;
+  assign cnt.data  = cnt_id_t'(DROP_ACK_FULL);
 
   jsl_fifo #(
       .T    (tx_pkt_t),

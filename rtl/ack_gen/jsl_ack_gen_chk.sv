@@ -16,6 +16,10 @@ module jsl_ack_gen_chk
     input tx_pkt_t           ack_data,
     input logic              ack_push,
     input logic              ack_push_ready,
+    input logic              enable,
+    input logic              discard,
+    input logic              cnt_valid,
+    input cnt_id_t           cnt_data,
     input logic              probe_valid,
     input logic              probe_ready,
     input ctx_op_t           probe_data,
@@ -39,6 +43,12 @@ module jsl_ack_gen_chk
   assert property (verdict_push |-> verdict_queue_ready);
   a_ack_room :
   assert property (ack_push |-> ack_push_ready);
+  a_discard_disabled :
+  assert property (discard |-> !$past(enable) && !ack_push);
+  a_discard_counted :
+  assert property (discard |=> cnt_valid && cnt_data == cnt_id_t'(DROP_ACK_FULL));
+  a_count_source :
+  assert property (cnt_valid |-> $past(discard));
   a_timer_bound :
   assert property (timer_count <= TCW'(QPS));
   a_sweep_hold :

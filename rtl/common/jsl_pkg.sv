@@ -269,7 +269,8 @@ package jsl_pkg;
   localparam int CNTS_BUILD = 2;
   localparam int CNTS_CMPL = 3;
   localparam int CNTS_PATH = 4;
-  localparam int CNT_SOURCES = 5;
+  localparam int CNTS_ACK = 5;
+  localparam int CNT_SOURCES = 6;
 
   // GLOBAL CONFIGURATION FROM REGISTERS
   typedef struct packed {
@@ -326,10 +327,11 @@ package jsl_pkg;
     DROP_ACK_WINDOW  = 6'd33,
     DROP_OPCODE_ROLE = 6'd34,  // opcode not valid for the QP or message
     DROP_MSG_RANGE   = 6'd35,  // offset and payload outside the message length
-    DROP_DISABLED    = 6'd36   // frame started while CTRL.enable was clear
+    DROP_DISABLED    = 6'd36,  // frame started while CTRL.enable was clear
+    DROP_ACK_FULL    = 6'd37   // NACK or ECN echo with the ACK queue full while disabled
   } drop_e;
 
-  localparam int DROP_CAUSES = 37;
+  localparam int DROP_CAUSES = 38;
 
   typedef enum logic [5:0] {
     CNT_RETX_NACK    = 6'd48,  // packets resent after loss detection

@@ -167,6 +167,9 @@ module jsl_csr_cmd
   end
 
   // HARDWARE ERROR QUEUES
+  logic                      table_we;
+  logic    [         TW-1:0] table_waddr;
+  entry_t                    table_wdata;
   logic    [ERR_SOURCES-1:0] err_head_valid;
   logic    [ERR_SOURCES-1:0] err_pop;
   qp_err_t                   err_head                        [ERR_SOURCES];
@@ -181,6 +184,9 @@ module jsl_csr_cmd
         .rst_n    (rst_n),
         .in_valid (err_valid[s]),
         .in_data  (err_data[s]),
+        .gen_we   (table_we),
+        .gen_qpn  (table_waddr),
+        .gen_value(table_wdata.gen),
         .out_valid(err_head_valid[s]),
         .out_ready(err_pop[s]),
         .out_data (err_head[s]),
@@ -230,9 +236,6 @@ module jsl_csr_cmd
   logic start_sw;
   logic start_hw;
   logic eng_read;
-  logic table_we;
-  logic [TW-1:0] table_waddr;
-  entry_t table_wdata;
   logic table_re;
   logic [TW-1:0] table_raddr;
   entry_t table_rdata;

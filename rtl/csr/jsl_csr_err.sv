@@ -6,14 +6,18 @@ module jsl_csr_err
     localparam int TW  = (QPS > 1) ? $clog2(QPS) : 1,
     localparam int CW  = $clog2(QPS + 5)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             in_valid,
-    input  qp_err_t          in_data,
-    output logic             out_valid,
-    input  logic             out_ready,
-    output qp_err_t          out_data,
-    output logic    [CW-1:0] count
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                in_valid,
+    input  qp_err_t             in_data,
+    // generation writes of the command table
+    input  logic                gen_we,
+    input  logic    [   TW-1:0] gen_qpn,
+    input  logic    [GEN_W-1:0] gen_value,
+    output logic                out_valid,
+    input  logic                out_ready,
+    output qp_err_t             out_data,
+    output logic    [   CW-1:0] count
 );
 
   typedef struct packed {
@@ -39,6 +43,35 @@ module jsl_csr_err
     in_q_record <= '{gen: in_data.gen, status: in_data.status};
   end
 
+  // GENERATION FILTER
+  // A copy of the table's generations is read as the event arrives. The RAM
+  // returns the old word for a write in the read cycle, so that write is
+  // forwarded.
+  logic [GEN_W-1:0] gen_read;
+  logic [GEN_W-1:0] gen_forward;
+  logic gen_forward_hit;
+  logic current;
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(GEN_W)
+  ) u_gen (
+      .clk  (clk),
+      .re   (in_valid),
+      .raddr(in_data.qpn[TW-1:0]),
+      .rdata(gen_read),
+      .we   (gen_we),
+      .waddr(gen_qpn),
+      .wdata(gen_value)
+  );
+
+  always_ff @(posedge clk) begin
+    gen_forward_hit <= gen_we && (gen_qpn == in_data.qpn[TW-1:0]);
+    gen_forward     <= gen_value;
+  end
+
+  assign current = (gen_forward_hit ? gen_forward : gen_read) == in_q_record.gen;
+
   // WAITING SET
   // A QP taken in the cycle its new event lands is queued again, because the
   // record read of the take may return the older word.
@@ -46,10 +79,12 @@ module jsl_csr_err
   logic take;
   logic [TW-1:0] take_qpn;
   logic in_waits;
+  logic keep;
   logic push;
 
   assign in_waits = waiting[in_q_qpn] && !(take && (take_qpn == in_q_qpn));
-  assign push = in_q_valid && !in_waits;
+  assign keep = in_q_valid && current;
+  assign push = keep && !in_waits;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -92,7 +127,7 @@ module jsl_csr_err
       .re   (take),
       .raddr(take_qpn),
       .rdata(take_record),
-      .we   (in_q_valid),
+      .we   (keep),
       .waddr(in_q_qpn),
       .wdata(in_q_record)
   );

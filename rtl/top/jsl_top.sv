@@ -366,7 +366,8 @@ module jsl_top
       .cmd    (cmd_bus[CMDU_ACK]),
       .verdict(v_ack),
       .probe  (op_probe),
-      .ack_pkt(ack_pkt)
+      .ack_pkt(ack_pkt),
+      .cnt    (cnt[CNTS_ACK])
   );
 
   jsl_tx_sched #(

@@ -1,5 +1,6 @@
 rtl/common/jsl_pkg.sv
 rtl/common/jsl_stream_if.sv
+rtl/common/jsl_event_if.sv
 rtl/common/jsl_bcast_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_ram_1r1w.sv

@@ -26,6 +26,7 @@ module tb_ack_gen;
   jsl_bcast_if #(.T(verdict_t)) verdict ();
   jsl_stream_if #(.T(ctx_op_t)) probe ();
   jsl_stream_if #(.T(tx_pkt_t)) ack_pkt ();
+  jsl_event_if #(.T(cnt_id_t)) cnt ();
 
   jsl_ack_gen #(
       .QPS(QPS)
@@ -36,7 +37,8 @@ module tb_ack_gen;
       .cmd    (cmd),
       .verdict(verdict),
       .probe  (probe),
-      .ack_pkt(ack_pkt)
+      .ack_pkt(ack_pkt),
+      .cnt    (cnt)
   );
 
   // MODEL
@@ -78,6 +80,11 @@ module tb_ack_gen;
   int      ack_ready_pct;
   int      stall_until;
   bit      cmd_quiet;
+  bit      lossy;  // NACKs and echoes may be dropped, while disabled
+  int      urgent_expected = 0;  // NACKs and echoes the model triggers
+  int      urgent_seen = 0;
+  int      dropped = 0;
+  int      disabled_hold = 0;
 
   function automatic void fail(string text);
     $fatal(1, "[%0d] %s", cycle, text);
@@ -113,6 +120,11 @@ module tb_ack_gen;
       CTX_RETIRE: return v.credit_moved;
       default: return 0;
     endcase
+  endfunction
+
+  function automatic bit same_nack(tx_pkt_t got, tx_pkt_t want);
+    return got.th.nack == want.th.nack && got.th.psn == want.th.psn && got.th.ack_psn == want.th.ack_psn &&
+        got.th.dqpn == want.th.dqpn && got.th.path == want.th.path && got.peer == want.peer;
   endfunction
 
   function automatic tx_pkt_t ack_of(verdict_t v, int path, bit ecn, int ecn_path);
@@ -170,6 +182,7 @@ module tb_ack_gen;
     if (trigger) begin
       tx_pkt_t p;
       p = ack_of(v, path, qp[q].ecn, qp[q].ecn_path);
+      if (v.nack != NACK_NONE || qp[q].ecn) urgent_expected++;
       if (exact) expect_q.push_back(p);
       if (v.nack != NACK_NONE) nack_q.push_back(p);
       qp[q].count = 0;
@@ -296,6 +309,7 @@ module tb_ack_gen;
         q   = q / 7;
         acks++;
         if (got.th.flags[FLAG_ECN_ECHO]) ecn_echoes++;
+        if (got.th.flags[FLAG_ECN_ECHO] || got.th.nack != NACK_NONE) urgent_seen++;
         if (exact) begin
           if (expect_q.size() == 0) fail("ACK that the model does not expect");
           if (got != expect_q[0]) begin
@@ -307,11 +321,8 @@ module tb_ack_gen;
         end
         if (got.th.nack != NACK_NONE) begin
           // the ECN echo of a NACK depends on ACKs held back, so it is left out
-          if (nack_q.size() == 0 || got.th.nack != nack_q[0].th.nack || got.th.psn != nack_q[0].th.psn ||
-              got.th.ack_psn != nack_q[0].th.ack_psn || got.th.dqpn != nack_q[0].th.dqpn ||
-              got.th.path != nack_q[0].th.path || got.peer != nack_q[0].peer) begin
-            fail("NACK lost or out of order");
-          end
+          while (lossy && nack_q.size() > 0 && !same_nack(got, nack_q[0])) void'(nack_q.pop_front());
+          if (nack_q.size() == 0 || !same_nack(got, nack_q[0])) fail("NACK lost or out of order");
           void'(nack_q.pop_front());
           nacks++;
         end
@@ -319,9 +330,16 @@ module tb_ack_gen;
         if (q >= 0 && q < NQP) last_ack_psn[q] = int'(got.th.ack_psn);
       end
 
+      if (cnt.valid) begin
+        if (cnt.data != cnt_id_t'(DROP_ACK_FULL)) fail("drop counted under another cause");
+        if (!lossy) fail("ACK dropped while enabled");
+        dropped++;
+      end
+
       // next cycle
       verdict.valid <= 1'b0;
       if (verdict.hold) hold_seen = cycle;
+      if (verdict.hold && lossy) disabled_hold++;
       if (!verdict.hold) begin
         verdict_t v;
         bit send;
@@ -332,7 +350,9 @@ module tb_ack_gen;
           v = base_verdict(p.qpn);
           v.kind = CTX_PROBE;
           v.gen = GEN_W'(p.gen);
-          v.decision = ($urandom_range(0, 9) == 0 || p.gen != qp[p.qpn].gen) ? VD_DROP : VD_ACCEPT;
+          // The context pipeline accepts a probe of any generation. A dropped
+          // one is kept as a harder case for the re-arm.
+          v.decision = ($urandom_range(0, 9) == 0) ? VD_DROP : VD_ACCEPT;
           v.desc.th.path = '0;
           send = 1;
         end else if (traffic && $urandom_range(0, 2) != 0) begin
@@ -397,7 +417,7 @@ module tb_ack_gen;
     quiet   = 0;
     do begin
       @(posedge clk);
-      busy = (probe_q.size() > 0) || (exact && expect_q.size() > 0) || (nack_q.size() > 0);
+      busy = (probe_q.size() > 0) || (exact && expect_q.size() > 0) || (!lossy && nack_q.size() > 0);
       if (exact) begin
         for (int q = 0; q < NQP; q++) if (qp[q].armed) busy = 1;
       end else begin
@@ -414,6 +434,7 @@ module tb_ack_gen;
 
   initial begin
     cfg = '0;
+    cfg.enable = 1'b1;
     cfg.ack_count = 8'(ACK_COUNT);
     cfg.ack_delay = 16'(ACK_DELAY);
     cmd.valid = 1'b0;
@@ -423,6 +444,7 @@ module tb_ack_gen;
     ack_ready_pct = 100;
     stall_until = 0;
     cmd_quiet = 0;
+    lossy = 0;
     for (int q = 0; q < NQP; q++) begin
       qp[q].gen = q;
       qp[q].old_gen = q;
@@ -500,6 +522,56 @@ module tb_ack_gen;
     if (coalesced == 0) fail("no ACK was held back under backpressure");
     $display("[%0d] backpressure: %0d ACKs, %0d held back, every QP ends with its latest state",
              cycle, acks, coalesced);
+
+    // disabled with the ACK port held: the verdicts keep flowing, NACKs and
+    // echoes that find no room are dropped and counted, and a command runs
+    begin
+      int expected_before;
+      int seen_before;
+      int ce_before;
+      int echoes_before;
+      expected_before = urgent_expected;
+      seen_before = urgent_seen;
+      ce_before = ce_marks;
+      echoes_before = ecn_echoes;
+      exact = 0;
+      stall_until = cycle + 1000000;
+      repeat (10) @(posedge clk);
+      @(negedge clk);
+      cfg.enable = 1'b0;
+      lossy = 1;
+      traffic = 1;
+      repeat (3000) @(posedge clk);
+      traffic = 0;
+      repeat (20) @(posedge clk);
+      run_cmd(CMD_QP_MODIFY, 3);
+      traffic = 1;
+      repeat (3000) @(posedge clk);
+      traffic = 0;
+      repeat (10 * ACK_DELAY) @(posedge clk);
+      if (disabled_hold != 0) fail($sformatf("hold raised for %0d cycles while disabled", disabled_hold));
+      if (dropped == 0) fail("no NACK or echo was dropped while disabled");
+      @(negedge clk);
+      cfg.enable = 1'b1;
+      stall_until = 0;
+      ack_ready_pct = 100;
+      drain(5000);
+      lossy = 0;
+      if (urgent_expected - expected_before != urgent_seen - seen_before + dropped)
+        fail($sformatf("%0d NACKs and echoes triggered, %0d sent, %0d dropped", urgent_expected - expected_before,
+                       urgent_seen - seen_before, dropped));
+      if (ce_marks - ce_before < ecn_echoes - echoes_before) fail("more echoes than CE marks");
+      // every QP gets an ACK of its latest state once the port opens
+      for (int q = 0; q < NQP; q++) begin
+        if (last_ack_psn[q] != qp[q].cum_psn) begin
+          fail($sformatf("QP %0d last ACK %0d after the drops, latest state %0d", q, last_ack_psn[q],
+                         qp[q].cum_psn));
+        end
+      end
+      nack_q.delete();
+      $display("[%0d] disabled: %0d NACKs and echoes dropped, %0d sent, verdicts never held", cycle, dropped,
+               urgent_seen - seen_before);
+    end
 
     // reset in mid-traffic, then the exact model again
     exact = 1;

@@ -171,9 +171,9 @@ module tb_csr;
   qp_state_e hw_open_from;
   int hw_closed_at;
   int hw_early_queries;
-  // last event of each source per QP, the one that must survive while it waits
-  qp_err_t hw_last_ev[ERR_SOURCES][QPS];
-  logic hw_last_set[ERR_SOURCES][QPS];
+  // An event of an old generation is discarded as it arrives, so any event
+  // that names the QP's generation must lead to a run.
+  logic hw_named[QPS];
 
   function automatic logic legal(cmd_op_e op, qp_state_e from, logic [2:0] target);
     case (op)
@@ -682,6 +682,8 @@ module tb_csr;
   logic errors_on;
   logic burst_on;
   int burst_step;
+  logic stale_on;
+  int stale_step;
   logic [HOST_PORTS-1:0] b_err_next;
   cqe_err_t b_err_next_data[HOST_PORTS];
   logic m_irq_cq;
@@ -699,9 +701,11 @@ module tb_csr;
     errors_on = 1'b0;
     burst_on = 1'b0;
     burst_step = 0;
+    stale_on = 1'b0;
+    stale_step = 0;
     b_err_next = '0;
     cq_pulse = 1'b0;
-    for (int s = 0; s < ERR_SOURCES; s++) for (int q = 0; q < QPS; q++) hw_last_set[s][q] = 1'b0;
+    for (int q = 0; q < QPS; q++) hw_named[q] = 1'b0;
     for (int s = 0; s < ERR_SOURCES; s++) begin
       e_data[s]  = '0;
       err_gap[s] = 0;
@@ -758,8 +762,7 @@ module tb_csr;
           e_valid[s] = 1'b1;
           e_data[s] = ev;
           hw_pending.push_back(ev);
-          hw_last_ev[s][q] = ev;
-          hw_last_set[s][q] = 1'b1;
+          if (ev.gen == m_gen[q]) hw_named[q] = 1'b1;
           err_gap[s] = $urandom_range(40, 120);
         end
       end
@@ -776,10 +779,24 @@ module tb_csr;
         e_valid[s] = 1'b1;
         e_data[s] = ev;
         hw_pending.push_back(ev);
-        hw_last_ev[s][q]  = ev;
-        hw_last_set[s][q] = 1'b1;
+        if (ev.gen == m_gen[q]) hw_named[q] = 1'b1;
       end
       burst_step++;
+    end
+    // one source, each QP of the upper half with its generation and then with
+    // the one before, so old events meet waiting live ones
+    if (rst_n && stale_on) begin
+      qp_err_t ev;
+      int q;
+      q = HALF + (stale_step % HALF);
+      ev.qpn = 12'(q);
+      ev.gen = (stale_step < HALF) ? m_gen[q] : m_gen[q] - 8'd1;
+      ev.status = status_e'($urandom_range(1, 7));
+      e_valid[1] = 1'b1;
+      e_data[1] = ev;
+      hw_pending.push_back(ev);
+      if (ev.gen == m_gen[q]) hw_named[q] = 1'b1;
+      stale_step++;
     end
     b_err_valid = b_err_next;
     for (int p = 0; p < HOST_PORTS; p++) b_err_data[p] = b_err_next_data[p];
@@ -1207,6 +1224,8 @@ module tb_csr;
       errors_on = 1'b1;
       events_on = 1'b1;
       for (int n = 0; n < 150; n++) begin
+        // now and then wait for a run, so that some queries meet one
+        if (n % 10 == 0) for (int k = 0; k < 300 && !hw_open; k++) step();
         if (hw_open) query_check(hw_open_qpn);
         else if ($urandom_range(0, 3) == 0) query_check($urandom_range(0, QPS - 1));
         else begin
@@ -1225,8 +1244,7 @@ module tb_csr;
         runs  = 0;
         foreach (hw_run_qpns[k]) if (hw_run_qpns[k] == 12'(i)) runs++;
         if (live_before[i]) begin
-          for (int s = 0; s < ERR_SOURCES; s++)
-          if (hw_last_set[s][i] && hw_last_ev[s][i].gen == m_gen[i]) named = 1'b1;
+          named = hw_named[i];
           if (runs > 1) fail($sformatf("QP %0d moved to ERROR %0d times", i, runs));
           if (named && runs == 0)
             fail($sformatf("error on live QP %0d with its generation was dropped", i));
@@ -1252,7 +1270,7 @@ module tb_csr;
         c.args[0][2:0] = 3'd1;
         run_cmd(c);
       end
-      for (int s = 0; s < ERR_SOURCES; s++) hw_last_set[s][q] = 1'b0;
+      hw_named[q] = 1'b0;
     end
     hw_run = 0;
     hw_run_qpns.delete();
@@ -1281,8 +1299,7 @@ module tb_csr;
         runs  = 0;
         named = 1'b0;
         foreach (hw_run_qpns[k]) if (hw_run_qpns[k] == 12'(i)) runs++;
-        for (int s = 0; s < ERR_SOURCES; s++)
-        if (hw_last_set[s][i] && hw_last_ev[s][i].gen == m_gen[i]) named = 1'b1;
+        named = hw_named[i];
         if (live_before[i] && named && runs != 1)
           fail($sformatf("burst: live QP %0d moved to ERROR %0d times", i, runs));
         if (!live_before[i] && runs != 0) fail($sformatf("burst: QP %0d not live but run", i));
@@ -1294,6 +1311,49 @@ module tb_csr;
     end
     rd(A_QP_ERR, value);
     check_qp_err(value, "burst");
+    for (q = 0; q < QPS; q++) query_check(q);
+
+    // old-generation events behind waiting live ones
+    for (q = HALF; q < QPS; q++) begin
+      if (m_state[q] == QPS_NONE) run_cmd(random_cmd(CMD_QP_CREATE, 14'(q)));
+      if (m_state[q] == QPS_ERROR) begin
+        c = random_cmd(CMD_QP_MODIFY, 14'(q));
+        c.args[0][2:0] = 3'd1;
+        run_cmd(c);
+      end
+      hw_named[q] = 1'b0;
+    end
+    hw_run = 0;
+    hw_run_qpns.delete();
+    hw_pending.delete();
+    begin
+      int quiet;
+      int last_run;
+      stale_step = 0;
+      stale_on   = 1'b1;
+      steps(2 * HALF);
+      stale_on = 1'b0;
+      quiet = 0;
+      last_run = -1;
+      while (quiet < 2000) begin
+        step();
+        if (hw_run == last_run) quiet++;
+        else quiet = 0;
+        last_run = hw_run;
+      end
+      for (int i = HALF; i < QPS; i++) begin
+        int runs;
+        runs = 0;
+        foreach (hw_run_qpns[k]) if (hw_run_qpns[k] == 12'(i)) runs++;
+        if (!hw_named[i]) fail($sformatf("old generation: QP %0d was not named", i));
+        if (runs != 1) fail($sformatf("old generation: live QP %0d moved to ERROR %0d times", i, runs));
+      end
+      $display("old-generation events: %0d QPs run", hw_run);
+      m_cnt[CNT_QP_ERRORS] += 32'(hw_run);
+      check_counters("old generation");
+    end
+    rd(A_QP_ERR, value);
+    check_qp_err(value, "old generation");
     for (q = 0; q < QPS; q++) query_check(q);
 
     // CQE write errors, one port and then both in one cycle
