@@ -23,6 +23,13 @@ package jsl_tests_path_pkg;
   localparam int HOLE = 5;  // black-holed path of path_exclude
   localparam int FIGURE_HOLE = 7;
   localparam int EXCLUDE_PROBE_US = 100;
+  localparam int MEASURE_GAP = 255;  // no loss decision while the reordering is measured
+  localparam int MEASURE_MSGS = 8;
+  localparam int DOWN_MSGS = 16;
+  localparam int HEALED_MSGS = 8;
+  // Sixteen packets a message let a sender run 128 PSNs past a hole on its message credit, so a reorder gap that
+  // covers the fabric's reordering still leaves room for the loss decision.
+  localparam int EXCLUDE_LEN = 65536;
   localparam int OUTAGE = 40000;  // cycles with every path of a QP down
   localparam int ECN_PATHS[4] = '{2, 9, 12, 14};
   localparam int STRIDES[4] = '{1, 32, 33, 64};
@@ -167,13 +174,30 @@ package jsl_tests_path_pkg;
     foreach (qps[i]) env.ring(side, qps[i].qpn);
   endtask
 
-  task automatic strikes_of(jsl_tb_env env, int qpn, int path, longint unsigned to, ref longint unsigned times[$]);
+  task automatic strikes_of(jsl_tb_env env, int qpn, int path, longint unsigned to, ref longint unsigned times[$],
+                            input longint unsigned from = 0);
     times.delete();
     for (int k = 0; k < env.rate.events[0].size(); k++) begin
       jsl_tb_rate_event e = env.rate.events[0][k];
-      if (e.qpn == qpn && e.path == path && e.t < to) times.push_back(e.t);
+      if (e.qpn == qpn && e.path == path && e.t >= from && e.t < to) times.push_back(e.t);
     end
   endtask
+
+  // paths of a QP that reached the strike limit within one probe interval, so between two scans
+  function automatic bit [31:0] struck_paths(jsl_tb_env env, int qpn, int span, longint unsigned interval,
+                                             longint unsigned from, longint unsigned to);
+    bit [31:0] struck = 0;
+    longint unsigned strikes[$];
+    for (int p = 0; p < PATH_NUM; p++) begin
+      strikes.delete();
+      for (int k = 0; k < env.rate.events[0].size(); k++) begin
+        jsl_tb_rate_event e = env.rate.events[0][k];
+        if (e.qpn == qpn && e.path == p && e.t >= from && e.t < to) strikes.push_back(e.t);
+      end
+      for (int k = span - 1; k < strikes.size(); k++) if (strikes[k] - strikes[k-span+1] < interval) struck[p] = 1;
+    end
+    return struck;
+  endfunction
 
   // EXCLUSION OF A BLACK-HOLED PATH AND ITS RETURN
   task automatic test_path_exclude(jsl_tb_env env);
@@ -187,18 +211,35 @@ package jsl_tests_path_pkg;
     longint unsigned t_start;
     longint unsigned t_heal;
     longint unsigned t_probe;
+    longint unsigned t_last;
+    int gap;
     int findings = 0;
     start(env);
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
     write_both(env, R_PROBE_US, EXCLUDE_PROBE_US);
     env.sw[0].apb.read(R_STRIKE_LIMIT, limit);
     span = int'(limit);
-    connect_many(env, 4, 24'h000100, 0, qps, 50, 8);
+    connect_many(env, 4, 24'h000100, 0, qps, 50, MEASURE_GAP);
+
+    // LOSS-FREE ROUND
+    // The reorder gap is then set from the reordering within one QP that the fabric showed, as software must.
+    post_writes(env, 0, qps, MEASURE_MSGS, EXCLUDE_LEN);
+    env.wait_done();
+    drain(env);
+    gap = int'(env.fabric[0].max_qp_overtake) + 2;
+    if (gap > 255) tb_fail("path_exclude", $sformatf("reordering within a QP of %0d PSNs", gap - 2));
+    $display("path_exclude: up to %0d PSNs of one QP overtake an earlier one, reorder gap %0d",
+             env.fabric[0].max_qp_overtake, gap);
+    if (env.rate.events[0].size() != 0) begin
+      $display("path_exclude: %0d rate hook events in the loss-free round", env.rate.events[0].size());
+      findings++;
+    end
+    jsl_tests_loss_pkg::set_gap(env, qps, gap);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, HOLE, BLACK_HOLE, 0, 0);
     t_start = tb_cycle;
 
     // PATH DOWN
-    post_writes(env, 0, qps, 64, 16384);
+    post_writes(env, 0, qps, DOWN_MSGS, EXCLUDE_LEN);
     env.wait_done();
     t_heal = tb_cycle;
     for (int s = 0; s < 2; s++) holes[s].t_end = t_heal;
@@ -206,8 +247,20 @@ package jsl_tests_path_pkg;
              holes[0].dropped, holes[1].dropped);
 
     // PATH HEALED
-    post_writes(env, 0, qps, 128, 16384);
-    env.wait_done();
+    // Traffic goes on until every QP has passed its probe bound, which grows with its excluded paths.
+    do begin
+      int most = 0;
+      foreach (qps[i]) begin
+        int n = popcount(struck_paths(env, qps[i].qpn, span, interval, t_start, tb_cycle));
+        if (n > most) most = n;
+      end
+      t_last = t_heal + longint'(most) * interval + SCAN_CYCLES + PROBE_MARGIN;
+      if (tb_cycle >= t_last) break;
+      post_writes(env, 0, qps, HEALED_MSGS, EXCLUDE_LEN);
+      env.wait_done();
+    end while (1);
+    $display("path_exclude: up to %0d PSNs of one QP overtook an earlier one over the whole run",
+             env.fabric[0].max_qp_overtake);
 
     foreach (qps[i]) begin
       int qpn = qps[i].qpn;
@@ -215,17 +268,12 @@ package jsl_tests_path_pkg;
       longint unsigned t_sure = 0;
       longint unsigned t_back = 0;
       longint unsigned bound;
-      bit [31:0] struck = 0;
+      bit [31:0] struck;
       int excluded;
       path_record list[$];
       int tail_start;
 
-      // paths that reached the strike limit within one probe interval, so between two scans
-      for (int p = 0; p < PATH_NUM; p++) begin
-        strikes_of(env, qpn, p, tb_cycle, strikes);
-        for (int k = span - 1; k < strikes.size(); k++)
-          if (strikes[k] - strikes[k-span+1] < interval) struck[p] = 1;
-      end
+      struck = struck_paths(env, qpn, span, interval, t_start, tb_cycle);
       excluded = popcount(struck);
       if (!struck[HOLE]) begin
         $display("path_exclude: QP %0d never had %0d strikes on path %0d within a probe interval", qpn, limit, HOLE);
@@ -234,7 +282,7 @@ package jsl_tests_path_pkg;
       end
 
       // excluded at the latest when 2 * limit - 1 strikes fall within one probe interval
-      strikes_of(env, qpn, HOLE, t_heal, strikes);
+      strikes_of(env, qpn, HOLE, t_heal, strikes, t_start);
       for (int k = 2 * span - 2; k < strikes.size() && t_sure == 0; k++)
         if (strikes[k] - strikes[k-2*span+2] < interval) t_sure = strikes[k];
       log.data_of(0, qpn, t_sure, t_heal, list);
