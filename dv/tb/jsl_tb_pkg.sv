@@ -1223,6 +1223,7 @@ package jsl_tb_pkg;
     jsl_tb_mem gold[2];  // what they must hold
     jsl_tb_xmap xmap[2];
     jsl_tb_qp qps[2][int];
+    jsl_tb_qp cq_owner[2][int];  // CQs still draining for an earlier incarnation of their QP, by CQ
     jsl_tb_cq cqs[2][int];
     jsl_tb_msg msgs[$];
     jsl_tb_msg by_msn[longint];  // side, QPN and MSN of the requester
@@ -1249,6 +1250,7 @@ package jsl_tb_pkg;
       for (int s = 0; s < 2; s++) begin
         xmap[s] = new();
         qps[s].delete();
+        cq_owner[s].delete();
         cqs[s].delete();
       end
       msgs.delete();
@@ -1366,8 +1368,12 @@ package jsl_tb_pkg;
       if (c.flags[CQE_FLAG_PHASE] != want_phase)
         tb_fail(who, $sformatf("phase %0d, expected %0d on pass %0d (%s)", c.flags[CQE_FLAG_PHASE], want_phase,
                                cq.wr_count >> cq.log2, got));
-      if (!qps[side].exists(int'(c.qpn))) tb_fail(who, $sformatf("names an unknown QP (%s)", got));
-      qp = qps[side][int'(c.qpn)];
+      if (cq_owner[side].exists(cq_index) && cq_owner[side][cq_index].qpn == int'(c.qpn)) begin
+        qp = cq_owner[side][cq_index];
+      end else begin
+        if (!qps[side].exists(int'(c.qpn))) tb_fail(who, $sformatf("names an unknown QP (%s)", got));
+        qp = qps[side][int'(c.qpn)];
+      end
       if ((recv ? qp.recv_cq : qp.send_cq) != cq_index)
         tb_fail(who, $sformatf("QP %0d posts its %s CQEs to CQ %0d (%s)", qp.qpn, recv ? "receive" : "send",
                                recv ? qp.recv_cq : qp.send_cq, got));

@@ -9,4 +9,5 @@ dv/tests/jsl_tests_pkg.sv
 dv/tests/jsl_tests_fail_pkg.sv
 dv/tests/jsl_tests_loss_pkg.sv
 dv/tests/jsl_tests_path_pkg.sv
+dv/tests/jsl_tests_review_pkg.sv
 dv/tb/tb_top.sv

@@ -234,6 +234,7 @@ module tb_top;
     if (!found) jsl_tests_fail_pkg::run_test(env, test_name, found);
     if (!found) jsl_tests_loss_pkg::run_test(env, test_name, found);
     if (!found) jsl_tests_path_pkg::run_test(env, test_name, found);
+    if (!found) jsl_tests_review_pkg::run_test(env, test_name, found);
     if (!found) tb_fail("tb_top", $sformatf("unknown test %s", test_name));
   end
 

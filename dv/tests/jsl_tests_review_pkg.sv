@@ -1,0 +1,523 @@
+package jsl_tests_review_pkg;
+  import jsl_pkg::*;
+  import jsl_tb_pkg::*;
+  import jsl_tests_pkg::*;
+
+  // The specification states no command latency. This bound covers the host latency and the drain of a full RX
+  // buffer at the host's write ID limit many times over, so only a command that waits for CTRL.enable misses it.
+  localparam int COMMAND_BOUND = 8192;
+  localparam int BLACK_HOLE = 1_000_000;
+
+  // TEST SETTINGS
+  localparam int HOLD_QPS = 16;
+  localparam int HOLD_MSGS = 8;  // the message credit of each QP
+  localparam int HOLD_LEN = 1024;  // four packets at a 256-byte MTU
+  localparam int HOLD_WRITE_SLOW = 6000;  // cycles added to B's write responses while the RX buffer fills
+  localparam int HOLD_IDS = 96;  // outstanding placement bursts at B that show its write IDs are used up
+  localparam int HOLD_DOORBELLS = 6;  // more than the RQ doorbell queue holds
+  localparam int ECHOES_MIN = 21;
+  localparam int STALE_QPN = 43;
+  localparam int BUSY_QPN = 45;
+  localparam int BUSY_MR = 100;  // MR index written while the engine must stay busy
+  localparam int OLD_READ_SLOW = 16000;
+  localparam int NEW_FETCH_SLOW = 2000;
+  localparam int FLUSH_QPN = 47;
+  localparam int FLUSH_CQ_LOG2 = 3;
+  localparam int FLUSH_MSGS = 16;
+  localparam int FLUSH_LEN = 2048;
+  localparam int ACK_HOLD = 4000;  // cycles added to every ACK of the new incarnation
+  localparam int RESET_WAIT = 20000;
+
+  // HOOKS
+  // ECN echoes that B sends from a given cycle on
+  class echo_count extends jsl_tb_hook;
+    longint unsigned from = 64'hFFFF_FFFF_FFFF_FFFF;
+    int echoes;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (tb_cycle >= from && f.opcode == OP_ACK && f.flags[FLAG_ECN_ECHO]) echoes++;
+    endfunction
+  endclass
+
+  // the last data packet of each message of one QP, sent from a given cycle on, and delay of its ACKs
+  class last_packets extends jsl_tb_hook;
+    int qpn;
+    longint unsigned from = 64'hFFFF_FFFF_FFFF_FFFF;
+    int unsigned ack_delay;
+    longint unsigned t_last[int];  // by MSN
+    int delayed;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (f.dqpn != qpn || tb_cycle < from) return;
+      if (fabric.src_side == 1) begin
+        if (f.opcode == OP_ACK) begin
+          f.extra_delay = ack_delay;
+          delayed++;
+        end
+        return;
+      end
+      if (f.opcode <= OP_READ_RESP && f.flags[FLAG_LAST] && !f.flags[FLAG_RETX]) t_last[f.msn] = tb_cycle;
+    endfunction
+  endclass
+
+  // set by a forked step, read by the test thread
+  class done_flag;
+    bit done;
+  endclass
+
+  // COMMON STEPS
+  // QP command whose time to completion is measured, with the driver's argument shadow dropped
+  task automatic timed_command(jsl_tb_env env, int s, cmd_op_e op, int index, int nargs, longint unsigned bound,
+                               output longint unsigned took, output bit done);
+    bit [31:0] value;
+    longint unsigned t0;
+    for (int i = 0; i < nargs; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
+    env.sw[s].forget_args();
+    t0 = tb_cycle;
+    env.sw[s].apb.write(R_CMD, {2'b00, 14'(index), 12'd0, 4'(op)});
+    do env.sw[s].apb.read(R_CMD_STATUS, value); while (value[0] && tb_cycle - t0 < bound);
+    took = tb_cycle - t0;
+    done = !value[0];
+    if (done && value[7:4] != 0)
+      tb_fail(env.sw[s].who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, value[7:4]));
+  endtask
+
+  task automatic wait_idle(jsl_tb_env env, int s, longint unsigned limit, string who);
+    bit [31:0] value;
+    longint unsigned deadline = tb_cycle + limit;
+    do begin
+      env.sw[s].apb.read(R_CMD_STATUS, value);
+      if (value[0] && tb_cycle >= deadline) tb_fail(who, $sformatf("%s command still busy", side_name(s)));
+    end while (value[0]);
+  endtask
+
+  // Both QPs of a pair in ERROR go to RESET, RTR and RTS again as the new incarnations given, with the
+  // generations exchanged as for a new pair.
+  task automatic reset_pair(jsl_tb_env env, jsl_tb_qp q[2]);
+    qp_state_e steps[3] = '{QPS_RESET, QPS_RTR, QPS_RTS};
+    bit [7:0] start_gen[2];
+    bit [7:0] gen;
+    int state;
+    for (int s = 0; s < 2; s++) begin
+      env.sw[s].qp_query(q[s].qpn, state, start_gen[s]);
+      if (state != QPS_ERROR) tb_fail(env.sw[s].who(), $sformatf("QP %0d in state %0d before RESET", q[s].qpn, state));
+    end
+    for (int s = 0; s < 2; s++) q[s].gen = start_gen[1-s] + 8'd3;
+    for (int k = 0; k < 3; k++) begin
+      for (int s = 0; s < 2; s++) begin
+        env.sw[s].qp_args(q[s], steps[k]);
+        env.sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+        if (gen != start_gen[s] + 8'(k + 1))
+          tb_fail(env.sw[s].who(), $sformatf("QP %0d reached generation %0d in %s, expected %0d", q[s].qpn, gen,
+                                             steps[k].name(), start_gen[s] + 8'(k + 1)));
+        if (steps[k] == QPS_RTR) begin
+          env.sw[s].apb.write(R_RQ_DB, {4'd0, 12'(q[s].qpn), 16'(1 << q[s].rq_log2)});
+          q[s].rq_pi = 1 << q[s].rq_log2;
+        end
+      end
+    end
+    for (int s = 0; s < 2; s++) begin
+      q[s].gen = start_gen[s] + 8'd3;
+      env.model.qps[s][q[s].qpn] = q[s];
+      env.sw[s].expect_state(q[s].qpn, QPS_RTS);
+    end
+  endtask
+
+  // a QP state seen before the deadline, polled through QP_INFO
+  task automatic wait_state(jsl_tb_env env, int s, int qpn, qp_state_e want, longint unsigned limit,
+                            output longint unsigned t_seen);
+    longint unsigned deadline = tb_cycle + limit;
+    int state;
+    bit [7:0] gen;
+    t_seen = 0;
+    do begin
+      env.sw[s].qp_query(qpn, state, gen);
+      if (state == want) t_seen = tb_cycle;
+      else env.cycles(16);
+    end while (t_seen == 0 && tb_cycle < deadline);
+  endtask
+
+  // COMMANDS, DOORBELLS AND RETIREMENTS WHILE CTRL.ENABLE IS CLEAR
+  // B's placement runs out of write IDs behind slow write responses, so CE-marked packets pile up in its RX
+  // buffer. Its enable is then cleared, and the piled-up packets are checked while its transmit side is stopped:
+  // their echoes and ACKs wait, and commands, RQ doorbells and receive retirements must not.
+  task automatic test_enable_hold(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_path_fault marks[$];
+    jsl_tb_qp spare;
+    echo_count echoes = new();
+    longint unsigned deadline;
+    longint unsigned t_off;
+    longint unsigned t_back;
+    longint unsigned took;
+    bit done;
+    bit [31:0] disabled0;
+    bit [31:0] disabled1;
+    int held = 0;
+    int findings = 0;
+    start(env);
+    env.fabric[1].hooks.push_back(echoes);
+    for (int i = 0; i < HOLD_QPS; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h000500 + 24'(i * 24'h1000), 24'h800500 + 24'(i * 24'h1000));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      a.mtu_log2 = 8;
+      b.mtu_log2 = 8;
+      a.timeout_us = 100;
+      b.timeout_us = 100;
+      env.connect(a, b);
+      qps.push_back(a);
+    end
+    for (int p = 0; p < 16; p++) marks.push_back(jsl_tests_path_pkg::add_fault(env, 0, p, 0, BLACK_HOLE, 1));
+
+    // RX BUFFER FILLED BEHIND SLOW PLACEMENT
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = HOLD_WRITE_SLOW;
+    for (int n = 0; n < HOLD_MSGS; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE_IMM, HOLD_LEN, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    deadline = tb_cycle + HOLD_WRITE_SLOW / 2;
+    while (env.axi[2].wr_outstanding + env.axi[3].wr_outstanding < HOLD_IDS) begin
+      if (tb_cycle >= deadline)
+        tb_fail("enable_hold", $sformatf("only %0d placement bursts outstanding at B",
+                                         env.axi[2].wr_outstanding + env.axi[3].wr_outstanding));
+      env.cycles(16);
+    end
+    env.cycles(1500);
+
+    // ENABLE CLEARED WITH THE PACKETS STILL TO CHECK
+    env.sw[1].read_counter(int'(DROP_DISABLED), disabled0);
+    env.sw[1].apb.write(R_CTRL, 0);
+    t_off = tb_cycle;
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = 0;
+    foreach (marks[i]) marks[i].t_end = tb_cycle;
+    env.cycles(HOLD_WRITE_SLOW + env.cfg.host_lat + env.cfg.host_jitter + 1000);
+    t_back = tb_cycle;
+    $display("enable_hold: B disabled at cycle %0d, its slow write responses were all back by cycle %0d", t_off,
+             t_back);
+
+    // a command that reaches every unit
+    spare = env.new_qp(1, QP_NUM - 1, QP_NUM - 1, 24'd0, 24'd0);
+    spare.send_cq = b.send_cq;
+    spare.recv_cq = b.recv_cq;
+    env.sw[1].qp_args(spare, QPS_RESET);
+    timed_command(env, 1, CMD_QP_CREATE, spare.qpn, 13, COMMAND_BOUND, took, done);
+    if (!done) begin
+      $display("enable_hold: QP_CREATE at B with enable clear still busy after %0d cycles", took);
+      findings++;
+    end else begin
+      $display("enable_hold: QP_CREATE at B with enable clear took %0d cycles", took);
+    end
+
+    // RQ doorbells, more than their queue holds, once no command is busy
+    if (done) begin
+      for (int k = 0; k < HOLD_DOORBELLS && findings == 0; k++) begin
+        jsl_tb_qp q = env.model.qps[1][qps[k].rqpn];
+        done_flag written = new();
+        longint unsigned t0 = tb_cycle;
+        fork
+          begin
+            env.sw[1].apb.write(R_RQ_DB, {4'd0, 12'(q.qpn), 16'(q.rq_pi)});
+            written.done = 1;
+          end
+        join_none
+        while (!written.done && tb_cycle - t0 < COMMAND_BOUND) env.cycles(1);
+        if (!written.done) begin
+          $display("enable_hold: RQ doorbell %0d at B with enable clear not taken after %0d cycles", k, tb_cycle - t0);
+          findings++;
+        end
+      end
+    end
+
+    // receive retirements: the oldest open receive message of each QP whose bytes have all landed
+    deadline = t_back + COMMAND_BOUND;
+    while (tb_cycle < deadline) env.cycles(64);
+    foreach (qps[i]) begin
+      jsl_tb_qp q = env.model.qps[1][qps[i].rqpn];
+      if (q.exp_recv.size() == 0) continue;
+      m = q.exp_recv[0];
+      if (m.t_done != 0 && tb_cycle - m.t_done > COMMAND_BOUND) begin
+        if (held == 0)
+          $display("enable_hold: %s landed at cycle %0d, no receive CQE by cycle %0d with enable clear", m.describe(),
+                   m.t_done, tb_cycle);
+        held++;
+      end
+    end
+    if (held > 0) begin
+      $display("enable_hold: %0d QPs of B hold a receive retirement with enable clear", held);
+      findings++;
+    end
+
+    // ENABLE SET AGAIN
+    env.sw[1].apb.write(R_CTRL, 1);
+    echoes.from = tb_cycle;
+    wait_idle(env, 1, 100000, "enable_hold");
+    env.wait_done();
+    drain(env);
+    env.sw[1].read_counter(int'(DROP_DISABLED), disabled1);
+    $display("enable_hold: B dropped %0d frames while disabled and sent %0d echoes once enabled again",
+             disabled1 - disabled0, echoes.echoes);
+    if (echoes.echoes < ECHOES_MIN)
+      tb_fail("enable_hold", $sformatf("only %0d CE-marked packets were left to check when B was disabled, at least %0d needed",
+                                       echoes.echoes, ECHOES_MIN));
+    foreach (qps[i]) for (int s = 0; s < 2; s++) env.sw[s].expect_state(qps[i].qpn, QPS_RTS);
+    env.sw[1].expect_state(spare.qpn, QPS_RESET);
+    if (findings > 0) tb_fail("enable_hold", $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
+  // HARDWARE ERROR OF AN OLD INCARNATION AGAINST THE LIVE ONE
+  // A payload read of a QP's first incarnation fails long after the QP was moved to ERROR and brought back. By
+  // then a failed WQE fetch of the live incarnation has raised its own scheduler event, which waits while a
+  // software MR_WRITE keeps the engine busy. The old event must not take its place, so the live QP reaches ERROR.
+  task automatic test_hwerr_generation(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp busy_a;
+    jsl_tb_qp busy_b;
+    jsl_tb_qp fresh[2];
+    jsl_tb_msg old_write;
+    jsl_tb_msg m;
+    jsl_tb_msg first;
+    jsl_tb_msg big;
+    jsl_tb_fault old_read;
+    jsl_tb_fault new_fetch;
+    longint unsigned deadline;
+    longint unsigned t_old_error;
+    longint unsigned t_new_error;
+    longint unsigned t_busy;
+    longint unsigned t_error;
+    jsl_tb_msg old_only[$];
+    done_flag busy = new();
+    start(env);
+    env.connect_pair(STALE_QPN, 24'h001100, 24'h002200, a, b);
+    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+
+    // FIRST INCARNATION, its payload read slow and failing
+    env.sw[0].align_port(1);
+    env.post(old_write, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
+    old_read = env.axi[1].add_fault(0, old_write.local_va, old_write.local_va + 1024, 0, 0);
+    env.axi[1].rd_extra = OLD_READ_SLOW;
+    env.ring(0, STALE_QPN);
+    deadline = tb_cycle + 20000;
+    while (old_read.hits == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the payload read of the first incarnation never came");
+      env.cycles(4);
+    end
+    t_old_error = old_read.t_first + env.cfg.host_lat + OLD_READ_SLOW;
+
+    // moved to ERROR by software while the read is out, and brought back
+    env.model.fail_sends(0, STALE_QPN, old_write.msn, ST_FLUSH);
+    env.sw[0].modify_error(a);
+    env.sw[1].modify_error(b);
+    old_only.push_back(old_write);
+    wait_sends(env, old_only, 100000, "hwerr_generation");
+    for (int s = 0; s < 2; s++) begin
+      jsl_tb_qp old = env.model.qps[s][STALE_QPN];
+      fresh[s] = env.new_qp(s, STALE_QPN, STALE_QPN, 24'h005500 + 24'(s * 24'h1100), 24'h006600 - 24'(s * 24'h1100));
+      fresh[s].send_cq = old.send_cq;
+      fresh[s].recv_cq = old.recv_cq;
+    end
+    fresh[0].sq_log2 = 6;
+    fresh[0].sq_base = a.sq_base + 64'h4_0000;  // another page of host port 0
+    reset_pair(env, fresh);
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+    if (tb_cycle + NEW_FETCH_SLOW + 4000 >= t_old_error)
+      tb_fail("hwerr_generation", $sformatf("new incarnation up at cycle %0d, too close to the old read error at %0d",
+                                            tb_cycle, t_old_error));
+
+    // ENGINE KEPT BUSY by an MR_WRITE behind placement writes at A that are answered after the old read error
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = int'(t_old_error - tb_cycle) + 4000;
+    env.post(big, 1, BUSY_QPN, OP_WRITE, 65536, 0, 0);
+    deadline = tb_cycle + 20000;
+    while (env.axi[0].wr_outstanding + env.axi[1].wr_outstanding == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "no placement write at A for the busy command");
+      env.cycles(4);
+    end
+
+    // LIVE INCARNATION, its WQE fetch failing before the old read error
+    new_fetch = env.axi[0].add_fault(0, fresh[0].sq_base, fresh[0].sq_base + 4096, 0, 1);
+    env.axi[0].rd_extra = NEW_FETCH_SLOW;
+    for (int n = 0; n < 3; n++) begin
+      env.post(m, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
+      m.unread = 1;
+      if (n == 0) first = m;
+    end
+    env.model.fail_sends(0, STALE_QPN, first.msn, ST_LOCAL_HOST);
+    env.ring(0, STALE_QPN);
+    fork
+      begin
+        env.sw[0].mr_write(BUSY_MR, DATA_REGION, REGION_LEN, MR_PD, 3'b111, BUSY_MR);
+        busy.done = 1;
+      end
+    join_none
+    deadline = tb_cycle + 20000;
+    while (new_fetch.hits == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the live incarnation never came");
+      env.cycles(4);
+    end
+    t_new_error = new_fetch.t_first + env.cfg.host_lat + NEW_FETCH_SLOW + env.cfg.host_jitter;
+    if (t_new_error >= t_old_error)
+      tb_fail("hwerr_generation", $sformatf("live fetch error at cycle %0d, not ahead of the old read error at %0d",
+                                            t_new_error, t_old_error));
+    while (!busy.done) env.cycles(16);
+    t_busy = tb_cycle;
+    for (int p = 0; p < 2; p++) begin
+      env.axi[p].wr_extra = 0;
+      env.axi[p].rd_extra = 0;
+    end
+    $display("hwerr_generation: live fetch error by cycle %0d, old read error at %0d, MR_WRITE done at %0d",
+             t_new_error, t_old_error, t_busy);
+    if (t_busy <= t_old_error + env.cfg.host_jitter)
+      $display("hwerr_generation: the engine was free before the old read error, so the two events did not meet");
+
+    // THE LIVE QP REACHES ERROR WITH ITS OWN STATUS
+    wait_state(env, 0, STALE_QPN, QPS_ERROR, 20000, t_error);
+    if (t_error == 0) begin
+      int state;
+      bit [7:0] gen;
+      env.sw[0].qp_query(STALE_QPN, state, gen);
+      tb_fail("hwerr_generation", $sformatf(
+              "QP %0d in state %0d generation %0d, 20000 cycles after the engine was free; its WQE fetch failed by cycle %0d and a payload read of its previous incarnation failed at cycle %0d",
+              STALE_QPN, state, gen, t_new_error, t_old_error));
+    end
+    env.sw[0].expect_qp_err(STALE_QPN, ST_LOCAL_HOST);
+    env.sw[0].expect_irq_error(1);
+    env.wait_done(200000);
+    env.sw[1].expect_state(STALE_QPN, QPS_RTS);
+    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
+    env.sw[1].want_counter(CNT_QP_ERRORS, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    if (old_read.hits == 0 || new_fetch.hits == 0) tb_fail("hwerr_generation", "an injected read error never came");
+    env.finish();
+  endtask
+
+  // FLUSH COMPLETIONS OF AN OLD INCARNATION AFTER RESET
+  // Half the WQEs of a QP complete into a small send CQ that software does not return, so the rest are still
+  // waiting to retire when the QP is moved to ERROR. The QP is reset and brought back at once and sends the same
+  // MSNs again with every ACK held back. The old CQ is then returned, so the old FLUSH completions drain while
+  // the new WQEs with the same MSNs are open. None of them may complete a new WQE.
+  task automatic test_reset_stale_flush(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp fresh[2];
+    jsl_tb_msg m;
+    jsl_tb_msg old_list[$];
+    jsl_tb_msg new_list[$];
+    jsl_tb_cq old_cq;
+    jsl_tb_cq cq;
+    last_packets hook = new();
+    longint unsigned deadline;
+    longint unsigned t_up;
+    longint unsigned t_release;
+    done_flag up = new();
+    int late = 0;
+    int early = 0;
+    start(env);
+    hook.qpn = FLUSH_QPN;
+    hook.ack_delay = ACK_HOLD;
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    env.connect_pair(FLUSH_QPN, 24'h00A000, 24'h00B000, a, b);
+    old_cq = env.model.cqs[0][a.send_cq];
+    old_cq.log2 = FLUSH_CQ_LOG2;
+    env.sw[0].cq_write(old_cq);
+    env.sw[0].hold_cq[old_cq.index] = 1;
+
+    // FIRST INCARNATION, its send CQ full
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      old_list.push_back(m);
+    end
+    deadline = tb_cycle + 200000;
+    while (old_cq.wr_count < (1 << FLUSH_CQ_LOG2) || env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) begin
+      if (tb_cycle >= deadline)
+        tb_fail("reset_stale_flush", $sformatf("%0d send CQEs written to the old CQ", old_cq.wr_count));
+      env.cycles(64);
+    end
+    env.cycles(2000);
+    env.model.fail_sends(0, FLUSH_QPN, old_list[1<<FLUSH_CQ_LOG2].msn, ST_FLUSH);
+    env.sw[0].modify_error(a);
+    env.sw[1].modify_error(b);
+    env.model.cq_owner[0][old_cq.index] = a;
+
+    // SECOND INCARNATION AT ONCE, on new CQs at A
+    for (int s = 0; s < 2; s++) begin
+      fresh[s] = env.new_qp(s, FLUSH_QPN, FLUSH_QPN, 24'h00C000 + 24'(s * 24'h1000), 24'h00D000 - 24'(s * 24'h1000));
+      fresh[s].send_cq = env.model.qps[s][FLUSH_QPN].send_cq;
+      fresh[s].recv_cq = env.model.qps[s][FLUSH_QPN].recv_cq;
+    end
+    for (int k = 0; k < 2; k++) begin
+      cq = env.new_cq(0);
+      env.sw[0].cq_write(cq);
+      env.sw[0].cq_list.push_back(cq.index);
+      if (k == 0) fresh[0].send_cq = cq.index;
+      else fresh[0].recv_cq = cq.index;
+    end
+    fork
+      begin
+        reset_pair(env, fresh);
+        up.done = 1;
+      end
+    join_none
+    deadline = tb_cycle + RESET_WAIT;
+    while (!up.done && tb_cycle < deadline) env.cycles(16);
+    if (!up.done) begin
+      $display("reset_stale_flush: RESET and RTS not done %0d cycles after the move to ERROR, old CQ returned",
+               RESET_WAIT);
+      env.sw[0].hold_cq.delete(old_cq.index);
+      while (!up.done) env.cycles(16);
+    end
+    t_up = tb_cycle;
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+
+    // the same MSNs again, with their ACKs held, then the old FLUSH completions
+    hook.from = tb_cycle;
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      new_list.push_back(m);
+    end
+    deadline = tb_cycle + 20000;
+    while (!hook.t_last.exists(new_list[FLUSH_MSGS-1].msn)) begin
+      if (tb_cycle >= deadline) tb_fail("reset_stale_flush", "the new incarnation did not send its last message");
+      env.cycles(16);
+    end
+    t_release = tb_cycle;
+    env.sw[0].hold_cq.delete(old_cq.index);
+    env.wait_done(400000);
+    drain(env);
+
+    // every new WQE done by its own ACK, after the hold
+    foreach (new_list[i]) begin
+      m = new_list[i];
+      if (!hook.t_last.exists(m.msn)) begin
+        $display("reset_stale_flush: %s never sent its last packet", m.describe());
+        early++;
+      end else if (m.t_cqe[0] < hook.t_last[m.msn] + ACK_HOLD) begin
+        $display("reset_stale_flush: %s completed at cycle %0d, its last packet left at %0d and every ACK waits %0d",
+                 m.describe(), m.t_cqe[0], hook.t_last[m.msn], ACK_HOLD);
+        early++;
+      end
+    end
+    foreach (old_list[i]) if (old_list[i].t_cqe[0] > t_up) late++;
+    $display("reset_stale_flush: new incarnation up at cycle %0d, old CQ returned at %0d, %0d old CQEs after that",
+             t_up, t_release, late);
+    if (late == 0) $display("reset_stale_flush: every old completion drained before the new incarnation was up");
+    if (early > 0) tb_fail("reset_stale_flush", $sformatf("%0d WQEs of the new incarnation completed early", early));
+    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
+    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
+
+  // DISPATCH
+  task automatic run_test(jsl_tb_env env, string name, output bit found);
+    found = 1;
+    case (name)
+      "enable_hold": test_enable_hold(env);
+      "hwerr_generation": test_hwerr_generation(env);
+      "reset_stale_flush": test_reset_stale_flush(env);
+      default: found = 0;
+    endcase
+  endtask
+
+endpackage
