@@ -66,6 +66,21 @@ def read_points(path):
     return points
 
 
+def planned_covers():
+    """Cover statements of the bound RTL checkers, as (file, line) of their cover keyword."""
+    found = set()
+    for folder, _, files in sorted(os.walk(os.path.join(ROOT, "rtl"))):
+        for file in sorted(files):
+            if not re.match(r"^jsl_\w+_chk\.sv$", file):
+                continue
+            path = os.path.join(folder, file)
+            name = os.path.relpath(path, ROOT)
+            for number, line in enumerate(open(path), 1):
+                if re.search(r"\bcover\s+property\b", line.split("//", 1)[0]):
+                    found.add((name, number))
+    return found
+
+
 def unit_of(name):
     parts = name.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -138,11 +153,17 @@ def main():
             out.write(f"{name}: {', '.join(missed[name])}\n")
 
     # COVER POINTS
-    covers = [(name, line, comment, count) for (kind, name, line, _, comment), count in points.items()
-              if kind == "v_user"]
-    hit = sum(1 for c in covers if c[3] > 0)
+    # Every cover statement of the RTL checkers must appear in the data, so a checker left
+    # unbound or built without user coverage shows up as a miss rather than a smaller total.
+    covers = {(name, line): (comment, count) for (kind, name, line, _, comment), count in points.items()
+              if kind == "v_user" and name.startswith("rtl/")}
+    for place in planned_covers() - set(covers):
+        covers[place] = ("not in the data", 0)
+    if not covers:
+        fail("no cover point of rtl/ in the source or the data")
+    hit = sum(1 for comment, count in covers.values() if count > 0)
     print(f"cover points: {hit} of {len(covers)} hit")
-    for name, line, comment, count in sorted(covers):
+    for (name, line), (comment, count) in sorted(covers.items()):
         print(f"  {'hit ' if count else 'MISS'} {count:8} {name}:{line} {comment}")
 
     # TARGET
@@ -154,10 +175,15 @@ def main():
     print(f"tests with data: {len(files)} of {len(names)}")
     if left_out:
         print(f"left out, listed as known failures without data: {', '.join(left_out)}")
+    problems = []
     if absent:
-        fail(f"no coverage data of {', '.join(absent)}, so the figures above leave those tests out")
+        problems.append(f"no coverage data of {', '.join(absent)}, so the figures above leave those tests out")
     if line_pct < args.target or branch_pct < args.target:
-        fail(f"line {line_pct:.1f} % and branch {branch_pct:.1f} % against the {args.target:.0f} % target")
+        problems.append(f"line {line_pct:.1f} % and branch {branch_pct:.1f} % against the {args.target:.0f} % target")
+    if hit < len(covers):
+        problems.append(f"{len(covers) - hit} of {len(covers)} cover points missed")
+    if problems:
+        fail(", ".join(problems))
     print("COVERAGE PASSED")
     return 0
 

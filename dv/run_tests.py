@@ -70,7 +70,8 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4):
     filelist, top = build_paths(build)
     mdir = os.path.join(outdir, "verilator-coverage" if coverage else "verilator", build.replace("/", "_"))
     os.makedirs(mdir, exist_ok=True)
-    extra = "--coverage-line --coverage-user " if coverage else ""
+    # the control file goes ahead of the sources, so its file rules reach every one of them
+    extra = "--coverage-line --coverage-user dv/coverage.vlt " if coverage else ""
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
