@@ -17,13 +17,14 @@ LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
 all: ci
 
-# The formal jobs run beside the tests, and any step that fails fails the run after
-# the later steps have reported. Coverage stays outside CI, because the instrumented
-# top-level builds take far longer to compile than the whole CI budget.
+# The tests run once, with the Verilator builds instrumented, and the coverage report
+# reads their data. The formal jobs run beside the tests, and any step that fails
+# fails the run after the later steps have reported.
 ci: lint elab
 	@mkdir -p $(OUT); status=0; \
 	$(MAKE) --no-print-directory formal > $(OUT)/formal.log 2>&1 & formal_pid=$$!; \
-	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	wait $$formal_pid || status=1; \
 	cat $(OUT)/formal.log; \
 	$(MAKE) --no-print-directory mutants || status=1; \
@@ -64,7 +65,8 @@ synth: check-tools
 
 # LINE, BRANCH AND COVER POINTS
 # Reads the data that make test COVERAGE=1 left, so the tests run only once. It
-# fails below the target, on a test without data, and on a line it cannot parse.
+# fails below the target, on a missed cover point, on a test without data, and on
+# a line it cannot parse.
 coverage:
 	@for tool in verilator_coverage python3; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
