@@ -139,15 +139,7 @@ def main():
     if args.coverage:
         os.makedirs(coverage_dir, exist_ok=True)
 
-    # BUILD
-    builds = sorted({t["build"] for t in tests})
-    binaries = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs): b for b in builds}
-        for job in concurrent.futures.as_completed(jobs):
-            binaries[jobs[job]] = job.result()
-
-    # RUN
+    # RUNS OF EACH TEST
     init_template = args.init
     runs = []
     for test in tests:
@@ -165,12 +157,8 @@ def main():
         random_init = "+verilator+rand+reset+2 " if init_module else ""
         if args.coverage:
             random_init += f"+verilator+coverage+file+{os.path.join(coverage_dir, test['name'] + '.dat')} "
-        code, binary = binaries[test["build"]]
         log = os.path.join(outdir, f"{test['name']}.verilator.log")
-        if code != 0:
-            runs.append((test, "verilator", None, log, binary))
-        else:
-            runs.append((test, "verilator", f"{binary} +verilator+seed+{seed} {random_init}{plusargs}", log, binary))
+        runs.append((test, "verilator", f"+verilator+seed+{seed} {random_init}{plusargs}", log, None))
         for spec in args.sim:
             name, template = spec.split("=", 1)
             filelist, top = build_paths(test["build"])
@@ -190,9 +178,36 @@ def main():
         verdict, why = result_of(code, log, test["build"])
         return item, verdict, why, seconds
 
-    passed = failed = known_failed = 0
+    # BUILD AND RUN
+    # The other simulator's runs start at once, and the Verilator runs of a build
+    # as soon as it is built, because a top-level build spends most of its time in
+    # one or two compiler processes.
+    builds = sorted({t["build"] for t in tests})
+    results = [None] * len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(execute, runs))
+        pending = {}
+        for b in builds:
+            pending[pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs)] = ("build", b)
+        for index, item in enumerate(runs):
+            if item[1] != "verilator":
+                pending[pool.submit(execute, item)] = ("run", index)
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                kind, key = pending.pop(job)
+                if kind == "run":
+                    results[key] = job.result()
+                    continue
+                code, binary = job.result()
+                for index, item in enumerate(runs):
+                    test, sim, plusargs, log, _ = item
+                    if sim != "verilator" or test["build"] != key:
+                        continue
+                    cmd = f"{binary} {plusargs}" if code == 0 else None
+                    runs[index] = (test, sim, cmd, log, binary)
+                    pending[pool.submit(execute, runs[index])] = ("run", index)
+
+    passed = failed = known_failed = 0
     for (test, sim, cmd, log, binary), verdict, why, seconds in results:
         reason = known.get((test["name"], sim)) or known.get((test["name"], None))
         figures = ""
