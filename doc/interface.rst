@@ -1288,6 +1288,16 @@ join reach it, which takes at most one window lifetime of the holders ahead
 of it. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
 ``CHUNK_WAITS`` (joins), and they are never counted as retries.
 
+A QP command takes a waiting QP direction out of its queue. QP_CREATE,
+QP_DESTROY and QP_MODIFY to RESET do this for both directions, and a move to
+ERROR (QP_MODIFY or QP_ERROR) for receive only, because a send side in ERROR
+still fetches its WQEs to flush them. A grant held for that QP direction
+passes to the next waiter before the command is done, and its place in the
+queue is skipped without a grant when it reaches the head. The QP direction
+joins again only at the tail, once the next command has been taken and its
+old place has left the queue, so a refusal before then is not counted in
+``CHUNK_WAITS``.
+
 Send side
 ---------
 

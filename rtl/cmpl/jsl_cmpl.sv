@@ -48,6 +48,9 @@ module jsl_cmpl
 
   assign go = init_cnt && init_win && init_pool;
 
+  logic [1:0] pool_cancel;
+  logic [QPN_W-1:0] hold_qpn;
+
   // CHUNK POOL
   jsl_cmpl_pool #(
       .CHUNKS(CHUNKS),
@@ -77,6 +80,9 @@ module jsl_cmpl
       .tx_free_data (tx_chunk_free.data),
       .tx_want_valid(tx_want.valid),
       .tx_want_qpn  (tx_want.data),
+      .cancel_valid (pool_cancel),
+      .cancel_qpn   (hold_qpn),
+      .cancel_end   (cmd.valid && cmd.ready),
       .pool_short   (pool_short),
       .join_event   (cnt.valid)
   );
@@ -99,7 +105,6 @@ module jsl_cmpl
   cmd_state_e cmd_state;
   cmd_op_e hold_op;
   qp_state_e hold_state;
-  logic [QPN_W-1:0] hold_qpn;
   logic [GEN_W-1:0] hold_gen;
   logic [CQ_W-1:0] hold_send_cq;
   logic [CQ_W-1:0] hold_recv_cq;
@@ -194,6 +199,20 @@ module jsl_cmpl
     cev.cq   = (cmd_dir == DIR_SEND) ? hold_send_cq : hold_recv_cq;
   end
   assign cev_valid = (cmd_state == C_EVENTS);
+
+  // WAITERS LEFT BY A COMMAND
+  // A send waiter stays through a move to ERROR, because the QP still fetches its WQEs to flush them.
+  always_comb begin
+    pool_cancel = '0;
+    if (cev_valid && cev_ready) begin
+      if (cmd_kind inside {WCMD_CREATE, WCMD_RESET, WCMD_DESTROY}) begin
+        pool_cancel[cmd_dir] = 1'b1;
+      end else if (cmd_kind == WCMD_ERROR && cmd_dir == DIR_RECV) begin
+        pool_cancel[DIR_RECV] = 1'b1;
+      end
+    end
+  end
+
   assign cq_write = (cmd_state == C_IDLE) && cmd.valid && cmd.ready && (cmd.cmd.op == CMD_CQ_WRITE);
 
   assign ret_left = ret_target - ret_popped;

@@ -16,6 +16,10 @@ module jsl_cmpl_chk
     input logic                      tx_chunk_ready,
     input chunk_t                    tx_chunk_data,
     input logic                      tx_chunk_owned,
+    input logic     [     QPN_W-1:0] rx_owner,
+    input logic     [     QPN_W-1:0] tx_owner,
+    input logic     [           1:0] pool_cancel,
+    input logic     [     QPN_W-1:0] cancel_qpn,
     input logic     [       KCW-1:0] list_a_count,
     input logic     [       KCW-1:0] list_b_count,
     input logic                      op_retire_valid,
@@ -86,6 +90,21 @@ module jsl_cmpl_chk
   assert property (rx_chunk_owned |-> rx_chunk_valid);
   a_tx_owned_valid :
   assert property (tx_chunk_owned |-> tx_chunk_valid);
+
+  // a grant held for a QP that a command takes out of the queue passes on at once
+  logic [QPN_W-1:0] cancel_last;
+
+  always_ff @(posedge clk) begin
+    cancel_last <= cancel_qpn;
+  end
+
+  a_rx_cancel_owner :
+  assert property (pool_cancel[0] && rx_chunk_owned && rx_owner == cancel_qpn && !rx_chunk_ready
+      |=> !(rx_chunk_owned && rx_owner == cancel_last));
+  a_tx_cancel_owner :
+  assert property (pool_cancel[1] && tx_chunk_owned && tx_owner == cancel_qpn && !tx_chunk_ready
+      |=> !(tx_chunk_owned && tx_owner == cancel_last));
+
   a_pool_bound :
   assert property ((KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) <= (KCW + 1)'(CHUNKS));
   a_verdict_queue :

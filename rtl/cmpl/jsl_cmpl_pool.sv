@@ -33,6 +33,10 @@ module jsl_cmpl_pool
     input  chunk_t             tx_free_data,
     input  logic               tx_want_valid,
     input  logic   [QPN_W-1:0] tx_want_qpn,
+    // QP commands
+    input  logic   [      1:0] cancel_valid,   // receive in bit 0, send in bit 1
+    input  logic   [QPN_W-1:0] cancel_qpn,
+    input  logic               cancel_end,     // the next command is taken
     // shortage
     output logic               pool_short,
     output logic               join_event
@@ -100,7 +104,9 @@ module jsl_cmpl_pool
   );
 
   // WAITER QUEUES
-  // One pending bit per QP and direction, so a QP waits at most once in each queue.
+  // One pending bit per QP and direction, so a QP waits at most once in each queue. A
+  // place cancelled by a command stays queued as stale and is skipped at the head, and
+  // the QP joins again only after that, so the queue never holds more than QPS places.
   logic [1:0] want_valid;
   logic [1:0][TW-1:0] want_qpn;
   logic [1:0] enter;
@@ -109,6 +115,10 @@ module jsl_cmpl_pool
   logic [1:0][TW-1:0] wait_head;
   logic [1:0][QCW-1:0] wait_count;
   logic [1:0][QPS-1:0] pending;
+  logic [1:0][QPS-1:0] stale;
+  logic [1:0] head_live;
+  logic [1:0] live_valid;
+  logic [1:0] skip;
   logic [1:0] out_valid;
   logic [1:0] out_owned;
   logic [1:0][TW-1:0] out_owner;
@@ -127,17 +137,64 @@ module jsl_cmpl_pool
     want_qpn <= {TW'(tx_want_qpn), TW'(rx_want_qpn)};
   end
 
+  // COMMAND BAR
+  // A want can still come from the old incarnation until the command is done in
+  // every unit, which is before the next command is taken, so wants of the QP are
+  // dropped until then.
+  logic [1:0] cancel;
+  logic [TW-1:0] cancel_tw;
+  logic [1:0] barred;
+  logic [TW-1:0] barred_qpn;
+  logic [1:0] bar;
+  logic [TW-1:0] bar_qpn;
+
+  assign cancel = cancel_valid & {2{32'(cancel_qpn) < QPS}};
+  assign cancel_tw = TW'(cancel_qpn);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      barred <= '0;
+    end else if (cancel != '0) begin
+      barred <= barred | cancel;
+    end else if (cancel_end) begin
+      barred <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel != '0) begin
+      barred_qpn <= cancel_tw;
+    end
+  end
+
+  assign bar = cancel | barred;
+  assign bar_qpn = (cancel != '0) ? cancel_tw : barred_qpn;
+
   for (genvar d = 0; d < 2; d++) begin : g_wait
+    logic stale_set;
+
     // A want from the QP that already holds the grant is not queued again.
     assign enter[d] = want_valid[d] && !pending[d][want_qpn[d]] && go &&
-        !(out_valid[d] && out_owned[d] && (out_owner[d] == want_qpn[d]));
+        !(out_valid[d] && out_owned[d] && (out_owner[d] == want_qpn[d])) &&
+        !(bar[d] && (bar_qpn == want_qpn[d]));
+
+    assign head_live[d] = !stale[d][wait_head[d]] && !(cancel[d] && (cancel_tw == wait_head[d]));
+    assign live_valid[d] = wait_valid[d] && head_live[d];
+    assign skip[d] = wait_valid[d] && !head_live[d];
+    assign stale_set = cancel[d] && pending[d][cancel_tw] &&
+        !(wait_pop[d] && (wait_head[d] == cancel_tw));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         pending[d] <= '0;
+        stale[d]   <= '0;
       end else begin
         if (wait_pop[d]) begin
           pending[d][wait_head[d]] <= 1'b0;
+          stale[d][wait_head[d]]   <= 1'b0;
+        end
+        if (stale_set) begin
+          stale[d][cancel_tw] <= 1'b1;
         end
         if (enter[d]) begin
           pending[d][want_qpn[d]] <= 1'b1;
@@ -192,7 +249,8 @@ module jsl_cmpl_pool
 
   // OUTPUT REGISTERS
   // A loaded chunk goes to the head waiter of its direction. An unowned chunk is taken over
-  // by a waiter that joins later, and a grant not taken in time passes to the next waiter.
+  // by a waiter that joins later, and a grant not taken in time or cancelled by a command
+  // passes to the next waiter.
   logic [1:0] out_take;
   logic [1:0] vacate;
   logic [1:0] load;
@@ -202,6 +260,7 @@ module jsl_cmpl_pool
   logic [1:0] claim;
   logic [1:0] give;
   logic [1:0] lose;
+  logic [1:0] drop;
   logic steal;
   logic tx_room;
   chunk_t [1:0] out_chunk;
@@ -226,7 +285,7 @@ module jsl_cmpl_pool
   // waiter at the head claims it in this cycle instead, because a steal would
   // pop that waiter for an empty register.
   assign steal = vacate[0] && !list_a_valid && !list_b_valid && out_valid[1] && !out_owned[1] &&
-      !out_take[1] && !wait_valid[1];
+      !out_take[1] && !live_valid[1];
   assign give = {1'b0, steal};
   assign lose = {steal, 1'b0};
 
@@ -236,8 +295,9 @@ module jsl_cmpl_pool
     assign fill = from_a[d] || from_b[d] || give[d];
     assign expire[d] = out_valid[d] && out_owned[d] && !out_take[d] &&
         (grant_age[d] == GW'(GRANT_US));
-    assign claim[d] = out_valid[d] && !out_take[d] && (!out_owned[d] || expire[d]);
-    assign wait_pop[d] = wait_valid[d] && (fill || claim[d]);
+    assign drop[d] = cancel[d] && out_valid[d] && out_owned[d] && (out_owner[d] == cancel_tw);
+    assign claim[d] = out_valid[d] && !out_take[d] && (!out_owned[d] || expire[d] || drop[d]);
+    assign wait_pop[d] = skip[d] || (live_valid[d] && (fill || claim[d]));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -251,7 +311,7 @@ module jsl_cmpl_pool
           out_valid[d] <= 1'b0;
         end
         if (fill || claim[d]) begin
-          out_owned[d] <= wait_valid[d];
+          out_owned[d] <= live_valid[d];
           grant_age[d] <= '0;
         end else if (vacate[d]) begin
           out_owned[d] <= 1'b0;
@@ -262,7 +322,7 @@ module jsl_cmpl_pool
     end
 
     always_ff @(posedge clk) begin
-      if (wait_pop[d]) begin
+      if (live_valid[d] && (fill || claim[d])) begin
         out_owner[d] <= wait_head[d];
       end
       if (fill) begin

@@ -1231,6 +1231,106 @@ module tb_cmpl;
     repeat (n + 10) @(posedge clk);
   endtask
 
+  // QPs outside the traffic model, driven by bare commands
+  int bare_gen[QPS];
+
+  task automatic bare_cmd(cmd_op_e op, int q, qp_state_e state);
+    cmd_t x;
+    x = '0;
+    x.op = op;
+    x.qpn = QPN_W'(q);
+    if (op != CMD_QP_ERROR) bare_gen[q] = (bare_gen[q] + 1) & 32'h7F;
+    x.gen = GEN_W'(bare_gen[q]);
+    x.cfg.state = state;
+    x.cfg.send_cq = CQ_W'(send_cq(q));
+    x.cfg.recv_cq = CQ_W'(recv_cq(q));
+    run_cmd(x);
+  endtask
+
+  task automatic expect_no_grant(bit dir, string what);
+    repeat (20) @(posedge clk);
+    if (dir ? tx_owner.valid : rx_owner.valid) begin
+      fail($sformatf("%s grant to QP %0d %s", dir ? "send" : "receive",
+                     dir ? tx_owner.data : rx_owner.data, what));
+    end
+  endtask
+
+  // A waiter that is reset, destroyed, or for receive moved to ERROR, leaves its queue
+  // and is never granted, and a grant it holds passes on at once. Its wants are
+  // ignored until the next command, and a send waiter stays through ERROR.
+  task automatic waiter_cancel_test();
+    int mark;
+    int start;
+    for (int q = 12; q < 16; q++) begin
+      bare_cmd(CMD_QP_CREATE, q, QPS_RESET);
+      bare_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+      bare_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    end
+    pool_mode = 5;
+    repeat (CHUNKS + 20) @(posedge clk);
+    pool_mode = 4;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    repeat (10) @(posedge clk);
+    if (rx_chunk.valid || tx_chunk.valid || pool_short) fail("pool not empty for the cancel test");
+
+    // receive waiters 14, 15 and 12, then 15 destroyed and 12 moved to ERROR
+    mark = waits_counted;
+    want_q[0] = '{14, 15, 12};
+    repeat (20) @(posedge clk);
+    bare_cmd(CMD_QP_DESTROY, 15, QPS_NONE);
+    want_q[0] = '{15};
+    repeat (20) @(posedge clk);
+    bare_cmd(CMD_QP_ERROR, 12, QPS_ERROR);
+    if (waits_counted - mark != 3)
+      fail($sformatf("%0d receive joins counted, expected 3", waits_counted - mark));
+    free_chunks(1);
+    expect_grant(0, 14);
+    free_chunks(1);
+    expect_no_grant(0, "after its QP was destroyed or moved to ERROR");
+    if (!rx_chunk.valid) fail("receive chunk not offered after the cancelled waiters");
+    if (pool_short) fail("pool short with only cancelled waiters");
+
+    // a held receive grant passes on when its QP moves to ERROR
+    want_q[0] = '{13, 14};
+    repeat (20) @(posedge clk);
+    if (!rx_owner.valid || rx_owner.data != QPN_W'(13)) fail("receive grant not given to QP 13");
+    start = cycle;
+    bare_cmd(CMD_QP_MODIFY, 13, QPS_ERROR);
+    expect_grant(0, 14);
+    if (cycle - start > 400)
+      fail($sformatf("receive grant passed on %0d cycles after the command", cycle - start));
+
+    // send waiters 12 (in ERROR), 15 and 14, then 15 destroyed
+    bare_cmd(CMD_QP_CREATE, 15, QPS_RESET);
+    bare_cmd(CMD_QP_MODIFY, 15, QPS_RTR);
+    bare_cmd(CMD_QP_MODIFY, 15, QPS_RTS);
+    mark = waits_counted;
+    want_q[1] = '{12, 15, 14};
+    repeat (20) @(posedge clk);
+    bare_cmd(CMD_QP_DESTROY, 15, QPS_NONE);
+    if (waits_counted - mark != 3)
+      fail($sformatf("%0d send joins counted, expected 3", waits_counted - mark));
+    free_chunks(RESERVE + 3);
+    expect_grant(1, 12);
+    expect_grant(1, 14);
+    expect_no_grant(1, "after its QP was destroyed");
+    if (pool_short) fail("pool short after the send waiters were served");
+
+    // a held send grant passes on when its QP is reset
+    bare_cmd(CMD_QP_MODIFY, 14, QPS_ERROR);
+    want_q[1] = '{14, 13};
+    repeat (20) @(posedge clk);
+    if (!tx_owner.valid || tx_owner.data != QPN_W'(14)) fail("send grant not given to QP 14");
+    start = cycle;
+    bare_cmd(CMD_QP_MODIFY, 14, QPS_RESET);
+    expect_grant(1, 13);
+    if (cycle - start > 400)
+      fail($sformatf("send grant passed on %0d cycles after the command", cycle - start));
+    repeat (20) @(posedge clk);
+    if (pool_short) fail("pool short after the cancel test");
+  endtask
+
   // With the pool empty, refused QPs queue per direction and freed chunks go to them in
   // order. Send waiters are served only above the receive reserve, and a grant that is
   // not taken passes to the next waiter after 2 ms.
@@ -1298,6 +1398,7 @@ module tb_cmpl;
     repeat (20) @(posedge clk);
     if (pool_short) fail("pool short after the grant passed on");
     cfg.us_cycles = 10'd0;
+    waiter_cancel_test();
 
     // every chunk back to the pool
     pool_mode = 3;
@@ -1598,7 +1699,7 @@ module tb_cmpl;
     lat_exempt_until = cycle;
     $display("[%0d] retirements held by full CQs drained with nothing else arriving", cycle);
     waiter_test();
-    $display("[%0d] chunk waiters served in order, reserve kept, unclaimed grant passed on", cycle);
+    $display("[%0d] chunk waiters served in order, reserve kept, unclaimed and cancelled grants passed on", cycle);
 
     foreach (rd_pending[i]) if (rd_pending[i] != 0) fail("Read retired without rdtab_clr");
     if (lat_checked < 100) fail("too few CQE latencies measured");
