@@ -446,7 +446,7 @@ module jsl_tx_sched_decide
           qp_new.chunk_valid = 1'b0;
           // A chunk given back while the pool is short leaves WQEs unfetched, and no
           // ACK or retirement is left to wake the QP, so it polls for a chunk again.
-          if (pending != '0) begin
+          if (pending != '0 && (qp_s2.state == QPS_RTS || qp_s2.state == QPS_ERROR)) begin
             want_requeue = 1'b1;
           end
         end
