@@ -956,7 +956,8 @@ module tb_cmpl;
         count_retire(1, q, int'(r.msn), r.opcode, r.status);
         k = key_of(1, q, int'(r.msn));
         if (int'(r.cnt_idx) != msgs[k].cnt_idx) fail("tx_retire cnt_idx");
-        if (int'(r.gen) != msgs[k].gen) fail("tx_retire gen");
+        if (int'(r.gen) != msgs[k].gen)
+          fail($sformatf("tx_retire gen %0d, expected %0d", r.gen, msgs[k].gen));
         if (r.opcode == OP_READ_REQ) begin
           if (!rd_pending.exists(int'(r.cnt_idx))) rd_pending[int'(r.cnt_idx)] = 0;
           rd_pending[int'(r.cnt_idx)]++;
@@ -1514,16 +1515,42 @@ module tb_cmpl;
     live[q] = 1;
   endtask
 
-  // Destroy drops every open message without a CQE.
+  // Destroy flushes the open send messages like a move to ERROR and drops the
+  // open receive messages without a CQE.
   task automatic destroy_test(int q);
+    int flushed;
+    int base_msn;
+    int k;
     traffic = 1;
     repeat (300) @(posedge clk);
     live[q] = 0;
     traffic = 0;
     repeat (300) @(posedge clk);
+    // two Writes whose data never comes, so they are open at the destroy
+    base_msn = next_open[1][q];
+    take_chunk(1, q);
+    for (int i = 0; i < 2; i++) begin
+      k = key_of(1, q, base_msn + i);
+      msgs[k] = new_msg(q, 1, base_msn + i, OP_WRITE, 200 + i);
+      msgs[k].hold_data = 1;
+      next_open[1][q]++;
+      open_count[1][q]++;
+      dq_open.push_back(open_item(k));
+    end
+    repeat (100) @(posedge clk);
+    // flush CQEs and retirements carry the generation after the command
+    flushed = 0;
+    foreach (msgs[kk]) begin
+      if (msgs[kk].qpn == q && !msgs[kk].retired && msgs[kk].dir) begin
+        flushed++;
+        if (msgs[kk].status == ST_OK) msgs[kk].status = ST_FLUSH;
+        msgs[kk].gen = (gen[q] + 1) & 32'h7F;
+        msgs[kk].lat_check = 0;
+      end
+    end
     qp_cmd(CMD_QP_DESTROY, q, QPS_NONE);
     foreach (msgs[kk]) begin
-      if (msgs[kk].qpn == q && !msgs[kk].retired) msgs[kk].abandoned = 1;
+      if (msgs[kk].qpn == q && !msgs[kk].retired && !msgs[kk].dir) msgs[kk].abandoned = 1;
     end
     begin
       piece_t left[$];
@@ -1534,6 +1561,12 @@ module tb_cmpl;
     repeat (500) @(posedge clk);
     traffic = 0;
     wait_idle(20000);
+    foreach (msgs[kk]) begin
+      if (msgs[kk].qpn == q && msgs[kk].dir && !msgs[kk].retired)
+        fail("send message of a destroyed QP not flushed");
+    end
+    if (flushed < 2) fail($sformatf("%0d send messages open at the destroy, expected at least 2", flushed));
+    $display("[%0d] destroy flushed %0d send messages", cycle, flushed);
     return_chunks(q);
     drop_qp_messages(q);
     qp_cmd(CMD_QP_CREATE, q, QPS_RESET);
@@ -1650,7 +1683,7 @@ module tb_cmpl;
     flush_test(2);
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
-    $display("[%0d] destroy dropped open messages", cycle);
+    $display("[%0d] destroy flushed open send messages and dropped receive ones", cycle);
 
     // reset in mid-traffic
     traffic = 1;
