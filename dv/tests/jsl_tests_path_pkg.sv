@@ -26,6 +26,7 @@ package jsl_tests_path_pkg;
   localparam int MEASURE_GAP = 255;  // no loss decision while the reordering is measured
   localparam int MEASURE_MSGS = 8;
   localparam int DOWN_MSGS = 16;
+  localparam int DOWN_INTERVALS = 8;  // longest outage while the QPs have not all excluded the path
   localparam int HEALED_MSGS = 8;
   // Sixteen packets a message let a sender run 128 PSNs past a hole on its message credit, so a reorder gap that
   // covers the fabric's reordering still leaves room for the loss decision.
@@ -199,6 +200,18 @@ package jsl_tests_path_pkg;
     return struck;
   endfunction
 
+  // cycle of the strike that gave a path the strike limit within one probe interval, 0 if none did
+  function automatic longint unsigned excluded_at(jsl_tb_env env, int qpn, int path, int span,
+                                                  longint unsigned interval, longint unsigned from);
+    longint unsigned strikes[$];
+    for (int k = 0; k < env.rate.events[0].size(); k++) begin
+      jsl_tb_rate_event e = env.rate.events[0][k];
+      if (e.qpn == qpn && e.path == path && e.t >= from) strikes.push_back(e.t);
+    end
+    for (int k = span - 1; k < strikes.size(); k++) if (strikes[k] - strikes[k-span+1] < interval) return strikes[k];
+    return 0;
+  endfunction
+
   // EXCLUSION OF A BLACK-HOLED PATH AND ITS RETURN
   task automatic test_path_exclude(jsl_tb_env env);
     jsl_tb_qp qps[$];
@@ -239,8 +252,21 @@ package jsl_tests_path_pkg;
     t_start = tb_cycle;
 
     // PATH DOWN
-    post_writes(env, 0, qps, DOWN_MSGS, EXCLUDE_LEN);
-    env.wait_done();
+    // Traffic goes on until every QP has excluded the path and a whole probe interval and scan have passed, so
+    // that each QP probes the dead path.
+    do begin
+      longint unsigned t_excluded = 0;
+      bit all = 1;
+      foreach (qps[i]) begin
+        longint unsigned t = excluded_at(env, qps[i].qpn, HOLE, span, interval, t_start);
+        if (t == 0) all = 0;
+        else if (t > t_excluded) t_excluded = t;
+      end
+      if (all && tb_cycle >= t_excluded + interval + SCAN_CYCLES) break;
+      if (tb_cycle - t_start > DOWN_INTERVALS * interval) break;
+      post_writes(env, 0, qps, DOWN_MSGS, EXCLUDE_LEN);
+      env.wait_done();
+    end while (1);
     t_heal = tb_cycle;
     for (int s = 0; s < 2; s++) holes[s].t_end = t_heal;
     $display("path_exclude: path %0d down for %0d cycles, %0d and %0d frames lost", HOLE, t_heal - t_start,

@@ -22,11 +22,13 @@ package jsl_tests_review_pkg;
   localparam int OLD_READ_SLOW = 16000;
   localparam int NEW_FETCH_SLOW = 2000;
   localparam int FLUSH_QPN = 47;
-  localparam int FLUSH_CQ_LOG2 = 3;
   localparam int FLUSH_MSGS = 16;
+  localparam int FLUSH_OLD_LEN = 1024;
   localparam int FLUSH_LEN = 2048;
-  localparam int ACK_HOLD = 4000;  // cycles added to every ACK of the new incarnation
-  localparam int RESET_WAIT = 20000;
+  localparam int FLUSH_WRITE_SLOW = 8000;  // cycles added to A's placement writes while the old WQEs flush
+  localparam int FLUSH_BUSY_MSGS = 7;  // 56 pages, so 56 bursts on each host port of A
+  localparam int FLUSH_BUSY_LEN = 32768;
+  localparam int ACK_HOLD = 8000;  // cycles added to every ACK of the new incarnation
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -66,6 +68,12 @@ package jsl_tests_review_pkg;
   endclass
 
   // COMMON STEPS
+  // a read burst of a send ring still waiting for its data at a host port
+  function automatic bit ring_reads_open(jsl_tb_axi port, addr_t ring);
+    foreach (port.r_q[i]) if (port.r_q[i].addr >= ring && port.r_q[i].addr < ring + 4096) return 1;
+    return 0;
+  endfunction
+
   // QP command whose time to completion is measured, with the driver's argument shadow dropped
   task automatic timed_command(jsl_tb_env env, int s, cmd_op_e op, int index, int nargs, longint unsigned bound,
                                output longint unsigned took, output bit done);
@@ -286,7 +294,7 @@ package jsl_tests_review_pkg;
     longint unsigned t_old_error;
     longint unsigned t_new_error;
     longint unsigned t_busy;
-    longint unsigned t_error;
+    longint unsigned t_error = 0;
     jsl_tb_msg old_only[$];
     done_flag busy = new();
     start(env);
@@ -360,8 +368,15 @@ package jsl_tests_review_pkg;
     if (t_new_error >= t_old_error)
       tb_fail("hwerr_generation", $sformatf("live fetch error at cycle %0d, not ahead of the old read error at %0d",
                                             t_new_error, t_old_error));
-    while (!busy.done) env.cycles(16);
+    while (!busy.done) begin
+      int state;
+      bit [7:0] gen;
+      env.sw[0].qp_query(STALE_QPN, state, gen);
+      if (state == QPS_ERROR && t_error == 0) t_error = tb_cycle;
+      env.cycles(256);
+    end
     t_busy = tb_cycle;
+    if (t_error != 0) $display("hwerr_generation: QP %0d in ERROR at cycle %0d, while the MR_WRITE ran", STALE_QPN, t_error);
     for (int p = 0; p < 2; p++) begin
       env.axi[p].wr_extra = 0;
       env.axi[p].rd_extra = 0;
@@ -393,54 +408,66 @@ package jsl_tests_review_pkg;
   endtask
 
   // FLUSH COMPLETIONS OF AN OLD INCARNATION AFTER RESET
-  // Half the WQEs of a QP complete into a small send CQ that software does not return, so the rest are still
-  // waiting to retire when the QP is moved to ERROR. The QP is reset and brought back at once and sends the same
-  // MSNs again with every ACK held back. The old CQ is then returned, so the old FLUSH completions drain while
-  // the new WQEs with the same MSNs are open. None of them may complete a new WQE.
+  // A QP in ERROR is rung, so its WQEs are fetched and flushed, while slow placement writes of another QP hold
+  // every payload write ID of A. Only eight FLUSH CQEs find a write ID, and the rest wait for the placement
+  // responses. The QP is reset and brought back at once on CQs of the other host port, and sends the same MSNs
+  // with every ACK held back, so the old FLUSH completions drain while the new WQEs with those MSNs are open. The
+  // old FLUSH CQEs go to the old CQ in MSN order and without a gap, and none may complete a new WQE.
   task automatic test_reset_stale_flush(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
+    jsl_tb_qp busy_a;
+    jsl_tb_qp busy_b;
     jsl_tb_qp fresh[2];
     jsl_tb_msg m;
     jsl_tb_msg old_list[$];
     jsl_tb_msg new_list[$];
-    jsl_tb_cq old_cq;
     jsl_tb_cq cq;
+    jsl_tb_fault ring_reads;
     last_packets hook = new();
     longint unsigned deadline;
+    longint unsigned t_flush;
     longint unsigned t_up;
-    longint unsigned t_release;
-    done_flag up = new();
-    int late = 0;
+    int flushed = 0;
+    int after = 0;
     int early = 0;
     start(env);
     hook.qpn = FLUSH_QPN;
     hook.ack_delay = ACK_HOLD;
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
     env.connect_pair(FLUSH_QPN, 24'h00A000, 24'h00B000, a, b);
-    old_cq = env.model.cqs[0][a.send_cq];
-    old_cq.log2 = FLUSH_CQ_LOG2;
-    env.sw[0].cq_write(old_cq);
-    env.sw[0].hold_cq[old_cq.index] = 1;
+    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+    env.sw[1].modify_error(b);
+    env.sw[0].modify_error(a);
 
-    // FIRST INCARNATION, its send CQ full
+    // EVERY PAYLOAD WRITE ID OF A HELD
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = FLUSH_WRITE_SLOW;
+    for (int n = 0; n < FLUSH_BUSY_MSGS; n++) env.post(m, 1, BUSY_QPN, OP_WRITE, FLUSH_BUSY_LEN, 0, 0);
+    deadline = tb_cycle + FLUSH_WRITE_SLOW / 2;
+    while (env.axi[0].wr_outstanding < AXI_WR_IDS - 8 || env.axi[1].wr_outstanding < AXI_WR_IDS - 8) begin
+      if (tb_cycle >= deadline)
+        tb_fail("reset_stale_flush", $sformatf("only %0d and %0d placement writes outstanding at A",
+                                               env.axi[0].wr_outstanding, env.axi[1].wr_outstanding));
+      env.cycles(4);
+    end
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
+
+    // FIRST INCARNATION RUNG IN ERROR, its WQEs fetched and flushed
+    ring_reads = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 1_000_000, 1);  // counts, never fails
     for (int n = 0; n < FLUSH_MSGS; n++) begin
-      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_OLD_LEN, 0, 0, n == FLUSH_MSGS - 1);
       old_list.push_back(m);
     end
-    deadline = tb_cycle + 200000;
-    while (old_cq.wr_count < (1 << FLUSH_CQ_LOG2) || env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) begin
-      if (tb_cycle >= deadline)
-        tb_fail("reset_stale_flush", $sformatf("%0d send CQEs written to the old CQ", old_cq.wr_count));
-      env.cycles(64);
+    env.model.fail_sends(0, FLUSH_QPN, old_list[0].msn, ST_FLUSH);
+    env.model.cq_owner[0][a.send_cq] = a;
+    deadline = tb_cycle + 20000;
+    while (!old_list[0].send_cqe_seen || ring_reads.matched < 2 || ring_reads_open(env.axi[0], a.sq_base)) begin
+      if (tb_cycle >= deadline) tb_fail("reset_stale_flush", "the QP rung in ERROR did not fetch and flush its WQEs");
+      env.cycles(1);
     end
-    env.cycles(2000);
-    env.model.fail_sends(0, FLUSH_QPN, old_list[1<<FLUSH_CQ_LOG2].msn, ST_FLUSH);
-    env.sw[0].modify_error(a);
-    env.sw[1].modify_error(b);
-    env.model.cq_owner[0][old_cq.index] = a;
+    t_flush = tb_cycle;
 
-    // SECOND INCARNATION AT ONCE, on new CQs at A
+    // SECOND INCARNATION AT ONCE, on new CQs of the other host port
     for (int s = 0; s < 2; s++) begin
       fresh[s] = env.new_qp(s, FLUSH_QPN, FLUSH_QPN, 24'h00C000 + 24'(s * 24'h1000), 24'h00D000 - 24'(s * 24'h1000));
       fresh[s].send_cq = env.model.qps[s][FLUSH_QPN].send_cq;
@@ -449,42 +476,39 @@ package jsl_tests_review_pkg;
     for (int k = 0; k < 2; k++) begin
       cq = env.new_cq(0);
       env.sw[0].cq_write(cq);
+      jsl_tests_fail_pkg::move_cq(env, 0, cq.index, 1);
       env.sw[0].cq_list.push_back(cq.index);
       if (k == 0) fresh[0].send_cq = cq.index;
       else fresh[0].recv_cq = cq.index;
     end
-    fork
-      begin
-        reset_pair(env, fresh);
-        up.done = 1;
-      end
-    join_none
-    deadline = tb_cycle + RESET_WAIT;
-    while (!up.done && tb_cycle < deadline) env.cycles(16);
-    if (!up.done) begin
-      $display("reset_stale_flush: RESET and RTS not done %0d cycles after the move to ERROR, old CQ returned",
-               RESET_WAIT);
-      env.sw[0].hold_cq.delete(old_cq.index);
-      while (!up.done) env.cycles(16);
-    end
+    reset_pair(env, fresh);
     t_up = tb_cycle;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
 
-    // the same MSNs again, with their ACKs held, then the old FLUSH completions
+    // the same MSNs again, every ACK held back
     hook.from = tb_cycle;
     for (int n = 0; n < FLUSH_MSGS; n++) begin
       env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
       new_list.push_back(m);
     end
-    deadline = tb_cycle + 20000;
-    while (!hook.t_last.exists(new_list[FLUSH_MSGS-1].msn)) begin
-      if (tb_cycle >= deadline) tb_fail("reset_stale_flush", "the new incarnation did not send its last message");
-      env.cycles(16);
+    wait_sends(env, new_list, 200000, "reset_stale_flush");
+    drain(env, FLUSH_WRITE_SLOW);
+
+    // every old WQE was fetched before the RESET, so each posts its FLUSH CQE
+    foreach (old_list[i]) begin
+      if (old_list[i].send_cqe_seen) flushed++;
+      if (old_list[i].send_cqe_seen && old_list[i].t_cqe[0] > t_up) after++;
     end
-    t_release = tb_cycle;
-    env.sw[0].hold_cq.delete(old_cq.index);
-    env.wait_done(400000);
-    drain(env);
+    $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, new incarnation up at %0d",
+             t_flush, t_up);
+    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d of them after the new incarnation was up", flushed,
+             FLUSH_MSGS, after);
+    if (flushed != FLUSH_MSGS) begin
+      env.model.report_open(FLUSH_MSGS);
+      tb_fail("reset_stale_flush", $sformatf("%0d old WQEs fetched in ERROR before the RESET never posted their FLUSH CQE",
+                                             FLUSH_MSGS - flushed));
+    end
+    env.wait_done(200000);
 
     // every new WQE done by its own ACK, after the hold
     foreach (new_list[i]) begin
@@ -498,10 +522,6 @@ package jsl_tests_review_pkg;
         early++;
       end
     end
-    foreach (old_list[i]) if (old_list[i].t_cqe[0] > t_up) late++;
-    $display("reset_stale_flush: new incarnation up at cycle %0d, old CQ returned at %0d, %0d old CQEs after that",
-             t_up, t_release, late);
-    if (late == 0) $display("reset_stale_flush: every old completion drained before the new incarnation was up");
     if (early > 0) tb_fail("reset_stale_flush", $sformatf("%0d WQEs of the new incarnation completed early", early));
     for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
     for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
