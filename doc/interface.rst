@@ -753,9 +753,9 @@ the ECN echo flag (flags bit 2) set and the packet's path in the ECN path
 field. One CE mark gives one echo, and one echo that passes the sender's
 ACK window check gives one ECN event. Like a NACK, an echo is never
 coalesced: when the receiver's ACK output queue is full it waits for room,
-and the verdicts behind it wait too. While ``CTRL.enable`` is clear it is
-discarded instead (see MAC streams). Duplicates and dropped packets are not
-echoed.
+and the verdicts behind it wait too. While ``CTRL.enable`` is clear, an
+echo that finds the queue full is discarded instead (see MAC streams).
+Duplicates and dropped packets are not echoed.
 
 Drop causes
 -----------
