@@ -983,6 +983,9 @@ A RESOURCE or RNR NACK names one refused PSN. The requester remembers every
 refused PSN of the QP in ``[una, next)``, up to the whole window, and not
 only the last one.
 
+* A NACK that a later ACK has overtaken in the fabric carries a cumulative
+  PSN behind ``una`` and is dropped (``ACK_WINDOW``) like any such ACK, but
+  its refused PSN is still remembered if it lies in ``[una, next)``.
 * A refused PSN is not declared lost by the loss decision.
 * It is forgotten when it is acknowledged, SACKed or resent by a timeout.
 * At the next expiry of the QP's timer, every refused PSN still remembered

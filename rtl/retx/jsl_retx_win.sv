@@ -113,6 +113,8 @@ module jsl_retx_win
     logic [OFFSET_W-1:0] pend_off;
     logic                nack_refused;
     logic [OFFSET_W-1:0] nack_off;
+    logic                late_refused;   // refusal in a NACK overtaken by a later ACK
+    logic [OFFSET_W-1:0] late_off;       // its PSN from una
     logic [3:0]          done_count;
     logic [READS_W-1:0]  done_reads;
     logic                hold_found;
@@ -392,6 +394,7 @@ module jsl_retx_win
     logic [PSN_W-1:0] span_new;
     logic [PSN_W-1:0] ack_adv;
     logic [PSN_W-1:0] nack_dist;
+    logic [PSN_W-1:0] late_dist;
     logic [PSN_W-1:0] pend_dist;
     logic [PSN_W-1:0] sent_dist;
     logic [MSN_W-1:0] top_new;
@@ -402,6 +405,7 @@ module jsl_retx_win
     span_new = w1.next - a1.ack_psn;
     ack_adv = a1.ack_psn - w1.una;
     nack_dist = a1.nack_psn - a1.ack_psn;
+    late_dist = a1.nack_psn - w1.una;
     pend_dist = w1.pend_psn - ((s1_op.kind == OK_ACK) ? a1.ack_psn : w1.una);
     sent_dist = t1.psn - w1.una;
 
@@ -429,6 +433,9 @@ module jsl_retx_win
     pre.pend_off = OFFSET_W'(pend_dist);
     pre.nack_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (nack_dist < span_new);
     pre.nack_off = OFFSET_W'(nack_dist);
+    pre.late_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) &&
+        (late_dist < span_old);
+    pre.late_off = OFFSET_W'(late_dist);
 
     // messages acknowledged by the new una, counted from the head
     msg_done = '0;
@@ -692,7 +699,29 @@ module jsl_retx_win
         OK_ACK: begin
           live = (w.state == QPS_RTS) && (w.gen == a.gen);
           if (live && !p.ack_in_window) begin
+            // A NACK overtaken by a later ACK is dropped, but its refused
+            // PSN is still remembered while it is outstanding.
             drop_ack = 1'b1;
+            if (p.late_refused) begin
+              win_we = 1'b1;
+              board_wr_data = '{
+                  refused: (board_old.refused | (WIN'(1) << p.late_off)) & ~board_old.sacked,
+                  sacked: board_old.sacked
+              };
+              if (w.board_valid) begin
+                board_wr_en = 1'b1;
+              end else if (alloc_avail) begin
+                alloc_take      = 1'b1;
+                board_wr_en     = 1'b1;
+                board_wr_handle = alloc_handle;
+                nw.board_valid  = 1'b1;
+                nw.board        = alloc_handle;
+                nw.top_valid    = 1'b0;
+              end else begin
+                nw.pend     = 1'b1;
+                nw.pend_psn = a.nack_psn;
+              end
+            end
           end else if (live) begin
             win_we      = 1'b1;
             msg_we      = 1'b1;
