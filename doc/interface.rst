@@ -1395,16 +1395,15 @@ value QP_MODIFY returns in ``CMD_STATUS``, unchanged by QP_ERROR).
 
 QP_CREATE, QP_DESTROY and QP_MODIFY to RESET restart the QP. The scheduler
 takes such a command only when no WQE burst of the QP is out, and from the
-cycle after the command is presented it requests no WQE and decides no packet
-of the QP. A burst that is out therefore returns and opens its WQEs before
+cycle after the command is presented until it is taken, the scheduler
+requests no WQE and decides no packet of the QP. A burst that is out therefore returns and opens its WQEs before
 the command takes effect there, and no WQE fetched for one incarnation ever
 opens in the next. Such a command can wait for the host's read latency. The
 WQEs of a burst out at the command complete as follows.
 
-* QP_DESTROY: every one of them completes with FLUSH after the WQEs opened
-  before it. The send WQEs of a destroyed QP that were posted but not yet
-  requested get no CQE, so the FLUSH CQEs of a destroyed QP cover a prefix
-  of its posted WQEs in MSN order.
+* QP_DESTROY: they complete with FLUSH, in MSN order behind the WQEs that
+  were already open. WQEs that were posted but not yet requested get no CQE,
+  so the FLUSH CQEs of a destroyed QP cover a prefix of its posted WQEs.
 * QP_MODIFY to RESET (the QP is in ERROR): each of them completes with FLUSH
   or gets no CQE. Which is free, but those that complete form a prefix in MSN
   order.

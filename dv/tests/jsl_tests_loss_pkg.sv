@@ -1069,6 +1069,7 @@ package jsl_tests_loss_pkg;
     bit [31:0] rx1;
     bit [7:0] gen;
     int seen = 0;
+    string what = "reset";
     a = env.new_qp(0, qpn, qpn, 24'h00F100 + 24'(qpn), 24'h00F200 + 24'(qpn));
     b = env.new_qp(1, qpn, qpn, a.recv_psn, a.send_psn);
     connect_shared(env, cqs, a, b);
@@ -1092,6 +1093,7 @@ package jsl_tests_loss_pkg;
       env.sw[0].destroy(qpn);
     end else begin
       if (kind == ROUND_DESTROY) begin
+        what = "destroyed";
         if (a.wire_gen < 0) a.wire_gen = a.gen;
         a.gen = a.gen + 8'd1;
         env.sw[0].destroy(qpn);
@@ -1110,8 +1112,7 @@ package jsl_tests_loss_pkg;
           tb_fail(name, $sformatf("QP %0d: FLUSH CQE of WQE %0d after a WQE without one", qpn, i));
         if (list[i].send_cqe_seen) seen++;
       end
-      $display("%s: QP %0d %s while fetching, %0d of %0d WQEs flushed", name, qpn,
-               kind == ROUND_DESTROY ? "destroyed" : "reset", seen, FETCH_WQES);
+      $display("%s: QP %0d %s while fetching, %0d of %0d WQEs flushed", name, qpn, what, seen, FETCH_WQES);
       env.model.pending_cqes -= a.exp_send.size();
       a.exp_send.delete();
       if (kind == ROUND_RESET) env.sw[0].destroy(qpn);

@@ -8,7 +8,9 @@ module jsl_tx_sched_chk
     input logic                      cmd_valid,
     input logic                      cmd_ready,
     input logic                      cmd_done,
+    /* verilator lint_off UNUSEDSIGNAL */  // op, QP, generation and target state only
     input cmd_t                      cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      pkt_valid,
     input logic                      pkt_ready,
     input tx_pkt_t                   pkt,

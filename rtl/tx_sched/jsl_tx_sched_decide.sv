@@ -283,7 +283,7 @@ module jsl_tx_sched_decide
           qp_new.jpkt   = (qp_s2.jdone != '0) ? qp_s2.jpkt : '0;
           cmd_again     = qp_s2.jcount != 1;
         end
-        cmd_finish   = !cmd_again;
+        cmd_finish = !cmd_again;
         // a destroyed QP keeps its chunk until the flushed messages have retired
         want_requeue = qp_new.state == QPS_RTS || qp_new.state == QPS_ERROR ||
             qp_new.state == QPS_NONE && qp_new.chunk_valid;

@@ -146,35 +146,27 @@ module jsl_tx_sched_engine
   // RESTART HOLD
   // A command that restarts a QP (create, destroy, move to RESET) is taken only
   // while no WQE burst of the QP is out, so no burst opens WQEs after it. From
-  // the cycle after it is presented, the QP fetches and decides nothing. The
-  // fetch flags are read a cycle early, at their next value, to keep the issue
-  // logic short.
-  logic          restart_op;
-  logic          restart_free;
-  logic          restart_seen;
-  logic          stop_valid;
-  logic [QW-1:0] stop_qpn;
-  logic          fetching_next;
-  logic [QW-1:0] presented_qpn;
+  // the cycle after it is presented, the QP fetches and decides nothing. A
+  // fetch decided in the cycle the flag is read is still in the pipeline, so
+  // busy_qpn holds the command until the flag shows it.
+  logic           restart_op;
+  logic           stop_valid;
+  logic [ QW-1:0] stop_qpn;
+  logic [QPS-1:0] fetching;  // at least one batch out
 
   assign restart_op = cmd.cmd.op == CMD_QP_CREATE || cmd.cmd.op == CMD_QP_DESTROY ||
       (cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET);
-  assign presented_qpn = cmd.cmd.qpn[QW-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      restart_seen <= 1'b0;
-      restart_free <= 1'b0;
-      stop_valid   <= 1'b0;
+      stop_valid <= 1'b0;
     end else begin
-      restart_seen <= cmd.valid && !cmd_busy && !cmd_issue;
-      restart_free <= !fetching_next;
-      stop_valid   <= cmd.valid && !cmd_busy && !cmd_issue && restart_op;
+      stop_valid <= cmd.valid && !cmd_busy && !cmd_issue && restart_op;
     end
   end
 
   always_ff @(posedge clk) begin
-    stop_qpn <= presented_qpn;
+    stop_qpn <= cmd.cmd.qpn[QW-1:0];
   end
 
   // RETRANSMIT EXPANSION
@@ -238,7 +230,7 @@ module jsl_tx_sched_engine
       op_s0.qpn  = sweep_qpn;
     end else if (init_pipe || !init_done || !units_ready) begin
       op_s0.kind = OP_NONE;
-    end else if ((cmd.valid && !cmd_busy && (!restart_op || restart_seen && restart_free) ||
+    end else if ((cmd.valid && !cmd_busy && !(restart_op && fetching[cmd.cmd.qpn[QW-1:0]]) ||
                   cmd_repeat && !cmd_inflight) && free_room) begin
       if (!busy_qpn(cmd_qpn)) begin
         op_s0.kind = OP_CMD;
@@ -402,7 +394,6 @@ module jsl_tx_sched_engine
   // A record counts as loaded one cycle after its lane write, so that a
   // lane read which sees the flag also sees the data.
   logic [CHUNKS*MSN_LANES-1:0] loaded;
-  logic [             QPS-1:0] fetching;   // at least one batch out
   logic [             QPS-1:0] fetching2;  // two batches out
   logic [             QPS-1:0] halted;  // a fetch failed, no further fetch until a command
   logic                        loaded_set;
@@ -452,10 +443,6 @@ module jsl_tx_sched_engine
   always_ff @(posedge clk) begin
     loaded_idx <= lane_wr_idx;
   end
-
-  assign fetching_next = fetch_set && op_s2.qpn == presented_qpn ||
-      fetching[presented_qpn] && !(fetch_done && fetch_done_qpn == presented_qpn &&
-      !fetching2[presented_qpn]);
 
   // a QP with two fetches out is revisited at their ends and needs no doorbell wake
   assign db_wake_fetching = fetching2[db_wake_qpn];

@@ -1413,16 +1413,29 @@ module tb_cmpl;
     live[q] = 1;
   endtask
 
-  // Destroy drops every open message without a CQE.
+  // Destroy flushes the open send messages as ERROR does and abandons the receive ones.
   task automatic destroy_test(int q);
     traffic = 1;
     repeat (300) @(posedge clk);
     live[q] = 0;
     traffic = 0;
     repeat (300) @(posedge clk);
+    foreach (msgs[kk]) begin
+      if (msgs[kk].qpn == q && !msgs[kk].retired) begin
+        if (!msgs[kk].dir) begin
+          msgs[kk].abandoned = 1;
+        end else begin
+          // FLUSH retirements carry the generation after the destroy
+          if (msgs[kk].status == ST_OK) msgs[kk].status = ST_FLUSH;
+          msgs[kk].gen = (gen[q] + 1) & 32'h7F;
+          msgs[kk].lat_check = 0;
+        end
+      end
+    end
     qp_cmd(CMD_QP_DESTROY, q, QPS_NONE);
     foreach (msgs[kk]) begin
-      if (msgs[kk].qpn == q && !msgs[kk].retired) msgs[kk].abandoned = 1;
+      if (msgs[kk].qpn == q && msgs[kk].dir && !msgs[kk].retired)
+        fail($sformatf("destroy done before send message m%0d of q%0d retired", msgs[kk].msn, q));
     end
     begin
       piece_t left[$];
@@ -1549,7 +1562,7 @@ module tb_cmpl;
     flush_test(2);
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
-    $display("[%0d] destroy dropped open messages", cycle);
+    $display("[%0d] destroy flushed open send messages and dropped receive ones", cycle);
 
     // reset in mid-traffic
     traffic = 1;
