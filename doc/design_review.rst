@@ -214,43 +214,51 @@ says so.
        chunk is never returned.
      - critical
      - While a QP flushes, the completion window takes opens of the previous
-       generation and completes them with FLUSH. The destroy case is not
-       fixed.
-     - top-level ``flush_fetching`` (the move to ERROR passes, the destroy
-       fails and is listed)
+       generation and completes them with FLUSH. Restarts are taken only with
+       no burst out, the QP fetching and sending nothing meanwhile, and
+       QP_DESTROY flushes the send window as ERROR does.
+     - top-level ``flush_fetching``, ``reset_fetching``; unit test
+       ``tx_sched``
    * - The Read retirement queue of the retransmission tracker (8 entries)
        has no back-pressure, and its drain waits for the timer wheel. Small
        Reads on many QPs can overrun it, and a lost retirement keeps the
        QP's timer armed for its life.
      - major
-     - Open. Back-pressure to the retirement source, or retirements taken
-       without a timer relink.
-     - top-level ``read_retire_many`` (512 QPs of one-beat Reads) overruns
-       the queue since the scheduler's rate went up, listed
+     - Back-pressure to the completion tracker, which is held while the
+       queue of 8 is full.
+     - unit test ``retx`` (retirement burst); top-level ``read_retire_many``
+       no longer overruns the queue but fails on RETRY, listed
    * - Timer expiries go ahead of ACKs and sent packets for every QP, so a
        mass timeout stalls sent packets and, through the full ACK queue, the
        receive pipeline.
      - major
-     - Open. An expiry goes first only against an event of its own QP.
-     - top-level ``mass_timeout`` (fails on the next row's fault first)
+     - Expiries, ACKs and sent packets take turns, and an expiry goes first
+       only against an ACK of its own QP.
+     - unit test ``retx`` (mass expiry), assertions ``a_exp_turn``,
+       ``a_ack_turn`` and ``a_sent_turn``; top-level ``mass_timeout``
    * - A chunk pool waiter that is reset or destroyed keeps its queue entry
        and is later granted a chunk it never takes, which holds the pool
        short for 2 ms.
      - major
-     - Open. Pending bits cleared by the QP commands, and stale heads
-       skipped.
-     - top-level ``mass_timeout`` (three QPs wait for a send chunk without
-       end, listed)
+     - QP_CREATE, QP_DESTROY and QP_MODIFY to RESET take the QP out of both
+       waiter queues, a move to ERROR out of the receive queue. A held grant
+       passes on at once, a queued place is marked stale and skipped at the
+       head, and wants wait for the next command.
+     - unit test ``cmpl`` (cancelled waiters and grants), assertions
+       ``a_rx_cancel_owner`` and ``a_tx_cancel_owner``
    * - The scheduler's retirement filter compares the MSN alone, so a FLUSH
        retirement of an old incarnation that arrives after RESET matches.
      - major
-     - Open. The generation is kept beside the retirement MSN.
-     - none
+     - The generation of the QP's last restart is kept beside the retirement
+       MSN, and older retirements are ignored.
+     - unit test ``tx_sched`` (an MSN-only filter fails it); top-level
+       ``reset_stale_flush`` does not reach it and fails on FLUSH CQEs dropped
+       at RESET, listed
    * - Timer relinks take priority over the wheel's walk, which caps intake
        on many lightly loaded QPs and delays timeouts.
      - minor
-     - Open.
-     - none
+     - The walk takes the idle cycle after each relink.
+     - unit test ``retx``
    * - A refused PSN kept without a scoreboard is resent at expiry even when
        it has been SACKed, and a QP with only refused PSNs takes a
        scoreboard.
@@ -265,16 +273,21 @@ says so.
    * - An old-generation hardware error event can replace the waiting event
        of a recreated QP, which then stays in RTS.
      - minor
-     - Open.
-     - none
+     - Each error queue keeps a copy of the QP generations and discards an
+       event of another generation as it arrives.
+     - unit test ``csr`` (old-generation phase); top-level
+       ``hwerr_generation`` passes but does not reach the fault
    * - The context pipeline takes a receive chunk without comparing the
        pool's owner, which breaks grant order once receive windows wait.
      - note
      - A chunk is taken only when it is unowned or held for that QP.
      - unit test ``qp_ctx`` (held chunks and refusals)
 
-Changes made at the same time
------------------------------
+Faults found by the tests
+-------------------------
+
+These faults were found by the top-level and unit tests while the changes
+above were built and fixed, and each fix was run in the test named.
 
 .. list-table::
    :header-rows: 1
@@ -317,3 +330,26 @@ Changes made at the same time
      - Narrow arrays are folded into one tile row and written through the
        bit mask, and the TX buffer takes 512 tiles.
      - top-level ``goodput_macros``, ``loss_macros``
+   * - A send-chunk holder that gives back its chunk while the pool is short,
+       with WQEs left to fetch, is parked with nothing to wake it.
+     - critical
+     - The QP is queued again and joins the waiter queue.
+     - top-level ``mass_timeout``
+   * - While ``CTRL.enable`` is clear, a NACK or CE echo with no room in the
+       ACK generator's output queue holds the verdict broadcast, so commands,
+       RQ doorbells and receive retirements wait for enable.
+     - critical
+     - While disabled, such a packet is dropped, counted as ``ACK_FULL``, and
+       leaves an owed ACK for the timer.
+     - unit test ``ack_gen`` (disabled phase); top-level ``enable_hold``
+   * - A RESOURCE or RNR NACK that a later ACK overtakes loses its refusal, so
+       the PSN waits for a timeout and counts a retry.
+     - major
+     - The refused PSN is kept although the NACK is dropped as
+       ``ACK_WINDOW``.
+     - top-level ``read_jobs_resend``
+   * - A failed WQE burst is spread to later bursts through a list of four
+       QPs, which five failing QPs overrun.
+     - minor
+     - One failure flag per QP, cleared at a restart.
+     - unit test ``tx_sched`` (one failing QP)

@@ -8,11 +8,9 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``path_exclude``: with the fabric reordering 128 deep and a reorder gap of 8, on-time packets of healthy paths are declared lost, and each loss strikes its path as the exclusion rule says, so the QPs exclude nearly every path. The gap is below the reordering within one QP that the specification tells software to cover. With reordering 8 deep, three of four QPs passed every check in one run in the simulator.
-- test ``flush_fetching``: a QP destroyed while its WQE fetch is outstanding posts none of its 16 FLUSH CQEs, and two of its packets still reach the peer. The move to ERROR in the same test passes.
-- test ``mass_timeout``: after a send-chunk shortage on 1,024 QPs, three QPs wait for a send chunk without end, and the watchdog stops the run at 3,000,000 cycles.
 - test ``loss_figure``: at 1 % loss, 3.91 (simulator) and 4.18 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
-- test ``read_retire_many``: with one-beat Reads on 512 QPs, the retransmission tracker's Read retirement queue overflows (assertion ``a_retire_room`` in Verilator), and in the simulator a Read completes with RETRY status where the model expects success. This is the review's open case of a retirement queue without back-pressure.
+- test ``read_retire_many``: with one-beat Reads on 512 QPs, the Read retirement queue no longer overflows (it now holds the completion tracker when full), but in both simulators some Reads complete with RETRY after eight timeouts in which their QPs made no progress and got no answer. The cause is not found. The test runs about 20 minutes per simulator before it fails.
+- test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
 
 Targets
 -------
@@ -42,44 +40,48 @@ Targets
   simulator at the test's seed (``make test ONLY=tx_sched_rate``), against
   the specification's 0.9. Other seeds gave 0.886 to 0.905 in the simulator,
   because each QP has eight send records, each held about 75 cycles.
-- Coverage is not in CI. The instrumented top-level builds took 24 minutes
-  and more than 50 minutes to compile in one CI run, so that run could not
-  finish in the CI budget. ``make coverage`` was last measured on the unit
-  tests, the proof checkers and ``goodput`` only (98.7 % of lines, 96.8 % of
-  branches, all 7 cover points), and the other top-level tests were not
-  measured with coverage.
-- CI was not run whole on this revision. Its tests were run in one plain
-  ``make test``, its formal jobs passed in the interrupted CI run, and only
-  mutant rows 3, 10, 13, 16 and 17 were run again (all killed).
+- Coverage runs in CI from the test run itself, with the testbench, the tests,
+  the proof checkers and the RAM macro models left uninstrumented. Its figures
+  on the whole suite are in the README. With two compiler jobs on a loaded
+  machine, the instrumented top-level build took 34 minutes against 22 plain,
+  and ``goodput`` took 4 % more processor time.
 
 Features not yet built
 ----------------------
 
-- QP_DESTROY of a QP with open send WQEs posts no FLUSH CQEs for them, and a
-  QP destroyed while its WQEs are fetched still sends some of them (see
-  ``flush_fetching``). RESET, DESTROY and CREATE are not held while a QP's
-  WQE fetch is out, and a QP can have two bursts out.
-- The scheduler spreads a failed WQE burst to later bursts of the same QP
-  through a failure list of four entries. If five QPs fail within one
-  burst's time, a later burst of one of them could open without the error.
-- The scheduler's retirement filter compares the MSN alone, so a FLUSH
-  retirement of an old incarnation that arrives after RESET can match.
-- A chunk pool waiter that is reset or destroyed while queued is still
-  granted a chunk, which holds the pool short for 2 ms.
-- The retransmission tracker's Read retirement queue (8 entries) has no
-  back-pressure, and its timer expiries go ahead of ACKs and sent packets of
-  every QP, so a mass timeout stalls the sent-packet stream and, through the
-  ACK queue, the receive pipeline.
-- Timer relinks take priority over the wheel's walk, which caps intake on
-  many lightly loaded QPs.
-- While ``CTRL.enable`` is clear, a NACK or CE echo that finds the ACK
-  generator's output queue full (4 packets) holds its verdict queue. About 14
-  more ACK-relevant verdicts then hold the verdict broadcast, and commands,
-  RQ doorbells and receive retirements wait until enable is set. Software
-  that waits for a command before setting enable hangs.
-- A hardware error event of an old incarnation can replace the waiting event
-  of the live one for the same QP and source, and the live QP then stays in
-  RTS.
+- A restart command (QP_CREATE, QP_DESTROY or QP_MODIFY to RESET) waits in
+  the scheduler until the QP's WQE bursts are back, so it can take the host's
+  read latency, and later commands and doorbells wait behind it.
+- Packets decided before a move to ERROR that are still queued when a later
+  QP_MODIFY to RESET is taken would leave with the old generation. This was
+  found by reasoning and not seen in a test.
+- A send chunk given back at RESET or CREATE can be granted again while the
+  completion tracker still reads the counters of a late FLUSH of the old
+  incarnation. This was found by reasoning and not seen in a test.
+- A stale FLUSH retirement after RESET is tested only in the scheduler's unit
+  test, because from the top it can arrive only within about ten cycles of
+  the RESET.
+- The per-QP flag that spreads a failed WQE burst to later bursts is tested
+  with one failing QP at a time only.
+- A chunk grant to a QP direction that took an unowned chunk while its join
+  to the waiter queue was on the way is still held for 2 ms. This was found
+  by reasoning and not seen in a test.
+- The retransmission tracker's commands and Read retirements go ahead of
+  expiries, ACKs and sent packets, which take turns. A sent packet taken
+  within three cycles was not checked again at the top level under a mass
+  timeout.
+- A refusal remembered from a NACK that a later ACK overtook can resend a PSN
+  that the peer accepted in the meantime. The resend counts once in
+  ``RETX_NACK``, and the stale-NACK case has no unit test scenario.
+- While ``CTRL.enable`` is clear, NACKs and ECN echoes that find the ACK
+  generator's output queue full are discarded and counted under
+  ``ACK_FULL`` (37). After a discarded fatal NACK the peer reaches its retry
+  limit with RETRY status instead of the NACK's status. A NACK or echo taken
+  in the cycle of the write that sets ``CTRL.enable`` can still be discarded.
+- An old-generation hardware error event is discarded as it arrives, which
+  the ``csr`` unit test shows. ``hwerr_generation`` passes on the design
+  before and after that change, so the top-level test does not reach the
+  fault.
 - No tail-loss probe: a loss at the tail of a QP's sequence waits for a full
   timeout (``tail_loss`` checks this rule).
 - A timeout counts a PSN as outstanding from the scheduler's decision, not

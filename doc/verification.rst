@@ -184,6 +184,12 @@ random initial state.
   counts lost and retransmitted data packets as the specification defines
   them for the loss figure. The reference model knows the specification's
   path rule, so the path of every data packet is checked.
+* The QP lifecycle tests restart QPs while a WQE fetch is held by the host
+  port (``flush_fetching``, ``reset_fetching``), reset a QP in ERROR while its
+  FLUSH CQEs wait for write IDs (``reset_stale_flush``), deliver an old
+  incarnation's host error beside a live one (``hwerr_generation``), and
+  issue commands and doorbells while ``CTRL.enable`` is clear and the ACK
+  output is full (``enable_hold``).
 * ``corrupt_ingress`` corrupts about 11 % of the frames into both instances
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches
@@ -204,12 +210,13 @@ constant functions, the command engine's transition functions (Verilator
 never counts their return lines, although every QP command runs through
 them) and the unreachable default of its state case.
 
-Coverage is outside CI. In one CI run the instrumented top-level builds took
-24 minutes and more than 50 minutes to compile, most of it in the
-testbench's own classes, so the CI run would not have finished in its
-budget. The last measurement covered the unit tests, the proof checkers and
-``goodput`` only: 98.7 % of lines, 96.8 % of branches and all 7 cover
-points. The other top-level tests were not measured with coverage.
+``make ci`` runs ``make test COVERAGE=1`` and then ``make coverage``, so
+every test runs once. The Verilator control file ``dv/coverage.vlt`` leaves
+the testbenches, tests, bind files, proof checkers and RAM macro models
+uninstrumented. The macro models stand in for hard macros that synthesis
+takes from their libraries. The report also fails on a missed cover point and
+on a checker cover statement absent from the data. The figures of the last
+CI run are in the README.
 
 Protocol models
 ---------------

@@ -49,8 +49,10 @@ header for software is `sw/include/jsl_regs.h`.
 - Protection table of 16,384 keys; placement at any byte alignment over both host ports.
 - In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
   with consumer index and full-CQ hold, flush CQEs held until earlier placement writes have
-  their responses, WQEs fetched before a move to ERROR flushed in order.
-- Counter chunks shared through waiter queues in grant order, with a receive reserve.
+  their responses, WQEs fetched before a move to ERROR or a destroy flushed in order, and
+  restarts of a QP held until its WQE fetches are back.
+- Counter chunks shared through waiter queues in grant order, with a receive reserve, and
+  the waiters of a restarted QP taken out of the queues.
 - Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
   released in QP order, read responses outside the message window, selective retransmission
   from host memory.
@@ -64,10 +66,10 @@ header for software is `sw/include/jsl_regs.h`.
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Each feature above runs between two instances in the top-level tests. Some of those tests
-fail: path exclusion under reordering deeper than the reorder gap, a QP destroyed while its
-WQEs are fetched, three QPs left waiting for a send chunk after a timeout on 1,024 QPs, and the
-loss figure. They are listed, with everything not built yet, in the Known issues document.
+Each feature above runs between two instances in the top-level tests. Three of those tests
+fail: the loss figure, one-beat Reads on 512 QPs (some complete with RETRY), and a QP reset
+while its FLUSH CQEs still wait to be written. They are listed, with everything not built
+yet, in the Known issues document.
 
 ## Build and test
 
@@ -76,11 +78,11 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 
 | command | what it does |
 |---|---|
-| `make ci` | the CI checks: `lint`, `elab`, `test` with `formal` beside it, `mutants` |
+| `make ci` | the CI checks: `lint`, `elab`, `test COVERAGE=1` with `formal` beside it, `coverage`, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
-| `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % (outside CI) |
+| `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % |
 | `make formal` | proofs at small sizes |
 | `make mutants` | the mutant table's rows for units whose tests pass |
 | `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
