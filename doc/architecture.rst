@@ -129,6 +129,10 @@ the pipeline goes through it.
   and the decision then queues the QP again instead of parking it.
 * A QP that finds no free send chunk waits in an eight-entry queue of its own
   and is woken when the pool offers a chunk, one waiter per chunk.
+* A QP restart waits in the scheduler until no WQE burst of the QP is out,
+  and the QP requests and decides nothing meanwhile, so a fetched WQE always
+  opens in the incarnation that fetched it. Retirements carry the generation
+  of their CQE and are compared with the generation of the QP's last restart.
 * Each QP may have two WQE bursts out. Bursts take tags from a ring of 16 in
   request order, their beats are stored by tag and beat in one RAM per host
   port, and the beats are read back in tag order, so messages open in MSN
@@ -191,6 +195,12 @@ tracker, and freed chunks are held for the queue heads. The context pipeline
 refuses the receive side with a resource NACK and reports the QP, and while
 the pool is short a receive chunk holder keeps its advertised credit, so its
 window empties and the chunk comes back.
+
+A restart of a QP (QP_CREATE, QP_DESTROY, QP_MODIFY to RESET) takes it out of
+both waiter queues, and a move to ERROR out of the receive queue. A grant held
+for it passes to the next waiter at once, and a queued place is marked stale
+in a bit per QP and direction and skipped when it reaches the head, so no
+queue is searched.
 
 * Receive side: the first accepted packet of a message opens its counter, and
   write responses add bytes. A message is done when its bytes equal its length,
