@@ -1417,6 +1417,13 @@ sent, when it holds 8 read job records, or when the pool of 512 records is
 empty. A zero-length Read takes a record but never counts against ``max_rd``.
 A refused READ_REQ is resent like any other resource NACK.
 
+A READ_REQ that holds a record never waits for room at the responder once it
+retires. The responder queues the job of every retired READ_REQ, up to the
+whole pool, so its read jobs never hold the receive pipeline. With the pool
+in use by many QPs at once, every READ_REQ is therefore answered, by a
+READ_RESP or by a READ_JOBS refusal, and ACKs and other packets of the
+responder keep being taken.
+
 Host read errors
 ~~~~~~~~~~~~~~~~
 

@@ -23,7 +23,6 @@ module jsl_tx_sched_jobs
     output job_rec_t                  rec_rdata
 );
 
-  localparam int RUNQ = 32;
   localparam int OPQ = 8;
 
   // FREE LIST
@@ -168,29 +167,31 @@ module jsl_tx_sched_jobs
   end
 
   // RUNNABLE JOBS
-  logic [$clog2(RUNQ+1)-1:0] run_count;
-  logic                      run_space;
-
-  jsl_fifo #(
+  // Every queued job holds a record of its own, so a queue as deep as the pool
+  // never fills and the verdicts are never held here. A hold would stop the
+  // context pipeline, which takes the job returns that the engine waits on
+  // before it takes the next run.
+  jsl_ram_fifo #(
       .T    (job_run_t),
-      .DEPTH(RUNQ)
+      .DEPTH(RDJOBS)
   ) u_run (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(retire_q && run_space),
-      .push_ready(run_space),
+      .push_valid(retire_q),
       .push_data ('{qpn: retire_qpn, gen: retire_gen, job: retire_job, mlen: run_mlen}),
       .pop_valid (run_valid),
       .pop_ready (run_ready),
       .pop_data  (run),
-      .count     (run_count)
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       verdict.hold <= 1'b1;
     end else begin
-      verdict.hold <= !init_done || RUNQ - int'(run_count) < VERDICT_SLACK + 2;
+      verdict.hold <= !init_done;
     end
   end
 
