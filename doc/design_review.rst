@@ -227,7 +227,6 @@ says so.
      - Back-pressure to the completion tracker, which is held while the
        queue of 8 is full.
      - unit test ``retx`` (retirement burst); top-level ``read_retire_many``
-       no longer overruns the queue but fails on RETRY, listed
    * - Timer expiries go ahead of ACKs and sent packets for every QP, so a
        mass timeout stalls sent packets and, through the full ACK queue, the
        receive pipeline.
@@ -353,3 +352,11 @@ above were built and fixed, and each fix was run in the test named.
      - minor
      - One failure flag per QP, cleared at a restart.
      - unit test ``tx_sched`` (one failing QP)
+   * - The responder's runnable read-job queue (32) holds the verdicts when
+       nearly full, which stops the job returns that the scheduler needs
+       before it starts a run, so a burst of READ_REQ retirements stalls the
+       receive side for good and the requester's Reads end in RETRY.
+     - critical
+     - A RAM queue as deep as the record pool (512), one entry per record,
+       with no hold after initialisation.
+     - top-level ``read_retire_many``

@@ -8,16 +8,15 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``loss_figure``: at 1 % loss, 3.91 (simulator) and 4.18 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
-- test ``read_retire_many``: with one-beat Reads on 512 QPs, the Read retirement queue no longer overflows (it now holds the completion tracker when full), but in both simulators some Reads complete with RETRY after eight timeouts in which their QPs made no progress and got no answer. The cause is not found. The test runs about 20 minutes per simulator before it fails.
+- test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
 - test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
 
 Targets
 -------
 
-- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 3.91 in the simulator and 4.18 in
+- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 4.00 in the simulator and 3.92 in
   Verilator retransmitted data packets per lost one (target at most 1.2), with goodput
-  at 100 % of the loss-free round (target at least 85 %). This is the
+  at 100 % and 99.94 % of the loss-free round (target at least 85 %). This is the
   second attempt, after the timeout was changed to resend only the PSNs
   outstanding when the QP's timer last started (11.06 before). Nearly every
   resend still comes from a timeout: with the reorder gap the figure's
@@ -46,6 +45,15 @@ Targets
   machine, the instrumented top-level build took 34 minutes against 22 plain,
   and ``goodput`` took 4 % more processor time.
 
+- The last CI run on a clean clone was made before the responder's read-job
+  queue fix. After the fix, ``make lint`` and the tests ``read_retire_many``,
+  ``retx``, ``tx_sched``, ``tx_sched_init``, ``tx_sched_rate``,
+  ``read_jobs_resend``, ``read_retire_ack``, ``fail_read_unanswered``,
+  ``read_both_ways`` and ``goodput`` were run in both simulators and pass,
+  and the whole suite was not run again. Synthesis was not run on this
+  revision, so the timing and area figures above are from the revision
+  before it.
+
 Features not yet built
 ----------------------
 
@@ -66,6 +74,14 @@ Features not yet built
 - A chunk grant to a QP direction that took an unowned chunk while its join
   to the waiter queue was on the way is still held for 2 ms. This was found
   by reasoning and not seen in a test.
+- The responder's runnable read-job queue holds one entry per record of the
+  pool, so it never fills. No assertion checks that bound, because each
+  record is assumed to enter the queue at most once between its allocation
+  and its release. A QP taken to RESET or RTR clears its read-job slots in the
+  scheduler without returning their records, which could leak records. This
+  was found by reasoning and is not tested.
+- Other units that hold the verdict broadcast were not checked for a drain
+  that depends on the context pipeline, the fault found in the read-job queue.
 - The retransmission tracker's commands and Read retirements go ahead of
   expiries, ACKs and sent packets, which take turns. A sent packet taken
   within three cycles was not checked again at the top level under a mass

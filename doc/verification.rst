@@ -265,4 +265,6 @@ single CQ doorbell must release every retirement held by full CQs, as the
 specification's completion rules require. Row 32 (the egress beat queue's
 full check) survives the ``tx_build`` unit test, including its MAC stalls of
 200 to 1,500 cycles with every source busy, and is the one row waived, with
-its reason in the table. Every other row was killed in the CI run.
+its reason in the table. Every other row was killed in the last CI run,
+rows 6, 9 and 12 in a run of their own after their unmutated baseline build
+passed the runner's wall-clock limit beside seven other builds.

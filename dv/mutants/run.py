@@ -55,7 +55,7 @@ def simulate(folder, spec, timeout):
     """Builds and runs one test through the copied runner: pass, fail, no-build or timeout."""
     open(os.path.join(folder, "tests.txt"), "w").write(spec + "\n")
     cmd = [sys.executable, os.path.join(folder, "dv/run_tests.py"), "--tests", "tests.txt",
-           "--known", os.devnull, "--out", "out", "--jobs", "1", "--timeout", str(timeout)]
+           "--known", os.devnull, "--out", "out", "--jobs", "1", "--build-jobs", "2", "--timeout", str(timeout)]
     proc = subprocess.run(cmd, cwd=folder, capture_output=True, text=True)
     open(os.path.join(folder, "run.log"), "w").write(proc.stdout + proc.stderr)
     logs = glob.glob(os.path.join(folder, "out/**/*.log"), recursive=True)
@@ -105,7 +105,9 @@ def main():
     parser.add_argument("--table", default=os.path.join(ROOT, "dv/mutants/mutants.tsv"))
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=900)
+    # Eight unit builds side by side take far longer than one alone, so the
+    # limit is set well above a single build's time.
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--record", action="store_true", help="write results into the table")
     args = parser.parse_args()
 

@@ -66,9 +66,8 @@ header for software is `sw/include/jsl_regs.h`.
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Each feature above runs between two instances in the top-level tests. Three of those tests
-fail: the loss figure, one-beat Reads on 512 QPs (some complete with RETRY), and a QP reset
-while its FLUSH CQEs still wait to be written. They are listed, with everything not built
+Each feature above runs between two instances in the top-level tests. Two of those tests
+fail: the loss figure, and a QP reset while its FLUSH CQEs still wait to be written. They are listed, with everything not built
 yet, in the Known issues document.
 
 ## Build and test
@@ -101,13 +100,13 @@ The CQE latency is the larger of the two simulators.
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
 | the same on the RAM macro form | at least 93 % | 97.48 % | `make test ONLY=goodput_macros` |
 | CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 3.91 simulator, 4.18 Verilator (missed) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.97 % of frames over 31 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 4.00 simulator, 3.92 Verilator (missed) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100 % simulator, 99.94 % Verilator | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.01 % simulator and 11.03 % Verilator of frames over 30 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
 | goodput with one of 16 paths black-holed | none stated | 97.48 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.911 Verilator, 0.905 simulator | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 98.7 % lines, 96.8 % branches, 7 of 7 cover points, over the unit tests, the proof checkers and `goodput` only | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage | at least 90 % each | 99.1 % lines, 97.7 % branches, 7 of 7 cover points, over every test that leaves data (all but `loss_figure`, `read_retire_many` and `reset_stale_flush`, which stopped early in that run) | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -131.9 ps, 128 of 572,688 endpoints (missed) | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
@@ -115,10 +114,14 @@ The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 
 
 Other checks of this revision:
 
-- `make test`: 93 tests, each in both simulators. In the last full run of this revision the
-  tests listed in the Known issues document failed and every other test passed.
-- `make mutants`: 30 rows. Row 32 survives and is waived with its reason (see the Verification
-  notes); every other row is killed.
+- `make test`: 97 tests, each in both simulators. In the last CI run on a clean clone, made on
+  this revision before the responder's read-job queue was fixed, every test passed except
+  `loss_figure`, `reset_stale_flush` and `read_retire_many`. With the fix, `read_retire_many`
+  and the nine tests nearest to it pass in both simulators. The whole suite was not run again.
+- `make mutants`: 30 rows. In that CI run 27 rows were killed, row 32 survived and is waived with
+  its reason (see the Verification notes), and rows 6, 9 and 12 failed because the unmutated
+  build of the `retx` unit test passed the runner's 900 s limit with eight builds side by side.
+  The limit is now 1,800 s, and those three rows were run again and killed.
 - `make formal`: the protection check (bounded, 12 cycles), the PSN tracker (bounded, 28
   cycles) and the context pipeline's arbiter (unbounded, by induction) pass. The proofs of
   the completion tracker, the retransmission tracker and the whole context pipeline are not
