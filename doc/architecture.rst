@@ -20,13 +20,14 @@ Unit                Module              Owns                                    
 ==================  ==================  ===============================================  ==========================================
 parser              ``jsl_rx_parse``    RX buffer, 256 rows of 2,048 bits                frame checks, drop causes, descriptors
 context pipeline    ``jsl_qp_ctx``      context RAM, 4,096 entries                       per-packet read-modify-write, every check
-PSN tracker         ``jsl_rx_psn``      512 bitmaps of 256 bits and their free list      window, duplicates, cumulative point
+PSN tracker         ``jsl_rx_psn``      512 bitmaps of 256 bits and their free list      window, duplicates, cumulative point,
+                                                                                     hole age and GAP NACK
 placement           ``jsl_place``       MR table (16,384), read placement table (4,096)  protection check, AXI write bursts
 completion          ``jsl_cmpl``        4,096 counters in 512 chunks, 256 CQs            byte accounting, in-order CQEs
 ACK generator       ``jsl_ack_gen``     per-QP coalescing state, ACK timer FIFO          ACK, NACK, SACK, ECN echo
 scheduler           ``jsl_tx_sched``    ready queue, SMT (4,096), read jobs (512),       WQE fetch, segmentation, payload reads,
                                         TX buffer (64 slots of 4 KB)                     read responses, retransmissions
-retransmission      ``jsl_retx``        send windows, 512 scoreboards, timer wheel       ACK processing, loss decision, timeouts
+retransmission      ``jsl_retx``        send windows, 512 scoreboards, timer wheel       ACK processing, resends on NACK, timeouts
 path selector       ``jsl_path_sel``    path masks, exclusions, strike counts            path per PSN, probes, rate hook
 egress builder      ``jsl_tx_build``    peer table (1,024)                               arbitration, headers, CRC-32C
 control             ``jsl_csr``         registers, QP state table, counters              APB, command engine, doorbells, interrupt
@@ -156,10 +157,18 @@ The receiver keeps a cumulative point ``c`` per QP and, once a gap opens, a
 packet that would open a gap is dropped with a resource NACK, and the QP takes
 only ``p == c`` until a bitmap is free.
 
+The receiver also decides loss. While a QP holds a bitmap, its context keeps
+the microsecond tick at which the hole at ``c`` started to be overtaken. Once
+that hole is older than the QP's reorder time, which software sets above the
+fabric's delay spread, the receiver sends one GAP NACK naming it. The tick is
+taken again whenever ``c`` moves to a further hole, and the ACK timer keeps
+coming round while a hole waits, so a hole near the tail of a sequence is
+NACKed without later arrivals.
+
 The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
-current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A hole
-is lost when a PSN at least the reorder gap above it is SACKed, and each lost
-PSN is queued once. Each timer start records how many PSNs are outstanding
+current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A GAP
+NACK resends the PSN it names once, and the cursor keeps a second NACK from
+resending it again. Each timer start records how many PSNs are outstanding
 (the mark, kept as an offset from ``una``). A timeout resends the PSNs below
 the mark that are not SACKed, because only they have waited a whole timeout,
 then doubles the timeout up to 1 ms and counts a retry. The eighth
@@ -318,8 +327,12 @@ collide.
 ``jsl_retry.m`` has two endpoints over a channel that loses and reorders up to
 three packets, with a PSN space of 8 so that PSNs wrap. Endpoint 0 posts a
 two-packet Write and then a Read of the same buffer. Endpoint 1 answers the Read
-from its own send sequence. Timeouts may fire at any time while armed, so
-premature timeouts and late duplicates are covered. It checks that no PSN is
+from its own send sequence. Timeouts may fire at any time while armed, and a
+receiver may send its GAP NACK for the hole at ``c`` at any time while the
+hole is held and not yet NACKed, so premature timeouts, NACKs for packets
+that are only late, and late duplicates are covered. The model has no clock,
+so it checks that a NACK sent too early is harmless, not that the reorder
+time prevents it. It checks that no PSN is
 accepted twice, that the PSN class from the wire matches the true packet, that
 a read job never runs ahead of an earlier Write, that no completion is posted
 for data the peer has not placed, and that no state is stuck (rumur's deadlock
@@ -329,11 +342,11 @@ ERROR).
 ================  ===============================================  ==========
 Configuration     What it adds                                     States
 ================  ===============================================  ==========
-retry_base        message window 2                                 1,315,709
-retry_credit      message window 1, so credit recovery is needed   518,864
+retry_base        message window 2                                 835,708
+retry_credit      message window 1, so credit recovery is needed   439,987
 retry_recreate    both QPs destroyed and created with old          3,474,316
                   packets in flight
-retry_fail        the responder fails after accepting a Read       1,352,214
+retry_fail        the responder fails after accepting a Read       859,153
 ================  ===============================================  ==========
 
 ``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is

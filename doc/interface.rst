@@ -143,8 +143,7 @@ cycle where valid and ready are both high.
   ECN echo for the discarded one, and a discarded echo gives no rate hook
   event at the peer. Plain ACKs are coalesced as usual and never
   discarded. Discarding is safe because the peer recovers by its own
-  means: a hole named by a GAP NACK is repaired through the later ACK's
-  SACK bitmap or by a timeout, a refused PSN is resent at the peer's next
+  means: a hole whose GAP NACK is discarded is repaired by a timeout, a refused PSN is resent at the peer's next
   timeout as a retry, and after a discarded fatal NACK the peer's QP
   reaches its retry limit and completes with ``RETRY`` instead of the
   remote status.
@@ -505,7 +504,7 @@ op  name         effect
 1   QP_CREATE    QP from NONE to RESET with the full configuration
 2   QP_MODIFY    state transition to ``arg0[2:0]``
 3   QP_DESTROY   QP to NONE
-4   QP_ATTR      reorder gap, timeout and path mask of a live QP
+4   QP_ATTR      reorder time, timeout and path mask of a live QP
 6   MR_WRITE     memory region entry
 7   PEER_WRITE   peer table entry
 8   CQ_WRITE     completion queue entry
@@ -521,7 +520,7 @@ argument            fields of QP_CREATE, QP_MODIFY and QP_ATTR
                     [15:12] sq_log2, [19:16] rq_log2, [24:20] rq_slot_log2
 1                   [9:0] peer, [23:16] send_cq
 2                   [23:0] rqpn (peer QPN), [31:24] rgen (peer QP generation)
-3                   [15:0] pd, [23:16] reorder_gap, [31:24] recv_cq
+3                   [15:0] pd, [23:16] reorder_us, [31:24] recv_cq
 4                   [9:0] timeout_us
 5                   path_mask
 6                   [23:0] send_psn (first PSN sent)
@@ -531,7 +530,7 @@ argument            fields of QP_CREATE, QP_MODIFY and QP_ATTR
 12                  rq_lkey
 =================== ===================================================================
 
-QP_ATTR uses arguments 3 (reorder gap only), 4 and 5. QP_DESTROY uses none.
+QP_ATTR uses arguments 3 (reorder time only), 4 and 5. QP_DESTROY uses none.
 ``mtu_log2`` is 8 to 12 and ``max_rd`` at most 4.
 
 .. list-table::
@@ -734,7 +733,7 @@ kind name      raised when                                      path
 ==== ========= ================================================ ===================================
 0    ECN       an ACK with the ECN echo flag passes the ACK     the ACK's ECN path field
                window check
-1    LOSS      a PSN is declared lost (NACK GAP or SACK)        the path of the PSN (Exclusion)
+1    LOSS      a PSN is resent on a GAP NACK                    the path of the PSN (Exclusion)
 2    TIMEOUT   a retransmission timeout of the QP               the path of ``una`` (Exclusion)
 ==== ========= ================================================ ===================================
 
@@ -970,9 +969,9 @@ acts as follows.
 ====== ============= ===================================== ==========================================
 code   name          sent when                             requester action
 ====== ============= ===================================== ==========================================
-1      GAP           a new hole is at least the QP's        runs the loss decision like any other ACK
-                     reorder gap below the highest
-                     received PSN (once per hole)
+1      GAP           the oldest hole has been overtaken     resends the named PSN (see Loss decision)
+                     for longer than the QP's reorder
+                     time (once per hole)
 2      RESOURCE      bitmap pool, message window, chunk     remembers the PSN as refused (see Refused
                      or read job record exhausted           PSNs)
 3      RNR           receive slot not posted                as RESOURCE
@@ -982,37 +981,67 @@ code   name          sent when                             requester action
 ====== ============= ===================================== ==========================================
 
 ``nack_psn`` (sent in the PSN field of the ACK) names the refused packet, or
-the lowest hole for GAP. The reorder gap must be at most 7 for QPs whose
-messages are one packet long, because a sender can run at most 8 messages
-past a hole. With a larger gap such losses are repaired by the timeout.
+for GAP the hole at ``c``, which is also the NACK's cumulative PSN.
 
 Loss decision
 ~~~~~~~~~~~~~
 
-The requester keeps per QP ``una`` (the oldest unacknowledged PSN), ``next``
+Loss is decided at the receiver, on time. A hole is declared lost once a
+later packet of its QP has overtaken it for longer than the QP's reorder
+time ``R`` (``reorder_us``, 1 to 255 microseconds, 0 taken as 1). The sender
+resends exactly the PSN that the receiver names.
+
+The context pipeline counts microsecond ticks from ``US_CYCLES``. While a
+QP holds an out-of-order bitmap, it keeps the tick at which the hole at
+``c`` started to be overtaken and whether that hole has been NACKed.
+
+* The tick is taken when a packet opens the gap, that is when a packet is
+  accepted with ``p != c`` while the QP holds no bitmap.
+* When ``c`` moves and a hole remains, the tick is taken again and the
+  NACKed flag is cleared, because the hole at the new ``c`` is a new oldest
+  hole. Its true age may be larger, so its NACK can come late but never
+  early.
+* When ``R + 1`` or more ticks have passed since the tick and the hole has
+  not been NACKed, the receiver sends NACK GAP naming ``c`` and marks the
+  hole NACKed. The NACK carries the cumulative PSN, credit and SACK bitmap
+  like any ACK. Each hole is NACKed at most once.
+* The age is checked at every packet of the QP that reaches the PSN check,
+  and at each expiry of the QP's ACK timer. While a QP holds a hole that
+  is not NACKed, its ACK timer stays armed and comes round every
+  ``ACK_DELAY`` cycles. A hole whose later packets have all arrived is
+  therefore NACKed within ``R + 1`` ticks, one ``ACK_DELAY`` and the
+  pipeline and queue latency after its tick.
+
+A packet that is only late arrives within the spread of one-way delays
+after any later packet of its QP, so it is never NACKed when ``R`` exceeds
+that spread. Software chooses ``R`` as the spread that packets of one QP
+see in the fabric (largest one-way delay minus smallest), measured in a
+loss-free round, plus 1 us. The message credit does not bound ``R``,
+because the decision does not count later PSNs.
+
+The sender keeps per QP ``una`` (the oldest unacknowledged PSN), ``next``
 (the next new PSN), a resend cursor and a scoreboard of the PSNs in
 ``[una, next)`` that the peer has SACKed. The responder keeps the same state
-for its READ_RESP packets, which use its own send sequence. Every ACK runs
-the decision below, NACKs included, in the order the tracker takes them.
+for its READ_RESP packets, which use its own send sequence, and the
+requester NACKs their holes by the same rule. Every ACK is processed as
+below, NACKs included, in the order the tracker takes them.
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
   (``ACK_WINDOW``) and changes nothing. Otherwise ``una`` moves to the
   cumulative PSN and the SACK bitmap is merged into the scoreboard. A SACK
   bitmap that marks a PSN at or beyond ``next`` is ignored as a whole, and
   the rest of the ACK is taken.
-* Let ``h`` be the highest SACKed PSN and ``g`` the QP's reorder gap (0 is
-  taken as 1). Every PSN from the cursor up to ``h - g`` that is neither
-  SACKed nor refused is declared lost and queued for resending, and the
-  cursor moves to ``h - g + 1``. The cursor never moves back, so a loss
-  decision never resends a PSN twice. Only a timeout resends it again.
-* Each PSN declared lost counts ``RETX_NACK`` (48) once and sends one rate
-  hook event of kind 1.
-* A resend by the loss decision restarts the QP's timer with its current
-  timeout (see Timeouts).
+* A GAP NACK naming ``p`` then resends ``p`` once, if ``p`` is in
+  ``[una, next)``, not SACKed, not refused and at or past the cursor. The
+  cursor moves to ``p + 1``. The cursor never moves back, so a NACK never
+  resends a PSN twice. Only a timeout resends it again.
+* Each such resend counts ``RETX_NACK`` (48) once, sends one rate hook
+  event of kind 1 and restarts the QP's timer with its current timeout
+  (see Timeouts).
+* No other ACK declares a PSN lost.
 
-A PSN that is overtaken by at most ``g`` later PSNs of its QP is therefore
-never declared lost, and the reorder gap is chosen from the reordering the
-fabric shows within one QP's sequence.
+A lost NACK, a lost resend and a loss with no later packet of its QP (the
+last PSNs sent before the QP falls silent) are repaired by the timeout.
 
 Refused PSNs
 ~~~~~~~~~~~~
@@ -1101,7 +1130,7 @@ The timer is armed while the QP is in RTS and any of these holds:
 
 The timer is started when it becomes armed, and restarted with ``T(k)`` at
 every forward move of ``una``, at every ACK that answers (below), at every
-expiry and at every resend by the loss decision. Other events leave the
+expiry and at every resend on a GAP NACK. Other events leave the
 deadline where it is. An expiry acts in this order, and the first case that
 applies is taken:
 
@@ -1115,7 +1144,7 @@ applies is taken:
    counts ``RETX_TIMEOUT`` (49). ``una`` is always among them. The cursor
    moves past the last of them if it is behind, and the remembered refused
    PSNs are forgotten. PSNs sent after the timer was started are left to the
-   loss decision and to the next expiry, which restarts the timer and so
+   GAP NACKs and to the next expiry, which restarts the timer and so
    covers them.
 4. Otherwise the QP waits for credit or for a Read: one ACK_REQ is sent to
    the peer on the QP's lowest enabled path and counts ``ACK_REQ`` (51).
@@ -1145,26 +1174,28 @@ keep moving never hold back an expiry.
 A PSN resent by case 3 has been outstanding for at least one timeout. With an
 initial timeout well above the round trip under load, case 3 therefore resends
 only lost PSNs and PSNs whose every ACK was lost. The figure's conditions (64
-QPs, 16 paths, reordering up to 128 packets, 1 us host latency) use 100 us.
-There the reorder gap is set from the reordering within one QP seen in a
-loss-free round, about 40 PSNs, so a loss among the last 40 or so PSNs of a
-QP's sequence is repaired by case 3 and not by the loss decision.
+QPs, 16 paths, reordering up to 128 packets, 1 us host latency) use 100 us,
+with the reorder time set from the delay spread of a loss-free round as
+under Loss decision. A loss among the last PSNs of a QP's sequence is
+repaired by a GAP NACK when a later PSN of the QP arrives, and by case 3 when
+none does.
 
 Lost NACK against the timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The tracker takes the events of one QP one at a time. An expiry and an ACK
-offered to it in the same cycle are taken expiry first. Where an ACK that
-would declare PSN ``p`` lost meets the expiry of the same QP, ``p`` is resent
-exactly once, as follows.
+offered to it in the same cycle are taken expiry first. Where a GAP NACK
+naming ``p`` meets the expiry of the same QP, ``p`` is resent exactly once,
+as follows.
 
-* The ACK is lost in the fabric before the expiry: the expiry resends ``p``
-  (case 3, one retry, ``TIMEOUTS`` and ``RETX_TIMEOUT`` count it). A later
-  ACK or GAP NACK naming ``p`` resends nothing, because ``p`` is below the
-  cursor.
-* The ACK arrives at the expiry and is taken second: as above.
-* The ACK is taken first: the loss decision resends ``p`` (``RETX_NACK``)
-  and restarts the timer, so the expiry that was due is dropped. The retry
+* The NACK is lost in the fabric before the expiry: the expiry resends ``p``
+  (case 3, one retry, ``TIMEOUTS`` and ``RETX_TIMEOUT`` count it). The
+  receiver does not NACK the same hole again, and a later ACK resends
+  nothing, because only a GAP NACK declares a loss.
+* The NACK arrives at the expiry and is taken second: as above, and the
+  NACK resends nothing, because ``p`` is below the cursor.
+* The NACK is taken first: ``p`` is resent on the NACK (``RETX_NACK``) and
+  the timer restarts, so the expiry that was due is dropped. The retry
   count does not move, and ``TIMEOUTS`` does not count.
 
 In every order ``RETX_NACK + RETX_TIMEOUT`` counts ``p`` once and ``p``

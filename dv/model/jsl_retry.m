@@ -8,7 +8,6 @@ const
   MWIN: 2;       -- message window of the receiver
   CHAN: 3;       -- packets in flight
   LIMIT: 1;      -- timeouts without progress before ERROR
-  GAP: 1;        -- reorder gap of the loss decision
   WRITE_PKTS: 2; -- packets of a Write message
   RECREATE: false;  -- destroy and create both QPs once, old packets in flight
   FAIL: false;      -- the responder fails once after acknowledging a Read
@@ -38,6 +37,7 @@ type
     cum: psn_t;
     credit: msn_t;
     sack: array [0..WIN-1] of boolean;
+    gap: boolean;    -- NACK GAP naming the hole at cum
   end;
 
   info_t: record
@@ -71,6 +71,7 @@ type
     parts: array [msg_t] of 0..WRITE_PKTS;
     head: msn_t;
     ackp: boolean;
+    nacked: boolean;  -- the hole at c has been NACKed
   end;
 
 var
@@ -147,6 +148,7 @@ begin
   ep[e].c := 0;
   ep[e].head := 0;
   ep[e].ackp := false;
+  ep[e].nacked := false;
   for m: msg_t do
     ep[e].segs[m] := 0;
     ep[e].resp[m] := false;
@@ -183,6 +185,7 @@ begin
     ep[e].resend[s] := false;
   endfor;
   ep[e].ackp := false;
+  ep[e].nacked := false;
 end;
 
 function armed_data(e: ep_t): boolean;
@@ -211,6 +214,22 @@ begin
     endif;
   endfor;
   return n;
+end;
+
+procedure send_ack(e: ep_t; gap: boolean);
+var p: pkt_t;
+begin
+  undefine p;
+  p.src := e;
+  p.kind := K_ACK;
+  p.gen := ep[e].gen;
+  p.cum := wire(1 - e, ep[e].c);
+  p.credit := ep[e].head;
+  for i: 0..WIN-1 do
+    p.sack[i] := ep[e].c + i < MAXPSN & ep[e].got[ep[e].c + i];
+  endfor;
+  p.gap := gap;
+  add_pkt(p);
 end;
 
 startstate
@@ -342,19 +361,20 @@ ruleset e: ep_t do
   rule "send ACK"
     ep[e].st = S_RTS & ep[e].ackp & in_flight() < CHAN
   ==>
-  var p: pkt_t;
   begin
-    undefine p;
-    p.src := e;
-    p.kind := K_ACK;
-    p.gen := ep[e].gen;
-    p.cum := wire(1 - e, ep[e].c);
-    p.credit := ep[e].head;
-    for i: 0..WIN-1 do
-      p.sack[i] := ep[e].c + i < MAXPSN & ep[e].got[ep[e].c + i];
-    endfor;
-    add_pkt(p);
+    send_ack(e, false);
     ep[e].ackp := false;
+  end;
+
+  -- Real time is not modelled: the hole at c may be declared lost at any
+  -- moment, so a NACK for a packet that is only late is covered too.
+  rule "send GAP NACK"
+    ep[e].st = S_RTS & !ep[e].nacked & in_flight() < CHAN
+    & exists s: slot_t do s > ep[e].c & ep[e].got[s] endexists
+  ==>
+  begin
+    send_ack(e, true);
+    ep[e].nacked := true;
   end;
 
   rule "retire receive message"
@@ -445,15 +465,14 @@ ruleset i: cidx_t do
           ep[d].sacked[a + k] := true;
         endif;
       endfor;
-      -- holes at least the gap below a SACKed PSN are queued once
-      for s: slot_t do
-        if s >= ep[d].cursor & s >= ep[d].una & s < ep[d].nxt & !ep[d].sacked[s]
-           & exists q: slot_t do q >= s + GAP & q < ep[d].nxt & ep[d].sacked[q] endexists then
-          ep[d].resend[s] := true;
-          ep[d].cursor := s + 1;
+      -- a GAP NACK names the hole at its cumulative PSN, queued once
+      if p.gap & a < ep[d].nxt & a >= ep[d].cursor then
+        if !ep[d].sacked[a] then
+          ep[d].resend[a] := true;
+          ep[d].cursor := a + 1;
           ep[d].mark := ep[d].nxt;
         endif;
-      endfor;
+      endif;
       if ep[d].cursor < ep[d].una then
         ep[d].cursor := ep[d].una;
       endif;
@@ -496,6 +515,7 @@ ruleset i: cidx_t do
     ep[d].got[p.ghost] := true;
     while ep[d].c < MAXPSN & ep[d].got[ep[d].c] do
       ep[d].c := ep[d].c + 1;
+      ep[d].nacked := false;  -- a new oldest hole, if any
     endwhile;
     ep[d].ackp := true;
   end;
