@@ -344,7 +344,7 @@ Configuration     What it adds                                     States
 ================  ===============================================  ==========
 retry_base        message window 2                                 835,708
 retry_credit      message window 1, so credit recovery is needed   439,987
-retry_recreate    both QPs destroyed and created with old          3,474,316
+retry_recreate    both QPs destroyed and created with old          3,229,954
                   packets in flight
 retry_fail        the responder fails after accepting a Read       859,153
 ================  ===============================================  ==========
