@@ -3,6 +3,7 @@
 SIM2_NAME := poppy
 SIM2_RUN  := poppy sim -f {filelist} --top {top} --seed {seed} --cache {cache} {init} {plusargs}
 SIM2_INIT := --two-state=random:{seed} --two-state-module {module}
+SIM2_ELAB := poppy sim -f {filelist} --top {top} --lint-only
 
 ELAB_TOP  ?= jsl_top
 ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl_top.f
