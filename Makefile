@@ -6,6 +6,7 @@ JOBS  ?= $(shell nproc)
 BUILD_JOBS ?= 4
 ONLY  ?=
 COVERAGE ?= 0
+SECOND ?= ci
 
 include tools/tools.mk
 
@@ -13,7 +14,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test elab synth header formal model mutants coverage check-tools clean
+.PHONY: all ci lint test test-full elab synth header formal model mutants coverage check-tools clean
 
 all: ci
 
@@ -45,14 +46,20 @@ lint: check-tools header
 header:
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/jsl_regs.h
 
-# SELF-CHECKING TESTS IN BOTH SIMULATORS
-# With COVERAGE=1 the Verilator builds also count lines, branches and cover points,
-# and each test leaves its data in $(OUT)/test/coverage. The instrumented top-level
-# build takes longer than the plain one, so its time limit is raised to an hour.
+# SELF-CHECKING TESTS
+# Verilator runs every test. The other simulator runs the unit tests and the
+# top-level tests marked @both in dv/tests.txt, and with SECOND=all (make
+# test-full, before a release) every test. With COVERAGE=1 the Verilator builds
+# also count lines, branches and cover points, and each test leaves its data in
+# $(OUT)/test/coverage. The instrumented top-level build takes longer than the
+# plain one, so its time limit is raised to an hour.
 test: check-tools
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --only '$(ONLY)' \
-	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 3600) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 3600) --second $(SECOND) \
 	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
+
+test-full:
+	$(MAKE) --no-print-directory test SECOND=all
 
 # SYNTHESIS READ OF THE WHOLE DESIGN
 elab: check-tools
@@ -74,8 +81,11 @@ coverage:
 	python3 dv/coverage.py --data $(OUT)/test/coverage --only '$(ONLY)' --target 90
 
 # ONE-LINE RTL FAULTS OF THE UNITS IN CI
+# The mutants run in the other simulator, which compiles a unit testbench in
+# seconds where a Verilator build takes minutes.
 mutants:
-	python3 dv/mutants/run.py --ci --out $(OUT)/mutants --jobs $(JOBS)
+	python3 dv/mutants/run.py --ci --out $(OUT)/mutants --jobs $(JOBS) \
+	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --elab '$(SIM2_ELAB)'
 
 # FORMAL PROOFS AT SMALL SIZES
 # The jobs run side by side, and the target fails on any job that fails or stays undecided.

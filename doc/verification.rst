@@ -156,12 +156,23 @@ qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1     
 Simulation
 ----------
 
-Every test is self-checking and runs in both simulators, Verilator and the
-team's simulator, on fixed seeds with assertions on. ``make test`` reads the
-list in ``dv/tests.txt``, builds each testbench once per simulator and runs
-its tests in parallel. A test passes only when it exits cleanly and prints
-``TEST PASSED``. Tests marked ``@init`` also start the named module from a
-random initial state.
+Every test is self-checking and runs on fixed seeds with assertions on, in
+Verilator and in the team's simulator. ``make test`` reads the list in
+``dv/tests.txt``, builds each testbench once per simulator and runs its tests
+in parallel. A test passes only when it exits cleanly and prints ``TEST
+PASSED``. Tests marked ``@init`` also start the named module from a random
+initial state.
+
+In CI, Verilator runs every test with coverage, and the team's simulator runs
+every unit test and proof checker and the top-level tests marked ``@both``:
+the two reset tests from a random initial state, the CQE latency and
+corrupted-ingress figures, the hostile frames and four short transfer tests.
+``make test-full`` runs every test in both simulators and is run before a
+release. A top-level Verilator build takes tens of minutes where the team's
+simulator compiles the same testbench in under a minute, so the split keeps
+CI within its time on a two-core machine while each test still runs once with
+coverage. The runner prints the wall-clock and processor seconds of every
+build and run, and the processor minutes of the whole run.
 
 * Unit testbenches (``dv/unit/<unit>``) exist for every unit and the CRC
   engine. Each holds its own model of the unit written from the
@@ -252,7 +263,9 @@ drawn with ``shuf`` by ``dv/mutants/draw.py`` (seed 7 for the first 30 rows,
 seed 8 for row 31 and seed 9 for row 32, each drawn for a row whose line was
 rewritten). Every row is a deliberate test bug, applied by
 ``dv/mutants/run.py`` to a copy of the RTL and run against the test named in
-the row. ``make mutants`` runs the rows of units whose own tests pass, which
+the row, in the team's simulator. The runner elaborates the copy first, so a
+mutant that does not compile is reported as such and never counted as
+killed. ``make mutants`` runs the rows of units whose own tests pass, which
 at this landing is every unit. In the first run three rows survived. Rows 1
 and 12 are now killed by new unit tests (probe timing from reset, timer
 traffic on QP 0). Row 23 exposed a QPN hash that cancelled its own low bits,

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -52,18 +53,28 @@ def build_paths(build):
 
 
 def run(cmd, log, timeout):
+    """Runs one command. Returns its exit code, wall-clock and processor seconds."""
     start = time.time()
     with open(log, "w") as out:
         out.write("$ " + cmd + "\n")
         out.flush()
-        try:
-            proc = subprocess.run(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"\nwall-clock limit of {timeout} s reached\n")
-            code = -1
-    return code, time.time() - start
+        proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        # wait4 gives the processor time of this command's own process tree, which the
+        # figures for a two-core machine are estimated from
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                pid, status, usage = os.wait4(proc.pid, 0)
+                out.write(f"\nwall-clock limit of {timeout} s reached\n")
+                code = -1
+                break
+            time.sleep(0.2)
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4):
@@ -75,8 +86,8 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4):
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
-    code, _ = run(cmd, os.path.join(mdir, "build.log"), timeout)
-    return code, os.path.join(mdir, "sim")
+    code, seconds, cpu = run(cmd, os.path.join(mdir, "build.log"), timeout)
+    return code, os.path.join(mdir, "sim"), seconds, cpu
 
 
 def untriggered(text):
@@ -119,6 +130,9 @@ def main():
                         help="compiler jobs of each Verilator build")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator builds with line, branch and cover point data, one file per test")
+    parser.add_argument("--second", choices=("ci", "all"), default="all",
+                        help="ci: the other simulators run the unit tests and the top-level tests marked @both")
+    parser.add_argument("--no-verilator", action="store_true", help="only the other simulators")
     args = parser.parse_args()
 
     tests = read_tests(os.path.join(ROOT, args.tests))
@@ -146,11 +160,14 @@ def main():
         seed = "1"
         init_module = ""
         plain = []
+        both = False
         for word in test["plusargs"]:
             if word.startswith("+SEED="):
                 seed = word.split("=", 1)[1]
             if word.startswith("@init="):
                 init_module = word.split("=", 1)[1]
+            elif word == "@both":
+                both = True
             else:
                 plain.append(word)
         plusargs = " ".join(shlex.quote(p) for p in plain)
@@ -158,7 +175,11 @@ def main():
         if args.coverage:
             random_init += f"+verilator+coverage+file+{os.path.join(coverage_dir, test['name'] + '.dat')} "
         log = os.path.join(outdir, f"{test['name']}.verilator.log")
-        runs.append((test, "verilator", f"+verilator+seed+{seed} {random_init}{plusargs}", log, None))
+        if not args.no_verilator:
+            runs.append((test, "verilator", f"+verilator+seed+{seed} {random_init}{plusargs}", log, None))
+        top_level = test["build"] in ("tb", "tb_macros")
+        if args.second == "ci" and top_level and not both:
+            continue
         for spec in args.sim:
             name, template = spec.split("=", 1)
             filelist, top = build_paths(test["build"])
@@ -173,16 +194,17 @@ def main():
     def execute(item):
         test, sim, cmd, log, binary = item
         if cmd is None:
-            return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0
-        code, seconds = run(cmd, log, args.timeout)
+            return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0, 0.0
+        code, seconds, cpu = run(cmd, log, args.timeout)
         verdict, why = result_of(code, log, test["build"])
-        return item, verdict, why, seconds
+        return item, verdict, why, seconds, cpu
 
     # BUILD AND RUN
     # The other simulator's runs start at once, and the Verilator runs of a build
     # as soon as it is built, because a top-level build spends most of its time in
     # one or two compiler processes.
-    builds = sorted({t["build"] for t in tests})
+    builds = sorted({t["build"] for t in tests}) if not args.no_verilator else []
+    build_times = []
     results = [None] * len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
@@ -198,7 +220,8 @@ def main():
                 if kind == "run":
                     results[key] = job.result()
                     continue
-                code, binary = job.result()
+                code, binary, seconds, cpu = job.result()
+                build_times.append((key, seconds, cpu))
                 for index, item in enumerate(runs):
                     test, sim, plusargs, log, _ = item
                     if sim != "verilator" or test["build"] != key:
@@ -207,8 +230,13 @@ def main():
                     runs[index] = (test, sim, cmd, log, binary)
                     pending[pool.submit(execute, runs[index])] = ("run", index)
 
+    total_cpu = 0.0
+    for build, seconds, cpu in sorted(build_times):
+        total_cpu += cpu
+        print(f"BUILD {build:<32} verilator  {seconds:7.1f} s {cpu:8.1f} s cpu")
     passed = failed = known_failed = 0
-    for (test, sim, cmd, log, binary), verdict, why, seconds in results:
+    for (test, sim, cmd, log, binary), verdict, why, seconds, cpu in results:
+        total_cpu += cpu
         reason = known.get((test["name"], sim)) or known.get((test["name"], None))
         figures = ""
         if os.path.exists(log):
@@ -216,13 +244,14 @@ def main():
         if verdict == "pass":
             passed += 1
             note = "  (listed as a known issue, now passes)" if reason else ""
-            print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {figures}{note}")
+            print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {cpu:8.1f} s cpu {figures}{note}")
         elif reason:
             known_failed += 1
             print(f"KNOWN {test['name']:<32} {sim:<10} {why}  [{reason}]")
         else:
             failed += 1
             print(f"FAIL  {test['name']:<32} {sim:<10} {why}  log {os.path.relpath(log, ROOT)}")
+    print(f"{total_cpu / 60:.1f} processor minutes in builds and runs")
     print(f"{known_failed} listed known issues failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

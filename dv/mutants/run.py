@@ -11,6 +11,8 @@ import time
 # Importing the draw script must not leave bytecode in the source tree.
 sys.dont_write_bytecode = True
 from draw import ROOT, read_table, write_table
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import build_paths
 
 MAX_WAIVED = 2
 
@@ -51,17 +53,29 @@ def apply(folder, row):
     return number
 
 
-def simulate(folder, spec, timeout):
+def simulate(folder, spec, timeout, sim):
     """Builds and runs one test through the copied runner: pass, fail, no-build or timeout."""
     open(os.path.join(folder, "tests.txt"), "w").write(spec + "\n")
     cmd = [sys.executable, os.path.join(folder, "dv/run_tests.py"), "--tests", "tests.txt",
            "--known", os.devnull, "--out", "out", "--jobs", "1", "--build-jobs", "2", "--timeout", str(timeout)]
+    if sim:
+        # The simulator compiles and runs in one call, so a compile error is
+        # told apart from a failing test by an elaboration of its own first.
+        filelist, top = build_paths(spec.split()[1])
+        check = subprocess.run(sim["elab"].format(filelist=filelist, top=top), shell=True, cwd=folder,
+                               capture_output=True, text=True)
+        if check.returncode != 0:
+            open(os.path.join(folder, "run.log"), "w").write(check.stdout + check.stderr)
+            return "no-build"
+        cmd += ["--no-verilator", "--sim", sim["run"]]
     proc = subprocess.run(cmd, cwd=folder, capture_output=True, text=True)
     open(os.path.join(folder, "run.log"), "w").write(proc.stdout + proc.stderr)
     logs = glob.glob(os.path.join(folder, "out/**/*.log"), recursive=True)
 
     # Only the logs are kept, because every model takes about 150 MB.
-    for build in glob.glob(os.path.join(folder, "out/verilator/*")):
+    for build in glob.glob(os.path.join(folder, "out/*/*")):
+        if not os.path.isdir(build):
+            continue
         for name in os.listdir(build):
             path = os.path.join(build, name)
             if os.path.isdir(path):
@@ -76,7 +90,7 @@ def simulate(folder, spec, timeout):
     return "no-build" if "build failed" in proc.stdout else "fail"
 
 
-def run_row(row, out, timeout):
+def run_row(row, out, timeout, sim):
     start = time.time()
     folder = os.path.join(out, row["id"])
     copy_tree(folder)
@@ -86,16 +100,16 @@ def run_row(row, out, timeout):
         return row, "no test", None, 0.0
     if number is None:
         return row, "line gone", None, 0.0
-    verdict = simulate(folder, spec, timeout)
+    verdict = simulate(folder, spec, timeout, sim)
     verdict = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
     return row, verdict, number, time.time() - start
 
 
-def run_base(test, out, timeout):
+def run_base(test, out, timeout, sim):
     folder = os.path.join(out, "base-" + test)
     copy_tree(folder)
     spec = test_spec(test)
-    return test, simulate(folder, spec, timeout) if spec else "no test"
+    return test, simulate(folder, spec, timeout, sim) if spec else "no test"
 
 
 def main():
@@ -109,6 +123,8 @@ def main():
     # limit is set well above a single build's time.
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--record", action="store_true", help="write results into the table")
+    parser.add_argument("--sim", default="", help="NAME=TEMPLATE of another simulator, run instead of Verilator")
+    parser.add_argument("--elab", default="", help="its elaboration check, with {filelist} {top}")
     args = parser.parse_args()
 
     table = read_table(args.table)
@@ -119,10 +135,16 @@ def main():
     if not rows and not args.ci:
         sys.exit("no row selected")
 
+    sim = None
+    if args.sim:
+        if not args.elab:
+            sys.exit("--sim needs --elab")
+        sim = {"run": args.sim, "elab": args.elab}
+
     # MUTANTS AND UNMUTATED BASELINES
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = [pool.submit(run_base, t, out, args.timeout) for t in sorted({r["test"] for r in rows})]
-        mutants = [pool.submit(run_row, r, out, args.timeout) for r in rows]
+        bases = [pool.submit(run_base, t, out, args.timeout, sim) for t in sorted({r["test"] for r in rows})]
+        mutants = [pool.submit(run_row, r, out, args.timeout, sim) for r in rows]
         base = dict(job.result() for job in bases)
         results = [job.result() for job in mutants]
 

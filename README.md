@@ -80,10 +80,11 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 | `make ci` | the CI checks: `lint`, `elab`, `test COVERAGE=1` with `formal` beside it, `coverage`, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in both simulators (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
+| `make test` | every unit and top-level test in Verilator, and the unit tests and the top-level tests marked `@both` in `dv/tests.txt` in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
+| `make test-full` | every test in both simulators, run before a release (outside CI) |
 | `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % |
 | `make formal` | proofs at small sizes |
-| `make mutants` | the mutant table's rows for units whose tests pass |
+| `make mutants` | the mutant table's rows for units whose tests pass, each in the simulator |
 | `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
