@@ -1,6 +1,7 @@
 // Assertions on the send scheduler ports.
 module jsl_tx_sched_chk
   import jsl_pkg::*;
+  import jsl_tx_sched_pkg::*;
 (
     input logic                      clk,
     input logic                      rst_n,
@@ -132,8 +133,7 @@ module jsl_tx_sched_chk
   logic [GEN_W-1:0] restart_gen;
   logic [GEN_W-1:0] open_age;
 
-  assign restart_now = cmd_valid && cmd_ready && (cmd.op == CMD_QP_CREATE ||
-      cmd.op == CMD_QP_DESTROY || cmd.op == CMD_QP_MODIFY && cmd.cfg.state == QPS_RESET);
+  assign restart_now = cmd_valid && cmd_ready && restarts_qp(cmd.op, cmd.cfg.state);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

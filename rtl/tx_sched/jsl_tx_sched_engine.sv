@@ -154,8 +154,7 @@ module jsl_tx_sched_engine
   logic [ QW-1:0] stop_qpn;
   logic [QPS-1:0] fetching;  // at least one batch out
 
-  assign restart_op = cmd.cmd.op == CMD_QP_CREATE || cmd.cmd.op == CMD_QP_DESTROY ||
-      (cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET);
+  assign restart_op = restarts_qp(cmd.cmd.op, cmd.cmd.cfg.state);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -561,8 +560,7 @@ module jsl_tx_sched_engine
   assign halt_set = op_s2.kind == OP_CMD && (qp_new.state == QPS_ERROR ||
       qp_new.state == QPS_NONE);
   assign halt_qpn = op_s2.qpn;
-  assign restarted = op_s2.kind == OP_CMD && (cmd_q.op == CMD_QP_CREATE ||
-      cmd_q.op == CMD_QP_DESTROY || cmd_q.op == CMD_QP_MODIFY && cmd_q.state == QPS_RESET);
+  assign restarted = op_s2.kind == OP_CMD && restarts_qp(cmd_q.op, cmd_q.state);
 
   // ACK STATE
   logic          ack_pend;

@@ -162,6 +162,11 @@ package jsl_tx_sched_pkg;
     logic [2:0]            max_rd;
   } cmd_latch_t;
 
+  // create, destroy and move to RESET start a new incarnation of the QP
+  function automatic logic restarts_qp(cmd_op_e op, qp_state_e state);
+    return op == CMD_QP_CREATE || op == CMD_QP_DESTROY || op == CMD_QP_MODIFY && state == QPS_RESET;
+  endfunction
+
   // packets for a payload of len bytes at an MTU of 2^mtu_log2
   function automatic logic [PSN_W-1:0] packets_of(logic [31:0] len, logic [3:0] mtu_log2);
     logic [32:0] rounded;
