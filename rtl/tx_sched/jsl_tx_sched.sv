@@ -293,6 +293,7 @@ module jsl_tx_sched
       .err_ready   (!fetch_err_valid),
       .halt_clr    (halt_clr),
       .halt_set    (halt_set),
+      .restart     (restarted),
       .halt_qpn    (halt_qpn),
       .mark_valid  (mark_valid),
       .mark        (mark),

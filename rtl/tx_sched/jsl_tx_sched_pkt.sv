@@ -36,6 +36,7 @@ module jsl_tx_sched_pkt
     input logic err_ready,
     input logic halt_clr,
     input logic halt_set,  // the QP left RTS, its queued packets are dropped
+    input logic restart,  // a new incarnation, every packet queued so far is dropped
     input logic [QW-1:0] halt_qpn,
     output logic mark_valid,
     output msgopen_t mark,
@@ -142,6 +143,50 @@ module jsl_tx_sched_pkt
 
   assign job_level = 4'(jq_count);
 
+  // RESTART MARKS
+  // Every packet queued when its QP restarts carries the old generation, so it
+  // is marked where it waits and dropped at the output. The job queue keeps
+  // the QP number and mark of each entry beside the FIFO, in step with it.
+  localparam int JQW = $clog2(JOBQ);
+
+  logic [JOBQ-1:0][QW-1:0] jq_qpn;
+  logic [JOBQ-1:0]         jq_stale;
+  logic [JQW-1:0]          jq_wr;
+  logic [JQW-1:0]          jq_rd;
+  logic                    jq_push;
+
+  function automatic logic restart_hit(logic [QPN_W-1:0] qpn);
+    return restart && qpn[QW-1:0] == halt_qpn;
+  endfunction
+
+  assign jq_push = job_valid && jq_space;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jq_wr <= '0;
+      jq_rd <= '0;
+    end else begin
+      if (jq_push) begin
+        jq_wr <= jq_wr + 1'b1;
+      end
+      if (take) begin
+        jq_rd <= jq_rd + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < JOBQ; entry++) begin
+      if (restart && jq_qpn[entry] == halt_qpn) begin
+        jq_stale[entry] <= 1'b1;
+      end
+    end
+    if (jq_push) begin
+      jq_qpn[jq_wr]   <= job.qpn[QW-1:0];
+      jq_stale[jq_wr] <= 1'b0;
+    end
+  end
+
   // TAKE
   logic [$clog2(ARQ+1)-1:0] arq_count;
 
@@ -173,6 +218,7 @@ module jsl_tx_sched_pkt
   logic     [PATH_LAT:1][SW-1:0] st_slot;
   smt_wqe_t [PATH_LAT:2]         st_wqe;
   job_rec_t [PATH_LAT:2]         st_rec;
+  logic     [PATH_LAT:1]         st_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -183,11 +229,13 @@ module jsl_tx_sched_pkt
   end
 
   always_ff @(posedge clk) begin
-    st_job[1]  <= jq_head;
-    st_slot[1] <= slot_head;
+    st_job[1]   <= jq_head;
+    st_slot[1]  <= slot_head;
+    st_stale[1] <= jq_stale[jq_rd] || restart_hit(jq_head.qpn);
     for (int s = 2; s <= PATH_LAT; s++) begin
-      st_job[s]  <= st_job[s-1];
-      st_slot[s] <= st_slot[s-1];
+      st_job[s]   <= st_job[s-1];
+      st_slot[s]  <= st_slot[s-1];
+      st_stale[s] <= st_stale[s-1] || restart_hit(st_job[s-1].qpn);
     end
     // RAM data arrives one cycle after the take
     st_wqe[2] <= wqe_rdata;
@@ -306,6 +354,8 @@ module jsl_tx_sched_pkt
   logic   [     SLOTS-1:0][         6:0] offset0;  // host byte offset of the first burst
   logic   [     SLOTS-1:0][PAYLEN_W-1:0] split;
   logic   [     SLOTS-1:0]               failed;
+  logic   [     SLOTS-1:0]               stale;  // built before a restart of its QP
+  logic   [     SLOTS-1:0][        QW-1:0] owner;
 
   // PORT SIGNALS
   logic   [HOST_PORTS-1:0]               ar_busy;
@@ -389,6 +439,20 @@ module jsl_tx_sched_pkt
       offset0[build_slot]  <= haddr[6:0];
       split[build_slot]    <= len0;
       failed[build_slot]   <= 1'b0;
+    end
+  end
+
+  // A slot keeps its QP until it is built again, so a restart also marks
+  // slots that are free, which is harmless.
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (restart && owner[slot] == halt_qpn) begin
+        stale[slot] <= 1'b1;
+      end
+    end
+    if (build) begin
+      owner[build_slot] <= pj.qpn[QW-1:0];
+      stale[build_slot] <= st_stale[PATH_LAT] || restart_hit(pj.qpn);
     end
   end
 
@@ -624,14 +688,16 @@ module jsl_tx_sched_pkt
   logic           sent_space;
   logic [QPS-1:0] halted;
   logic           head_halted;
+  logic           head_stale;
   logic           head_drop;
   logic           first_fail;
 
   // After a failed payload read the QP sends nothing more, so the peer
   // never sees a packet behind the one that failed.
   assign head_halted = halted[out_head.desc.info.qpn[QW-1:0]];
-  assign head_drop = out_head.failed || head_halted;
-  assign first_fail = out_head.failed && !head_halted;
+  assign head_stale = stale[out_head.desc.pkt.slot[SW-1:0]];
+  assign head_drop = out_head.failed || head_halted || head_stale;
+  assign first_fail = out_head.failed && !head_halted && !head_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

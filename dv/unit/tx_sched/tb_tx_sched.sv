@@ -1406,6 +1406,37 @@ module tb_tx_sched;
     end
     $display("restarts: destroy while fetching, stale retirements after a reset");
 
+    // Packets of QP 10 decided before its move to ERROR wait behind packets
+    // of QP 11 while the builder stalls. The QP is reset and brought up
+    // again before the stall ends, and none of them may leave.
+    builder_stall = 1'b1;
+    post(11, 4, 3000, 1'b0);
+    repeat (300) @(posedge clk);
+    begin
+      int sent_before;
+      sent_before = packets;
+      post(10, 4, 3000, 1'b0);
+      while (qp_open_msn[10] != qp_posted[10]) @(posedge clk);
+      repeat (300) @(posedge clk);
+      if (packets != sent_before) fail("a packet left while the builder stalled");
+    end
+    qp_stop[10] = 1'b1;
+    command(CMD_QP_MODIFY, 10, QPS_ERROR, 0, qp_mtu_log2[10]);
+    qp_open[10] = 0;
+    command(CMD_QP_MODIFY, 10, QPS_RESET, 'h300, 8);
+    command(CMD_QP_MODIFY, 10, QPS_RTR, 'h300, 8);
+    command(CMD_QP_MODIFY, 10, QPS_RTS, 'h300, 8);
+    builder_stall = 1'b0;
+    repeat (600) @(posedge clk);
+    clear_qp(10, 'h300, 8);
+    post(10, 3, 2000, 1'b0);
+    drain();
+    if (chunk_pool.size() != CHUNK_POOL) begin
+      fail($sformatf("%0d of %0d send chunks back after a reset with packets queued",
+                     chunk_pool.size(), CHUNK_POOL));
+    end
+    $display("restarts: packets queued before ERROR dropped at the reset");
+
     foreach (violations[i]) begin
       if (violations[i] != 0) fail("host read rule broken");
     end
