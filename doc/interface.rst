@@ -1480,6 +1480,15 @@ WQEs of a burst out at the command complete as follows.
   or gets no CQE. Which is free, but those that complete form a prefix in MSN
   order.
 
+QP_MODIFY to RESET discards every completion of the QP that has not been
+written when the command is taken, FLUSH CQEs of WQEs fetched in ERROR
+included. QP_DESTROY is a flushing command, so the WQEs open at it complete
+as above before it is done. CQEs already written stay in the ring. No CQE
+write of the old incarnation is issued once ``CMD_STATUS`` shows either
+command done, and no completion of the old incarnation reaches the new one.
+The FLUSH CQEs that the old incarnation does post therefore cover a prefix of
+its fetched WQEs in MSN order, as the ERROR flush rule requires.
+
 Completions of an earlier incarnation never retire work of a later one. Every
 retirement carries the generation of its CQE, and the scheduler ignores a
 retirement with a generation from before the QP's last restart.

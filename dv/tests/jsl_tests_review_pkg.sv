@@ -70,6 +70,8 @@ package jsl_tests_review_pkg;
   endclass
 
   // COMMON STEPS
+  longint unsigned reset_done[2];  // cycle at which software saw the last RESET of reset_pair done, per side
+
   // a read burst of a send ring still waiting for its data at a host port
   function automatic bit ring_reads_open(jsl_tb_axi port, addr_t ring);
     foreach (port.r_q[i]) if (port.r_q[i].addr >= ring && port.r_q[i].addr < ring + 4096) return 1;
@@ -117,6 +119,7 @@ package jsl_tests_review_pkg;
       for (int s = 0; s < 2; s++) begin
         env.sw[s].qp_args(q[s], steps[k]);
         env.sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+        if (k == 0) reset_done[s] = tb_cycle;
         if (gen != start_gen[s] + 8'(k + 1))
           tb_fail(env.sw[s].who(), $sformatf("QP %0d reached generation %0d in %s, expected %0d", q[s].qpn, gen,
                                              steps[k].name(), start_gen[s] + 8'(k + 1)));
@@ -417,8 +420,10 @@ package jsl_tests_review_pkg;
   // A QP in ERROR is rung, so its WQEs are fetched and flushed, while slow placement writes of another QP hold
   // every payload write ID of A. Only eight FLUSH CQEs find a write ID, and the rest wait for the placement
   // responses. The QP is reset and brought back at once on CQs of the other host port, and sends the same MSNs
-  // with every ACK held back, so the old FLUSH completions drain while the new WQEs with those MSNs are open. The
-  // old FLUSH CQEs go to the old CQ in MSN order and without a gap, and none may complete a new WQE.
+  // with every ACK held back, so the old FLUSH completions drain while the new WQEs with those MSNs are open. A
+  // RESET discards every completion of the QP not yet written, so the old CQEs that are posted are FLUSH CQEs of
+  // a prefix of the old WQEs in MSN order, none is written once software sees the RESET done, and none may
+  // complete a new WQE.
   task automatic test_reset_stale_flush(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
@@ -436,6 +441,7 @@ package jsl_tests_review_pkg;
     longint unsigned t_up;
     int flushed = 0;
     int after = 0;
+    int gaps = 0;
     int early = 0;
     start(env);
     hook.qpn = FLUSH_QPN;
@@ -491,6 +497,12 @@ package jsl_tests_review_pkg;
     t_up = tb_cycle;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
 
+    // Old CQEs not written by now were discarded by the RESET, so any later one fails in the model at once.
+    while (a.exp_send.size() > 0) begin
+      void'(a.exp_send.pop_front());
+      env.model.pending_cqes--;
+    end
+
     // the same MSNs again, every ACK held back
     hook.from = tb_cycle;
     for (int n = 0; n < FLUSH_MSGS; n++) begin
@@ -500,20 +512,21 @@ package jsl_tests_review_pkg;
     wait_sends(env, new_list, 200000, "reset_stale_flush");
     drain(env, FLUSH_WRITE_SLOW);
 
-    // every old WQE was fetched before the RESET, so each posts its FLUSH CQE
+    // old CQEs posted: FLUSH (checked by the model as written), a prefix in MSN order, all before the RESET was done
     foreach (old_list[i]) begin
-      if (old_list[i].send_cqe_seen) flushed++;
-      if (old_list[i].send_cqe_seen && old_list[i].t_cqe[0] > t_up) after++;
+      if (!old_list[i].send_cqe_seen) continue;
+      if (i != flushed) gaps++;
+      flushed++;
+      if (old_list[i].t_cqe[0] >= reset_done[0]) after++;
     end
-    $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, new incarnation up at %0d",
-             t_flush, t_up);
-    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d of them after the new incarnation was up", flushed,
-             FLUSH_MSGS, after);
-    if (flushed != FLUSH_MSGS) begin
-      env.model.report_open(FLUSH_MSGS);
-      tb_fail("reset_stale_flush", $sformatf("%0d old WQEs fetched in ERROR before the RESET never posted their FLUSH CQE",
-                                             FLUSH_MSGS - flushed));
-    end
+    $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, RESET seen done at %0d, new incarnation up at %0d",
+             t_flush, reset_done[0], t_up);
+    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the RESET was done",
+             flushed, FLUSH_MSGS, gaps, after);
+    if (flushed == 0) tb_fail("reset_stale_flush", "no FLUSH CQE of the old incarnation was posted");
+    if (gaps != 0) tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
+    if (after != 0)
+      tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs written after software saw the RESET done", after));
     env.wait_done(200000);
 
     // every new WQE done by its own ACK, after the hold

@@ -264,9 +264,14 @@ module jsl_cmpl
             end
           end
         end
+        // A RESET discards what the window has not retired, and is done only
+        // once the CQEs retired before it are written.
         C_SETTLE: begin
           settle <= settle - 1'b1;
-          if (settle == 2'd0) begin
+          if (settle == 2'd0 && cmd_kind == WCMD_RESET) begin
+            ret_target <= ret_pushed;
+            cmd_state  <= C_DRAIN_RET;
+          end else if (settle == 2'd0) begin
             cmd_state <= C_DONE;
           end
         end

@@ -66,8 +66,8 @@ header for software is `sw/include/jsl_regs.h`.
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Each feature above runs between two instances in the top-level tests. Two of those tests
-fail: the loss figure, and a QP reset while its FLUSH CQEs still wait to be written. They are listed, with everything not built
+Each feature above runs between two instances in the top-level tests. One of those tests
+fails: the loss figure. It is listed, with everything not built
 yet, in the Known issues document.
 
 ## Build and test
