@@ -31,6 +31,11 @@ package jsl_tests_review_pkg;
   localparam int FLUSH_BUSY_MSGS = 7;  // 56 pages, so 56 bursts on each host port of A
   localparam int FLUSH_BUSY_LEN = 32768;
   localparam int ACK_HOLD = 8000;  // cycles added to every ACK of the new incarnation
+  localparam int JOBS_PAIRS = RDJOB_NUM / MAX_RD;  // pairs whose Reads fill B's record pool at once
+  localparam int JOBS_ROUNDS = 16;
+  localparam int JOBS_RESET_QPS = 8;  // pairs taken through ERROR and RESET in each round
+  localparam int JOBS_SLOW = 3000;  // cycles added to B's payload reads while the resets run
+  localparam int JOBS_HOLD = 20000;  // cycles added to B's payload reads while the pool fills
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -61,6 +66,19 @@ package jsl_tests_review_pkg;
         return;
       end
       if (f.opcode <= OP_READ_RESP && f.flags[FLAG_LAST] && !f.flags[FLAG_RETX]) t_last[f.msn] = tb_cycle;
+    endfunction
+  endclass
+
+  // READ_REQs that A sends from a given cycle on, up to B's first READ_RESP
+  class read_fill extends jsl_tb_hook;
+    longint unsigned from = 64'hFFFF_FFFF_FFFF_FFFF;
+    bit answered;
+    bit asked[longint];  // by QPN and MSN
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (tb_cycle < from || answered) return;
+      if (fabric.src_side == 0 && f.opcode == OP_READ_REQ) asked[{32'(f.dqpn), 32'(f.msn)}] = 1;
+      if (fabric.src_side == 1 && f.opcode == OP_READ_RESP) answered = 1;
     endfunction
   endclass
 
@@ -548,6 +566,91 @@ package jsl_tests_review_pkg;
     env.finish();
   endtask
 
+  // READ JOBS THROUGH RESETS
+  // Reads of A wait at B, whose payload reads are slow, when both QPs of a pair move to ERROR and come back through
+  // RESET, round after round. Then every pair posts max_rd Reads while B's payload reads are held, so B holds one
+  // read job record of its pool for each of them at once. Each Read must complete without a READ_JOBS refusal.
+  task automatic test_read_jobs_reset(jsl_tb_env env);
+    jsl_tests_loss_pkg::shared_cqs cqs = new();
+    read_fill fill = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp fresh[2];
+    jsl_tb_msg m;
+    bit [31:0] drops[2];
+    bit [31:0] errors;
+    int qpn;
+    start(env);
+    env.fabric[0].hooks.push_back(fill);
+    env.fabric[1].hooks.push_back(fill);
+    jsl_tests_loss_pkg::make_shared_cqs(env, cqs);
+    for (int i = 0; i < JOBS_PAIRS; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h010000 + 24'(i), 24'h020000 + 24'(i));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h020000 + 24'(i), 24'h010000 + 24'(i));
+      jsl_tests_loss_pkg::connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("read_jobs_reset: %0d QPs up at cycle %0d", JOBS_PAIRS, tb_cycle);
+
+    // RESETS WITH READS OUTSTANDING
+    for (int p = 2; p < 4; p++) env.axi[p].rd_extra = JOBS_SLOW;
+    for (int r = 0; r < JOBS_ROUNDS; r++) begin
+      int first = (r * JOBS_RESET_QPS) % JOBS_PAIRS;
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        for (int n = 0; n < MAX_RD; n++) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(8192), rnd(64), rnd(64), 0);
+        env.ring(0, qps[i].qpn);
+      end
+      env.cycles(300 + rnd(2000));
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        qpn = qps[i].qpn;
+        env.model.may_fail_sends(0, qpn, ST_FLUSH);
+        env.sw[0].modify_error(env.model.qps[0][qpn]);
+        env.sw[1].modify_error(env.model.qps[1][qpn]);
+      end
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        qpn = qps[i].qpn;
+        fresh[0] = env.new_qp(0, qpn, qpn, 24'h100000 + 24'(r * 4096 + i), 24'h200000 + 24'(r * 4096 + i));
+        fresh[1] = env.new_qp(1, qpn, qpn, 24'h200000 + 24'(r * 4096 + i), 24'h100000 + 24'(r * 4096 + i));
+        for (int s = 0; s < 2; s++) begin
+          fresh[s].send_cq = env.model.qps[s][qpn].send_cq;
+          fresh[s].recv_cq = env.model.qps[s][qpn].recv_cq;
+        end
+        reset_pair(env, fresh);
+        qps[i] = fresh[0];
+      end
+    end
+    env.wait_done();
+    $display("read_jobs_reset: %0d rounds of %0d resets with Reads outstanding done at cycle %0d", JOBS_ROUNDS,
+             JOBS_RESET_QPS, tb_cycle);
+
+    // ONE FULL POOL OF READ JOBS
+    drain(env);
+    for (int p = 2; p < 4; p++) env.axi[p].rd_extra = JOBS_HOLD;
+    for (int s = 0; s < 2; s++) env.sw[s].read_counter(int'(DROP_READ_JOBS), drops[s]);
+    fill.from = tb_cycle;
+    foreach (qps[i]) begin
+      for (int n = 0; n < MAX_RD; n++) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(4096), rnd(64), rnd(64), 0);
+      env.ring(0, qps[i].qpn);
+    end
+    env.wait_done();
+    $display("read_jobs_reset: %0d Reads at B before its first READ_RESP, all %0d done at cycle %0d", fill.asked.size(),
+             JOBS_PAIRS * MAX_RD, tb_cycle);
+    if (fill.asked.size() != JOBS_PAIRS * MAX_RD)
+      tb_fail("read_jobs_reset", $sformatf("%0d Reads reached B before its first READ_RESP, expected %0d",
+                                           fill.asked.size(), JOBS_PAIRS * MAX_RD));
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] now;
+      env.sw[s].read_counter(int'(DROP_READ_JOBS), now);
+      if (now != drops[s])
+        tb_fail("read_jobs_reset", $sformatf("%s refused %0d READ_REQs for want of a read job record", side_name(s),
+                                             now - drops[s]));
+    end
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("read_jobs_reset", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
@@ -555,6 +658,7 @@ package jsl_tests_review_pkg;
       "enable_hold": test_enable_hold(env);
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
+      "read_jobs_reset": test_read_jobs_reset(env);
       default: found = 0;
     endcase
   endtask

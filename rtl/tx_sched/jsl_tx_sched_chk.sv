@@ -2,7 +2,15 @@
 module jsl_tx_sched_chk
   import jsl_pkg::*;
   import jsl_tx_sched_pkg::*;
-(
+#(
+    parameter  int QPS    = QP_NUM,
+    parameter  int SLOTS  = TXBUF_SLOTS,
+    parameter  int RDJOBS = RDJOB_NUM,
+    parameter  int TAGS   = 16,
+    localparam int QW     = $clog2(QPS),
+    localparam int SW     = $clog2(SLOTS),
+    localparam int TAG_W  = $clog2(TAGS)
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic     [           5:0] steer_bit,
@@ -31,7 +39,54 @@ module jsl_tx_sched_chk
     input axi_req_t [HOST_PORTS-1:0] wqe_ar,
     input logic     [HOST_PORTS-1:0] pay_ar_valid,
     input logic     [HOST_PORTS-1:0] pay_ar_ready,
-    input axi_req_t [HOST_PORTS-1:0] pay_ar
+    input axi_req_t [HOST_PORTS-1:0] pay_ar,
+    input logic     [HOST_PORTS-1:0] wqe_r_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the tag bits only
+    input logic     [HOST_PORTS-1:0][AXI_USER_W-1:0] wqe_r_user,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // read job records
+    input logic                      jobs_ready,
+    input logic                      job_alloc,
+    input logic     [   RDJOB_W-1:0] job_alloc_id,
+    input logic                      job_return,
+    input logic     [   RDJOB_W-1:0] job_return_id,
+    input logic                      job_list_space,
+    input logic     [$clog2(RDJOBS+1)-1:0] job_list_count,
+    input logic                      run_push,
+    input logic                      run_pop,
+    input logic     [$clog2(RDJOBS+5)-1:0] run_count,
+    input logic                      slots_cleared,
+    input logic     [     JSLOT_W:0] slot_jobs,
+    // wake queue
+    input logic                      rdy_push_own,
+    input logic     [        QW-1:0] rdy_own_qpn,
+    input logic                      rdy_push_wake,
+    input logic     [        QW-1:0] rdy_wake_qpn,
+    input logic                      rdy_pop,
+    input logic     [        QW-1:0] rdy_pop_qpn,
+    // chunk waiters
+    input logic                      chunk_wait,
+    input logic                      chunk_wait_space,
+    input logic                      chunk_wake,
+    input logic                      chunk_wake_ready,
+    input logic                      chunk_offer,
+    input logic                      chunk_taken,
+    input logic                      chunk_owned,
+    input logic                      decided,
+    input logic     [        QW-1:0] decided_qpn,
+    input logic     [        QW-1:0] chunk_wake_qpn,
+    // tag ring
+    input logic                      tag_take,
+    input logic                      tag_release,
+    input logic     [       TAG_W:0] tags_used,
+    input logic     [     TAG_W-1:0] alloc_tag,
+    input logic     [     TAG_W-1:0] open_tag,
+    // QP-order release
+    input logic                      pkt_build,
+    input logic     [        SW-1:0] build_slot,
+    input logic     [        QW-1:0] build_qpn,
+    input logic                      pkt_release,
+    input logic     [        SW-1:0] release_slot
 );
 
   // STREAM HOLD
@@ -155,5 +210,182 @@ module jsl_tx_sched_chk
   a_no_open_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
       open_valid && !open.mark && restart_taken && open.qpn == restart_qpn |-> !open_age[GEN_W-1]);
+
+  // READ JOB RECORDS
+  // A record is held from its allocation to the engine's return, and the
+  // free list and the held records always make up the pool.
+  logic [RDJOBS-1:0]           job_held;
+  logic [$clog2(RDJOBS+1)-1:0] held_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_held   <= '0;
+      held_count <= '0;
+    end else begin
+      if (job_alloc) begin
+        job_held[job_alloc_id] <= 1'b1;
+      end
+      if (job_return) begin
+        job_held[job_return_id] <= 1'b0;
+      end
+      held_count <= held_count + ($clog2(RDJOBS + 1))'(job_alloc) - ($clog2(RDJOBS + 1))'(job_return);
+    end
+  end
+
+  a_job_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) job_alloc |-> !job_held[job_alloc_id]);
+  a_job_return_held :
+  assert property (@(posedge clk) disable iff (!rst_n) job_return |-> job_held[job_return_id]);
+  a_job_return_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_return |-> job_list_space);
+  a_job_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_ready |-> int'(job_list_count) + int'(held_count) == RDJOBS);
+
+  // The runnable queue is as deep as the pool and is pushed without a room check.
+  a_run_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_push && !run_pop |-> int'(run_count) < RDJOBS);
+
+  // Only RTS holds read jobs, and a move to ERROR or a destroy returns them, so a
+  // command that clears the job slots finds none.
+  a_slots_empty_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_cleared |-> slot_jobs == '0);
+
+  // WAKE QUEUE
+  // A QP is in the ready queues at most once.
+  logic [QPS-1:0] in_queue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_queue <= '0;
+    end else begin
+      if (rdy_pop) begin
+        in_queue[rdy_pop_qpn] <= 1'b0;
+      end
+      if (rdy_push_own) begin
+        in_queue[rdy_own_qpn] <= 1'b1;
+      end
+      if (rdy_push_wake) begin
+        in_queue[rdy_wake_qpn] <= 1'b1;
+      end
+    end
+  end
+
+  a_rdy_pop_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) rdy_pop |-> in_queue[rdy_pop_qpn]);
+  a_rdy_own_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdy_push_own |-> !in_queue[rdy_own_qpn] || rdy_pop && rdy_pop_qpn == rdy_own_qpn);
+  a_rdy_wake_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdy_push_wake |-> !in_queue[rdy_wake_qpn] || rdy_pop && rdy_pop_qpn == rdy_wake_qpn);
+  a_rdy_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdy_push_own && rdy_push_wake |-> rdy_own_qpn != rdy_wake_qpn);
+
+  // CHUNK WAITERS
+  // A QP joins only with room, and while the pool grants to no owner, one waiter
+  // at a time is woken for the chunk on offer.
+  logic          offer_out;
+  logic [QW-1:0] offer_qpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offer_out <= 1'b0;
+    end else if (chunk_wake && chunk_wake_ready && !chunk_owned) begin
+      offer_out <= 1'b1;
+    end else if (chunk_taken || decided && decided_qpn == offer_qpn) begin
+      offer_out <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_wake && chunk_wake_ready) begin
+      offer_qpn <= chunk_wake_qpn;
+    end
+  end
+
+  a_chunk_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_wait |-> chunk_wait_space);
+  a_chunk_wake_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_wake |-> chunk_owned || chunk_offer);
+  a_chunk_one_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_wake && !chunk_owned |-> !offer_out);
+
+  // TAG RING
+  // Tags are held from the request to the end of the batch, in request order.
+  logic [TAG_W-1:0] ring_span;
+
+  assign ring_span = alloc_tag - open_tag;
+
+  a_tags_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_used) <= TAGS);
+  a_tags_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tags_used == ((ring_span == '0 && tags_used != '0) ? (TAG_W + 1)'(TAGS) : (TAG_W + 1)'(ring_span)));
+  a_tag_release_used :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_release |-> tags_used != '0);
+  a_tag_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> int'(tags_used) < TAGS);
+
+  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_tag
+    logic [TAG_W-1:0] beat_age;
+
+    assign beat_age = wqe_r_user[port][TAG_W-1:0] - open_tag;
+
+    a_tag_beat_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wqe_r_valid[port] |-> (TAG_W + 1)'(beat_age) < tags_used);
+  end
+
+  // QP-ORDER RELEASE
+  // A slot is released only while built and unreleased, and never ahead of an
+  // older built slot of its QP.
+  logic [SLOTS-1:0]         held;
+  logic [SLOTS-1:0][QW-1:0] held_qpn;
+  logic [SLOTS-1:0][31:0]   held_order;
+  logic [31:0]              build_count;
+  logic                     older_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held        <= '0;
+      build_count <= '0;
+    end else begin
+      if (pkt_release) begin
+        held[release_slot] <= 1'b0;
+      end
+      if (pkt_build) begin
+        held[build_slot] <= 1'b1;
+        build_count      <= build_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pkt_build) begin
+      held_qpn[build_slot]   <= build_qpn;
+      held_order[build_slot] <= build_count;
+    end
+  end
+
+  always_comb begin
+    older_held = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (held[slot] && held_qpn[slot] == held_qpn[release_slot] &&
+          held_order[slot] < held_order[release_slot]) begin
+        older_held = 1'b1;
+      end
+    end
+  end
+
+  a_build_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_build |-> !held[build_slot]);
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_release |-> held[release_slot]);
+  a_release_qp_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_release |-> !older_held);
 
 endmodule

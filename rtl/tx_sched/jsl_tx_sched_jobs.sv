@@ -31,6 +31,11 @@ module jsl_tx_sched_jobs
   logic          list_valid;
   logic [JW-1:0] list_head;
   logic          list_space;
+  // fill levels that only the checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(RDJOBS+1)-1:0] list_count;
+  logic [$clog2(RDJOBS+5)-1:0] run_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -60,9 +65,7 @@ module jsl_tx_sched_jobs
       .pop_valid (list_valid),
       .pop_ready (rdjob.ready && init_done),
       .pop_data  (list_head),
-      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count     (list_count)
   );
 
   assign rdjob.valid = list_valid && init_done;
@@ -182,9 +185,7 @@ module jsl_tx_sched_jobs
       .pop_valid (run_valid),
       .pop_ready (run_ready),
       .pop_data  (run),
-      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count     (run_count)
   );
 
   always_ff @(posedge clk) begin
