@@ -47,5 +47,13 @@ bind jsl_cmpl jsl_cmpl_chk #(
     .recv_event_push   (u_ret.recv_push),
     .recv_credit       (4'(u_win.recv_credit)),
     .refuse_pending    (refuse_pending),
-    .refuse_out        (refuse_void || refuse_done)
+    .refuse_out        (refuse_void || refuse_done),
+    .msgopen_valid     (msgopen.valid),
+    .msgopen_mark      (msgopen.data.mark),
+    .msgopen_qpn       (msgopen.data.qpn),
+    .msgopen_idx       (msgopen.data.cnt_idx),
+    .info_read         (u_ret.read_issue),
+    .info_read_send    (u_ret.ret_data.dir),
+    .info_read_qpn     (u_ret.ret_data.qpn),
+    .info_read_idx     (u_ret.ret_data.cnt_idx)
 );

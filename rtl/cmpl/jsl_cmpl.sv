@@ -49,6 +49,7 @@ module jsl_cmpl
   assign go = init_cnt && init_win && init_pool;
 
   logic [1:0] pool_cancel;
+  logic       restart_fence;
   logic [QPN_W-1:0] hold_qpn;
 
   // CHUNK POOL
@@ -83,6 +84,7 @@ module jsl_cmpl
       .cancel_valid (pool_cancel),
       .cancel_qpn   (hold_qpn),
       .cancel_end   (cmd.valid && cmd.ready),
+      .restart_fence(restart_fence),
       .pool_short   (pool_short),
       .join_event   (cnt.valid)
   );
@@ -215,6 +217,10 @@ module jsl_cmpl
       end
     end
   end
+
+  assign restart_fence = cmd.valid && (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_DESTROY} ||
+      cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET) ||
+      cmd_state != C_IDLE && cmd_kind inside {WCMD_CREATE, WCMD_RESET, WCMD_DESTROY};
 
   assign cq_write = (cmd_state == C_IDLE) && cmd.valid && cmd.ready && (cmd.cmd.op == CMD_CQ_WRITE);
 

@@ -49,7 +49,15 @@ module jsl_cmpl_chk
     input logic                      recv_event_push,
     input logic     [           3:0] recv_credit,
     input logic     [           5:0] refuse_pending,
-    input logic                      refuse_out
+    input logic                      refuse_out,
+    input logic                      msgopen_valid,
+    input logic                      msgopen_mark,
+    input logic     [     QPN_W-1:0] msgopen_qpn,
+    input logic     [ CNT_IDX_W-1:0] msgopen_idx,
+    input logic                      info_read,
+    input logic                      info_read_send,
+    input logic     [     QPN_W-1:0] info_read_qpn,
+    input logic     [ CNT_IDX_W-1:0] info_read_idx
 );
 
   default clocking cb @(posedge clk);
@@ -121,5 +129,43 @@ module jsl_cmpl_chk
   assert property (refuse_out |-> refuse_pending != '0);
   a_done_idle :
   assert property (cmd_done |-> !cmd_ready);
+
+  // SEND CHUNK READS
+  // A send CQE reads the counters of its chunk, and the QP whose message opened
+  // there must still hold it. A grant in either direction hands the chunk to a
+  // new holder, which is known again at its first send open.
+  localparam int CIW = $clog2(CHUNKS);
+
+  logic [CHUNKS-1:0]            chunk_known;
+  logic [CHUNKS-1:0][QPN_W-1:0] chunk_holder;
+  logic [CIW-1:0]               read_chunk;
+
+  assign read_chunk = info_read_idx[CIW+2:3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_known <= '0;
+    end else begin
+      if (rx_chunk_valid && rx_chunk_ready) begin
+        chunk_known[rx_chunk_data[CIW-1:0]] <= 1'b0;
+      end
+      if (tx_chunk_valid && tx_chunk_ready) begin
+        chunk_known[tx_chunk_data[CIW-1:0]] <= 1'b0;
+      end
+      if (msgopen_valid && msgopen_ready && !msgopen_mark) begin
+        chunk_known[msgopen_idx[CIW+2:3]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msgopen_valid && msgopen_ready && !msgopen_mark) begin
+      chunk_holder[msgopen_idx[CIW+2:3]] <= msgopen_qpn;
+    end
+  end
+
+  a_send_read_holder :
+  assert property (info_read && info_read_send |->
+      chunk_known[read_chunk] && chunk_holder[read_chunk] == info_read_qpn);
 
 endmodule

@@ -37,6 +37,7 @@ module jsl_cmpl_pool
     input  logic   [      1:0] cancel_valid,   // receive in bit 0, send in bit 1
     input  logic   [QPN_W-1:0] cancel_qpn,
     input  logic               cancel_end,     // the next command is taken
+    input  logic               restart_fence,  // a restart is presented or runs in the tracker
     // shortage
     output logic               pool_short,
     output logic               join_event
@@ -102,6 +103,24 @@ module jsl_cmpl_pool
       .pop_data  (list_b_head),
       .count     (list_b_count)
   );
+
+  // SEND FREES BEHIND A RESTART
+  // The tracker can still read the counters of a restarted QP's send chunk
+  // until its own restart command is done, so send frees that arrive during a
+  // restart stay at the tail of list B until then. The scheduler takes the
+  // command no earlier than the tracker sees it, so its free is always fenced.
+  logic [KCW-1:0] b_fenced;  // newest entries of list B
+  logic           b_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !restart_fence) begin
+      b_fenced <= '0;
+    end else if (tx_free_valid) begin
+      b_fenced <= b_fenced + KCW'(1);
+    end
+  end
+
+  assign b_open = list_b_valid && (list_b_count > b_fenced);
 
   // WAITER QUEUES
   // One pending bit per QP and direction, so a QP waits at most once in each queue. A
@@ -266,7 +285,7 @@ module jsl_cmpl_pool
   chunk_t [1:0] out_chunk;
 
   assign out_take = {tx_valid && tx_ready, rx_valid && rx_ready};
-  assign free_count = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) +
+  assign free_count = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count - b_fenced) +
       (KCW + 1)'(out_valid[0]);
   assign tx_room = free_count > (KCW + 1)'(rx_reserve);
 
@@ -274,8 +293,8 @@ module jsl_cmpl_pool
   assign load[0] = vacate[0];
   assign load[1] = vacate[1] && tx_room;
   assign from_a[0] = load[0] && list_a_valid;
-  assign from_b[0] = load[0] && !list_a_valid && list_b_valid;
-  assign from_b[1] = load[1] && list_b_valid && !from_b[0];
+  assign from_b[0] = load[0] && !list_a_valid && b_open;
+  assign from_b[1] = load[1] && b_open && !from_b[0];
   assign from_a[1] = load[1] && !from_b[1] && list_a_valid && !from_a[0];
   assign list_a_pop = from_a[0] || from_a[1];
   assign list_b_pop = from_b[0] || from_b[1];
@@ -284,7 +303,7 @@ module jsl_cmpl_pool
   // receive window takes it over unless it is held for a send waiter. A send
   // waiter at the head claims it in this cycle instead, because a steal would
   // pop that waiter for an empty register.
-  assign steal = vacate[0] && !list_a_valid && !list_b_valid && out_valid[1] && !out_owned[1] &&
+  assign steal = vacate[0] && !list_a_valid && !b_open && out_valid[1] && !out_owned[1] &&
       !out_take[1] && !live_valid[1];
   assign give = {1'b0, steal};
   assign lose = {steal, 1'b0};

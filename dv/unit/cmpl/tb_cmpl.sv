@@ -962,7 +962,7 @@ module tb_cmpl;
           if (!rd_pending.exists(int'(r.cnt_idx))) rd_pending[int'(r.cnt_idx)] = 0;
           rd_pending[int'(r.cnt_idx)]++;
         end
-        if (open_count[1][q] == 0) begin
+        if (open_count[1][q] == 0 && chunk[1][q] >= 0) begin
           free_q[1].push_back(chunk_t'(chunk[1][q]));
           chunk[1][q] = -1;
         end
@@ -1515,6 +1515,79 @@ module tb_cmpl;
     live[q] = 1;
   endtask
 
+  // RESET while send CQEs of the QP wait behind stalled CQE writes of two
+  // other QPs, so their counters are not yet read. The scheduler gives the
+  // send chunk back as it takes the command, and every chunk on offer is taken
+  // at once, so a chunk the tracker has not finished with would go to another
+  // holder while its counters are still to be read.
+  task automatic restart_chunk_test(int q);
+    int k;
+    int base_msn[NQP];
+    int ready_pct;
+    int fill[3];
+    fill = '{5, 6, q};
+    traffic = 0;
+    wait_idle(20000);
+    ready_pct = axi_ready_pct;
+    axi_ready_pct = 0;
+    foreach (fill[f]) begin
+      live[fill[f]] = 0;
+      base_msn[fill[f]] = next_open[1][fill[f]];
+      take_chunk(1, fill[f]);
+      for (int i = 0; i < 6; i++) begin
+        k = key_of(1, fill[f], base_msn[fill[f]] + i);
+        msgs[k] = new_msg(fill[f], 1, base_msn[fill[f]] + i, OP_WRITE, 100 + i);
+        msgs[k].lat_check = 0;
+        next_open[1][fill[f]]++;
+        open_count[1][fill[f]]++;
+        dq_open.push_back(open_item(k));
+      end
+    end
+    repeat (100) @(posedge clk);
+    foreach (fill[f]) begin
+      for (int i = 0; i < 6; i++) begin
+        msgack_t a;
+        a = '0;
+        a.qpn = QPN_W'(fill[f]);
+        a.gen = GEN_W'(gen[fill[f]]);
+        a.msn = MSN_W'(base_msn[fill[f]] + i);
+        a.status = ST_OK;
+        dq_ack.push_back(a);
+      end
+      ack_next[fill[f]] = base_msn[fill[f]] + 6;
+      repeat (30) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    if (head[1][q] != base_msn[q]) fail("a send message retired while CQEs of other QPs could not be written");
+    pool_mode = 1;
+    fork
+      qp_cmd(CMD_QP_MODIFY, q, QPS_RESET);
+      begin
+        repeat (2) @(posedge clk);
+        free_q[1].push_back(chunk_t'(chunk[1][q]));
+        chunk[1][q] = -1;
+        repeat (300) @(posedge clk);
+        axi_ready_pct = ready_pct;
+      end
+    join
+    // the RESET discards what the tracker had not retired, and nothing of the QP retires after it
+    for (int i = 0; i < 6; i++) begin
+      k = key_of(1, q, base_msn[q] + i);
+      if (!msgs[k].retired) msgs[k].abandoned = 1;
+    end
+    wait_idle(20000);
+    $display("[%0d] %0d of 6 send messages retired before the RESET was done", cycle, head[1][q] - base_msn[q]);
+    for (int d = 0; d < 2; d++) begin
+      while (stash[d].size() > 0) free_q[d].push_back(stash[d].pop_front());
+    end
+    pool_mode = 0;
+    repeat (CHUNKS + 20) @(posedge clk);
+    drop_qp_messages(q);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    foreach (fill[f]) live[fill[f]] = 1;
+  endtask
+
   // Destroy flushes the open send messages like a move to ERROR and drops the
   // open receive messages without a CQE.
   task automatic destroy_test(int q);
@@ -1523,10 +1596,18 @@ module tb_cmpl;
     int k;
     traffic = 1;
     repeat (300) @(posedge clk);
-    live[q] = 0;
     traffic = 0;
+    // two Writes whose data never comes are opened below, within the eight
+    // messages of the send window
+    begin
+      int guard = 0;
+      while (next_open[1][q] + 2 > head[1][q] + 8) begin
+        @(posedge clk);
+        if (++guard > 20000) fail("send window of the QP to destroy did not drain");
+      end
+    end
+    live[q] = 0;
     repeat (300) @(posedge clk);
-    // two Writes whose data never comes, so they are open at the destroy
     base_msn = next_open[1][q];
     take_chunk(1, q);
     for (int i = 0; i < 2; i++) begin
@@ -1684,6 +1765,8 @@ module tb_cmpl;
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
     $display("[%0d] destroy flushed open send messages and dropped receive ones", cycle);
+    restart_chunk_test(1);
+    $display("[%0d] send chunk given back at a RESET held until its CQEs were built", cycle);
 
     // reset in mid-traffic
     traffic = 1;
