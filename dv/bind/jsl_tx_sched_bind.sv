@@ -60,6 +60,7 @@ bind jsl_tx_sched jsl_tx_sched_chk #(
     .decided         (stage_valid[2]),
     .decided_qpn     (stage_qpn[2]),
     .chunk_wake_qpn  (chunk_wake_qpn),
+    .owner_qpn       (tx_owner.data[$clog2(QPS)-1:0]),
     .tag_take        (u_fetch.head_take),
     .tag_release     (u_fetch.tag_release),
     .tags_used       (u_fetch.tags_used),

@@ -198,6 +198,7 @@ module jsl_tx_sched
       .chunk_free (tx_chunk.valid),
       .chunk_taken(tx_chunk.valid && tx_chunk.ready),
       .owner_valid(tx_owner.valid),
+      .owner_qpn  (tx_owner.data[QW-1:0]),
       .decided    (stage_valid[2]),
       .decided_qpn(stage_qpn[2]),
       .wake_valid (chunk_wake),

@@ -75,6 +75,7 @@ module jsl_tx_sched_chk
     input logic                      decided,
     input logic     [        QW-1:0] decided_qpn,
     input logic     [        QW-1:0] chunk_wake_qpn,
+    input logic     [        QW-1:0] owner_qpn,
     // tag ring
     input logic                      tag_take,
     input logic                      tag_release,
@@ -286,7 +287,8 @@ module jsl_tx_sched_chk
 
   // CHUNK WAITERS
   // A QP joins only with room, and while the pool grants to no owner, one waiter
-  // at a time is woken for the chunk on offer.
+  // at a time is woken for the chunk on offer. The owner of a grant is woken
+  // ahead of the waiters.
   logic          offer_out;
   logic [QW-1:0] offer_qpn;
 
@@ -301,7 +303,7 @@ module jsl_tx_sched_chk
   end
 
   always_ff @(posedge clk) begin
-    if (chunk_wake && chunk_wake_ready) begin
+    if (chunk_wake && chunk_wake_ready && !chunk_owned) begin
       offer_qpn <= chunk_wake_qpn;
     end
   end
@@ -313,6 +315,29 @@ module jsl_tx_sched_chk
   a_chunk_one_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
       chunk_wake && !chunk_owned |-> !offer_out);
+
+  // the first wake under a new grant names its owner
+  logic          owner_seen;
+  logic [QW-1:0] owner_seen_qpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chunk_owned) begin
+      owner_seen <= 1'b0;
+    end else if (chunk_wake && chunk_wake_ready && chunk_wake_qpn == owner_qpn) begin
+      owner_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_wake && chunk_wake_ready && chunk_wake_qpn == owner_qpn) begin
+      owner_seen_qpn <= owner_qpn;
+    end
+  end
+
+  a_chunk_owner_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_wake && chunk_owned && !(owner_seen && owner_seen_qpn == owner_qpn) |->
+      chunk_wake_qpn == owner_qpn);
 
   // TAG RING
   // Tags are held from the request to the end of the batch, in request order.

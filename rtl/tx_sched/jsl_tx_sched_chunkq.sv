@@ -13,6 +13,7 @@ module jsl_tx_sched_chunkq
     input  logic          chunk_free,   // a chunk is offered by the pool
     input  logic          chunk_taken,
     input  logic          owner_valid,  // the pool grants to one QP only
+    input  logic [QW-1:0] owner_qpn,
     input  logic          decided,      // a POP decision of decided_qpn
     input  logic [QW-1:0] decided_qpn,
     output logic          wake_valid,
@@ -24,8 +25,12 @@ module jsl_tx_sched_chunkq
 
   logic          head_valid;
   logic          head_take;
+  logic [QW-1:0] head_qpn;
   logic          offered;
   logic [QW-1:0] offered_qpn;
+  logic          owner_woken;
+  logic [QW-1:0] woken_qpn;
+  logic          owner_wake;
 
   jsl_fifo #(
       .T    (logic [QW-1:0]),
@@ -38,7 +43,7 @@ module jsl_tx_sched_chunkq
       .push_data (wait_qpn),
       .pop_valid (head_valid),
       .pop_ready (head_take),
-      .pop_data  (wake_qpn),
+      .pop_data  (head_qpn),
       /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
       .count     ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -47,8 +52,27 @@ module jsl_tx_sched_chunkq
   // One waiter is woken per free chunk, and the next only once that one has
   // taken the chunk or been decided without it. While the pool grants to an
   // owner, every waiter is woken and polls until the owner has its chunk.
-  assign wake_valid = head_valid && (owner_valid || chunk_free && !offered);
-  assign head_take  = wake_valid && wake_ready;
+  // The owner of a new grant is woken first, whether it waits here or not.
+  assign owner_wake = owner_valid && !(owner_woken && woken_qpn == owner_qpn);
+  assign wake_valid = owner_wake || head_valid && (owner_valid || chunk_free && !offered);
+  assign wake_qpn   = owner_wake ? owner_qpn : head_qpn;
+  assign head_take  = !owner_wake && wake_valid && wake_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_woken <= 1'b0;
+    end else if (!owner_valid) begin
+      owner_woken <= 1'b0;
+    end else if (owner_wake && wake_ready) begin
+      owner_woken <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (owner_wake && wake_ready) begin
+      woken_qpn <= owner_qpn;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,7 +86,7 @@ module jsl_tx_sched_chunkq
 
   always_ff @(posedge clk) begin
     if (head_take) begin
-      offered_qpn <= wake_qpn;
+      offered_qpn <= head_qpn;
     end
   end
 

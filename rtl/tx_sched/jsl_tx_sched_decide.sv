@@ -29,6 +29,7 @@ module jsl_tx_sched_decide
     input  logic                       fetching_now,
     input  logic                       fetching2_now,
     input  logic                       halted_now,
+    input  logic                       wanting_now,        // a want of the QP is on its way or queued
     input  logic                       stop_now,           // a restart of the QP waits
     // room and chunk pool
     input  logic                       pkt_space,
@@ -193,7 +194,11 @@ module jsl_tx_sched_decide
     can_fetch = (qp_s2.state == QPS_RTS && !halted_now || qp_s2.state == QPS_ERROR) &&
         !stop_now && !fetching2_now && pending != '0 && free_records != '0 &&
         !(pool_short && qp_s2.chunk_valid);
-    may_take = chunk_offer_valid && (!tx_owner_valid || tx_owner_qpn == QPN_W'(qpn));
+    // A QP whose want may still join the pool's waiters takes only a grant of
+    // its own, because a grant made after it took a free chunk would wait for
+    // it until the grant timer ran out.
+    may_take = chunk_offer_valid &&
+        (tx_owner_valid ? tx_owner_qpn == QPN_W'(qpn) : !wanting_now);
 
     job_pending = qp_s2.jcount > qp_s2.jdone;
     job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];

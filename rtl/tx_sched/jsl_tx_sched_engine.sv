@@ -395,6 +395,7 @@ module jsl_tx_sched_engine
   logic [CHUNKS*MSN_LANES-1:0] loaded;
   logic [             QPS-1:0] fetching2;  // two batches out
   logic [             QPS-1:0] halted;  // a fetch failed, no further fetch until a command
+  logic [             QPS-1:0] wanting;  // a send chunk want sent and no chunk taken since
   logic                        loaded_set;
   logic [       CNT_IDX_W-1:0] loaded_idx;
   logic                        fetch_set;
@@ -407,6 +408,7 @@ module jsl_tx_sched_engine
       fetching   <= '0;
       fetching2  <= '0;
       halted     <= '0;
+      wanting    <= '0;
     end else begin
       loaded_set <= lane_wr_valid;
       if (loaded_set) begin
@@ -435,6 +437,12 @@ module jsl_tx_sched_engine
       end
       if (op_s2.kind == OP_CMD) begin
         halted[op_s2.qpn] <= 1'b0;
+      end
+      // a restart takes the QP out of the pool's waiters
+      if (chunk_take || restarted) begin
+        wanting[op_s2.qpn] <= 1'b0;
+      end else if (tx_want_valid) begin
+        wanting[op_s2.qpn] <= 1'b1;
       end
     end
   end
@@ -500,6 +508,7 @@ module jsl_tx_sched_engine
       .fetching_now     (fetching[op_s2.qpn]),
       .fetching2_now    (fetching2[op_s2.qpn]),
       .halted_now       (halted[op_s2.qpn]),
+      .wanting_now      (wanting[op_s2.qpn]),
       .stop_now         (stop_valid && stop_qpn == op_s2.qpn),
       .pkt_space        (pkt_space),
       .free_space       (free_space),

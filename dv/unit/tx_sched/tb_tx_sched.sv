@@ -49,9 +49,6 @@ module tb_tx_sched;
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
   logic pool_short = 1'b0;
 
-  assign tx_owner.valid = 1'b0;
-  assign tx_owner.data  = '0;
-
   jsl_tx_sched #(
       .QPS   (QPS),
       .SLOTS (SLOTS),
@@ -259,6 +256,9 @@ module tb_tx_sched;
     c.cfg.send_psn = PSN_W'(send_psn);
     cmd.cmd   <= c;
     cmd.valid <= 1'b1;
+    if (op == CMD_QP_CREATE || op == CMD_QP_DESTROY || op == CMD_QP_MODIFY && state == QPS_RESET) begin
+      drop_waiter(qpn);
+    end
     do @(posedge clk); while (!cmd.ready);
     cmd.valid <= 1'b0;
     while (!cmd.done) @(posedge clk);
@@ -534,14 +534,42 @@ module tb_tx_sched;
   end
 
   // SEND CHUNKS
+  // The pool model keeps the QPs whose want joined in order, and the chunk on
+  // offer is granted to the oldest of them. It is offered to any QP while none
+  // waits, or while a want is taken to be still on its way (want_on_way).
   int chunk_pool[$];
+  int chunk_waiters[$];
+  bit chunk_hold = 1'b0;  // no chunk offered
+  bit want_on_way = 1'b0;
+  int grants_taken = 0;
+
+  function automatic bit chunk_waiting(int q);
+    foreach (chunk_waiters[i]) if (chunk_waiters[i] == q) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a restart takes the QP out of the waiters
+  function automatic void drop_waiter(int q);
+    int keep[$];
+    foreach (chunk_waiters[i]) if (chunk_waiters[i] != q) keep.push_back(chunk_waiters[i]);
+    chunk_waiters = keep;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tx_chunk.valid <= 1'b0;
+      tx_owner.valid <= 1'b0;
+      chunk_waiters.delete();
     end else begin
       if (tx_chunk.valid && tx_chunk.ready) begin
         void'(chunk_pool.pop_front());
+        if (tx_owner.valid) begin
+          void'(chunk_waiters.pop_front());
+          grants_taken++;
+        end
+      end
+      if (tx_want.valid && !chunk_waiting(int'(tx_want.data))) begin
+        chunk_waiters.push_back(int'(tx_want.data));
       end
       if (tx_chunk_free.valid) begin
         if (qp_open[qp_of_chunk(int'(tx_chunk_free.data))] != 0) begin
@@ -549,8 +577,11 @@ module tb_tx_sched;
         end
         chunk_pool.push_back(int'(tx_chunk_free.data));
       end
-      tx_chunk.valid <= chunk_pool.size() != 0;
+      tx_chunk.valid <= chunk_pool.size() != 0 && !chunk_hold;
       tx_chunk.data  <= chunk_t'(chunk_pool.size() != 0 ? chunk_pool[0] : 0);
+      tx_owner.valid <= chunk_pool.size() != 0 && !chunk_hold && chunk_waiters.size() != 0 &&
+          !want_on_way;
+      tx_owner.data  <= QPN_W'(chunk_waiters.size() != 0 ? chunk_waiters[0] : 0);
     end
   end
 
@@ -1436,6 +1467,44 @@ module tb_tx_sched;
                      chunk_pool.size(), CHUNK_POOL));
     end
     $display("restarts: packets queued before ERROR dropped at the reset");
+
+    // QP 11 wants a send chunk and none is free. A chunk then comes free while
+    // its want is taken to be still on its way to the pool's waiters, so it is
+    // offered to any QP, and is granted to QP 11 once the want has joined. The
+    // grant must be taken at once.
+    begin
+      int taken_before;
+      int guard;
+      chunk_hold = 1'b1;
+      repeat (4) @(posedge clk);
+      post(11, 2, 1000, 1'b0);
+      guard = 0;
+      while (!chunk_waiting(11) && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (!chunk_waiting(11)) fail("QP 11 never asked for a send chunk");
+      taken_before = grants_taken;
+      want_on_way = 1'b1;
+      chunk_hold = 1'b0;
+      repeat (24) @(posedge clk);
+      want_on_way = 1'b0;
+      guard = 0;
+      while (grants_taken == taken_before && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (grants_taken == taken_before) begin
+        fail($sformatf("grant to QP 11 not taken in %0d cycles, %0d QPs wait", guard,
+                       chunk_waiters.size()));
+      end
+      chunk_waiters.delete();
+      drain();
+      if (chunk_pool.size() != CHUNK_POOL) begin
+        fail($sformatf("%0d of %0d send chunks back after the grant", chunk_pool.size(), CHUNK_POOL));
+      end
+      $display("send chunk grant to a QP whose want was on its way taken after %0d cycles", guard);
+    end
 
     foreach (violations[i]) begin
       if (violations[i] != 0) fail("host read rule broken");
