@@ -1013,95 +1013,49 @@ module tb_tx_sched;
   end
 
 
-  // DECISION SLOT ACCOUNTING
-  // The rate phase counts what each decision slot was used for, and how long
-  // fetches and messages take, from the scheduler's internal signals. These
-  // lines are printed only and never checked.
-  bit          counting = 1'b0;
-  int          slot_count        [string];
-  string       issue_tag         [3:1];
-  string       woken_by          [QPS];
-  int          fetch_at          [QPS];
-  int          done_at           [QPS];
-  int          msg_fetch_at      [QPS][int];
-  int          msg_emit_at       [QPS][int];
-  int          msg_sent_at       [QPS][int];
-  longint      fetch_cycles = 0;
-  longint      done_to_decision = 0;
-  int          fetches = 0;
-  int          fetched_wqes = 0;
-  longint      fetch_to_send = 0;
-  longint      decision_to_send = 0;
-  longint      send_to_retire = 0;
-  int          retired = 0;
+  // RATE PHASE TIMING
+  // The rate phase measures at the ports how long WQE bursts and messages
+  // take. These lines are printed only and never checked.
+  bit     counting = 1'b0;
+  int     burst_at      [HOST_PORTS][int];  // by the burst's AXI user bits
+  longint burst_cycles = 0;
+  int     bursts = 0;
+  int     msg_open_at   [QPS][int];
+  int     msg_sent_at   [QPS][int];
+  longint open_to_send = 0;
+  longint send_to_retire = 0;
+  int     retired = 0;
 
-  function automatic string pop_use();
-    automatic int q = int'(dut.u_engine.op_s2.qpn);
-    if (dut.u_engine.emit) return "pop: packet";
-    if (dut.u_engine.fetch_valid) return "pop: WQE fetch only";
-    if (dut.u_engine.u_decide.loaded_now) return "pop: window, credit or queue room";
-    if (dut.u_engine.fetching[q]) return {"pop: WQE still being fetched, woken by ", woken_by[q]};
-    if (dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) return "pop: nothing posted";
-    if (4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'(MSG_WIN)) begin
-      return "pop: send records full";
-    end
-    if (!dut.u_engine.qp_s2.chunk_valid) return "pop: waiting for a send chunk";
-    return "pop: other";
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_rdyq.push_own) woken_by[dut.u_rdyq.requeue_qpn] = "own decision";
-      if (dut.u_rdyq.push_wake) begin
-        woken_by[dut.u_rdyq.wake_push_qpn] = dut.u_rdyq.ack_push ? "ACK" :
-            dut.u_rdyq.retire_push ? "retirement" : dut.u_rdyq.fetch_push ? "fetch end" :
-            dut.u_rdyq.db_push ? "doorbell" : "send chunk";
-      end
-
-      // use of the slot that reaches the decision now
-      issue_tag[3] = issue_tag[2];
-      issue_tag[2] = issue_tag[1];
-      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) issue_tag[1] = "pop";
-      else if (dut.u_engine.op_s0.kind != jsl_tx_sched_pkg::OP_NONE) issue_tag[1] = "other operation";
-      else issue_tag[1] = "no QP ready";
-      if (counting) begin
-        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) slot_count[pop_use()]++;
-        else slot_count[issue_tag[3]]++;
+  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_burst
+    always @(posedge clk) begin
+      if (rst_n && counting) begin
+        if (wqe_rd[port].ar_valid && wqe_rd[port].ar_ready) begin
+          burst_at[port][int'(wqe_rd[port].ar.user)] = cycle;
+        end
+        if (wqe_rd[port].r_valid && wqe_rd[port].r.last &&
+            burst_at[port].exists(int'(wqe_rd[port].r.user))) begin
+          burst_cycles += cycle - burst_at[port][int'(wqe_rd[port].r.user)];
+          bursts++;
+          burst_at[port].delete(int'(wqe_rd[port].r.user));
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && counting) begin
-      automatic int q = int'(dut.u_engine.op_s2.qpn);
-      if (dut.u_engine.fetch_valid) begin
-        fetch_at[q] = cycle;
-        fetched_wqes += int'(dut.u_engine.fetch.count);
-        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++) begin
-          msg_fetch_at[q][int'(dut.u_engine.fetch.msn) + k] = cycle;
-        end
+      if (msgopen.valid && msgopen.ready && !msgopen.data.mark) begin
+        msg_open_at[int'(msgopen.data.qpn)][int'(msgopen.data.msn)] = cycle;
       end
-      if (dut.done_valid && dut.done_ready) begin
-        done_at[dut.done_qpn] = cycle;
-        fetch_cycles += cycle - fetch_at[dut.done_qpn];
-        fetches++;
-      end
-      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[q] > 0) begin
-        done_to_decision += cycle - done_at[q];
-        done_at[q] = 0;
-      end
-      if (dut.u_engine.emit && !dut.u_engine.pkt.resp) begin
-        msg_emit_at[int'(dut.u_engine.pkt.qpn)][int'(dut.u_engine.pkt.msn)] = cycle;
-      end
-      if (tx_pkt.valid && tx_pkt.ready) begin
+      if (tx_pkt.valid && tx_pkt.ready && tx_pkt.data.th.moff == 0 &&
+          tx_pkt.data.th.opcode != OP_READ_RESP) begin
         msg_sent_at[int'(tx_pkt.data.th.dqpn) - RQPN_BASE][int'(tx_pkt.data.th.msn)] = cycle;
       end
       if (tx_retire.valid && tx_retire.ready) begin
         automatic int rq = int'(tx_retire.data.qpn);
         automatic int m = int'(tx_retire.data.msn);
-        if (msg_fetch_at[rq].exists(m) && msg_emit_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
-          fetch_to_send += msg_sent_at[rq][m] - msg_fetch_at[rq][m];
-          decision_to_send += msg_sent_at[rq][m] - msg_emit_at[rq][m];
+        if (msg_open_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
+          open_to_send += msg_sent_at[rq][m] - msg_open_at[rq][m];
           send_to_retire += cycle - msg_sent_at[rq][m];
           retired++;
         end
@@ -1109,14 +1063,11 @@ module tb_tx_sched;
     end
   end
 
-  function automatic void print_slots();
-    foreach (slot_count[k]) $display("slots: %-50s %0d", k, slot_count[k]);
-    $display("fetches: %0d bursts of %0.2f WQEs, %0.1f cycles to the end, %0.1f more to a decision",
-             fetches, real'(fetched_wqes) / fetches, real'(fetch_cycles) / fetches,
-             real'(done_to_decision) / fetches);
-    $display("messages: %0d, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
-             retired, real'(fetch_to_send) / retired, real'(decision_to_send) / retired,
-             real'(send_to_retire) / retired);
+  function automatic void print_timing();
+    $display("WQE bursts: %0d, %0.1f cycles from request to last beat", bursts,
+             real'(burst_cycles) / bursts);
+    $display("messages: %0d, %0.1f cycles open to first packet, %0.1f first packet to retirement",
+             retired, real'(open_to_send) / retired, real'(send_to_retire) / retired);
   endfunction
 
   // TRAFFIC PHASES
@@ -1296,7 +1247,7 @@ module tb_tx_sched;
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
     counting = 1'b0;
-    print_slots();
+    print_timing();
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
              real'(packets - start_packets) / real'(cycle - start_cycle));
     if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
