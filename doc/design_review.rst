@@ -251,8 +251,7 @@ says so.
      - The generation of the QP's last restart is kept beside the retirement
        MSN, and older retirements are ignored.
      - unit test ``tx_sched`` (an MSN-only filter fails it); top-level
-       ``reset_stale_flush`` does not reach it and fails on FLUSH CQEs dropped
-       at RESET, listed
+       ``reset_stale_flush`` does not reach it
    * - Timer relinks take priority over the wheel's walk, which caps intake
        on many lightly loaded QPs and delays timeouts.
      - minor
@@ -281,6 +280,53 @@ says so.
      - note
      - A chunk is taken only when it is unowned or held for that QP.
      - unit test ``qp_ctx`` (held chunks and refusals)
+   * - Packets decided before a move to ERROR and still queued when a later
+       QP_MODIFY to RESET, QP_CREATE or QP_DESTROY is taken leave with the
+       old generation once the RESET clears the QP's halt.
+     - major
+     - A restart marks every packet of the QP in the scheduler's job queue,
+       path stages and slots, and marked packets are dropped at the output
+       like those of a QP in ERROR.
+     - unit test ``tx_sched`` (reset with packets behind a stalled builder;
+       29 old packets leave without the marks)
+   * - A QP taken to RESET or RTR clears its read-job slots without returning
+       their records.
+     - note
+     - None needed. Only RTS adds a job to a slot, a move to ERROR or a
+       destroy returns every job before the command is done, and RESET, RTR
+       and CREATE are taken only from ERROR, RESET and NONE, so the slots are
+       empty there. Assertions check this, the record pool's conservation
+       and the runnable queue's bound.
+     - assertions ``a_slots_empty_at_clear``, ``a_job_pool``,
+       ``a_run_bound``; top-level ``read_jobs_reset``
+   * - A send chunk given back at RESET or CREATE is granted again while the
+       completion tracker still has CQEs of the old incarnation to build from
+       its counters.
+     - major
+     - Send frees that arrive while a restart is presented to or runs in the
+       tracker stay at the tail of the pool's send list until the tracker's
+       command is done. A RESET is done there only once the CQEs retired
+       before it are written.
+     - unit test ``cmpl`` (RESET behind stalled CQE writes), assertion
+       ``a_send_read_holder``, which fails there without the fence
+   * - A send chunk grant to a QP that took an unowned chunk while its want
+       was on its way to the waiter queue is never taken and holds the pool
+       for 2 ms.
+     - major
+     - A QP with a want that may still be queued takes only a grant of its
+       own, and the owner of a new grant is woken ahead of the chunk waiters.
+     - unit test ``tx_sched`` (chunk freed while a want is on its way; the
+       grant is not taken in 2,000 cycles without the fix)
+   * - FLUSH CQEs of WQEs fetched in ERROR that are not written at a RESET
+       were expected by the test and dropped by the design, and the RESET
+       could be reported done before CQEs retired ahead of it were written.
+     - minor
+     - The specification now says a RESET discards the completions not
+       written, and the tracker reports a RESET done after the CQEs retired
+       before it are written.
+     - top-level ``reset_stale_flush`` (posted FLUSH CQEs form an MSN prefix
+       written before the RESET is done); a window that keeps its open
+       messages through RESET fails it
 
 Faults found by the tests
 -------------------------

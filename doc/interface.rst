@@ -1470,8 +1470,10 @@ takes such a command only when no WQE burst of the QP is out, and from the
 cycle after the command is presented until it is taken, the scheduler
 requests no WQE and decides no packet of the QP. A burst that is out therefore returns and opens its WQEs before
 the command takes effect there, and no WQE fetched for one incarnation ever
-opens in the next. Such a command can wait for the host's read latency. The
-WQEs of a burst out at the command complete as follows.
+opens in the next. Packets of the QP that the scheduler decided earlier and
+that have not left when it takes the command are dropped, so none of them
+leaves with the old generation. Such a command can wait for the host's read
+latency. The WQEs of a burst out at the command complete as follows.
 
 * QP_DESTROY: they complete with FLUSH, in MSN order behind the WQEs that
   were already open. WQEs that were posted but not yet requested get no CQE,

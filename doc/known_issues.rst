@@ -59,26 +59,19 @@ Features not yet built
 - A restart command (QP_CREATE, QP_DESTROY or QP_MODIFY to RESET) waits in
   the scheduler until the QP's WQE bursts are back, so it can take the host's
   read latency, and later commands and doorbells wait behind it.
-- Packets decided before a move to ERROR that are still queued when a later
-  QP_MODIFY to RESET is taken would leave with the old generation. This was
-  found by reasoning and not seen in a test.
-- A send chunk given back at RESET or CREATE can be granted again while the
-  completion tracker still reads the counters of a late FLUSH of the old
-  incarnation. This was found by reasoning and not seen in a test.
 - A stale FLUSH retirement after RESET is tested only in the scheduler's unit
   test, because from the top it can arrive only within about ten cycles of
   the RESET.
+- Send frees that arrive while a restart runs in the completion tracker
+  wait in the pool until the tracker's command is done, whatever their QP,
+  so a long flush delays the reuse of other QPs' send chunks. The checker's
+  chunk holder assertion covers the counter reads of send CQEs only, not
+  those of the counter pipeline.
+- The scheduler checker's QP-order release assertions read the packet
+  unit's build and release signals by name, and need new names when that
+  release is redesigned.
 - The per-QP flag that spreads a failed WQE burst to later bursts is tested
   with one failing QP at a time only.
-- A chunk grant to a QP direction that took an unowned chunk while its join
-  to the waiter queue was on the way is still held for 2 ms. This was found
-  by reasoning and not seen in a test.
-- The responder's runnable read-job queue holds one entry per record of the
-  pool, so it never fills. No assertion checks that bound, because each
-  record is assumed to enter the queue at most once between its allocation
-  and its release. A QP taken to RESET or RTR clears its read-job slots in the
-  scheduler without returning their records, which could leak records. This
-  was found by reasoning and is not tested.
 - Other units that hold the verdict broadcast were not checked for a drain
   that depends on the context pipeline, the fault found in the read-job queue.
 - The retransmission tracker's commands and Read retirements go ahead of
@@ -123,9 +116,6 @@ Features not yet built
   A traced rerun passed and the cause was not found.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. Its
   3,798 macros are still many for a layout.
-- The scheduler's wake queue, chunk waiters, tag ring and QP-order release
-  carry no assertions yet, and its unit test reads scheduler internals by
-  hierarchical name.
 - Formal proofs of the completion tracker, the retransmission tracker and the
   context pipeline as a whole are not written. ``make formal`` proves the
   protection check (12 cycles), the PSN tracker (28 cycles) and the context
