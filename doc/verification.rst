@@ -186,7 +186,9 @@ random initial state.
   path rule, so the path of every data packet is checked.
 * The QP lifecycle tests restart QPs while a WQE fetch is held by the host
   port (``flush_fetching``, ``reset_fetching``), reset a QP in ERROR while its
-  FLUSH CQEs wait for write IDs (``reset_stale_flush``), deliver an old
+  FLUSH CQEs wait for write IDs (``reset_stale_flush``), reset QPs with
+  Reads waiting at the responder and then fill its read job pool
+  (``read_jobs_reset``), deliver an old
   incarnation's host error beside a live one (``hwerr_generation``), and
   issue commands and doorbells while ``CTRL.enable`` is clear and the ACK
   output is full (``enable_hold``).
