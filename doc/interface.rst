@@ -1501,8 +1501,10 @@ takes such a command only when no WQE burst of the QP is out, and from the
 cycle after the command is presented until it is taken, the scheduler
 requests no WQE and decides no packet of the QP. A burst that is out therefore returns and opens its WQEs before
 the command takes effect there, and no WQE fetched for one incarnation ever
-opens in the next. Such a command can wait for the host's read latency. The
-WQEs of a burst out at the command complete as follows.
+opens in the next. Packets of the QP that the scheduler decided earlier and
+that have not left when it takes the command are dropped, so none of them
+leaves with the old generation. Such a command can wait for the host's read
+latency. The WQEs of a burst out at the command complete as follows.
 
 * QP_DESTROY: they complete with FLUSH, in MSN order behind the WQEs that
   were already open. WQEs that were posted but not yet requested get no CQE,
@@ -1510,6 +1512,15 @@ WQEs of a burst out at the command complete as follows.
 * QP_MODIFY to RESET (the QP is in ERROR): each of them completes with FLUSH
   or gets no CQE. Which is free, but those that complete form a prefix in MSN
   order.
+
+QP_MODIFY to RESET discards every completion of the QP that has not been
+written when the command is taken, FLUSH CQEs of WQEs fetched in ERROR
+included. QP_DESTROY is a flushing command, so the WQEs open at it complete
+as above before it is done. CQEs already written stay in the ring. No CQE
+write of the old incarnation is issued once ``CMD_STATUS`` shows either
+command done, and no completion of the old incarnation reaches the new one.
+The FLUSH CQEs that the old incarnation does post therefore cover a prefix of
+its fetched WQEs in MSN order, as the ERROR flush rule requires.
 
 Completions of an earlier incarnation never retire work of a later one. Every
 retirement carries the generation of its CQE, and the scheduler ignores a

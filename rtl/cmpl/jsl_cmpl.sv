@@ -49,6 +49,7 @@ module jsl_cmpl
   assign go = init_cnt && init_win && init_pool;
 
   logic [1:0] pool_cancel;
+  logic       restart_fence;
   logic [QPN_W-1:0] hold_qpn;
 
   // CHUNK POOL
@@ -83,6 +84,7 @@ module jsl_cmpl
       .cancel_valid (pool_cancel),
       .cancel_qpn   (hold_qpn),
       .cancel_end   (cmd.valid && cmd.ready),
+      .restart_fence(restart_fence),
       .pool_short   (pool_short),
       .join_event   (cnt.valid)
   );
@@ -216,6 +218,10 @@ module jsl_cmpl
     end
   end
 
+  assign restart_fence = cmd.valid && (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_DESTROY} ||
+      cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET) ||
+      cmd_state != C_IDLE && cmd_kind inside {WCMD_CREATE, WCMD_RESET, WCMD_DESTROY};
+
   assign cq_write = (cmd_state == C_IDLE) && cmd.valid && cmd.ready && (cmd.cmd.op == CMD_CQ_WRITE);
 
   assign ret_left = ret_target - ret_popped;
@@ -264,9 +270,14 @@ module jsl_cmpl
             end
           end
         end
+        // A RESET discards what the window has not retired, and is done only
+        // once the CQEs retired before it are written.
         C_SETTLE: begin
           settle <= settle - 1'b1;
-          if (settle == 2'd0) begin
+          if (settle == 2'd0 && cmd_kind == WCMD_RESET) begin
+            ret_target <= ret_pushed;
+            cmd_state  <= C_DRAIN_RET;
+          end else if (settle == 2'd0) begin
             cmd_state <= C_DONE;
           end
         end

@@ -49,9 +49,6 @@ module tb_tx_sched;
   jsl_event_if #(.T(logic [QPN_W-1:0])) tx_owner ();
   logic pool_short = 1'b0;
 
-  assign tx_owner.valid = 1'b0;
-  assign tx_owner.data  = '0;
-
   jsl_tx_sched #(
       .QPS   (QPS),
       .SLOTS (SLOTS),
@@ -259,6 +256,9 @@ module tb_tx_sched;
     c.cfg.send_psn = PSN_W'(send_psn);
     cmd.cmd   <= c;
     cmd.valid <= 1'b1;
+    if (op == CMD_QP_CREATE || op == CMD_QP_DESTROY || op == CMD_QP_MODIFY && state == QPS_RESET) begin
+      drop_waiter(qpn);
+    end
     do @(posedge clk); while (!cmd.ready);
     cmd.valid <= 1'b0;
     while (!cmd.done) @(posedge clk);
@@ -534,14 +534,42 @@ module tb_tx_sched;
   end
 
   // SEND CHUNKS
+  // The pool model keeps the QPs whose want joined in order, and the chunk on
+  // offer is granted to the oldest of them. It is offered to any QP while none
+  // waits, or while a want is taken to be still on its way (want_on_way).
   int chunk_pool[$];
+  int chunk_waiters[$];
+  bit chunk_hold = 1'b0;  // no chunk offered
+  bit want_on_way = 1'b0;
+  int grants_taken = 0;
+
+  function automatic bit chunk_waiting(int q);
+    foreach (chunk_waiters[i]) if (chunk_waiters[i] == q) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a restart takes the QP out of the waiters
+  function automatic void drop_waiter(int q);
+    int keep[$];
+    foreach (chunk_waiters[i]) if (chunk_waiters[i] != q) keep.push_back(chunk_waiters[i]);
+    chunk_waiters = keep;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tx_chunk.valid <= 1'b0;
+      tx_owner.valid <= 1'b0;
+      chunk_waiters.delete();
     end else begin
       if (tx_chunk.valid && tx_chunk.ready) begin
         void'(chunk_pool.pop_front());
+        if (tx_owner.valid) begin
+          void'(chunk_waiters.pop_front());
+          grants_taken++;
+        end
+      end
+      if (tx_want.valid && !chunk_waiting(int'(tx_want.data))) begin
+        chunk_waiters.push_back(int'(tx_want.data));
       end
       if (tx_chunk_free.valid) begin
         if (qp_open[qp_of_chunk(int'(tx_chunk_free.data))] != 0) begin
@@ -549,8 +577,11 @@ module tb_tx_sched;
         end
         chunk_pool.push_back(int'(tx_chunk_free.data));
       end
-      tx_chunk.valid <= chunk_pool.size() != 0;
+      tx_chunk.valid <= chunk_pool.size() != 0 && !chunk_hold;
       tx_chunk.data  <= chunk_t'(chunk_pool.size() != 0 ? chunk_pool[0] : 0);
+      tx_owner.valid <= chunk_pool.size() != 0 && !chunk_hold && chunk_waiters.size() != 0 &&
+          !want_on_way;
+      tx_owner.data  <= QPN_W'(chunk_waiters.size() != 0 ? chunk_waiters[0] : 0);
     end
   end
 
@@ -982,95 +1013,49 @@ module tb_tx_sched;
   end
 
 
-  // DECISION SLOT ACCOUNTING
-  // The rate phase counts what each decision slot was used for, and how long
-  // fetches and messages take, from the scheduler's internal signals. These
-  // lines are printed only and never checked.
-  bit          counting = 1'b0;
-  int          slot_count        [string];
-  string       issue_tag         [3:1];
-  string       woken_by          [QPS];
-  int          fetch_at          [QPS];
-  int          done_at           [QPS];
-  int          msg_fetch_at      [QPS][int];
-  int          msg_emit_at       [QPS][int];
-  int          msg_sent_at       [QPS][int];
-  longint      fetch_cycles = 0;
-  longint      done_to_decision = 0;
-  int          fetches = 0;
-  int          fetched_wqes = 0;
-  longint      fetch_to_send = 0;
-  longint      decision_to_send = 0;
-  longint      send_to_retire = 0;
-  int          retired = 0;
+  // RATE PHASE TIMING
+  // The rate phase measures at the ports how long WQE bursts and messages
+  // take. These lines are printed only and never checked.
+  bit     counting = 1'b0;
+  int     burst_at      [HOST_PORTS][int];  // by the burst's AXI user bits
+  longint burst_cycles = 0;
+  int     bursts = 0;
+  int     msg_open_at   [QPS][int];
+  int     msg_sent_at   [QPS][int];
+  longint open_to_send = 0;
+  longint send_to_retire = 0;
+  int     retired = 0;
 
-  function automatic string pop_use();
-    automatic int q = int'(dut.u_engine.op_s2.qpn);
-    if (dut.u_engine.emit) return "pop: packet";
-    if (dut.u_engine.fetch_valid) return "pop: WQE fetch only";
-    if (dut.u_engine.u_decide.loaded_now) return "pop: window, credit or queue room";
-    if (dut.u_engine.fetching[q]) return {"pop: WQE still being fetched, woken by ", woken_by[q]};
-    if (dut.u_engine.pi_s2 == dut.u_engine.qp_s2.ci) return "pop: nothing posted";
-    if (4'(dut.u_engine.qp_s2.msn_fetch - dut.u_engine.msn_retire) == 4'(MSG_WIN)) begin
-      return "pop: send records full";
-    end
-    if (!dut.u_engine.qp_s2.chunk_valid) return "pop: waiting for a send chunk";
-    return "pop: other";
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_rdyq.push_own) woken_by[dut.u_rdyq.requeue_qpn] = "own decision";
-      if (dut.u_rdyq.push_wake) begin
-        woken_by[dut.u_rdyq.wake_push_qpn] = dut.u_rdyq.ack_push ? "ACK" :
-            dut.u_rdyq.retire_push ? "retirement" : dut.u_rdyq.fetch_push ? "fetch end" :
-            dut.u_rdyq.db_push ? "doorbell" : "send chunk";
-      end
-
-      // use of the slot that reaches the decision now
-      issue_tag[3] = issue_tag[2];
-      issue_tag[2] = issue_tag[1];
-      if (dut.u_engine.op_s0.kind == jsl_tx_sched_pkg::OP_POP) issue_tag[1] = "pop";
-      else if (dut.u_engine.op_s0.kind != jsl_tx_sched_pkg::OP_NONE) issue_tag[1] = "other operation";
-      else issue_tag[1] = "no QP ready";
-      if (counting) begin
-        if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP) slot_count[pop_use()]++;
-        else slot_count[issue_tag[3]]++;
+  for (genvar port = 0; port < HOST_PORTS; port++) begin : g_burst
+    always @(posedge clk) begin
+      if (rst_n && counting) begin
+        if (wqe_rd[port].ar_valid && wqe_rd[port].ar_ready) begin
+          burst_at[port][int'(wqe_rd[port].ar.user)] = cycle;
+        end
+        if (wqe_rd[port].r_valid && wqe_rd[port].r.last &&
+            burst_at[port].exists(int'(wqe_rd[port].r.user))) begin
+          burst_cycles += cycle - burst_at[port][int'(wqe_rd[port].r.user)];
+          bursts++;
+          burst_at[port].delete(int'(wqe_rd[port].r.user));
+        end
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n && counting) begin
-      automatic int q = int'(dut.u_engine.op_s2.qpn);
-      if (dut.u_engine.fetch_valid) begin
-        fetch_at[q] = cycle;
-        fetched_wqes += int'(dut.u_engine.fetch.count);
-        for (int k = 0; k < int'(dut.u_engine.fetch.count); k++) begin
-          msg_fetch_at[q][int'(dut.u_engine.fetch.msn) + k] = cycle;
-        end
+      if (msgopen.valid && msgopen.ready && !msgopen.data.mark) begin
+        msg_open_at[int'(msgopen.data.qpn)][int'(msgopen.data.msn)] = cycle;
       end
-      if (dut.done_valid && dut.done_ready) begin
-        done_at[dut.done_qpn] = cycle;
-        fetch_cycles += cycle - fetch_at[dut.done_qpn];
-        fetches++;
-      end
-      if (dut.u_engine.op_s2.kind == jsl_tx_sched_pkg::OP_POP && done_at[q] > 0) begin
-        done_to_decision += cycle - done_at[q];
-        done_at[q] = 0;
-      end
-      if (dut.u_engine.emit && !dut.u_engine.pkt.resp) begin
-        msg_emit_at[int'(dut.u_engine.pkt.qpn)][int'(dut.u_engine.pkt.msn)] = cycle;
-      end
-      if (tx_pkt.valid && tx_pkt.ready) begin
+      if (tx_pkt.valid && tx_pkt.ready && tx_pkt.data.th.moff == 0 &&
+          tx_pkt.data.th.opcode != OP_READ_RESP) begin
         msg_sent_at[int'(tx_pkt.data.th.dqpn) - RQPN_BASE][int'(tx_pkt.data.th.msn)] = cycle;
       end
       if (tx_retire.valid && tx_retire.ready) begin
         automatic int rq = int'(tx_retire.data.qpn);
         automatic int m = int'(tx_retire.data.msn);
-        if (msg_fetch_at[rq].exists(m) && msg_emit_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
-          fetch_to_send += msg_sent_at[rq][m] - msg_fetch_at[rq][m];
-          decision_to_send += msg_sent_at[rq][m] - msg_emit_at[rq][m];
+        if (msg_open_at[rq].exists(m) && msg_sent_at[rq].exists(m)) begin
+          open_to_send += msg_sent_at[rq][m] - msg_open_at[rq][m];
           send_to_retire += cycle - msg_sent_at[rq][m];
           retired++;
         end
@@ -1078,14 +1063,11 @@ module tb_tx_sched;
     end
   end
 
-  function automatic void print_slots();
-    foreach (slot_count[k]) $display("slots: %-50s %0d", k, slot_count[k]);
-    $display("fetches: %0d bursts of %0.2f WQEs, %0.1f cycles to the end, %0.1f more to a decision",
-             fetches, real'(fetched_wqes) / fetches, real'(fetch_cycles) / fetches,
-             real'(done_to_decision) / fetches);
-    $display("messages: %0d, %0.1f cycles fetch to send, %0.1f decision to send, %0.1f send to retirement",
-             retired, real'(fetch_to_send) / retired, real'(decision_to_send) / retired,
-             real'(send_to_retire) / retired);
+  function automatic void print_timing();
+    $display("WQE bursts: %0d, %0.1f cycles from request to last beat", bursts,
+             real'(burst_cycles) / bursts);
+    $display("messages: %0d, %0.1f cycles open to first packet, %0.1f first packet to retirement",
+             retired, real'(open_to_send) / retired, real'(send_to_retire) / retired);
   endfunction
 
   // TRAFFIC PHASES
@@ -1265,7 +1247,7 @@ module tb_tx_sched;
     $display("short packets: %0d packets in %0d cycles, %0.3f per cycle", packets - start_packets,
              cycle - start_cycle, real'(packets - start_packets) / real'(cycle - start_cycle));
     counting = 1'b0;
-    print_slots();
+    print_timing();
     $display("FIGURE sched_pkts_per_cycle=%0.3f",
              real'(packets - start_packets) / real'(cycle - start_cycle));
     if (rate_only && real'(packets - start_packets) < RATE_MIN * real'(cycle - start_cycle)) begin
@@ -1405,6 +1387,75 @@ module tb_tx_sched;
       fail($sformatf("%0d of %0d send chunks back after a reset", chunk_pool.size(), CHUNK_POOL));
     end
     $display("restarts: destroy while fetching, stale retirements after a reset");
+
+    // Packets of QP 10 decided before its move to ERROR wait behind packets
+    // of QP 11 while the builder stalls. The QP is reset and brought up
+    // again before the stall ends, and none of them may leave.
+    builder_stall = 1'b1;
+    post(11, 4, 3000, 1'b0);
+    repeat (300) @(posedge clk);
+    begin
+      int sent_before;
+      sent_before = packets;
+      post(10, 4, 3000, 1'b0);
+      while (qp_open_msn[10] != qp_posted[10]) @(posedge clk);
+      repeat (300) @(posedge clk);
+      if (packets != sent_before) fail("a packet left while the builder stalled");
+    end
+    qp_stop[10] = 1'b1;
+    command(CMD_QP_MODIFY, 10, QPS_ERROR, 0, qp_mtu_log2[10]);
+    qp_open[10] = 0;
+    command(CMD_QP_MODIFY, 10, QPS_RESET, 'h300, 8);
+    command(CMD_QP_MODIFY, 10, QPS_RTR, 'h300, 8);
+    command(CMD_QP_MODIFY, 10, QPS_RTS, 'h300, 8);
+    builder_stall = 1'b0;
+    repeat (600) @(posedge clk);
+    clear_qp(10, 'h300, 8);
+    post(10, 3, 2000, 1'b0);
+    drain();
+    if (chunk_pool.size() != CHUNK_POOL) begin
+      fail($sformatf("%0d of %0d send chunks back after a reset with packets queued",
+                     chunk_pool.size(), CHUNK_POOL));
+    end
+    $display("restarts: packets queued before ERROR dropped at the reset");
+
+    // QP 11 wants a send chunk and none is free. A chunk then comes free while
+    // its want is taken to be still on its way to the pool's waiters, so it is
+    // offered to any QP, and is granted to QP 11 once the want has joined. The
+    // grant must be taken at once.
+    begin
+      int taken_before;
+      int guard;
+      chunk_hold = 1'b1;
+      repeat (4) @(posedge clk);
+      post(11, 2, 1000, 1'b0);
+      guard = 0;
+      while (!chunk_waiting(11) && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (!chunk_waiting(11)) fail("QP 11 never asked for a send chunk");
+      taken_before = grants_taken;
+      want_on_way = 1'b1;
+      chunk_hold = 1'b0;
+      repeat (24) @(posedge clk);
+      want_on_way = 1'b0;
+      guard = 0;
+      while (grants_taken == taken_before && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (grants_taken == taken_before) begin
+        fail($sformatf("grant to QP 11 not taken in %0d cycles, %0d QPs wait", guard,
+                       chunk_waiters.size()));
+      end
+      chunk_waiters.delete();
+      drain();
+      if (chunk_pool.size() != CHUNK_POOL) begin
+        fail($sformatf("%0d of %0d send chunks back after the grant", chunk_pool.size(), CHUNK_POOL));
+      end
+      $display("send chunk grant to a QP whose want was on its way taken after %0d cycles", guard);
+    end
 
     foreach (violations[i]) begin
       if (violations[i] != 0) fail("host read rule broken");
