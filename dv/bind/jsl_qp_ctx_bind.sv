@@ -10,6 +10,7 @@ bind jsl_qp_ctx jsl_qp_ctx_chk #(
     .desc_data(desc.data),
     .op_valid(op_valid),
     .op_ready(op_grant),
+    .arb_enable(init_done && !hold_q),
     .cmd_valid(cmd.valid),
     .cmd_ready(cmd.ready),
     .cmd_done(cmd.done),

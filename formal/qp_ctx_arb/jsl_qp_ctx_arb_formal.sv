@@ -1,19 +1,21 @@
-// Formal harness of the context pipeline arbiter with three sources and four QPs.
-module jsl_qp_ctx_arb_formal (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       enable,
-    input logic       desc_valid,
-    input logic [1:0] desc_addr,
-    input logic [2:0] op_valid,
-    input logic [1:0] op_addr_0,
-    input logic [1:0] op_addr_1,
-    input logic [1:0] op_addr_2,
-    input logic [2:0] op_free
+// Formal harness of the context pipeline arbiter with four QPs.
+module jsl_qp_ctx_arb_formal #(
+    parameter int SOURCES = 3
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 enable,
+    input logic                 desc_valid,
+    input logic [          1:0] desc_addr,
+    input logic [  SOURCES-1:0] op_valid,
+    input logic [2*SOURCES-1:0] op_addr_flat,
+    input logic [  SOURCES-1:0] op_free
 );
 
-  localparam int SOURCES = 3;
   localparam int AW = 2;
+  localparam int OP_WAIT_MAX = 5 * SOURCES;  // the specification's bounds
+  localparam int DESC_WAIT_MAX = 4;
+  localparam int WAIT_W = 5;
 
   logic [AW-1:0] op_addr[SOURCES];
   logic desc_grant;
@@ -24,10 +26,18 @@ module jsl_qp_ctx_arb_formal (
   logic started = 1'b0;
   logic desc_eligible;
   logic [SOURCES-1:0] op_eligible;
+  logic [SOURCES-1:0] op_free_q;
+  logic [AW-1:0] op_addr_q[SOURCES];
+  logic [SOURCES-1:0] op_held;  // waited last cycle and may not change
+  logic [WAIT_W-1:0] op_wait[SOURCES];  // enabled cycles waited without a grant
+  logic [WAIT_W-1:0] desc_wait;
+  logic [1:0] desc_losses;  // eligible cycles the descriptor lost
 
-  assign op_addr[0] = op_addr_0;
-  assign op_addr[1] = op_addr_1;
-  assign op_addr[2] = op_addr_2;
+  always_comb begin
+    for (int i = 0; i < SOURCES; i++) begin
+      op_addr[i] = op_addr_flat[AW*i+:AW];
+    end
+  end
 
   jsl_qp_ctx_arb #(
       .SOURCES(SOURCES),
@@ -85,12 +95,59 @@ module jsl_qp_ctx_arb_formal (
     end
   end
 
+  // An internal request may be withdrawn, but it does not change while it stays.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_held <= '0;
+    end else begin
+      op_held <= op_valid & ~op_grant;
+    end
+    op_free_q <= op_free;
+    for (int i = 0; i < SOURCES; i++) begin
+      op_addr_q[i] <= op_addr[i];
+    end
+  end
+
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end
     if (rst_n && desc_held) begin
       assume (desc_valid && desc_addr == desc_addr_q);
+    end
+    for (int i = 0; i < SOURCES; i++) begin
+      if (rst_n && op_held[i] && op_valid[i]) begin
+        assume (op_addr[i] == op_addr_q[i] && op_free[i] == op_free_q[i]);
+      end
+    end
+  end
+
+  // WAIT COUNTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_wait   <= '0;
+      desc_losses <= '0;
+      for (int i = 0; i < SOURCES; i++) begin
+        op_wait[i] <= '0;
+      end
+    end else begin
+      if (!desc_valid || desc_grant) begin
+        desc_losses <= '0;
+      end else if (enable && desc_eligible && desc_losses != '1) begin
+        desc_losses <= desc_losses + 1'b1;
+      end
+      if (!desc_valid || desc_grant) begin
+        desc_wait <= '0;
+      end else if (enable && desc_wait != '1) begin
+        desc_wait <= desc_wait + 1'b1;
+      end
+      for (int i = 0; i < SOURCES; i++) begin
+        if (!op_valid[i] || op_grant[i]) begin
+          op_wait[i] <= '0;
+        end else if (enable && op_wait[i] != '1) begin
+          op_wait[i] <= op_wait[i] + 1'b1;
+        end
+      end
     end
   end
 
@@ -117,18 +174,22 @@ module jsl_qp_ctx_arb_formal (
         assert (!(op_grant[i] && !op_free[i] && entered_valid && entered_addr == op_addr[i]));
       end
 
-      // no idle cycle while someone may go
-      if (enable && (desc_eligible || (|op_eligible))) begin
+      // no idle cycle while a request that needs a slot may go
+      if (enable && (desc_eligible || (|(op_eligible & ~op_free)))) begin
         assert (desc_grant || (|op_grant));
       end
 
-      // a descriptor that lost once takes its next eligible cycle
-      if (enable && desc_waiting && desc_eligible) begin
-        assert (desc_grant);
-      end
+      // a descriptor loses at most two cycles it is free to take
+      assert (desc_losses <= 2'd2);
 
       // the arbiter remembers the lost turn, which makes the induction close
       assert (!desc_waiting || dut.desc_turn);
+
+      // bounded waits, counted in enabled cycles
+      assert (desc_wait <= DESC_WAIT_MAX);
+      for (int i = 0; i < SOURCES; i++) begin
+        assert (op_wait[i] <= OP_WAIT_MAX);
+      end
     end
   end
 
@@ -138,6 +199,7 @@ module jsl_qp_ctx_arb_formal (
       cover (desc_waiting && desc_grant);
       cover (op_grant[2] && op_free[2] && entered_valid && entered_addr == op_addr[2]);
       cover (enable && desc_eligible && !desc_grant && (|op_grant));
+      cover (desc_losses == 2'd2 && desc_grant);
     end
   end
 

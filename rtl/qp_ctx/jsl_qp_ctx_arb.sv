@@ -21,19 +21,69 @@ module jsl_qp_ctx_arb #(
 
   logic [SW-1:0] pointer;
   logic desc_turn;  // a descriptor waited and goes next
+  logic head_first;  // the head source goes first when it meets the descriptor's QP
   logic desc_ok;
   logic [SOURCES-1:0] op_ok;
   logic op_any;
   logic [SW-1:0] op_pick;
+  logic head_valid;
+  logic [SW-1:0] head;
+  logic [AW-1:0] head_addr;
+  logic head_reserve;
+  logic desc_reserve;
+  logic meet;
+
+  // HEAD OF THE ROUND
+  // The pointer rests on the first valid source at or above it. That source
+  // keeps the pointer until it is granted, so a source held by its QP for a
+  // cycle is never passed over.
+  always_comb begin
+    logic found_above;
+    logic [SW-1:0] above;
+    logic [SW-1:0] any;
+    found_above = 1'b0;
+    above = '0;
+    any = '0;
+    head_valid = 1'b0;
+    for (int i = SOURCES - 1; i >= 0; i--) begin
+      if (op_valid[i]) begin
+        head_valid = 1'b1;
+        any = SW'(i);
+        if (SW'(i) >= pointer) begin
+          found_above = 1'b1;
+          above = SW'(i);
+        end
+      end
+    end
+    head = found_above ? above : any;
+  end
+
+  assign head_addr = op_addr[head];
+
+  // QP RESERVATIONS
+  // No other operation enters the QP of the head source or of a waiting
+  // descriptor. Without this, grants to that QP every other cycle would hold
+  // the waiter on every cycle it could go. Where the head source and the
+  // descriptor wait on one QP they take turns.
+  assign head_reserve = enable && head_valid && !op_free[head];
+  assign desc_reserve = enable && desc_valid && desc_turn;
+  assign meet = head_reserve && desc_valid && (head_addr == desc_addr);
 
   // ELIGIBILITY
   // An operation of the QP that entered the pipeline last cycle waits one
   // cycle, because the modify stage needs two cycles per QP.
-  assign desc_ok = enable && desc_valid && !(last_valid && (last_addr == desc_addr));
+  assign desc_ok = enable && desc_valid && !(last_valid && (last_addr == desc_addr))
+      && !(meet && head_first);
 
   always_comb begin
     for (int i = 0; i < SOURCES; i++) begin
       op_ok[i] = enable && op_valid[i] && (op_free[i] || !(last_valid && (last_addr == op_addr[i])));
+      if (SW'(i) == head && head_reserve) begin
+        op_ok[i] = op_ok[i] && !(meet && !head_first);
+      end else begin
+        op_ok[i] = op_ok[i] && !(head_reserve && (head_addr == op_addr[i]))
+            && !(desc_reserve && (desc_addr == op_addr[i]));
+      end
     end
   end
 
@@ -67,7 +117,7 @@ module jsl_qp_ctx_arb #(
   always_comb begin
     desc_grant = 1'b0;
     op_grant   = '0;
-    if (desc_ok && (desc_turn || !op_any)) begin
+    if (desc_ok && (desc_turn || meet || !op_any)) begin
       desc_grant = 1'b1;
     end else if (op_any) begin
       op_grant[op_pick] = 1'b1;
@@ -76,16 +126,24 @@ module jsl_qp_ctx_arb #(
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pointer   <= '0;
-      desc_turn <= 1'b0;
+      pointer    <= '0;
+      desc_turn  <= 1'b0;
+      head_first <= 1'b1;
     end else begin
-      if (|op_grant) begin
-        pointer <= (op_pick == SW'(SOURCES - 1)) ? '0 : op_pick + SW'(1);
+      if (op_grant[head] && head_valid) begin
+        pointer <= (head == SW'(SOURCES - 1)) ? '0 : head + SW'(1);
+      end else if (head_valid) begin
+        pointer <= head;
       end
       if (desc_grant) begin
         desc_turn <= 1'b0;
       end else if (enable && desc_valid) begin
         desc_turn <= 1'b1;
+      end
+      if (meet && desc_grant) begin
+        head_first <= 1'b1;
+      end else if (meet && op_grant[head]) begin
+        head_first <= 1'b0;
       end
     end
   end

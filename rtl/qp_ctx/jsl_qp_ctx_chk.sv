@@ -12,6 +12,7 @@ module jsl_qp_ctx_chk
     input rx_desc_t          desc_data,
     input logic     [   4:0] op_valid,
     input logic     [   4:0] op_ready,
+    input logic              arb_enable,
     input logic              cmd_valid,
     input logic              cmd_ready,
     input logic              cmd_done,
@@ -65,6 +66,45 @@ module jsl_qp_ctx_chk
 
   a_rdjob_pop :
   assert property (@(posedge clk) disable iff (!rst_n) rdjob_ready |-> rdjob_valid);
+
+  // ARBITER WAITS
+  // Every request is granted within the specification's bound of enabled
+  // cycles, five per internal source and four for a descriptor.
+  localparam int OP_WAIT_MAX = 5 * 5;
+  localparam int DESC_WAIT_MAX = 4;
+
+  logic [4:0] op_wait[5];
+  logic [4:0] desc_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_wait <= '0;
+      for (int i = 0; i < 5; i++) begin
+        op_wait[i] <= '0;
+      end
+    end else begin
+      if (!desc_valid || desc_ready) begin
+        desc_wait <= '0;
+      end else if (arb_enable && desc_wait != '1) begin
+        desc_wait <= desc_wait + 5'd1;
+      end
+      for (int i = 0; i < 5; i++) begin
+        if (!op_valid[i] || op_ready[i]) begin
+          op_wait[i] <= '0;
+        end else if (arb_enable && op_wait[i] != '1) begin
+          op_wait[i] <= op_wait[i] + 5'd1;
+        end
+      end
+    end
+  end
+
+  a_desc_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_wait <= 5'(DESC_WAIT_MAX));
+
+  for (genvar i = 0; i < 5; i++) begin : g_op_wait
+    a_op_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) op_wait[i] <= 5'(OP_WAIT_MAX));
+  end
 
   // CHECK PORT LATENCY
   logic [CHK_LAT-1:0] chk_shift;
