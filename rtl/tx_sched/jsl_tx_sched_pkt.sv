@@ -495,27 +495,40 @@ module jsl_tx_sched_pkt
     logic  failed;
   } out_t;
 
-  out_t out_head;
-  logic out_pop;
+  out_t                     out_head;
+  logic                     out_pop;
 
-  logic [SLOTS-1:0]                pend;        // built and not yet released
-  logic [SLOTS-1:0]                tail;        // newest pending slot of its QP
-  logic [SLOTS-1:0][QW-1:0]        slot_qpn;
-  logic [SLOTS-1:0]                pred_valid;  // waits for the slot in pred
-  logic [SLOTS-1:0][SW-1:0]        pred;
-  logic [SLOTS-1:0]                same_tail;
-  logic                            build_pred_valid;
-  logic [SW-1:0]                   build_pred;
-  logic [SLOTS-1:0]                slot_ready;
-  logic [SLOTS-1:0]                ahead;
-  logic [SW-1:0]                   turn;
+  logic [SLOTS-1:0]         pend;  // built and not yet released
+  logic [SLOTS-1:0]         tail;  // newest pending slot of its QP
+  logic [SLOTS-1:0][QW-1:0] slot_qpn;
+  logic [SLOTS-1:0]         pred_valid;  // waits for the slot in pred
+  logic [SLOTS-1:0][SW-1:0] pred;
+  logic [SLOTS-1:0]         same_tail;
+  logic                     build_pred_valid;
+  logic [   SW-1:0]         build_pred;
+  logic [SLOTS-1:0]         slot_ready;
+  logic [SLOTS-1:0]         ahead;
+  logic [   SW-1:0]         turn;
+  logic [   SW-1:0]         released_slot;  // picked last cycle
+  logic [SLOTS-1:0]         held;  // pending after last cycle's pick
+  logic [SLOTS-1:0]         pred_held;  // predecessor still pending
+
+  // The pick takes effect on the list one cycle late, from its register, to
+  // keep the pick and the tail search on separate paths. A packet built in
+  // the cycle of its predecessor's pick still links to it and is freed by the
+  // registered pick.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      held[slot] = pend[slot] && !(out_read_q && released_slot == SW'(slot));
+      pred_held[slot] = pred_valid[slot] && !(out_read_q && pred[slot] == released_slot);
+    end
+  end
 
   // the new packet follows the QP's newest packet still held, if any
   always_comb begin
     build_pred = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      same_tail[slot] = pend[slot] && tail[slot] && slot_qpn[slot] == pj.qpn[QW-1:0] &&
-          !(out_read && order_head == SW'(slot));
+      same_tail[slot] = held[slot] && tail[slot] && slot_qpn[slot] == pj.qpn[QW-1:0];
       if (same_tail[slot]) begin
         build_pred = SW'(slot);
       end
@@ -526,7 +539,7 @@ module jsl_tx_sched_pkt
   // PICK
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_ready[slot] = pend[slot] && !pred_valid[slot] && written0[slot] == expect0[slot] &&
+      slot_ready[slot] = held[slot] && !pred_held[slot] && written0[slot] == expect0[slot] &&
           written1[slot] == expect1[slot];
       ahead[slot] = SW'(slot) >= turn;
     end
@@ -546,20 +559,18 @@ module jsl_tx_sched_pkt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend       <= '0;
-      tail       <= '0;
-      pred_valid <= '0;
-      turn       <= '0;
+      pend          <= '0;
+      tail          <= '0;
+      pred_valid    <= '0;
+      turn          <= '0;
+      released_slot <= '0;
     end else begin
       if (out_read) begin
-        pend[order_head] <= 1'b0;
-        turn             <= order_head + 1'b1;
-        for (int slot = 0; slot < SLOTS; slot++) begin
-          if (pred[slot] == order_head) begin
-            pred_valid[slot] <= 1'b0;
-          end
-        end
+        released_slot <= order_head;
+        turn          <= order_head + 1'b1;
       end
+      pend       <= held;
+      pred_valid <= pred_held;
       if (build) begin
         pend[build_slot]       <= 1'b1;
         pred_valid[build_slot] <= build_pred_valid;
