@@ -11,21 +11,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[128];
-
-  // The read data holds while ren_in is low. A read and a write of one word on the same edge
-  // read the old word, which the wrapper relies on.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-  // A mask bit of 1 writes its data bit.
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
-    end
-  end
+  jsl_macro_regfile #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_core (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -39,11 +39,6 @@ module jsl_ram_1r1w #(
     localparam int RW = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int PW = COLS * TILE_WIDTH;
     localparam int FAW = AW - ((FOLD > 1) ? FW : 0);
-    localparam string SHAPE = (TILE_DEPTH == 128) ? "fakeregfile_128x64" :
-        (TILE_DEPTH == 64) ? "fakeregfile_64x64" : "fakeregfile_32x46";
-
-    // synthesis reports list the macros of every array from this line
-    $info("RAM %0d x %0d on %0d %s", DEPTH, WIDTH, ROWS * COLS, SHAPE);
 
     logic [FAW-1:0] fold_raddr;
     logic [FAW-1:0] fold_waddr;

@@ -20,12 +20,35 @@ module jsl_ram_1rw #(
   localparam bit MACROS = 1'b0;
 `endif
 
+  // The platform's single-port shapes, of which the one with the fewest tiles is taken, and
+  // of those the one of least area.
+  localparam int SHAPES = 5;
+  localparam int SHAPE_DEPTH[SHAPES] = '{2048, 256, 256, 256, 512};
+  localparam int SHAPE_WIDTH[SHAPES] = '{39, 256, 128, 64, 8};
+  localparam int SHAPE_AREA[SHAPES] = '{3354, 2752, 1376, 688, 172};  // um2
+
+  function automatic int best_shape();
+    int best = 0;
+    int best_tiles = 0;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      int count = ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
+          ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
+      if (shape == 0 || count < best_tiles ||
+          count == best_tiles && count * SHAPE_AREA[shape] < best_tiles * SHAPE_AREA[best]) begin
+        best = shape;
+        best_tiles = count;
+      end
+    end
+    return best;
+  endfunction
+
   // A write leaves the read data of the last read in place, in both forms.
   if (MACROS) begin : g_macro
 
     // TILE GEOMETRY
-    localparam int TILE_DEPTH = 256;
-    localparam int TILE_WIDTH = 64;
+    localparam int SHAPE = best_shape();
+    localparam int TILE_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int TILE_WIDTH = SHAPE_WIDTH[SHAPE];
     localparam int TAW = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -59,14 +82,52 @@ module jsl_ram_1rw #(
       assign row_en = en && (row_sel == RW'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeram_256x64 u_macro (
-            .clk    (clk),
-            .ce_in  (row_en),
-            .we_in  (we),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
-        );
+        if (SHAPE == 0) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == 1) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == 2) begin : g_256x128
+          fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (SHAPE == 3) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_512x8
+          fakeram_512x8 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (row_rdata[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
       end
     end
 
