@@ -8,5 +8,7 @@ bind jsl_place jsl_place_chk u_chk (
     .bytes    (bytes),
     .job_push (job_push),
     .job_ready(job_ready),
-    .cmd_wait (cmd_wait)
+    .cmd_wait (cmd_wait),
+    .mr_read  (u_prot.mr_re),
+    .mr_write (u_prot.table_we)
 );

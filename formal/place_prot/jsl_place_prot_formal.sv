@@ -22,6 +22,7 @@ module jsl_place_prot_formal
 
   // UNIT
   logic ready;
+  logic mr_busy;
 
   jsl_lookup_if #(
       .REQ_T(chk_req_t),
@@ -43,6 +44,7 @@ module jsl_place_prot_formal
       .clk      (clk),
       .rst_n    (rst_n),
       .ready    (ready),
+      .mr_busy  (mr_busy),
       .mr_we    (mr_we),
       .mr_index (mr_index),
       .mr_data  (mr_data),
@@ -76,6 +78,10 @@ module jsl_place_prot_formal
     end
     if (!rst_n || !ready) begin
       assume (!req_valid);
+    end
+    // the place unit holds an MR write while the table is read
+    if (mr_busy) begin
+      assume (!mr_we);
     end
   end
 

@@ -15,7 +15,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang --top jsl_place_prot_formal jsl_pkg.sv jsl_lookup_if.sv jsl_event_if.sv jsl_ram_1r1w.sv jsl_place_prot.sv jsl_place_prot_formal.sv
+read_slang --top jsl_place_prot_formal jsl_pkg.sv jsl_lookup_if.sv jsl_event_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_place_prot.sv jsl_place_prot_formal.sv
 prep -top jsl_place_prot_formal
 
 [files]
@@ -23,5 +23,6 @@ prep -top jsl_place_prot_formal
 ../../rtl/common/jsl_lookup_if.sv
 ../../rtl/common/jsl_event_if.sv
 ../../rtl/common/jsl_ram_1r1w.sv
+../../rtl/common/jsl_ram_1rw.sv
 ../../rtl/place/jsl_place_prot.sv
 jsl_place_prot_formal.sv

@@ -48,6 +48,7 @@ module jsl_place
 
   // PROTECTION CHECK
   logic prot_ready;
+  logic mr_busy;
   logic mr_we;
 
   jsl_place_prot #(
@@ -56,6 +57,7 @@ module jsl_place
       .clk      (clk),
       .rst_n    (rst_n),
       .ready    (prot_ready),
+      .mr_busy  (mr_busy),
       .mr_we    (mr_we),
       .mr_index (cmd.cmd.index),
       .mr_data  (cmd.cmd.mr),
@@ -110,7 +112,8 @@ module jsl_place
   logic close_pending;
   logic close_now;
 
-  assign cmd.ready = rst_n && prot_ready && !cmd_wait && !cmd.done;
+  assign cmd.ready = rst_n && prot_ready && !cmd_wait && !cmd.done &&
+      !(cmd.cmd.op == CMD_MR_WRITE && mr_busy);
   assign cmd_fire = cmd.valid && cmd.ready;
   assign cmd_is_qp = cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR,
                                          CMD_QP_ERROR};

@@ -11,7 +11,9 @@ module jsl_place_chk
           jsl_stream_if.src    bytes,
     input logic                job_push,
     input logic                job_ready,
-    input logic                cmd_wait
+    input logic                cmd_wait,
+    input logic                mr_read,
+    input logic                mr_write
 );
 
   // CHECK PORT LATENCY
@@ -22,6 +24,10 @@ module jsl_place_chk
   a_chk_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk.rsp_valid |-> chk.rsp.ok == (chk.rsp.cause == DROP_NONE));
+
+  // ONE PORT OF THE MR TABLE
+  a_mr_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mr_read && mr_write));
 
   // VERDICT FIFO
   a_job_room :

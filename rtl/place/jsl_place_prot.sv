@@ -8,6 +8,7 @@ module jsl_place_prot
     input  logic                               clk,
     input  logic                               rst_n,
     output logic                               ready,     // MR sweep finished
+    output logic                               mr_busy,   // the MR table is read this cycle
     input  logic                               mr_we,
     input  logic                [MR_IDX_W-1:0] mr_index,
     input  mr_t                                mr_data,
@@ -28,16 +29,19 @@ module jsl_place_prot
   logic [MR_AW-1:0] mr_raddr;
   mr_t mr;
 
+  // The table has one port. A read goes first: the sweep pauses for it, and the place unit
+  // holds an MR write while mr_busy is set.
   assign cmd_in_range = (MR_AW == MR_IDX_W) || ((mr_index >> MR_AW) == '0);
-  assign table_we = !ready || (mr_we && cmd_in_range);
+  assign table_we = (!ready && !mr_re) || (mr_we && cmd_in_range);
   assign table_waddr = ready ? MR_AW'(mr_index) : sweep_index;
   assign table_wdata = ready ? mr_data : '0;
+  assign mr_busy = mr_re;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready <= 1'b0;
       sweep_index <= '0;
-    end else if (!ready) begin
+    end else if (!ready && !mr_re) begin
       sweep_index <= sweep_index + MR_AW'(1);
       if (sweep_index == MR_AW'(MRS - 1)) begin
         ready <= 1'b1;
@@ -45,17 +49,16 @@ module jsl_place_prot
     end
   end
 
-  jsl_ram_1r1w #(
+  jsl_ram_1rw #(
       .DEPTH(MRS),
       .WIDTH($bits(mr_t))
   ) u_mr (
       .clk  (clk),
-      .re   (mr_re),
-      .raddr(mr_raddr),
-      .rdata(mr),
+      .en   (mr_re || table_we),
       .we   (table_we),
-      .waddr(table_waddr),
-      .wdata(table_wdata)
+      .addr (table_we ? table_waddr : mr_raddr),
+      .wdata(table_wdata),
+      .rdata(mr)
   );
 
   // READ PLACEMENT TABLE
