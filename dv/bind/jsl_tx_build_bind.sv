@@ -17,6 +17,8 @@ bind jsl_tx_build jsl_tx_build_chk u_tx_build_chk (
     .cmd_valid      (cmd.valid),
     .cmd_ready      (cmd.ready),
     .cmd_done       (cmd.done),
+    .peer_read      (peer_re),
+    .peer_write     (peer_we),
     .tvalid         (mac_tx.tvalid),
     .tready         (mac_tx.tready),
     .tlast          (mac_tx.tlast),

@@ -72,17 +72,17 @@ module jsl_tx_build
     end
   end
 
-  jsl_ram_1r1w #(
+  // One port: the arbiter issues nothing while the sweep runs or a peer write is taken.
+  jsl_ram_1rw #(
       .DEPTH(PEERS),
       .WIDTH($bits(peer_t))
   ) u_peers (
       .clk  (clk),
-      .re   (peer_re),
-      .raddr(peer_raddr),
-      .rdata(peer_rdata),
+      .en   (peer_re || peer_we),
       .we   (peer_we),
-      .waddr(peer_waddr),
-      .wdata(peer_wdata)
+      .addr (peer_we ? peer_waddr : peer_raddr),
+      .wdata(peer_wdata),
+      .rdata(peer_rdata)
   );
 
   // ARBITRATION, ONE PACKET PER CYCLE
@@ -96,6 +96,7 @@ module jsl_tx_build
   // The arbiter and the frame start at the MAC are both gated by the enable,
   // so packets wait in their own units and a frame in progress is finished.
   assign issue = run && !sweeping && cfg.enable && front_room &&
+      !(cmd.valid && cmd.cmd.op == CMD_PEER_WRITE) &&
       (ack_pkt.valid || probe_pkt.valid || ctl_pkt.valid || data_pkt.valid);
   assign ack_pkt.ready = issue;
   assign probe_pkt.ready = issue && !ack_pkt.valid;

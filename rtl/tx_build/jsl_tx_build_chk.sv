@@ -20,12 +20,18 @@ module jsl_tx_build_chk
     input logic              cmd_valid,
     input logic              cmd_ready,
     input logic              cmd_done,
+    input logic              peer_read,
+    input logic              peer_write,
     input logic              tvalid,
     input logic              tready,
     input logic              tlast,
     input logic [MAC_KW-1:0] tkeep,
     input logic [MAC_DW-1:0] tdata
 );
+
+  // ONE PORT OF THE PEER TABLE
+  a_peer_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(peer_read && peer_write));
 
   // ARBITRATION
   a_ack_first :
