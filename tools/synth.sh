@@ -27,7 +27,11 @@ macro_libs=(
   "$libs/fakeregfile_128x64.lib"
   "$libs/fakeregfile_64x64.lib"
   "$libs/fakeregfile_32x46.lib"
+  "$libs/fakeram7_2048x39.lib"
+  "$libs/fakeram7_256x256.lib"
+  "$libs/fakeram_256x128.lib"
   "$libs/fakeram_256x64.lib"
+  "$libs/fakeram_512x8.lib"
 )
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   [[ -f $lib ]] || { echo "synth: missing library $lib" >&2; exit 1; }
@@ -42,6 +46,12 @@ cd "$root"
 # LINT OF THE MACRO FORM OF THE RAM WRAPPERS
 verilator --lint-only -Wall --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f -f dv/bind/binds.f \
   > "$out/lint.log" 2>&1 || { tail -40 "$out/lint.log" >&2; echo "synth: lint of the macro form failed" >&2; exit 1; }
+
+# ELABORATED TREE
+# The report takes the depth and width of every RAM wrapper from it. It runs beside synthesis.
+verilator --json-only --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f --Mdir "$out/tree" \
+  > "$out/tree.log" 2>&1 &
+tree_pid=$!
 
 # SYNTHESIS
 echo "synth: gatesyn $(gatesyn --version | head -1)"
@@ -60,6 +70,8 @@ gatesyn --top jsl_top \
   -f rtl/jsl_top.f \
   > "$out/synth.log" 2>&1 || { tail -40 "$out/synth.log" >&2; echo "synth: synthesis failed" >&2; exit 1; }
 
+wait $tree_pid || { tail -40 "$out/tree.log" >&2; echo "synth: elaborated tree failed" >&2; exit 1; }
+
 # TIMING
 LIBS="${cell_libs[*]} ${macro_libs[*]}" NETLIST="$out/jsl_top.v" SDC="$root/syn/jsl_top.sdc" \
   SYNTH_SDC="$root/syn/jsl_top_synth.sdc" REPORT="$out/timing.rpt" \
@@ -68,4 +80,5 @@ LIBS="${cell_libs[*]} ${macro_libs[*]}" NETLIST="$out/jsl_top.v" SDC="$root/syn/
 
 # SUMMARY
 python3 tools/synth_report.py --stat "$out/stat.txt" --timing "$out/timing.rpt" \
-  --log "$out/synth.log" | tee "$out/summary.txt"
+  --log "$out/synth.log" --netlist "$out/jsl_top.v" --tree "$out/tree/Vjsl_top.tree.json" \
+  | tee "$out/summary.txt"

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Summary of a synthesis run: gatesyn's cell report and log, and the OpenSTA timing report."""
 import argparse
+import json
 import re
 import sys
 
@@ -138,6 +139,97 @@ def parse_log(path):
     return estimate, reads_past_end
 
 
+WRAPPERS = ("jsl_ram_1r1w", "jsl_ram_1rw")
+FLOP_MAX_BITS = 4096  # larger arrays are built from macros
+
+
+def parse_tree(path):
+    """Depth and width of every RAM wrapper instance, from Verilator's elaborated tree."""
+    tree = json.load(open(path))
+    modules = {module["addr"]: module for module in tree["modulesp"]}
+
+    def value_of(module, name):
+        for item in module["stmtsp"]:
+            if item.get("type") == "VAR" and item.get("name") == name:
+                match = re.fullmatch(r"\d+'s?([hdb])([0-9a-fA-F_]+)", item["valuep"][0]["name"])
+                if match:
+                    return int(match.group(2).replace("_", ""), {"h": 16, "d": 10, "b": 2}[match.group(1)])
+        raise ReportError(f"{path}: no value of {name} in {module['name']}")
+
+    def cells_in(node, prefix, found):
+        if isinstance(node, list):
+            for item in node:
+                cells_in(item, prefix, found)
+            return
+        if not isinstance(node, dict):
+            return
+        if node.get("type") == "CELL":
+            found.append((prefix + node["name"], node))
+            return
+        if node.get("type") in ("BEGIN", "GENBLOCK", "GENFOR", "GENIF") and node.get("name"):
+            prefix = prefix + node["name"] + "."
+        for item in node.values():
+            if isinstance(item, (list, dict)):
+                cells_in(item, prefix, found)
+
+    arrays = {}
+
+    def walk(module, path):
+        found = []
+        cells_in(module["stmtsp"], "", found)
+        for name, cell in found:
+            child = modules.get(cell.get("modp"))
+            if child is None:
+                continue
+            if child.get("origName") in WRAPPERS:
+                arrays[f"{path}{name}"] = {"kind": child["origName"], "depth": value_of(child, "DEPTH"),
+                                           "width": value_of(child, "WIDTH")}
+            else:
+                walk(child, f"{path}{name}.")
+
+    tops = [module for module in tree["modulesp"] if module.get("name") == "jsl_top"]
+    if len(tops) != 1:
+        raise ReportError(f"{path}: no jsl_top module")
+    walk(tops[0], "")
+    if not arrays:
+        raise ReportError(f"{path}: no RAM wrapper instances")
+    return arrays
+
+
+MACRO_CELL = re.compile(r"\s*(fake\w+)\s+\\(\S+?)\.g_macro\.\S+\s+\(")
+
+
+def parse_netlist(path, arrays):
+    """Macros of each array, from the instance names of the netlist."""
+    macros = {}
+    for number, line in enumerate(open(path), 1):
+        if not line.lstrip().startswith("fake"):
+            continue
+        match = MACRO_CELL.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed macro instance: {line.strip()}")
+        shape, name = match.groups()
+        if name not in arrays:
+            raise ReportError(f"{path}:{number}: macro of an array that is not a RAM wrapper: {name}")
+        entry = macros.setdefault(name, {"shape": shape, "macros": 0})
+        if entry["shape"] != shape:
+            raise ReportError(f"{path}:{number}: array {name} mixes {entry['shape']} and {shape}")
+        entry["macros"] += 1
+    if not macros:
+        raise ReportError(f"{path}: no macro instances")
+    for name, array in arrays.items():
+        if array["depth"] * array["width"] > FLOP_MAX_BITS and name not in macros:
+            raise ReportError(f"{path}: array {name} of {array['depth']} x {array['width']} has no macros")
+    rows = {}
+    for name, entry in macros.items():
+        array = arrays[name]
+        key = (re.sub(r"\[\d+\]", "[*]", name), array["depth"], array["width"], entry["shape"])
+        row = rows.setdefault(key, {"arrays": 0, "macros": 0})
+        row["arrays"] += 1
+        row["macros"] += entry["macros"]
+    return sorted(rows.items(), key=lambda item: (-item[1]["macros"], item[0][0]))
+
+
 def logic_of(cells):
     kinds = {}
     for cell in cells:
@@ -151,13 +243,25 @@ def main():
     parser.add_argument("--stat", required=True)
     parser.add_argument("--timing", required=True)
     parser.add_argument("--log", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--tree", required=True)
     args = parser.parse_args()
     try:
         (cell_count, area), cells = parse_stat(args.stat)
         summary, units, paths, groups = parse_timing(args.timing)
         estimate, reads_past_end = parse_log(args.log)
-    except (OSError, ReportError) as error:
+        array_rows = parse_netlist(args.netlist, parse_tree(args.tree))
+    except (OSError, ValueError, KeyError, ReportError) as error:
         print(f"synth_report: {error}", file=sys.stderr)
+        return 1
+
+    by_shape = {}
+    for (name, depth, width, shape), row in array_rows:
+        by_shape[shape] = by_shape.get(shape, 0) + row["macros"]
+    in_cells = {name: n for name, (n, a) in cells.items() if name.startswith("fake")}
+    if by_shape != in_cells:
+        print(f"synth_report: macros of the netlist's arrays {by_shape} and of the cell report {in_cells} "
+              f"disagree", file=sys.stderr)
         return 1
 
     macro_area = sum(a for name, (n, a) in cells.items() if name.startswith("fake"))
@@ -185,6 +289,12 @@ def main():
         print(f"{unit:<10} {record['slack']:>9.1f} {record['failing']:>8} {path['arrival']:>8.1f}  "
               f"{path['start']} -> {path['end']}")
         print(f"{'':<39}{len(path['cells'])} cells: {logic_of(path['cells'])}")
+    print()
+    print(f"{'array':<62} {'depth':>6} {'width':>6}  {'macro':<20} {'arrays':>6} {'macros':>7}")
+    for (name, depth, width, shape), row in array_rows:
+        print(f"{name:<62} {depth:>6} {width:>6}  {shape:<20} {row['arrays']:>6} {row['macros']:>7}")
+    print(f"{'total':<62} {'':>6} {'':>6}  {'':<20} {sum(r['arrays'] for _, r in array_rows):>6} "
+          f"{macros:>7}")
     print()
     print(f"{len(groups)} failing register groups; the worst ten:")
     for group in groups[:10]:

@@ -22,7 +22,11 @@ foreach lib {
   fakeregfile_128x64.lib
   fakeregfile_64x64.lib
   fakeregfile_32x46.lib
+  fakeram7_2048x39.lib
+  fakeram7_256x256.lib
+  fakeram_256x128.lib
   fakeram_256x64.lib
+  fakeram_512x8.lib
 } {
   if {![file exists $libs/$lib]} {
     puts stderr "synth_unit: missing library $libs/$lib"
