@@ -8,7 +8,7 @@ module jsl_place_prot
     input  logic                               clk,
     input  logic                               rst_n,
     output logic                               ready,     // MR sweep finished
-    output logic                               mr_busy,   // the MR table is read this cycle
+    output logic                               mr_busy,   // an MR write waits for the table
     input  logic                               mr_we,
     input  logic                [MR_IDX_W-1:0] mr_index,
     input  mr_t                                mr_data,
@@ -21,21 +21,31 @@ module jsl_place_prot
 
   // MR TABLE AND SWEEP
   logic [MR_AW-1:0] sweep_index;
-  logic table_we;
-  logic [MR_AW-1:0] table_waddr;
-  mr_t table_wdata;
   logic cmd_in_range;
   logic mr_re;
   logic [MR_AW-1:0] mr_raddr;
+  mr_t mr_rdata;
   mr_t mr;
+  logic pend_valid;  // a taken MR write waits for the port
+  logic [MR_AW-1:0] pend_index;
+  mr_t pend_data;
+  logic drain;
+  logic table_we;
+  logic [MR_AW-1:0] table_waddr;
+  mr_t table_wdata;
+  logic fwd_hit;
+  mr_t fwd_data;
 
-  // The table has one port. A read goes first: the sweep pauses for it, and the place unit
-  // holds an MR write while mr_busy is set.
+  // The table has one port and a read goes first. A taken MR write waits in a register for a
+  // cycle without a read, and reads take the entry from there until then, so the write still
+  // counts from the cycle it was taken. The sweep pauses for a read, and the place unit holds a
+  // second MR write while one waits.
   assign cmd_in_range = (MR_AW == MR_IDX_W) || ((mr_index >> MR_AW) == '0);
-  assign table_we = (!ready && !mr_re) || (mr_we && cmd_in_range);
-  assign table_waddr = ready ? MR_AW'(mr_index) : sweep_index;
-  assign table_wdata = ready ? mr_data : '0;
-  assign mr_busy = mr_re;
+  assign drain = pend_valid && !mr_re;
+  assign table_we = ready ? drain : !mr_re;
+  assign table_waddr = ready ? pend_index : sweep_index;
+  assign table_wdata = ready ? pend_data : '0;
+  assign mr_busy = pend_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -49,6 +59,27 @@ module jsl_place_prot
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else if (mr_we && cmd_in_range) begin
+      pend_valid <= 1'b1;
+    end else if (drain) begin
+      pend_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mr_we) begin
+      pend_index <= MR_AW'(mr_index);
+      pend_data  <= mr_data;
+    end
+    if (mr_re) begin
+      fwd_hit  <= pend_valid && pend_index == mr_raddr;
+      fwd_data <= pend_data;
+    end
+  end
+
   jsl_ram_1rw #(
       .DEPTH(MRS),
       .WIDTH($bits(mr_t))
@@ -58,8 +89,10 @@ module jsl_place_prot
       .we   (table_we),
       .addr (table_we ? table_waddr : mr_raddr),
       .wdata(table_wdata),
-      .rdata(mr)
+      .rdata(mr_rdata)
   );
+
+  assign mr = fwd_hit ? fwd_data : mr_rdata;
 
   // READ PLACEMENT TABLE
   // Valid bits sit in flops, so the table needs no sweep and a clear never meets a write.
