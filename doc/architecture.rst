@@ -279,15 +279,33 @@ against ``syn/jsl_top.sdc``, which gives every port a third of the period and
 and leaves the reset net untimed until the router has built its tree.
 ``make synth`` writes the summary (see the Tools notes).
 
-RAM wrappers of more than 4,096 bits are built from the platform's two-port
-register files (128 x 64, 64 x 64 and 32 x 46) when ``JSL_RAM_MACROS`` is
-defined. An array of 32 bits or less is folded, so that one tile row holds 2,
-4 or 8 of its words. A write sets only its own word through the tile's bit
-mask, and the word of the last read is selected after the tile. A byte lane of
-the TX buffer (1,024 x 8) therefore takes one tile instead of eight, and the
-buffer takes 512 tiles instead of 4,096. The behaviour of both forms is the
-same, and the ``tb_macros`` build runs the top-level tests ``goodput_macros``
-and ``loss_macros`` on the macro form with the tile models of ``rtl/common``.
+RAM wrappers of more than 4,096 bits are built from the platform's macros
+when ``JSL_RAM_MACROS`` is defined. ``jsl_ram_1r1w`` takes the two-port
+register files (128 x 64, 64 x 64 and 32 x 46). An array of 32 bits or less is
+folded, so that one tile row holds 2, 4 or 8 of its words. A write sets only
+its own word through the tile's bit mask, and the word of the last read is
+selected after the tile. A byte lane of the TX buffer (1,024 x 8) therefore
+takes one tile instead of eight, and the buffer takes 512 tiles instead of
+4,096. ``jsl_ram_1rw`` takes the single-port RAMs (2048 x 39, 256 x 256,
+256 x 128, 256 x 64 and 512 x 8), choosing the shape that needs the fewest
+tiles and, of those, the least area.
+
+An array goes on one port where its reads and writes can be kept apart:
+
+* The MR table (16,384 x 150, 32 tiles of 2048 x 39 instead of 384 register
+  files). A read goes first. The sweep after reset pauses for it, and the
+  place unit holds an ``MR_WRITE`` command in a cycle in which the check
+  pipeline reads the table.
+* The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
+  The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
+  presented, and none during the sweep.
+
+The other tables are read and written in the same cycle by their
+read-modify-write pipelines, or take writes as events that cannot wait, so they
+stay on register files. The behaviour of both forms is the same, and the
+``tb_macros`` build runs the top-level tests ``goodput_macros`` and
+``loss_macros`` on the macro form with the macro models of ``rtl/common``,
+one parameterized core per port type under the macro names.
 
 Paths that were cut for the clock:
 
