@@ -79,8 +79,8 @@ module jsl_place_prot_formal
     if (!rst_n || !ready) begin
       assume (!req_valid);
     end
-    // the place unit holds an MR write while the table is read
-    if (mr_busy) begin
+    // the place unit takes an MR write only after the sweep and never while one waits
+    if (!ready || mr_busy) begin
       assume (!mr_we);
     end
   end
