@@ -143,8 +143,8 @@ cycle where valid and ready are both high.
   ECN echo for the discarded one, and a discarded echo gives no rate hook
   event at the peer. Plain ACKs are coalesced as usual and never
   discarded. Discarding is safe because the peer recovers by its own
-  means: a hole whose GAP NACK is discarded is repaired by a timeout, a refused PSN is resent at the peer's next
-  timeout as a retry, and after a discarded fatal NACK the peer's QP
+  means: a hole whose GAP NACK is discarded is repaired by a timeout, a
+  refused PSN is resent at the peer's next timeout as a retry, and after a discarded fatal NACK the peer's QP
   reaches its retry limit and completes with ``RETRY`` instead of the
   remote status.
 * While ``enable`` is clear the ACK generator keeps taking verdicts, so
@@ -731,8 +731,8 @@ kind.
 ==== ========= ================================================ ===================================
 kind name      raised when                                      path
 ==== ========= ================================================ ===================================
-0    ECN       an ACK with the ECN echo flag passes the ACK     the ACK's ECN path field
-               window check
+0    ECN       an ACK with the ECN echo flag arrives, whether   the ACK's ECN path field
+               or not it passes the ACK window check
 1    LOSS      a PSN is resent on a GAP NACK                    the path of the PSN (Exclusion)
 2    TIMEOUT   a retransmission timeout of the QP               the path of ``una`` (Exclusion)
 ==== ========= ================================================ ===================================
@@ -755,8 +755,9 @@ ECN
 Every accepted data packet (WRITE, WRITE_IMM, SEND, READ_REQ, READ_RESP)
 that arrives with ECN-CE (IP ECN bits 11) is answered at once by an ACK with
 the ECN echo flag (flags bit 2) set and the packet's path in the ECN path
-field. One CE mark gives one echo, and one echo that passes the sender's
-ACK window check gives one ECN event. Like a NACK, an echo is never
+field. One CE mark gives one echo, and one echo gives one ECN event at the
+sender, also when the rest of its ACK fails the window check (an echo that
+arrives behind ``una``). Like a NACK, an echo is never
 coalesced: when the receiver's ACK output queue is full it waits for room,
 and the verdicts behind it wait too. While ``CTRL.enable`` is clear, an
 echo that finds the queue full is discarded instead (see MAC streams).
@@ -1005,12 +1006,17 @@ QP holds an out-of-order bitmap, it keeps the tick at which the hole at
   not been NACKed, the receiver sends NACK GAP naming ``c`` and marks the
   hole NACKed. The NACK carries the cumulative PSN, credit and SACK bitmap
   like any ACK. Each hole is NACKed at most once.
-* The age is checked at every packet of the QP that reaches the PSN check,
-  and at each expiry of the QP's ACK timer. While a QP holds a hole that
-  is not NACKed, its ACK timer stays armed and comes round every
-  ``ACK_DELAY`` cycles. A hole whose later packets have all arrived is
-  therefore NACKed within ``R + 1`` ticks, one ``ACK_DELAY`` and the
-  pipeline and queue latency after its tick.
+* The age is checked at every packet of the QP that reaches the PSN check
+  and whose verdict carries no other NACK (a verdict carries one NACK), and
+  at each expiry of the QP's ACK timer. While a QP holds a hole that is not
+  NACKed, its ACK timer stays armed and comes round every ``ACK_DELAY``
+  cycles. A hole whose later packets have all arrived is therefore NACKed
+  at most ``(R + 1) * US_CYCLES + ACK_DELAY`` cycles after its tick, plus
+  the probe's loop through the context pipeline (about 15 cycles), its wait
+  at the pipeline's arbiter and in the ACK generator's verdict queue, and
+  at most four ACKs ahead of the NACK in the output queue.
+* Ticks are 16 bits wide. A hole is probed at least every ``ACK_DELAY``
+  cycles while it waits, so its age never wraps before it is NACKed.
 
 A packet that is only late arrives within the spread of one-way delays
 after any later packet of its QP, so it is never NACKed when ``R`` exceeds
@@ -1027,7 +1033,8 @@ requester NACKs their holes by the same rule. Every ACK is processed as
 below, NACKs included, in the order the tracker takes them.
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
-  (``ACK_WINDOW``) and changes nothing. Otherwise ``una`` moves to the
+  (``ACK_WINDOW``) and changes nothing but its ECN echo, which is still
+  raised (see ECN). Otherwise ``una`` moves to the
   cumulative PSN and the SACK bitmap is merged into the scoreboard. A SACK
   bitmap that marks a PSN at or beyond ``next`` is ignored as a whole, and
   the rest of the ACK is taken.
