@@ -110,6 +110,7 @@ package jsl_tb_pkg;
     int unsigned reorder_hold = 256;
     int unsigned line_millibytes = LINE_MILLIBYTES;
     int unsigned loss_ppm = 0;
+    bit loss_data_only;  // random loss spares ACKs, probes and ACK_REQ
     int unsigned corrupt_ppm = 0;
     int unsigned ecn_ppm = 0;
     int unsigned steer_bit = 12;
@@ -120,6 +121,59 @@ package jsl_tb_pkg;
       tx_ready_pct = ready_pct;
       rx_gap_pct = 100 - ready_pct;
       rate_ready_pct = ready_pct;
+    endfunction
+  endclass
+
+  // RESEND AUDIT RECORDS
+  typedef enum int {
+    COPY_FLIGHT,
+    COPY_LOST,
+    COPY_DELIVERED
+  } copy_fate_e;
+
+  typedef enum int {
+    RESEND_ALL_LOST,
+    RESEND_ACKED,
+    RESEND_UNACKED,
+    RESEND_IN_FLIGHT
+  } resend_class_e;
+
+  class jsl_tb_copy;
+    longint unsigned t_sent;
+    longint unsigned t_done;
+    copy_fate_e fate;
+  endclass
+
+  // ACK as it reached the MAC of its destination
+  class jsl_tb_ack_seen;
+    longint unsigned t;
+    int cum;
+    int nack;
+    int nack_psn;
+    bit stale;  // cumulative PSN behind one delivered earlier
+    bit [255:0] sack;
+
+    function bit covers(int psn);
+      int ahead = (cum - psn) & 24'hFF_FFFF;
+      int behind = (psn - cum) & 24'hFF_FFFF;
+      if (ahead != 0 && ahead < 24'h80_0000) return 1;
+      return behind < 256 && sack[behind];
+    endfunction
+
+    function string describe();
+      int lo = -1;
+      int hi = -1;
+      string text;
+      for (int i = 0; i < 256; i++) begin
+        if (!sack[i]) continue;
+        if (lo < 0) lo = i;
+        hi = i;
+      end
+      text = $sformatf("t=%0d cum=0x%06x", t, cum);
+      if (lo >= 0) text = {text, $sformatf(" sack=0x%06x..0x%06x", (cum + lo) & 24'hFF_FFFF, (cum + hi) & 24'hFF_FFFF)};
+      if (nack != 0) text = {text, $sformatf(" nack=%0d@0x%06x", nack, nack_psn)};
+      if (stale) text = {text, " stale"};
+      return text;
     endfunction
   endclass
 
@@ -134,6 +188,9 @@ package jsl_tb_pkg;
     int unsigned extra_delay;
     bit drop;
     bit mac_err;  // rx_tuser on the last beat
+    jsl_tb_copy copy_rec;  // fate of a data copy, kept while the fabric audits resends
+    longint unsigned t_accept;
+    int seq;  // order of the data packets of one QP at the egress check
 
     // fields found by the fabric
     bit ipv6;
@@ -385,7 +442,7 @@ package jsl_tb_pkg;
     int rq_slot_log2 = 17;
     int rq_pi;
     int max_rd = 4;
-    int reorder_gap = 32;
+    int reorder_us = 16;  // reorder time, 1 us ticks
     int timeout_us = 200;
     bit [31:0] path_mask = 32'h0000_FFFF;
     bit [23:0] send_psn;
@@ -467,6 +524,9 @@ package jsl_tb_pkg;
     virtual function void on_bresp(int side, jsl_tb_wburst burst);
     endfunction
     virtual function void on_egress(int side, jsl_tb_frame f);
+    endfunction
+    virtual function int sender_qpn(int side, int dqpn);
+      return -1;
     endfunction
   endclass
 
@@ -887,6 +947,8 @@ package jsl_tb_pkg;
   class jsl_tb_hook;
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
     endfunction
+    virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
+    endfunction
   endclass
 
   // FABRIC, one direction
@@ -922,6 +984,23 @@ package jsl_tb_pkg;
     longint unsigned data_retx_lost;
     int top_psn[int];  // highest first-copy data PSN delivered, by QP
     longint unsigned max_qp_overtake;  // PSNs of one QP delivered ahead of an earlier one
+    // one-way delays of the data packets of each QP, copies that a hook held back left out
+    longint unsigned delay_min[int];
+    longint unsigned delay_max[int];
+    longint unsigned max_qp_spread;
+    bit keep_delays;
+    int next_seq[int];
+    longint unsigned delays[int][int];  // by QP and egress order
+    // resend audit: the fate of every copy of a data PSN, and the ACKs that reached the destination
+    bit audit;
+    jsl_tb_fabric back;  // the other direction, which carries this direction's ACKs
+    longint unsigned audit_margin = 512;  // from the loss decision to the departure of its resend
+    jsl_tb_copy copies[longint][$];
+    jsl_tb_ack_seen acks_in[int][$];  // by destination QPN
+    int top_cum[int];
+    longint unsigned resend_class[4];
+    string resend_cases[4][$];
+    int unsigned nacks_in[int];  // NACK codes delivered
 
     function new(int src_side, jsl_tb_cfg cfg);
       this.src_side = src_side;
@@ -982,14 +1061,20 @@ package jsl_tb_pkg;
       check_egress(f);
       obs.on_egress(src_side, f);
       f.id = next_id++;
+      f.t_accept = tb_cycle;
+      if (keep_delays && f.opcode <= OP_READ_RESP) begin
+        f.seq = next_seq.exists(f.dqpn) ? next_seq[f.dqpn] : 0;
+        next_seq[f.dqpn] = f.seq + 1;
+      end
       frames++;
       foreach (hooks[i]) hooks[i].on_frame(this, f);
       foreach (faults[i]) apply_fault(faults[i], f);
-      if (!f.drop && chance_ppm(cfg.loss_ppm)) begin
+      if (!f.drop && (!cfg.loss_data_only || f.opcode <= OP_READ_RESP) && chance_ppm(cfg.loss_ppm)) begin
         f.drop = 1;
         lost++;
       end
       if (f.opcode <= OP_READ_RESP) count_data(f);
+      if (audit && f.opcode <= OP_READ_RESP) audit_sent(f);
       if (f.drop) return;
       if (chance_ppm(cfg.ecn_ppm)) begin
         f.set_ce();
@@ -1041,6 +1126,41 @@ package jsl_tb_pkg;
       ahead = (top_psn[f.dqpn] - f.psn) & 24'hFF_FFFF;
       if (ahead >= 24'h80_0000) top_psn[f.dqpn] = f.psn;
       else if (ahead > max_qp_overtake) max_qp_overtake = ahead;
+    endfunction
+
+    function void note_delay(jsl_tb_frame f);
+      longint unsigned delay;
+      if (f.opcode > OP_READ_RESP || f.extra_delay != 0 || f.t_accept == 0) return;
+      delay = tb_cycle - f.t_accept;
+      if (!delay_min.exists(f.dqpn) || delay < delay_min[f.dqpn]) delay_min[f.dqpn] = delay;
+      if (!delay_max.exists(f.dqpn) || delay > delay_max[f.dqpn]) delay_max[f.dqpn] = delay;
+      if (delay_max[f.dqpn] - delay_min[f.dqpn] > max_qp_spread) max_qp_spread = delay_max[f.dqpn] - delay_min[f.dqpn];
+      if (keep_delays) delays[f.dqpn][f.seq] = delay;
+    endfunction
+
+    // Largest time by which a packet of one QP trails a packet that left after it. A queue that builds up
+    // over a round widens the spread but not this.
+    function longint unsigned max_qp_lateness();
+      longint unsigned most = 0;
+      foreach (delays[q]) begin
+        int seq;
+        longint unsigned later_min = 64'hFFFF_FFFF_FFFF_FFFF;
+        if (!delays[q].last(seq)) continue;
+        do begin
+          if (later_min != 64'hFFFF_FFFF_FFFF_FFFF && delays[q][seq] > later_min && delays[q][seq] - later_min > most)
+            most = delays[q][seq] - later_min;
+          if (delays[q][seq] < later_min) later_min = delays[q][seq];
+        end while (delays[q].prev(seq));
+      end
+      return most;
+    endfunction
+
+    function void clear_delays();
+      delay_min.delete();
+      delay_max.delete();
+      max_qp_spread = 0;
+      next_seq.delete();
+      delays.delete();
     endfunction
 
     // also used by hooks to add copies
@@ -1106,7 +1226,114 @@ package jsl_tb_pkg;
       budget -= longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
       wire_sent += longint'(f.data.size() + WIRE_OVERHEAD) * 1000;
       note_order(f);
+      note_delay(f);
+      if (audit) audit_delivered(f);
+      foreach (hooks[i]) hooks[i].on_deliver(this, f);
       dst.rx_q.push_back(f);
+    endfunction
+
+    // RESEND AUDIT
+    function longint copy_key(int qpn, int psn);
+      return (longint'(qpn) << 24) | longint'(psn & 24'hFF_FFFF);
+    endfunction
+
+    function void audit_sent(jsl_tb_frame f);
+      longint k = copy_key(f.dqpn, f.psn);
+      jsl_tb_copy c = new();
+      if (f.flags[FLAG_RETX]) classify_resend(f, k);
+      c.t_sent = tb_cycle;
+      c.fate = f.drop ? COPY_LOST : COPY_FLIGHT;
+      c.t_done = tb_cycle;
+      f.copy_rec = c;
+      copies[k].push_back(c);
+    endfunction
+
+    function void audit_delivered(jsl_tb_frame f);
+      jsl_tb_ack_seen a;
+      if (f.opcode <= OP_READ_RESP) begin
+        // copies that a hook made bypass accept and are only seen here
+        if (f.copy_rec == null) begin
+          f.copy_rec = new();
+          f.copy_rec.t_sent = tb_cycle;
+          copies[copy_key(f.dqpn, f.psn)].push_back(f.copy_rec);
+        end
+        f.copy_rec.fate = COPY_DELIVERED;
+        f.copy_rec.t_done = tb_cycle;
+        return;
+      end
+      if (f.opcode != OP_ACK) return;
+      a = new();
+      a.t = tb_cycle;
+      a.cum = f.get24(f.th + TH_OFF_ACK_PSN + 1);
+      a.nack = f.data[f.th+TH_OFF_ACK_NACK];
+      a.nack_psn = f.psn;
+      if (f.data[f.th+TH_OFF_ACK_FLAGS][0])
+        for (int i = 0; i < 256; i++) a.sack[i] = f.data[f.th+TH_OFF_ACK_SACK+i/8][i%8];
+      if (top_cum.exists(f.dqpn)) begin
+        int ahead = (a.cum - top_cum[f.dqpn]) & 24'hFF_FFFF;
+        if (ahead >= 24'h80_0000) a.stale = 1;
+        else top_cum[f.dqpn] = a.cum;
+      end else top_cum[f.dqpn] = a.cum;
+      if (a.nack != 0) nacks_in[a.nack] = nacks_in.exists(a.nack) ? nacks_in[a.nack] + 1 : 1;
+      acks_in[f.dqpn].push_back(a);
+    endfunction
+
+    // A resend is classed by the earlier copies of its PSN. A delivered copy outranks one still in flight.
+    function void classify_resend(jsl_tb_frame f, longint k);
+      int qpn = obs.sender_qpn(src_side, f.dqpn);
+      bit delivered = 0;
+      bit flying = 0;
+      longint unsigned t_deliver = 0;
+      resend_class_e kind;
+      jsl_tb_ack_seen covering;
+      jsl_tb_ack_seen between[$];
+      string text;
+      if (copies.exists(k)) begin
+        foreach (copies[k][i]) begin
+          if (copies[k][i].fate == COPY_DELIVERED && !delivered) begin
+            delivered = 1;
+            t_deliver = copies[k][i].t_done;
+          end
+          if (copies[k][i].fate == COPY_FLIGHT) flying = 1;
+        end
+      end
+      if (!delivered) begin
+        kind = flying ? RESEND_IN_FLIGHT : RESEND_ALL_LOST;
+        resend_class[kind]++;
+        return;
+      end
+
+      // first ACK at the requester that covers the PSN, and the ACKs since the delivery
+      if (qpn >= 0 && back != null && back.acks_in.exists(qpn)) begin
+        foreach (back.acks_in[qpn][i]) begin
+          jsl_tb_ack_seen a = back.acks_in[qpn][i];
+          if (a.t < t_deliver) continue;
+          if (covering == null && a.covers(f.psn)) covering = a;
+          if (covering == null || a == covering) between.push_back(a);
+        end
+      end
+      kind = (covering != null && covering.t + audit_margin <= tb_cycle) ? RESEND_ACKED : RESEND_UNACKED;
+      resend_class[kind]++;
+      if (resend_cases[kind].size() >= 8) return;
+      text = $sformatf("QP %0d (dqpn %0d) PSN 0x%06x: copy delivered at %0d, resend at %0d", qpn, f.dqpn, f.psn,
+                       t_deliver, tb_cycle);
+      if (covering != null) text = {text, $sformatf(", covering ACK at %0d", covering.t)};
+      else text = {text, ", no covering ACK"};
+      text = {text, $sformatf(", %0d ACKs from delivery to covering:", between.size())};
+      foreach (between[i]) begin
+        if (i >= 12 && i < between.size() - 2) continue;
+        text = {text, "\n      ", between[i].describe()};
+      end
+      resend_cases[kind].push_back(text);
+    endfunction
+
+    function void clear_audit();
+      copies.delete();
+      acks_in.delete();
+      top_cum.delete();
+      foreach (resend_class[i]) resend_class[i] = 0;
+      foreach (resend_cases[i]) resend_cases[i].delete();
+      nacks_in.delete();
     endfunction
 
     function int in_flight();
@@ -1447,6 +1674,11 @@ package jsl_tb_pkg;
     function jsl_tb_qp sender_of(int side, int dqpn);
       foreach (qps[side][qpn]) if (qps[side][qpn].rqpn == dqpn) return qps[side][qpn];
       return null;
+    endfunction
+
+    virtual function int sender_qpn(int side, int dqpn);
+      jsl_tb_qp qp = sender_of(side, dqpn);
+      return (qp == null) ? -1 : qp.qpn;
     endfunction
 
     // every egress packet against the message it belongs to, payload included
@@ -1791,7 +2023,7 @@ package jsl_tb_pkg;
                  3'(state)};
       args[1] = {8'd0, 8'(qp.send_cq), 6'd0, 10'(qp.peer)};
       args[2] = {qp.gen, 24'(qp.rqpn)};
-      args[3] = {8'(qp.recv_cq), 8'(qp.reorder_gap), 16'(MR_PD)};
+      args[3] = {8'(qp.recv_cq), 8'(qp.reorder_us), 16'(MR_PD)};
       args[4] = 32'(qp.timeout_us);
       args[5] = qp.path_mask;
       args[6] = {8'd0, qp.send_psn};

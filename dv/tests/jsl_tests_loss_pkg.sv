@@ -15,6 +15,10 @@ package jsl_tests_loss_pkg;
   localparam int FETCH_RESERVE = 8;
   localparam int RETIRE_TIMEOUT_US = 50;
   localparam int MASS_TIMEOUT_US = 20;  // cycles added to the responder's host reads in read_jobs_resend
+  localparam int MEASURE_US = 255;  // reorder time while the delay spread is measured
+  localparam int ACK_DELAY_RESET = 768;
+  localparam int NACK_LATENCY = 256;  // receive pipeline, ACK queue and the egress check
+  localparam int RACE_ACK_DELAY = 128;
 
   // HOOKS
   // log of the data packets of one direction and of the ACKs and NACKs of the other
@@ -267,6 +271,24 @@ package jsl_tests_loss_pkg;
     end
   endtask
 
+  // pairs on QP numbers qpn_of(0) and up on the shared CQs, with random first PSNs when psn_base is negative
+  task automatic connect_shared_many(jsl_tb_env env, shared_cqs cqs, int count, ref jsl_tb_qp qps[$],
+                                     input int timeout_us = 0, input int psn_base = -1);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    for (int i = 0; i < count; i++) begin
+      if (psn_base < 0) a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
+      else a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'(psn_base + i), 24'(psn_base + 'h1000 + i));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      if (timeout_us > 0) begin
+        a.timeout_us = timeout_us;
+        b.timeout_us = timeout_us;
+      end
+      connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+  endtask
+
   // QP_CREATE alone on every QP number of one side not listed in busy, all with the same arguments
   task automatic create_idle(jsl_tb_env env, int s, bit busy[int]);
     jsl_tb_qp template_qp = env.new_qp(s, 0, 0, 24'd0, 24'd0);
@@ -299,14 +321,14 @@ package jsl_tests_loss_pkg;
   endtask
 
   // TESTS
-  // reorder gap, timeout and path mask of a live QP on both sides
-  task automatic set_gap(jsl_tb_env env, jsl_tb_qp qps[$], int gap);
+  // reorder time, timeout and path mask of a live QP on both sides
+  task automatic set_reorder_time(jsl_tb_env env, jsl_tb_qp qps[$], int reorder_us);
     bit [7:0] gen;
     foreach (qps[i]) begin
       for (int s = 0; s < 2; s++) begin
         jsl_tb_qp q = env.model.qps[s][(s == 0) ? qps[i].qpn : qps[i].rqpn];
-        q.reorder_gap = gap;
-        env.sw[s].args[3] = {8'(q.recv_cq), 8'(gap), 16'(MR_PD)};
+        q.reorder_us = reorder_us;
+        env.sw[s].args[3] = {8'(q.recv_cq), 8'(reorder_us), 16'(MR_PD)};
         env.sw[s].args[4] = 32'(q.timeout_us);
         env.sw[s].args[5] = q.path_mask;
         write_args(env, s, 3, 5);
@@ -315,77 +337,147 @@ package jsl_tests_loss_pkg;
     end
   endtask
 
-  // The figure-1 configuration without loss, then again at 1 % loss of every frame. The reorder gap of the
-  // second round is taken from the reordering within one QP that the fabric showed in the first.
+  // Resend sources and the audit of every resent data packet of one round. The refusal counts are the
+  // responder's drops that answer with NACK RESOURCE or RNR.
+  typedef struct {
+    retx_counts_t retx;
+    int loss_events;
+    int timeout_events;
+    bit [31:0] refused[4];
+    bit [31:0] ack_window;
+  } source_counts_t;
+
+  localparam drop_e REFUSALS[4] = '{DROP_BMP_POOL, DROP_MSG_WINDOW, DROP_READ_JOBS, DROP_RQ_EMPTY};
+
+  task automatic read_sources(jsl_tb_env env, int side, output source_counts_t c);
+    read_retx(env, side, c.retx);
+    c.loss_events = env.rate.count(side, 1);
+    c.timeout_events = env.rate.count(side, 2);
+    foreach (REFUSALS[i]) env.sw[1-side].read_counter(int'(REFUSALS[i]), c.refused[i]);
+    env.sw[side].read_counter(int'(DROP_ACK_WINDOW), c.ack_window);
+  endtask
+
+  function automatic void print_sources(int side, source_counts_t from, source_counts_t to);
+    int refused = 0;
+    foreach (REFUSALS[i]) refused += int'(to.refused[i] - from.refused[i]);
+    $display("loss figure: %s resend sources: RETX_NACK %0d (loss events %0d, so %0d after refusals), RETX_TIMEOUT %0d",
+             side_name(side), to.retx.retx_nack - from.retx.retx_nack, to.loss_events - from.loss_events,
+             int'(to.retx.retx_nack - from.retx.retx_nack) - (to.loss_events - from.loss_events),
+             to.retx.retx_timeout - from.retx.retx_timeout);
+    $display("loss figure: %s timeouts %0d (timeout events %0d), ACK_REQ %0d, refusals at the peer %0d, ACK_WINDOW %0d",
+             side_name(side), to.retx.timeouts - from.retx.timeouts, to.timeout_events - from.timeout_events,
+             to.retx.ack_req - from.retx.ack_req, refused, to.ack_window - from.ack_window);
+  endfunction
+
+  function automatic void start_audit(jsl_tb_env env);
+    for (int s = 0; s < 2; s++) begin
+      env.fabric[s].clear_audit();
+      env.fabric[s].back = env.fabric[1-s];
+      env.fabric[s].audit = 1;
+      // payload read, frame build and the wait behind frames already fetched
+      env.fabric[s].audit_margin = env.cfg.host_lat + env.cfg.host_jitter + 256;
+    end
+  endfunction
+
+  function automatic void print_audit(jsl_tb_env env);
+    string names[4] = '{"all_lost", "acked", "unacked", "in_flight"};
+    for (int s = 0; s < 2; s++) begin
+      jsl_tb_fabric f = env.fabric[s];
+      $display("FIGURE loss_resend_class_%s: all_lost=%0d acked=%0d unacked=%0d in_flight=%0d (margin %0d cycles)",
+               side_name(s), f.resend_class[RESEND_ALL_LOST], f.resend_class[RESEND_ACKED],
+               f.resend_class[RESEND_UNACKED], f.resend_class[RESEND_IN_FLIGHT], f.audit_margin);
+      foreach (f.back.nacks_in[code])
+        $display("loss figure: %0d NACKs of code %0d reached %s", f.back.nacks_in[code], code, side_name(s));
+      for (int k = RESEND_ACKED; k <= RESEND_UNACKED; k++)
+        foreach (f.resend_cases[k][i]) $display("  %s resend %s: %s", side_name(s), names[k], f.resend_cases[k][i]);
+    end
+  endfunction
+
+  // The figure-1 configuration without loss, then again at 1 % loss of data packets. The reorder time of the
+  // second round is taken from the one-way delays within one QP that the fabric showed in the first.
   task automatic test_loss_figure(jsl_tb_env env);
     jsl_tb_qp qps[$];
     int per_qp = 4;
     int timeout_us = 100;
-    int gap;
+    int reorder_us;
     real free_pct;
     real loss_pct;
     real ratio;
     real share;
-    retx_counts_t first[2];
-    retx_counts_t second[2];
+    source_counts_t from[2];
+    source_counts_t to[2];
     longint unsigned lost0;
     longint unsigned flagged0[2];
     longint unsigned lost;
     longint unsigned flagged;
     longint unsigned queued;
+    int by_decision = 0;
+    int by_timeout = 0;
     void'($value$plusargs("MSGS=%d", per_qp));
     void'($value$plusargs("TIMEOUT_US=%d", timeout_us));
+    env.cfg.loss_data_only = !$test$plusargs("LOSS_ALL");
     figure_fabric(env);
     start(env);
-    connect_many(env, 64, 24'h000100, 0, qps, timeout_us, 64);
+    connect_many(env, 64, 24'h000100, 0, qps, timeout_us, MEASURE_US);
 
     // loss-free reference
+    measure_delays(env);
     write_round(env, qps, per_qp, free_pct);
     $display("FIGURE loss_free_goodput_pct=%0.2f", free_pct);
     drain(env);
-    gap = int'(env.fabric[0].max_qp_overtake) + 2;
-    if (!$value$plusargs("GAP=%d", gap) && gap > 255) tb_fail("loss figure", "reordering within a QP above 253");
-    $display("loss figure: up to %0d PSNs of one QP overtake an earlier one, reorder gap %0d",
-             env.fabric[0].max_qp_overtake, gap);
-    set_gap(env, qps, gap);
+    reorder_us = measured_reorder_us(env, US_CYCLES, "loss figure");
+    if (!$value$plusargs("REORDER_US=%d", reorder_us) && reorder_us > 255)
+      tb_fail("loss figure", "a packet of one QP trails a later one by more than 254 us");
+    $display("loss figure: %0d PSNs of one QP overtake an earlier one, reorder time %0d us",
+             env.fabric[0].max_qp_overtake, reorder_us);
+    set_reorder_time(env, qps, reorder_us);
     for (int s = 0; s < 2; s++) begin
-      read_retx(env, s, first[s]);
+      read_sources(env, s, from[s]);
       flagged0[s] = env.fabric[s].data_retx;
     end
-    $display("loss figure: without loss A resent %0d after NACK and %0d after %0d timeouts", first[0].retx_nack,
-             first[0].retx_timeout, first[0].timeouts);
+    $display("loss figure: without loss A resent %0d after NACK and %0d after %0d timeouts", from[0].retx.retx_nack,
+             from[0].retx.retx_timeout, from[0].retx.timeouts);
     lost0 = env.fabric[0].data_lost + env.fabric[1].data_lost;
 
     // the same round at 1 % loss
     env.cfg.loss_ppm = LOSS_PPM;
+    $display("loss figure: 1%% loss of %s", env.cfg.loss_data_only ? "data packets" : "every frame");
+    start_audit(env);
     write_round(env, qps, per_qp, loss_pct);
     drain(env);
     lost = env.fabric[0].data_lost + env.fabric[1].data_lost - lost0;
     flagged = 0;
     for (int s = 0; s < 2; s++) begin
       longint unsigned sent = env.fabric[s].data_retx - flagged0[s];
-      read_retx(env, s, second[s]);
-      queued = longint'(second[s].retx_nack - first[s].retx_nack) + longint'(second[s].retx_timeout - first[s].retx_timeout);
-      $display("loss figure: %s queued %0d resends (%0d by loss decision, %0d after %0d timeouts), %0d left flagged",
-               side_name(s), queued, second[s].retx_nack - first[s].retx_nack, second[s].retx_timeout -
-               first[s].retx_timeout, second[s].timeouts - first[s].timeouts, sent);
+      read_sources(env, s, to[s]);
+      print_sources(s, from[s], to[s]);
+      queued = longint'(to[s].retx.retx_nack - from[s].retx.retx_nack) +
+          longint'(to[s].retx.retx_timeout - from[s].retx.retx_timeout);
+      $display("loss figure: %s queued %0d resends, %0d left flagged", side_name(s), queued, sent);
       if (queued < sent)
         tb_fail("loss figure", $sformatf("%s counts %0d queued resends, below the %0d flagged data packets it sent",
                                          side_name(s), queued, sent));
       flagged += sent;
+      by_decision += to[s].loss_events - from[s].loss_events;
+      by_timeout += int'(to[s].retx.retx_timeout - from[s].retx.retx_timeout);
     end
+    print_audit(env);
     $display("loss figure: %0d data packets lost, %0d retransmitted", lost, flagged);
     if (lost == 0) tb_fail("loss figure", "no data packet was lost");
     ratio = real'(flagged) / real'(lost);
     share = 100.0 * loss_pct / free_pct;
     $display("FIGURE loss_retx_ratio=%0.3f", ratio);
     $display("FIGURE loss_goodput_pct=%0.2f", share);
+    $display("FIGURE loss_repairs: loss_decision=%0d timeout=%0d", by_decision, by_timeout);
     if (ratio > 1.2)
       tb_fail("loss figure", $sformatf("%0d packets retransmitted for %0d lost, at most 1.2 times required", flagged,
                                        lost));
     if (share < 85.0)
       tb_fail("loss figure", $sformatf("goodput %0.2f%% of the loss-free %0.2f%%, at least 85%% required", loss_pct,
                                        free_pct));
+    if (by_timeout > by_decision)
+      tb_fail("loss figure", $sformatf("timeouts queued %0d resends, more than the %0d PSNs the loss decision declared lost",
+                                       by_timeout, by_decision));
     env.finish();
   endtask
 
@@ -437,6 +529,26 @@ package jsl_tests_loss_pkg;
                              resends));
   endtask
 
+  // data packets from A and the NACKs from B, of one QP or of every QP when qpn is negative
+  function automatic void log_refusals(jsl_tb_env env, psn_log data_log, psn_log nack_log, int qpn);
+    data_log.qpn = qpn;
+    nack_log.qpn = qpn;
+    env.fabric[0].hooks.push_back(data_log);
+    env.fabric[1].hooks.push_back(nack_log);
+  endfunction
+
+  // every refusal answered by one resend at an expiry that is not a retry, and no QP of A in ERROR
+  task automatic check_refusal_round(jsl_tb_env env, psn_log data_log, psn_log nack_log, drop_e cause, int code,
+                                     int timeout_us, retx_counts_t first, string who, output int refused);
+    retx_counts_t second;
+    bit [31:0] errors;
+    read_retx(env, 0, second);
+    check_refusals(env, data_log, nack_log, cause, code, timeout_us, who, refused);
+    expect_no_retry(env, first, second, nack_log.nacks(code), who);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail(who, $sformatf("A moved %0d QPs to ERROR", errors));
+  endtask
+
   // SENDs to an empty receive ring, posted only after ten initial timeouts
   task automatic test_rnr_resend(jsl_tb_env env);
     shared_cqs cqs = new();
@@ -446,14 +558,9 @@ package jsl_tests_loss_pkg;
     psn_log data_log = new();
     psn_log nack_log = new();
     retx_counts_t first;
-    retx_counts_t second;
-    bit [31:0] errors;
     int refused;
     start(env);
-    data_log.qpn = 23;
-    nack_log.qpn = 23;
-    env.fabric[0].hooks.push_back(data_log);
-    env.fabric[1].hooks.push_back(nack_log);
+    log_refusals(env, data_log, nack_log, 23);
     make_shared_cqs(env, cqs);
     a = env.new_qp(0, 23, 23, 24'h001200, 24'h001300);
     b = env.new_qp(1, 23, 23, 24'h001300, 24'h001200);
@@ -467,12 +574,8 @@ package jsl_tests_loss_pkg;
     b.rq_pi = 256;
     env.wait_done(800000);
     drain(env);
-    read_retx(env, 0, second);
-    check_refusals(env, data_log, nack_log, DROP_RQ_EMPTY, NACK_RNR, a.timeout_us, "rnr_resend", refused);
-    expect_no_retry(env, first, second, nack_log.nacks(NACK_RNR), "rnr_resend");
+    check_refusal_round(env, data_log, nack_log, DROP_RQ_EMPTY, NACK_RNR, a.timeout_us, first, "rnr_resend", refused);
     if (refused != 4) tb_fail("rnr_resend", $sformatf("%0d of the 4 SENDs were refused", refused));
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
-    if (errors != 0) tb_fail("rnr_resend", $sformatf("A moved %0d QPs to ERROR", errors));
     env.sw[0].expect_state(23, QPS_RTS);
     env.sw[1].expect_state(23, QPS_RTS);
     env.finish();
@@ -484,40 +587,26 @@ package jsl_tests_loss_pkg;
   task automatic test_read_jobs_resend(jsl_tb_env env);
     shared_cqs cqs = new();
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
     jsl_tb_msg m;
     psn_log data_log = new();
     psn_log nack_log = new();
-    bit [31:0] errors;
     retx_counts_t first;
-    retx_counts_t second;
     int refused;
     int count = 160;
     int per_qp = RD_HELD;
     start(env);
     for (int p = 2; p < 4; p++) env.axi[p].rd_extra = SLOW_READ;
-    env.fabric[0].hooks.push_back(data_log);
-    env.fabric[1].hooks.push_back(nack_log);
+    log_refusals(env, data_log, nack_log, -1);
     make_shared_cqs(env, cqs);
-    for (int i = 0; i < count; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h002000 + 24'(i), 24'h003000 + 24'(i));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h003000 + 24'(i), 24'h002000 + 24'(i));
-      connect_shared(env, cqs, a, b);
-      qps.push_back(a);
-    end
+    connect_shared_many(env, cqs, count, qps, 0, 'h2000);
     read_retx(env, 0, first);
     for (int n = 0; n < per_qp; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 4096, 0, 0, 0);
     foreach (qps[i]) env.ring(0, qps[i].qpn);
     env.wait_done();
     drain(env);
-    read_retx(env, 0, second);
-    check_refusals(env, data_log, nack_log, DROP_READ_JOBS, NACK_RESOURCE, qps[0].timeout_us, "read_jobs_resend",
-                   refused);
-    expect_no_retry(env, first, second, nack_log.nacks(NACK_RESOURCE), "read_jobs_resend");
+    check_refusal_round(env, data_log, nack_log, DROP_READ_JOBS, NACK_RESOURCE, qps[0].timeout_us, first,
+                        "read_jobs_resend", refused);
     if (refused == 0) tb_fail("read_jobs_resend", "no READ_REQ was refused");
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
-    if (errors != 0) tb_fail("read_jobs_resend", $sformatf("A moved %0d QPs to ERROR", errors));
     env.finish();
   endtask
 
@@ -593,6 +682,9 @@ package jsl_tests_loss_pkg;
     env.cfg.path_jitter = 0;
     env.cfg.host_jitter = 0;
     start(env);
+    // The hole's last packets arrive together, so only the ACK timer sees its age. A short ACK_DELAY brings its
+    // GAP NACK well ahead of the 4 us timeout.
+    for (int s = 0; s < 2; s++) env.sw[s].apb.write(R_ACK_DELAY, RACE_ACK_DELAY);
     hook.qpn = 27;
     env.fabric[0].hooks.push_back(hook);
     env.fabric[1].hooks.push_back(hook);
@@ -600,8 +692,8 @@ package jsl_tests_loss_pkg;
     b = env.new_qp(1, 27, 27, 24'h007000, 24'h006000);
     a.timeout_us = 4;
     b.timeout_us = 4;
-    a.reorder_gap = 2;
-    b.reorder_gap = 2;
+    a.reorder_us = 1;
+    b.reorder_us = 1;
     env.connect(a, b);
   endtask
 
@@ -715,19 +807,16 @@ package jsl_tests_loss_pkg;
       tb_fail(who, $sformatf("%0d refusals and no chunk wait, the pool was never short", drops[0] + drops[1]));
   endtask
 
-  // more busy QPs than the send share of the pool, Writes both ways, among 4,096 created QPs
-  task automatic test_chunk_fair_writes(jsl_tb_env env);
+  // Messages of one opcode both ways on count QPs, then the refusal checks. With idle_rest every other QP number
+  // is created as well.
+  task automatic chunk_traffic(jsl_tb_env env, string who, opcode_e op, int count, bit idle_rest);
     shared_cqs cqs = new();
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
     jsl_tb_msg m;
     psn_log nack_log[2];
     bit busy[int];
-    int count = 600;
     int per_qp = 2;
     int len = 8192;
-    void'($value$plusargs("BUSY=%d", count));
     void'($value$plusargs("MSGS=%d", per_qp));
     void'($value$plusargs("LEN=%d", len));
     start(env);
@@ -736,61 +825,35 @@ package jsl_tests_loss_pkg;
       env.fabric[s].hooks.push_back(nack_log[s]);
     end
     make_shared_cqs(env, cqs);
-    for (int i = 0; i < count; i++) busy[qpn_of(i)] = 1;
-    fork
-      create_idle(env, 0, busy);
-      create_idle(env, 1, busy);
-    join
-    $display("chunk_fair_writes: %0d idle QPs created at cycle %0d", QP_NUM - count, tb_cycle);
-    for (int i = 0; i < count; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
-      connect_shared(env, cqs, a, b);
-      qps.push_back(a);
+    if (idle_rest) begin
+      for (int i = 0; i < count; i++) busy[qpn_of(i)] = 1;
+      fork
+        create_idle(env, 0, busy);
+        create_idle(env, 1, busy);
+      join
+      $display("%s: %0d idle QPs created at cycle %0d", who, QP_NUM - count, tb_cycle);
     end
-    $display("chunk_fair_writes: %0d busy QPs up at cycle %0d", count, tb_cycle);
+    connect_shared_many(env, cqs, count, qps);
+    $display("%s: %0d busy QPs up at cycle %0d", who, count, tb_cycle);
     for (int n = 0; n < per_qp; n++)
-      foreach (qps[i]) for (int s = 0; s < 2; s++) env.post(m, s, qps[i].qpn, OP_WRITE, len, 0, 0, 0);
+      foreach (qps[i]) for (int s = 0; s < 2; s++) env.post(m, s, qps[i].qpn, op, len, 0, 0, 0);
     foreach (qps[i]) for (int s = 0; s < 2; s++) env.ring(s, qps[i].qpn);
     env.wait_done();
     drain(env);
-    check_chunk_refusals(env, nack_log, "chunk_fair_writes");
+    check_chunk_refusals(env, nack_log, who);
     env.finish();
+  endtask
+
+  // more busy QPs than the send share of the pool, Writes both ways, among 4,096 created QPs
+  task automatic test_chunk_fair_writes(jsl_tb_env env);
+    int count = 600;
+    void'($value$plusargs("BUSY=%d", count));
+    chunk_traffic(env, "chunk_fair_writes", OP_WRITE, count, 1);
   endtask
 
   // SENDs both ways on 512 QPs, which only the receive reserve keeps from a deadlock
   task automatic test_chunk_reserve_sends(jsl_tb_env env);
-    shared_cqs cqs = new();
-    jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
-    jsl_tb_msg m;
-    psn_log nack_log[2];
-    int count = 512;
-    int per_qp = 2;
-    int len = 8192;
-    void'($value$plusargs("MSGS=%d", per_qp));
-    void'($value$plusargs("LEN=%d", len));
-    start(env);
-    for (int s = 0; s < 2; s++) begin
-      nack_log[s] = new();
-      env.fabric[s].hooks.push_back(nack_log[s]);
-    end
-    make_shared_cqs(env, cqs);
-    for (int i = 0; i < count; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
-      connect_shared(env, cqs, a, b);
-      qps.push_back(a);
-    end
-    $display("chunk_reserve_sends: %0d QPs up at cycle %0d", count, tb_cycle);
-    for (int n = 0; n < per_qp; n++)
-      foreach (qps[i]) for (int s = 0; s < 2; s++) env.post(m, s, qps[i].qpn, OP_SEND, len, 0, 0, 0);
-    foreach (qps[i]) for (int s = 0; s < 2; s++) env.ring(s, qps[i].qpn);
-    env.wait_done();
-    drain(env);
-    check_chunk_refusals(env, nack_log, "chunk_reserve_sends");
-    env.finish();
+    chunk_traffic(env, "chunk_reserve_sends", OP_SEND, 512, 0);
   endtask
 
   // BITMAP REUSE
@@ -822,8 +885,8 @@ package jsl_tests_loss_pkg;
     b = env.new_qp(1, qpn_of(0), qpn_of(0), 24'h009000, 24'h008000);
     x.timeout_us = 20;
     b.timeout_us = 20;
-    x.reorder_gap = 2;
-    b.reorder_gap = 2;
+    x.reorder_us = 1;
+    b.reorder_us = 1;
     connect_shared(env, cqs, x, b);
     for (int i = 1; i <= writers + 1; i++) begin
       a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h00A000 + 24'(i), 24'h00B000);
@@ -1211,8 +1274,6 @@ package jsl_tests_loss_pkg;
   task automatic test_read_retire_many(jsl_tb_env env);
     shared_cqs cqs = new();
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
-    jsl_tb_qp b;
     jsl_tb_msg m;
     retx_counts_t first[2];
     retx_counts_t second[2];
@@ -1220,14 +1281,7 @@ package jsl_tests_loss_pkg;
     int count = 512;
     start(env);
     make_shared_cqs(env, cqs);
-    for (int i = 0; i < count; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
-      a.timeout_us = RETIRE_TIMEOUT_US;
-      b.timeout_us = RETIRE_TIMEOUT_US;
-      connect_shared(env, cqs, a, b);
-      qps.push_back(a);
-    end
+    connect_shared_many(env, cqs, count, qps, RETIRE_TIMEOUT_US);
     $display("read_retire_many: %0d QPs up at cycle %0d", count, tb_cycle);
     for (int s = 0; s < 2; s++) read_retx(env, s, first[s]);
     for (int n = 0; n < 2; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(AXI_SW), rnd(64), rnd(64), 0);
@@ -1327,6 +1381,241 @@ package jsl_tests_loss_pkg;
                                         second.retx_timeout - first.retx_timeout, count));
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (errors != 0) tb_fail("mass_timeout", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
+  // GAP NACK ON TIME
+  // Drops or holds the first copy of chosen PSNs of one QP and logs, by PSN, when the hole opened at the
+  // responder (arrival of the next PSN), each GAP NACK naming it and each resent copy.
+  class gap_hook extends jsl_tb_hook;
+    int qpn;
+    bit drop_first[int];
+    bit hold_first[int];  // kept until a GAP NACK names the PSN
+    int retx_delay;  // cycles added to every resent copy
+    jsl_tb_frame held[int];
+    int first_path[int];
+    longint unsigned t_arrive[int];  // first arrival of each PSN at the responder
+    longint unsigned t_nack[int][$];
+    longint unsigned t_resend[int][$];
+    int resend_path[int][$];
+    int other_nacks;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      int code;
+      if (f.dqpn != qpn) return;
+      if (fabric.src_side == 1) begin
+        if (f.opcode != OP_ACK) return;
+        code = f.data[f.th+TH_OFF_ACK_NACK];
+        if (code == NACK_NONE) return;
+        if (code != NACK_GAP) begin
+          other_nacks++;
+          return;
+        end
+        t_nack[f.psn].push_back(tb_cycle);
+        if (held.exists(f.psn)) begin
+          fabric.back.send(held[f.psn], 1);
+          held.delete(f.psn);
+        end
+        return;
+      end
+      if (f.opcode > OP_READ_RESP) return;
+      if (f.flags[FLAG_RETX]) begin
+        t_resend[f.psn].push_back(tb_cycle);
+        resend_path[f.psn].push_back(f.path);
+        if (retx_delay > 0) f.extra_delay = retx_delay;
+        return;
+      end
+      first_path[f.psn] = f.path;
+      if (drop_first.exists(f.psn)) f.drop = 1;
+      if (hold_first.exists(f.psn)) begin
+        held[f.psn] = f.copy();
+        f.drop = 1;
+      end
+    endfunction
+
+    virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side != 0 || f.dqpn != qpn || f.opcode > OP_READ_RESP) return;
+      if (!t_arrive.exists(f.psn)) t_arrive[f.psn] = tb_cycle;
+    endfunction
+
+    function int nacks(int psn);
+      return t_nack.exists(psn) ? t_nack[psn].size() : 0;
+    endfunction
+
+    function int resends(int psn);
+      return t_resend.exists(psn) ? t_resend[psn].size() : 0;
+    endfunction
+  endclass
+
+  // one QP on an ordered fabric with fixed path delays
+  task automatic gap_setup(jsl_tb_env env, gap_hook hook, int qpn, int reorder_us, int timeout_us, output jsl_tb_qp a);
+    jsl_tb_qp b;
+    env.cfg.reorder_depth = 1;
+    env.cfg.path_jitter = 0;
+    env.cfg.host_jitter = 0;
+    start(env);
+    for (int s = 0; s < 2; s++) begin
+      env.fabric[s].back = env.fabric[1-s];
+      env.fabric[s].hooks.push_back(hook);
+    end
+    hook.qpn = qpn;
+    a = env.new_qp(0, qpn, qpn, 24'h00C000, 24'h00C800);
+    b = env.new_qp(1, qpn, qpn, 24'h00C800, 24'h00C000);
+    a.timeout_us = timeout_us;
+    b.timeout_us = timeout_us;
+    a.reorder_us = reorder_us;
+    b.reorder_us = reorder_us;
+    env.connect(a, b);
+  endtask
+
+  // The hole at psn opened when the next PSN arrived. Its GAP NACK is due after at least reorder_us and at most
+  // R + 1 ticks, one ACK_DELAY and the latency of the pipeline, the ACK queue and the egress check.
+  function automatic string check_gap_nack(gap_hook hook, int psn, int reorder_us, string who);
+    int next = (psn + 1) & 24'hFF_FFFF;
+    longint unsigned t_open;
+    longint unsigned early;
+    longint unsigned late;
+    string text;
+    if (!hook.t_arrive.exists(next)) tb_fail(who, $sformatf("PSN 0x%06x after the hole never arrived", next));
+    t_open = hook.t_arrive[next];
+    early = t_open + longint'(reorder_us) * US_CYCLES;
+    late = t_open + longint'(reorder_us + 1) * US_CYCLES + ACK_DELAY_RESET + NACK_LATENCY;
+    if (hook.nacks(psn) != 1) tb_fail(who, $sformatf("%0d GAP NACKs name PSN 0x%06x, expected one", hook.nacks(psn), psn));
+    text = $sformatf("PSN 0x%06x: hole open at %0d, GAP NACK at %0d (due in [%0d, %0d])", psn, t_open,
+                     hook.t_nack[psn][0], early, late);
+    if (hook.t_nack[psn][0] < early || hook.t_nack[psn][0] > late) tb_fail(who, text);
+    return text;
+  endfunction
+
+  // The NACK resends the PSN once on the next usable path, counted in RETX_NACK with one LOSS event on the path
+  // of its first copy, and no timeout takes part.
+  task automatic check_nack_repairs(jsl_tb_env env, gap_hook hook, jsl_tb_qp a, int psns[$], retx_counts_t c0,
+                                    int events0, string who);
+    retx_counts_t c1;
+    read_retx(env, 0, c1);
+    $display("%s: RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d, ACK_REQ +%0d, LOSS events +%0d", who,
+             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
+             c1.ack_req - c0.ack_req, env.rate.count(0, 1, a.qpn) - events0);
+    if (c1.retx_nack - c0.retx_nack != psns.size() || c1.retx_timeout != c0.retx_timeout ||
+        c1.timeouts != c0.timeouts)
+      tb_fail(who, $sformatf("expected %0d resends by GAP NACK and no timeout", psns.size()));
+    if (env.rate.count(0, 1, a.qpn) - events0 != psns.size())
+      tb_fail(who, $sformatf("%0d LOSS events, expected %0d", env.rate.count(0, 1, a.qpn) - events0, psns.size()));
+    if (env.rate.count(0, 2, a.qpn) != 0) tb_fail(who, "TIMEOUT event on the rate hook");
+    if (hook.other_nacks != 0) tb_fail(who, $sformatf("%0d NACKs other than GAP", hook.other_nacks));
+    foreach (psns[i]) begin
+      int p = psns[i];
+      int want = path_of(p, a.qpn, a.path_mask, 1);
+      bit found = 0;
+      if (hook.resends(p) != 1) tb_fail(who, $sformatf("PSN 0x%06x resent %0d times", p, hook.resends(p)));
+      if (hook.resend_path[p][0] != want)
+        tb_fail(who, $sformatf("PSN 0x%06x resent on path %0d, expected %0d", p, hook.resend_path[p][0], want));
+      if (hook.t_resend[p][0] < hook.t_nack[p][0])
+        tb_fail(who, $sformatf("PSN 0x%06x resent at %0d, before its GAP NACK at %0d", p, hook.t_resend[p][0],
+                               hook.t_nack[p][0]));
+      foreach (env.rate.events[0][k]) begin
+        jsl_tb_rate_event e = env.rate.events[0][k];
+        if (e.kind == 1 && e.qpn == a.qpn && e.path == hook.first_path[p] && e.t >= hook.t_nack[p][0] &&
+            e.t <= hook.t_resend[p][0])
+          found = 1;
+      end
+      if (!found)
+        tb_fail(who, $sformatf("no LOSS event on path %0d of PSN 0x%06x between its NACK and its resend",
+                               hook.first_path[p], p));
+    end
+    foreach (hook.t_resend[p]) begin
+      bit listed = 0;
+      foreach (psns[i]) if (psns[i] == p) listed = 1;
+      if (!listed) tb_fail(who, $sformatf("PSN 0x%06x was resent and never lost", p));
+    end
+  endtask
+
+  // The third of five packets is lost and nothing follows the fifth, so only the ACK timer can see the hole age.
+  task automatic test_gap_nack_tail(jsl_tb_env env);
+    gap_hook hook = new();
+    jsl_tb_qp a;
+    jsl_tb_msg m;
+    retx_counts_t c0;
+    int lost[$];
+    int reorder_us = 4;
+    int events0;
+    gap_setup(env, hook, 31, reorder_us, 100, a);
+    read_retx(env, 0, c0);
+    events0 = env.rate.count(0, 1, a.qpn);
+    for (int round = 0; round < 3; round++) begin
+      int psn = (int'(a.send_psn) + 5 * round + 2) & 24'hFF_FFFF;
+      hook.drop_first[psn] = 1;
+      lost.push_back(psn);
+      env.post(m, 0, a.qpn, OP_WRITE, 5 * 4096, 0, 0);
+      env.wait_done(40 * US_CYCLES * (reorder_us + 4));
+      drain(env);
+      $display("gap_nack_tail: %s", check_gap_nack(hook, psn, reorder_us, "gap_nack_tail"));
+    end
+    check_nack_repairs(env, hook, a, lost, c0, events0, "gap_nack_tail");
+    env.sw[0].expect_state(a.qpn, QPS_RTS);
+    env.finish();
+  endtask
+
+  // One-packet Writes with a reorder time of 20 us, far more than the 8 messages that can pass a hole on the
+  // message credit. Every lost PSN is still repaired by its GAP NACK well ahead of the 200 us timeout.
+  task automatic test_gap_nack_single(jsl_tb_env env);
+    gap_hook hook = new();
+    jsl_tb_qp a;
+    jsl_tb_msg m;
+    retx_counts_t c0;
+    int lost[$];
+    int reorder_us = 20;
+    int events0;
+    int count = 48;
+    gap_setup(env, hook, 33, reorder_us, 200, a);
+    read_retx(env, 0, c0);
+    events0 = env.rate.count(0, 1, a.qpn);
+    for (int i = 5; i < count - 4; i += 9) begin
+      int psn = (int'(a.send_psn) + i) & 24'hFF_FFFF;
+      hook.drop_first[psn] = 1;
+      lost.push_back(psn);
+    end
+    for (int i = 0; i < count; i++) env.post(m, 0, a.qpn, (i % 3 == 2) ? OP_SEND : OP_WRITE, 1 + rnd(4096), rnd(64), 0);
+    env.wait_done(longint'(lost.size() + 2) * US_CYCLES * (reorder_us + 8));
+    drain(env);
+    foreach (lost[i]) $display("gap_nack_single: %s", check_gap_nack(hook, lost[i], reorder_us, "gap_nack_single"));
+    check_nack_repairs(env, hook, a, lost, c0, events0, "gap_nack_single");
+    env.sw[0].expect_state(a.qpn, QPS_RTS);
+    env.finish();
+  endtask
+
+  // The first copy of a PSN is held past a reorder time of 1 us and let go when the GAP NACK for it passes, while
+  // the resend is slowed, so the original arrives first and the resend is a duplicate.
+  task automatic test_gap_nack_late(jsl_tb_env env);
+    gap_hook hook = new();
+    jsl_tb_qp a;
+    jsl_tb_msg m;
+    retx_counts_t c0;
+    int late[$];
+    int events0;
+    bit [31:0] dup0;
+    bit [31:0] dup1;
+    gap_setup(env, hook, 35, 1, 100, a);
+    hook.retx_delay = 2000;
+    read_retx(env, 0, c0);
+    env.sw[1].read_counter(int'(DROP_DUPLICATE), dup0);
+    events0 = env.rate.count(0, 1, a.qpn);
+    for (int round = 0; round < 3; round++) begin
+      int psn = (int'(a.send_psn) + 4 * round + 1) & 24'hFF_FFFF;
+      hook.hold_first[psn] = 1;
+      late.push_back(psn);
+      env.post(m, 0, a.qpn, (round == 1) ? OP_WRITE_IMM : OP_WRITE, 4 * 4096 - 7 * round, round, 0);
+      env.wait_done(40 * US_CYCLES * 8);
+      drain(env);
+      $display("gap_nack_late: %s", check_gap_nack(hook, psn, 1, "gap_nack_late"));
+      if (hook.held.size() != 0) tb_fail("gap_nack_late", "a held original was never let go");
+    end
+    check_nack_repairs(env, hook, a, late, c0, events0, "gap_nack_late");
+    env.sw[1].read_counter(int'(DROP_DUPLICATE), dup1);
+    if (dup1 - dup0 != late.size())
+      tb_fail("gap_nack_late", $sformatf("DUPLICATE moved by %0d, expected one per late original", dup1 - dup0));
+    env.sw[0].expect_state(a.qpn, QPS_RTS);
+    env.sw[1].expect_state(a.qpn, QPS_RTS);
     env.finish();
   endtask
 
@@ -1443,6 +1732,9 @@ package jsl_tests_loss_pkg;
       "psn_wrap_loss": test_psn_wrap_loss(env);
       "last_first_loss": test_last_first_loss(env);
       "recreate_loss": test_recreate_loss(env);
+      "gap_nack_tail": test_gap_nack_tail(env);
+      "gap_nack_single": test_gap_nack_single(env);
+      "gap_nack_late": test_gap_nack_late(env);
       default: found = 0;
     endcase
   endtask

@@ -23,13 +23,11 @@ package jsl_tests_path_pkg;
   localparam int HOLE = 5;  // black-holed path of path_exclude
   localparam int FIGURE_HOLE = 7;
   localparam int EXCLUDE_PROBE_US = 100;
-  localparam int MEASURE_GAP = 255;  // no loss decision while the reordering is measured
+  localparam int MEASURE_US = 255;  // reorder time while the delay spread is measured
   localparam int MEASURE_MSGS = 8;
   localparam int DOWN_MSGS = 16;
   localparam int DOWN_INTERVALS = 8;  // longest outage while the QPs have not all excluded the path
   localparam int HEALED_MSGS = 8;
-  // Sixteen packets a message let a sender run 128 PSNs past a hole on its message credit, so a reorder gap that
-  // covers the fabric's reordering still leaves room for the loss decision.
   localparam int EXCLUDE_LEN = 65536;
   localparam int OUTAGE = 40000;  // cycles with every path of a QP down
   localparam int ECN_PATHS[4] = '{2, 9, 12, 14};
@@ -155,7 +153,7 @@ package jsl_tests_path_pkg;
     for (int s = 0; s < 2; s++) env.sw[s].apb.write(addr, value);
   endtask
 
-  task automatic connect_masked(jsl_tb_env env, int qpn, bit [31:0] mask, int timeout_us, int reorder_gap,
+  task automatic connect_masked(jsl_tb_env env, int qpn, bit [31:0] mask, int timeout_us, int reorder_us,
                                 bit [23:0] psn, output jsl_tb_qp qa);
     jsl_tb_qp qb;
     qa = env.new_qp(0, qpn, qpn, psn, psn + 24'h100);
@@ -164,8 +162,8 @@ package jsl_tests_path_pkg;
     qb.path_mask = mask;
     qa.timeout_us = timeout_us;
     qb.timeout_us = timeout_us;
-    qa.reorder_gap = reorder_gap;
-    qb.reorder_gap = reorder_gap;
+    qa.reorder_us = reorder_us;
+    qb.reorder_us = reorder_us;
     env.connect(qa, qb);
   endtask
 
@@ -225,29 +223,29 @@ package jsl_tests_path_pkg;
     longint unsigned t_heal;
     longint unsigned t_probe;
     longint unsigned t_last;
-    int gap;
+    int reorder_us;
     int findings = 0;
     start(env);
     for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
     write_both(env, R_PROBE_US, EXCLUDE_PROBE_US);
     env.sw[0].apb.read(R_STRIKE_LIMIT, limit);
     span = int'(limit);
-    connect_many(env, 4, 24'h000100, 0, qps, 50, MEASURE_GAP);
+    connect_many(env, 4, 24'h000100, 0, qps, 50, MEASURE_US);
 
     // LOSS-FREE ROUND
-    // The reorder gap is then set from the reordering within one QP that the fabric showed, as software must.
+    // The reorder time is then set from the one-way delays within one QP, as software must.
+    measure_delays(env);
     post_writes(env, 0, qps, MEASURE_MSGS, EXCLUDE_LEN);
     env.wait_done();
     drain(env);
-    gap = int'(env.fabric[0].max_qp_overtake) + 2;
-    if (gap > 255) tb_fail("path_exclude", $sformatf("reordering within a QP of %0d PSNs", gap - 2));
-    $display("path_exclude: up to %0d PSNs of one QP overtake an earlier one, reorder gap %0d",
-             env.fabric[0].max_qp_overtake, gap);
+    reorder_us = measured_reorder_us(env, US_CYCLES, "path_exclude");
+    if (reorder_us > 255) tb_fail("path_exclude", "a packet of one QP trails a later one by more than 254 us");
+    $display("path_exclude: reorder time %0d us", reorder_us);
     if (env.rate.events[0].size() != 0) begin
       $display("path_exclude: %0d rate hook events in the loss-free round", env.rate.events[0].size());
       findings++;
     end
-    jsl_tests_loss_pkg::set_gap(env, qps, gap);
+    jsl_tests_loss_pkg::set_reorder_time(env, qps, reorder_us);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, HOLE, BLACK_HOLE, 0, 0);
     t_start = tb_cycle;
 
@@ -559,7 +557,8 @@ package jsl_tests_path_pkg;
     longint unsigned from;
     string what = hold ? "ecn_rate_hold" : "ecn_echo";
     ack_order order = new();
-    // Reordering stays below the reorder gap, so no PSN is declared lost and no marked packet is a duplicate.
+    // The delay spread within a QP stays below the reorder time, so no PSN is declared lost and no marked packet
+    // is a duplicate.
     env.cfg.reorder_depth = 8;
     start(env);
     fork

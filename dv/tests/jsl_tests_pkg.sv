@@ -215,7 +215,7 @@ package jsl_tests_pkg;
   endfunction
 
   task automatic connect_many(jsl_tb_env env, int count, bit [23:0] psn_base, bit same_psn, ref jsl_tb_qp qa[$],
-                              input int timeout_us = 200, input int reorder_gap = 32, input bit mixed_peers = 0);
+                              input int timeout_us = 200, input int reorder_us = 16, input bit mixed_peers = 0);
     jsl_tb_qp a;
     jsl_tb_qp b;
     bit [23:0] psn_ab;
@@ -227,8 +227,8 @@ package jsl_tests_pkg;
       b = env.new_qp(1, qpn_of(i), qpn_of(i), psn_ba, psn_ab);
       a.timeout_us = timeout_us;
       b.timeout_us = timeout_us;
-      a.reorder_gap = reorder_gap;
-      b.reorder_gap = reorder_gap;
+      a.reorder_us = reorder_us;
+      b.reorder_us = reorder_us;
       a.peer = mixed_peers ? i % 2 : 0;
       b.peer = a.peer;
       env.connect(a, b);
@@ -255,7 +255,7 @@ package jsl_tests_pkg;
 
   // four pairs whose first PSNs sit just below the wrap
   task automatic wrap_pairs(jsl_tb_env env, ref jsl_tb_qp qps[$], input int timeout_us = 200,
-                            input int reorder_gap = 32);
+                            input int reorder_us = 16);
     jsl_tb_qp a;
     jsl_tb_qp b;
     bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
@@ -264,8 +264,8 @@ package jsl_tests_pkg;
       b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
       a.timeout_us = timeout_us;
       b.timeout_us = timeout_us;
-      a.reorder_gap = reorder_gap;
-      b.reorder_gap = reorder_gap;
+      a.reorder_us = reorder_us;
+      b.reorder_us = reorder_us;
       env.connect(a, b);
       qps.push_back(a);
     end
@@ -302,6 +302,32 @@ package jsl_tests_pkg;
     index = (int'(key) * list.size()) >> 10;
     if (retx) index = (index + 1) % list.size();
     return list[index];
+  endfunction
+
+  // REORDER TIME FROM A LOSS-FREE ROUND
+  // The fabric's queues grow and drain over a round, so the spread of one QP's one-way delays (largest minus
+  // smallest) is mostly queueing that every packet of the moment shares. A late packet arrives within its
+  // lateness after any packet of its QP sent after it, which is the bound the reorder time must cover. The
+  // reorder time is that lateness in whole microseconds rounded up, plus 1 us.
+  function automatic void measure_delays(jsl_tb_env env);
+    for (int s = 0; s < 2; s++) begin
+      env.fabric[s].clear_delays();
+      env.fabric[s].keep_delays = 1;
+    end
+  endfunction
+
+  function automatic int measured_reorder_us(jsl_tb_env env, int us_cycles, string who);
+    longint unsigned spread = 0;
+    longint unsigned late = 0;
+    for (int s = 0; s < 2; s++) begin
+      longint unsigned l = env.fabric[s].max_qp_lateness();
+      if (env.fabric[s].max_qp_spread > spread) spread = env.fabric[s].max_qp_spread;
+      if (l > late) late = l;
+      env.fabric[s].keep_delays = 0;
+    end
+    $display("%s: one-way delays of one QP spread over up to %0d cycles, a packet trails a later one by up to %0d",
+             who, spread, late);
+    return int'((late + longint'(us_cycles) - 1) / longint'(us_cycles)) + 1;
   endfunction
 
   // FIGURE-1 CONFIGURATION
