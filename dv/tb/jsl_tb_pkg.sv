@@ -102,6 +102,7 @@ package jsl_tb_pkg;
     int unsigned wr_err_ppm = 0;
     int unsigned rd_err_ppm = 0;
     int unsigned tx_ready_pct = 100;
+    bit tx_pace = 1;  // transmit MAC held to the line rate
     int unsigned rx_gap_pct = 0;
     int unsigned rate_ready_pct = 100;
     int unsigned path_delay = 48;
@@ -813,6 +814,7 @@ package jsl_tb_pkg;
     logic [MAC_KW-1:0] tx_prev_keep;
     logic tx_prev_last;
     longint unsigned tx_frames;
+    longint tx_credit;  // millibytes of line time, negative while a beat is being paid off
     longint unsigned rx_frames;
     bit live;  // software saw the init sweep done
     bit held;  // rx_tready seen high since then
@@ -870,6 +872,8 @@ package jsl_tb_pkg;
         if (count == 0) tb_fail(who, "beat with no byte kept");
         if (!vif.tx_tlast && count != MAC_KW) tb_fail(who, "partial beat before tlast");
         for (int i = 0; i < count; i++) tx_bytes.push_back(vif.tx_tdata[8*i+:8]);
+        tx_credit -= longint'(count) * 1000;
+        if (vif.tx_tlast) tx_credit -= longint'(WIRE_OVERHEAD) * 1000;
         if (vif.tx_tlast) begin
           jsl_tb_frame f = new();
           f.data = new[tx_bytes.size()];
@@ -884,7 +888,11 @@ package jsl_tb_pkg;
       tx_prev_data = vif.tx_tdata;
       tx_prev_keep = vif.tx_tkeep;
       tx_prev_last = vif.tx_tlast;
-      vif.tx_tready <= chance(cfg.tx_ready_pct);
+      // A beat carries up to 256 bytes, about twice the line rate, so a 400 Gb/s MAC holds tready low while it
+      // pays off the last beats. Without this the fabric queues whatever the block sends ahead of the line.
+      tx_credit += longint'(cfg.line_millibytes);
+      if (tx_credit > longint'(cfg.line_millibytes)) tx_credit = longint'(cfg.line_millibytes);
+      vif.tx_tready <= chance(cfg.tx_ready_pct) && (!cfg.tx_pace || tx_credit > 0);
     endfunction
 
     function void step_rx();

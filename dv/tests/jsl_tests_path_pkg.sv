@@ -22,6 +22,7 @@ package jsl_tests_path_pkg;
   // TEST SETTINGS
   localparam int HOLE = 5;  // black-holed path of path_exclude
   localparam int FIGURE_HOLE = 7;
+  localparam int FIGURE_REORDER_US = 24;  // above the 21 us delay spread of one QP that loss_figure measures
   localparam int EXCLUDE_PROBE_US = 100;
   localparam int MEASURE_US = 255;  // reorder time while the delay spread is measured
   localparam int MEASURE_MSGS = 8;
@@ -648,7 +649,7 @@ package jsl_tests_path_pkg;
     figure_fabric(env);
     start(env);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, FIGURE_HOLE, BLACK_HOLE, 0, 0);
-    connect_many(env, 64, 24'h000100, 0, qps, 100, 64);
+    connect_many(env, 64, 24'h000100, 0, qps, 100, FIGURE_REORDER_US);
     write_round(env, qps, per_qp, pct);
     $display("goodput_black_hole: %0d and %0d frames lost on path %0d", holes[0].dropped, holes[1].dropped,
              FIGURE_HOLE);

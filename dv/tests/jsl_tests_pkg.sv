@@ -305,10 +305,9 @@ package jsl_tests_pkg;
   endfunction
 
   // REORDER TIME FROM A LOSS-FREE ROUND
-  // The fabric's queues grow and drain over a round, so the spread of one QP's one-way delays (largest minus
-  // smallest) is mostly queueing that every packet of the moment shares. A late packet arrives within its
-  // lateness after any packet of its QP sent after it, which is the bound the reorder time must cover. The
-  // reorder time is that lateness in whole microseconds rounded up, plus 1 us.
+  // The spread of one QP's one-way delays (largest minus smallest) in whole microseconds rounded up, plus 1 us.
+  // The lateness, the most by which a packet trails a later one of its QP, is printed beside it, because the
+  // spread also holds queueing that every packet of the moment shares.
   function automatic void measure_delays(jsl_tb_env env);
     for (int s = 0; s < 2; s++) begin
       env.fabric[s].clear_delays();
@@ -327,7 +326,7 @@ package jsl_tests_pkg;
     end
     $display("%s: one-way delays of one QP spread over up to %0d cycles, a packet trails a later one by up to %0d",
              who, spread, late);
-    return int'((late + longint'(us_cycles) - 1) / longint'(us_cycles)) + 1;
+    return int'((spread + longint'(us_cycles) - 1) / longint'(us_cycles)) + 1;
   endfunction
 
   // FIGURE-1 CONFIGURATION
