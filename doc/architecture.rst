@@ -156,11 +156,24 @@ The receiver keeps a cumulative point ``c`` per QP and, once a gap opens, a
 packet that would open a gap is dropped with a resource NACK, and the QP takes
 only ``p == c`` until a bitmap is free.
 
+Loss is decided at the receiver, on time. The context pipeline counts 1 us
+ticks from ``US_CYCLES``, and while a QP holds a bitmap it keeps, for the
+oldest hole at ``c``, the tick at which a later PSN first overtook it and
+whether the hole has been NACKed. The tick is taken again whenever ``c`` moves
+on to a further hole. Once the reorder time R of the QP plus one tick has
+passed, the next packet of the QP that reaches the PSN check, or the ACK
+timer's probe, sends NACK GAP naming ``c``, once per hole. The ACK generator
+keeps the QP's timer armed while such a hole waits, so the hole is NACKed
+within R + 1 ticks, one ACK delay and the pipeline and queue latency even when
+no later packet comes.
+
 The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
-current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A hole
-is lost when a PSN at least the reorder gap above it is SACKed, and each lost
-PSN is queued once. Each timer start records how many PSNs are outstanding
-(the mark, kept as an offset from ``una``). A timeout resends the PSNs below
+current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A gap
+NACK is first taken as an ACK, and then resends the PSN it names once if that
+PSN is outstanding, not SACKed, not refused and at or past the cursor, which
+then moves past it. SACKs alone declare nothing lost. Each timer start records
+how many PSNs are outstanding (the mark, kept as an offset from ``una``). A
+timeout resends the PSNs below
 the mark that are not SACKed, because only they have waited a whole timeout,
 then doubles the timeout up to 1 ms and counts a retry. The eighth
 consecutive timeout without progress moves the QP to ERROR.

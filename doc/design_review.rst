@@ -113,9 +113,13 @@ Findings of the first review
    * - With one-packet messages the credit lets a sender run only 8 messages
        past a hole, so a reorder gap above 7 never declares loss.
      - minor
-     - The reorder gap is a QP attribute with a stated range. Below it,
-       recovery falls to the timeout.
-     - unit test ``retx`` (loss decision at the gap)
+     - The loss decision counts time, not PSNs. The responder NACKs the
+       oldest hole once it has been overtaken for the QP's reorder time plus
+       one tick, and the ACK timer's probe decides when no later packet
+       comes.
+     - unit tests ``rx_psn`` and ``qp_ctx`` (hole age, probe), ``ack_gen``
+       (timer kept armed for a waiting hole) and ``retx`` (one resend per
+       gap NACK)
    * - The retransmission figure holds only if the first timeout comes after
        SACK-driven recovery.
      - note

@@ -98,8 +98,17 @@ Features not yet built
   the ``csr`` unit test shows. ``hwerr_generation`` passes on the design
   before and after that change, so the top-level test does not reach the
   fault.
-- No tail-loss probe: a loss at the tail of a QP's sequence waits for a full
-  timeout (``tail_loss`` checks this rule).
+- A loss with no later packet of its QP (the very last PSNs of a sequence)
+  waits for a full timeout, because the responder holds no hole for it
+  (``tail_loss`` checks this rule). A hole whose later packets have all
+  arrived is NACKed by the ACK timer's probe.
+- The loss decision's probe enters the context pipeline as an internal
+  source, so the arbiter starvation case below can also delay a gap NACK.
+  The bound on the decision (R + 1 ticks, one ACK delay and the pipeline and
+  queue latency) assumes the probe is granted.
+- A gap NACK that the ACK generator discards while ``CTRL.enable`` is clear
+  is not sent again, because the hole is already marked NACKed, so the hole
+  waits for the timeout.
 - A timeout counts a PSN as outstanding from the scheduler's decision, not
   from the wire, and a loss just above the timer's mark waits up to two
   timeouts.
@@ -110,8 +119,6 @@ Features not yet built
   PSNs takes a scoreboard.
 - A loss is charged to the path of the PSN's first transmission, even when
   the lost copy was a resend on another path.
-- An ECN echo ACK that arrives behind ``una`` fails the ACK window check and
-  raises no rate hook event.
 - The context pipeline arbiter can starve an internal source whose QP
   alternates with another source's. This was found by reasoning and is not
   proved.

@@ -1,4 +1,6 @@
-bind jsl_retx jsl_retx_chk u_retx_chk (
+bind jsl_retx jsl_retx_chk #(
+    .BOARDS(BOARDS)
+) u_retx_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .sweep            (sweep),
@@ -44,5 +46,6 @@ bind jsl_retx jsl_retx_chk u_retx_chk (
     .ok_sent          (u_win.ok_sent),
     .take_exp         (u_win.take_exp),
     .take_ack         (u_win.take_ack),
-    .take_sent        (u_win.take_sent)
+    .take_sent        (u_win.take_sent),
+    .pool_free        (int'(u_pool.list_count) + int'(u_pool.pf_count) + int'(u_pool.fetch_q))
 );

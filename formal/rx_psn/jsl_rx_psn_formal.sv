@@ -10,7 +10,8 @@ module jsl_rx_psn_formal
     input logic             release_in,
     input logic [PSN_W-1:0] first_cum,    // first expected PSN of a generation
     input logic [PSN_W-1:0] watch_psn,
-    input logic [      7:0] gap,
+    input logic [      7:0] reorder,
+    input logic [TICK_W-1:0] tick_now,
     input logic             other_valid,  // operation of another QP
     input logic             other_track,
     input logic [PSN_W-1:0] other_psn,
@@ -40,10 +41,10 @@ module jsl_rx_psn_formal
   logic ctx_bmp_valid;
   logic [IDX_W-1:0] ctx_bmp;
   logic ctx_nacked;
-  logic [PSN_W-1:0] ctx_nack_psn;
+  logic [TICK_W-1:0] ctx_tick;
   logic [PSN_W-1:0] op_psn;
   logic seen;  // watched PSN accepted in this generation
-  logic [7:0] gap_q;
+  logic [7:0] reorder_q;
   logic [PSN_W-1:0] watch_q;
   logic started = 1'b0;
 
@@ -60,7 +61,6 @@ module jsl_rx_psn_formal
   logic [IDX_W-1:0] upd_bmp;
   logic [WINDOW-1:0] upd_bitmap;
   logic upd_nacked;
-  logic [PSN_W-1:0] upd_nack_psn;
   logic res_new;
   logic res_dup;
   logic res_pool_empty;
@@ -69,8 +69,9 @@ module jsl_rx_psn_formal
   logic res_bmp_valid;
   logic [IDX_W-1:0] res_bmp;
   logic res_nacked;
-  logic [PSN_W-1:0] res_nack_psn;
+  logic [TICK_W-1:0] res_tick;
   logic res_gap_nack;
+  logic res_gap_due;
   logic res_commit;
   logic res_release;
   logic [WINDOW-1:0] wb_bitmap;
@@ -93,7 +94,6 @@ module jsl_rx_psn_formal
   assign upd_bmp = ctx_bmp;
   assign upd_bitmap = rd_bitmap;
   assign upd_nacked = ours_update && ctx_nacked;
-  assign upd_nack_psn = ctx_nack_psn;
   assign res_commit = commit_in && res_new && !res_pool_empty && (ours_result || other_result);
   assign res_release = ours_result && release_in && ctx_bmp_valid && !res_commit;
 
@@ -116,8 +116,9 @@ module jsl_rx_psn_formal
       .upd_bmp       (upd_bmp),
       .upd_bitmap    (upd_bitmap),
       .upd_nacked    (upd_nacked),
-      .upd_nack_psn  (upd_nack_psn),
-      .upd_gap       (gap_q),
+      .upd_tick      (ctx_tick),
+      .upd_reorder   (reorder_q),
+      .tick_now      (tick_now),
       .res_new       (res_new),
       .res_dup       (res_dup),
       .res_pool_empty(res_pool_empty),
@@ -126,8 +127,9 @@ module jsl_rx_psn_formal
       .res_bmp_valid (res_bmp_valid),
       .res_bmp       (res_bmp),
       .res_nacked    (res_nacked),
-      .res_nack_psn  (res_nack_psn),
+      .res_tick      (res_tick),
       .res_gap_nack  (res_gap_nack),
+      .res_gap_due   (res_gap_due),
       .res_commit    (res_commit),
       .res_release   (res_release),
       .wb_bitmap     (wb_bitmap),
@@ -138,7 +140,7 @@ module jsl_rx_psn_formal
   // INPUT CONSTRAINTS
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    gap_q <= gap;
+    reorder_q <= reorder;
     watch_q <= watch_psn;
     other_result <= rst_n && other_valid && !ours_update;
   end
@@ -147,7 +149,7 @@ module jsl_rx_psn_formal
     if (!started) begin
       assume (!rst_n);
     end else begin
-      assume (gap == gap_q);
+      assume (reorder == reorder_q);
       assume (watch_psn == watch_q);
     end
     if (!rst_n || !ready || ours_update) begin
@@ -164,7 +166,7 @@ module jsl_rx_psn_formal
       ctx_bmp_valid <= 1'b0;
       ctx_bmp       <= '0;
       ctx_nacked    <= 1'b0;
-      ctx_nack_psn  <= '0;
+      ctx_tick      <= '0;
       seen          <= 1'b0;
     end else begin
       case (phase)
@@ -184,7 +186,7 @@ module jsl_rx_psn_formal
             ctx_bmp_valid <= res_bmp_valid;
             ctx_bmp       <= res_bmp;
             ctx_nacked    <= res_nacked;
-            ctx_nack_psn  <= res_nack_psn;
+            ctx_tick      <= res_tick;
             if (op_psn == watch_psn) begin
               seen <= 1'b1;
             end
@@ -217,6 +219,10 @@ module jsl_rx_psn_formal
     end
     if (rst_n && ours_result && !res_new) begin
       assert (res_cum == ctx_cum);
+    end
+    // a hole is NACKed at most once, and only while it is held
+    if (rst_n && ours_result && (res_gap_nack || res_gap_due)) begin
+      assert (ctx_bmp_valid && !ctx_nacked);
     end
   end
 

@@ -51,6 +51,7 @@ module jsl_ack_gen
     logic [WIN-1:0]        sack;
     nack_e                 nack;
     logic [PSN_W-1:0]      nack_psn;
+    logic                  gap_wait;
   } ack_vd_t;
 
   typedef struct packed {
@@ -134,6 +135,7 @@ module jsl_ack_gen
     vq_in.sack = vd.sack;
     vq_in.nack = vd.nack;
     vq_in.nack_psn = vd.nack_psn;
+    vq_in.gap_wait = vd.gap_wait;
   end
 
   assign verdict.hold = (vq_count >= VQ_CW'(VQ_DEPTH - VERDICT_SLACK - 2)) || sweeping;
@@ -297,7 +299,8 @@ module jsl_ack_gen
         end
         CTX_PROBE: begin
           counted.armed = 1'b0;
-          trigger       = (s1_ev.decision == VD_ACCEPT) && (cur.count != '0);
+          trigger       = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0)) ||
+              (s1_ev.nack != NACK_NONE);
         end
         default: trigger = 1'b1;
       endcase
@@ -323,7 +326,9 @@ module jsl_ack_gen
     if (discard) begin
       upd.ecn = 1'b0;
     end
-    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed;
+    // A hole that waits for the loss decision keeps the timer going, so the
+    // decision is taken even when no later packet of the QP arrives.
+    arm = s1_valid && !s1_ev.is_cmd && ((upd.count != '0) || s1_ev.gap_wait) && !upd.armed;
     if (arm) begin
       upd.armed = 1'b1;
     end

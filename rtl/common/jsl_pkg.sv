@@ -14,6 +14,7 @@ package jsl_pkg;
   localparam int WIN = 256;  // receive and send window in PSNs
   localparam int BMP_NUM = 512;  // receive bitmaps and sender scoreboards
   localparam int BMP_IDX_W = 9;
+  localparam int TICK_W = 16;  // microsecond ticks of the loss decision
   localparam int MR_NUM = 16384;
   localparam int MR_IDX_W = 14;
   localparam int KEY_W = 32;
@@ -177,7 +178,7 @@ package jsl_pkg;
     CMD_QP_CREATE  = 4'd1,  // new generation, state RESET, full configuration
     CMD_QP_MODIFY  = 4'd2,  // new generation, state from cfg.state
     CMD_QP_DESTROY = 4'd3,  // new generation, state NONE
-    CMD_QP_ATTR    = 4'd4,  // path mask, timeout, reorder gap; generation kept
+    CMD_QP_ATTR    = 4'd4,  // path mask, timeout, reorder time; generation kept
     CMD_QP_ERROR   = 4'd5,  // hardware move to ERROR; generation kept
     CMD_MR_WRITE   = 4'd6,
     CMD_PEER_WRITE = 4'd7,
@@ -204,7 +205,7 @@ package jsl_pkg;
     logic [KEY_W-1:0]      rq_lkey;
     logic [CQ_W-1:0]       recv_cq;
     logic [2:0]            max_rd;
-    logic [7:0]            reorder_gap;
+    logic [7:0]            reorder_us;    // reorder time
     logic [9:0]            timeout_us;    // initial retransmission timeout
     logic [PATH_NUM-1:0]   path_mask;
     logic [PSN_W-1:0]      send_psn;      // first PSN sent
@@ -461,6 +462,7 @@ package jsl_pkg;
     logic [WIN-1:0]        sack;           // bit i is PSN cum_psn + i
     nack_e                 nack;
     logic [PSN_W-1:0]      nack_psn;
+    logic                  gap_wait;       // a hole is held and not yet NACKed
     // read job and retire
     logic [RDJOB_W-1:0]    rdjob;
     logic [MSN_W-1:0]      retire_msn;

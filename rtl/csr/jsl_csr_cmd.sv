@@ -77,7 +77,7 @@ module jsl_csr_cmd
     c.cfg.rqpn = a[2][23:0];
     c.cfg.rgen = a[2][31:24];
     c.cfg.pd = a[3][15:0];
-    c.cfg.reorder_gap = a[3][23:16];
+    c.cfg.reorder_us = a[3][23:16];
     c.cfg.recv_cq = a[3][31:24];
     c.cfg.timeout_us = a[4][9:0];
     c.cfg.path_mask = a[5];

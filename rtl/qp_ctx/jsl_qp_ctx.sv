@@ -10,7 +10,7 @@ module jsl_qp_ctx
     input logic                clk,
     input logic                rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                cfg,            // no global setting applies here
+    input cfg_t                cfg,            // only the microsecond length is used
     /* verilator lint_on UNUSEDSIGNAL */
           jsl_stream_if.dst    desc,           // rx_desc_t
           jsl_cmd_if.unit      cmd,
@@ -84,6 +84,25 @@ module jsl_qp_ctx
   end
 
   assign init_done = !sweeping && psn_ready;
+
+  // MICROSECOND TICKS
+  logic [9:0] us_count;
+  logic us_tick;
+  logic [TICK_W-1:0] tick_now;
+
+  assign us_tick = (us_count + 10'd1 >= cfg.us_cycles);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      us_count <= '0;
+      tick_now <= '0;
+    end else begin
+      us_count <= us_tick ? '0 : us_count + 10'd1;
+      if (us_tick) begin
+        tick_now <= tick_now + TICK_W'(1);
+      end
+    end
+  end
 
   // VERDICT HOLD
   logic hold_q;
@@ -234,7 +253,7 @@ module jsl_qp_ctx
   ctx_cfg_t cmd_cfg;
   ctx_peer_t cmd_peer;
   ctx_cfg_t cfg_s1;
-  logic [7:0] gap_rdata;
+  logic [7:0] reorder_rdata;
   ctx_peer_t peer_rdata;
 
   always_comb begin
@@ -262,24 +281,24 @@ module jsl_qp_ctx
       .PA_W (PA_W),
       .SW_W (SW_W)
   ) u_cfg (
-      .clk         (clk),
-      .sweeping    (sweeping),
-      .sweep_index (sweep_index),
-      .cmd_take    (cmd_take),
-      .cmd_op      (cmd.cmd.op),
-      .cmd_addr    (cmd.cmd.qpn[QA_W-1:0]),
-      .cmd_in_range(qp_in_range(WIRE_QPN_W'(cmd.cmd.qpn))),
-      .cmd_index   (cmd.cmd.index),
-      .cmd_cfg     (cmd_cfg),
-      .cmd_gap     (cmd.cmd.cfg.reorder_gap),
-      .cmd_peer    (cmd_peer),
-      .cfg_re      (a_pipe.valid),
-      .cfg_raddr   (a_addr),
-      .stage1_cmd  (pipe[1].kind == CTX_CMD),
-      .cfg_rdata   (cfg_s1),
-      .gap_rdata   (gap_rdata),
-      .peer_re     (pipe[1].valid),
-      .peer_rdata  (peer_rdata)
+      .clk          (clk),
+      .sweeping     (sweeping),
+      .sweep_index  (sweep_index),
+      .cmd_take     (cmd_take),
+      .cmd_op       (cmd.cmd.op),
+      .cmd_addr     (cmd.cmd.qpn[QA_W-1:0]),
+      .cmd_in_range (qp_in_range(WIRE_QPN_W'(cmd.cmd.qpn))),
+      .cmd_index    (cmd.cmd.index),
+      .cmd_cfg      (cmd_cfg),
+      .cmd_reorder  (cmd.cmd.cfg.reorder_us),
+      .cmd_peer     (cmd_peer),
+      .cfg_re       (a_pipe.valid),
+      .cfg_raddr    (a_addr),
+      .stage1_cmd   (pipe[1].kind == CTX_CMD),
+      .cfg_rdata    (cfg_s1),
+      .reorder_rdata(reorder_rdata),
+      .peer_re      (pipe[1].valid),
+      .peer_rdata   (peer_rdata)
   );
 
   // RECEIVE STATE AND MESSAGE TABLES
@@ -380,7 +399,7 @@ module jsl_qp_ctx
 
   // OPERATION SHIFT
   ctx_cfg_t cfg_q[2:ST_V];
-  logic [7:0] gap_q[2:ST_M1];
+  logic [7:0] reorder_q[2:ST_M1];
 
   always_ff @(posedge clk) begin
     pipe[1] <= a_pipe;
@@ -399,9 +418,9 @@ module jsl_qp_ctx
     for (int k = 3; k <= ST_V; k++) begin
       cfg_q[k] <= cfg_q[k-1];
     end
-    gap_q[2] <= gap_rdata;
+    reorder_q[2] <= reorder_rdata;
     for (int k = 3; k <= ST_M1; k++) begin
-      gap_q[k] <= gap_q[k-1];
+      reorder_q[k] <= reorder_q[k-1];
     end
   end
 
@@ -495,8 +514,9 @@ module jsl_qp_ctx
   logic psn_bmp_valid;
   logic [BI_W-1:0] psn_bmp;
   logic psn_nacked;
-  logic [PSN_W-1:0] psn_nack_psn;
+  logic [TICK_W-1:0] psn_tick;
   logic psn_gap_nack;
+  logic psn_gap_due;
   logic psn_commit;
   logic psn_release;
   logic sack_present;
@@ -527,8 +547,9 @@ module jsl_qp_ctx
       .upd_bmp(m1_dyn.bmp[BI_W-1:0]),
       .upd_bitmap(bm_e[ST_M1]),
       .upd_nacked(m1_dyn.gap_nacked),
-      .upd_nack_psn(m1_dyn.gap_psn),
-      .upd_gap(gap_q[ST_M1]),
+      .upd_tick(m1_dyn.gap_tick),
+      .upd_reorder(reorder_q[ST_M1]),
+      .tick_now(tick_now),
       .res_new(psn_new),
       .res_dup(psn_dup),
       .res_pool_empty(psn_pool_empty),
@@ -537,8 +558,9 @@ module jsl_qp_ctx
       .res_bmp_valid(psn_bmp_valid),
       .res_bmp(psn_bmp),
       .res_nacked(psn_nacked),
-      .res_nack_psn(psn_nack_psn),
+      .res_tick(psn_tick),
       .res_gap_nack(psn_gap_nack),
+      .res_gap_due(psn_gap_due),
       .res_commit(psn_commit),
       .res_release(psn_release),
       .wb_bitmap(w_bitmap),
@@ -588,6 +610,9 @@ module jsl_qp_ctx
       CTX_JOB_SENT:
       m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
                          (m1_dyn.rd_count != '0);
+      // A probe armed before a command carries the old generation and still
+      // checks the hole of the QP as it is now.
+      CTX_PROBE: m1_flags.op_live = m1_dyn.state inside {QPS_RTR, QPS_RTS};
       default: m1_flags.op_live = 1'b0;
     endcase
   end
@@ -602,6 +627,7 @@ module jsl_qp_ctx
   drop_e m2_cause;
   nack_e m2_nack;
   logic [PSN_W-1:0] m2_nack_psn;
+  logic m2_gap_wait;
   logic chunk_pop;
   logic chunk_mine;
   logic m2_chunk_refused;
@@ -640,8 +666,9 @@ module jsl_qp_ctx
       .psn_bmp_valid (psn_bmp_valid),
       .psn_bmp       (BMP_IDX_W'(psn_bmp)),
       .psn_nacked    (psn_nacked),
-      .psn_nack_psn  (psn_nack_psn),
+      .psn_tick      (psn_tick),
       .psn_gap_nack  (psn_gap_nack),
+      .psn_gap_due   (psn_gap_due),
       .chunk_valid   (chunk_mine),
       .chunk_data    (rx_chunk.data),
       .pool_short    (pool_short),
@@ -651,6 +678,7 @@ module jsl_qp_ctx
       .cause         (m2_cause),
       .nack          (m2_nack),
       .nack_psn      (m2_nack_psn),
+      .gap_wait      (m2_gap_wait),
       .psn_commit    (psn_commit),
       .psn_release   (psn_release),
       .chunk_pop     (chunk_pop),
@@ -678,6 +706,7 @@ module jsl_qp_ctx
   drop_e w_cause;
   nack_e w_nack;
   logic [PSN_W-1:0] w_nack_psn;
+  logic w_gap_wait;
   logic w_msg_open;
   logic [CNT_IDX_W-1:0] w_cnt_idx;
   logic [63:0] w_haddr;
@@ -714,6 +743,7 @@ module jsl_qp_ctx
     w_cause        <= m2_cause;
     w_nack         <= m2_nack;
     w_nack_psn     <= m2_nack_psn;
+    w_gap_wait     <= m2_gap_wait;
     w_msg_open     <= m2_msg_open;
     w_cnt_idx      <= m2_cnt_idx;
     w_haddr        <= m2_haddr;
@@ -760,6 +790,7 @@ module jsl_qp_ctx
     v_q.credit_moved <= w_credit_moved;
     v_q.nack <= w_nack;
     v_q.nack_psn <= w_nack_psn;
+    v_q.gap_wait <= w_gap_wait;
     v_q.rdjob <= w_rdjob;
     if (pipe[ST_WB].kind == CTX_RETIRE) begin
       v_q.retire_msn <= pipe[ST_WB].op.msn;

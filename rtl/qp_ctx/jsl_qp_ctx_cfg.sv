@@ -1,4 +1,4 @@
-// Configuration, reorder gap and peer address tables of the context pipeline.
+// Configuration, reorder time and peer address tables of the context pipeline.
 module jsl_qp_ctx_cfg
   import jsl_pkg::*;
   import jsl_qp_ctx_pkg::*;
@@ -19,14 +19,14 @@ module jsl_qp_ctx_cfg
     input logic cmd_in_range,
     input logic [MR_IDX_W-1:0] cmd_index,
     input ctx_cfg_t cmd_cfg,
-    input logic [7:0] cmd_gap,
+    input logic [7:0] cmd_reorder,
     input ctx_peer_t cmd_peer,
     // reads
     input logic cfg_re,
     input logic [QA_W-1:0] cfg_raddr,
     input logic stage1_cmd,  // the read returning now belongs to that command
     output ctx_cfg_t cfg_rdata,
-    output logic [7:0] gap_rdata,
+    output logic [7:0] reorder_rdata,
     input logic peer_re,
     output ctx_peer_t peer_rdata
 );
@@ -39,8 +39,8 @@ module jsl_qp_ctx_cfg
   logic [QA_W-1:0] cfg_waddr;
   ctx_cfg_t cfg_wdata;
   ctx_cfg_t cfg_ram;
-  logic gap_we;
-  logic [7:0] gap_wdata;
+  logic reorder_we;
+  logic [7:0] reorder_wdata;
   logic peer_we;
   logic [PA_W-1:0] peer_waddr;
   ctx_peer_t peer_wdata;
@@ -54,9 +54,9 @@ module jsl_qp_ctx_cfg
   assign cfg_we = (sweeping && (sweep_index < SW_W'(QPS))) || cfg_write;
   assign cfg_waddr = sweeping ? sweep_index[QA_W-1:0] : cmd_addr;
   assign cfg_wdata = sweeping ? '0 : cmd_cfg;
-  assign gap_we = (sweeping && (sweep_index < SW_W'(QPS))) || cfg_write ||
+  assign reorder_we = (sweeping && (sweep_index < SW_W'(QPS))) || cfg_write ||
                   (cmd_take && (cmd_op == CMD_QP_ATTR) && cmd_in_range);
-  assign gap_wdata = sweeping ? '0 : cmd_gap;
+  assign reorder_wdata = sweeping ? '0 : cmd_reorder;
   assign peer_we = (sweeping && (sweep_index < SW_W'(PEERS))) ||
                    (cmd_take && (cmd_op == CMD_PEER_WRITE) && (32'(cmd_index) < PEERS));
   assign peer_waddr = sweeping ? sweep_index[PA_W-1:0] : cmd_index[PA_W-1:0];
@@ -90,14 +90,14 @@ module jsl_qp_ctx_cfg
   jsl_ram_1r1w #(
       .DEPTH(QPS),
       .WIDTH(8)
-  ) u_gap_ram (
+  ) u_reorder_ram (
       .clk  (clk),
       .re   (cfg_re),
       .raddr(cfg_raddr),
-      .rdata(gap_rdata),
-      .we   (gap_we),
+      .rdata(reorder_rdata),
+      .we   (reorder_we),
       .waddr(cfg_waddr),
-      .wdata(gap_wdata)
+      .wdata(reorder_wdata)
   );
 
   jsl_ram_1r1w #(

@@ -22,8 +22,9 @@ module jsl_qp_ctx_mod
     input  logic                       psn_bmp_valid,
     input  logic       [BMP_IDX_W-1:0] psn_bmp,
     input  logic                       psn_nacked,
-    input  logic       [    PSN_W-1:0] psn_nack_psn,
+    input  logic       [   TICK_W-1:0] psn_tick,
     input  logic                       psn_gap_nack,
+    input  logic                       psn_gap_due,
     input  logic                       chunk_valid,     // a chunk this QP may take
     input  chunk_t                     chunk_data,
     input  logic                       pool_short,
@@ -33,6 +34,7 @@ module jsl_qp_ctx_mod
     output drop_e                      cause,
     output nack_e                      nack,
     output logic       [    PSN_W-1:0] nack_psn,
+    output logic                       gap_wait,
     output logic                       psn_commit,
     output logic                       psn_release,
     output logic                       chunk_pop,
@@ -57,6 +59,10 @@ module jsl_qp_ctx_mod
   logic is_pkt;
   logic prot_fail;
   logic accept_tracked;
+  logic psn_checked;
+  nack_e drop_nack;
+  logic gap_check;
+  logic gap_fire;
   logic abandon;
   logic retired;
   logic [MSG_WIN-1:0] open_left;
@@ -119,30 +125,39 @@ module jsl_qp_ctx_mod
   end
 
   assign accept_tracked = is_pkt && (cause == DROP_NONE) && flags.tracked && !flags.control;
+  assign psn_checked = is_pkt && op.in_range && flags.state_ok && flags.gen_ok && flags.peer_ok &&
+      flags.tracked && !flags.control;
 
   // NACK CODE
   always_comb begin
-    nack = NACK_NONE;
+    drop_nack = NACK_NONE;
     if (prot_fail) begin
-      nack = NACK_PROT;
+      drop_nack = NACK_PROT;
     end else begin
       case (cause)
         DROP_OPCODE_ROLE, DROP_MSG_RANGE, DROP_PAY_MTU, DROP_MSG_LEN, DROP_RQ_OVERRUN:
-        nack = NACK_INVALID;
-        DROP_BMP_POOL, DROP_MSG_WINDOW, DROP_READ_JOBS: nack = NACK_RESOURCE;
-        DROP_RQ_EMPTY: nack = NACK_RNR;
-        default: nack = NACK_NONE;
+        drop_nack = NACK_INVALID;
+        DROP_BMP_POOL, DROP_MSG_WINDOW, DROP_READ_JOBS: drop_nack = NACK_RESOURCE;
+        DROP_RQ_EMPTY: drop_nack = NACK_RNR;
+        default: drop_nack = NACK_NONE;
       endcase
-    end
-    if (accept_tracked && psn_gap_nack) begin
-      nack = NACK_GAP;
     end
   end
 
-  assign nack_psn = (accept_tracked && psn_gap_nack) ? psn_cum : op.desc.th.psn;
+  // LOSS DECISION
+  // Every packet that reaches the PSN check and every live timer probe looks at
+  // the age of the oldest hole. An operation that commits nothing, or a packet
+  // whose verdict already carries another NACK, leaves the hole to the next one.
+  assign gap_check = (psn_checked && !accept_tracked && (drop_nack == NACK_NONE)) ||
+      (op.valid && op.in_range && (op.kind == CTX_PROBE) && flags.op_live);
+  assign gap_fire = accept_tracked ? psn_gap_nack : (gap_check && psn_gap_due);
+
+  assign nack = gap_fire ? NACK_GAP : drop_nack;
+
+  assign nack_psn = !gap_fire ? op.desc.th.psn : accept_tracked ? psn_cum : dyn.cum;
   assign chunk_refused = is_pkt && (cause == DROP_MSG_WINDOW) && !flags.msn_out;
-  assign fatal = is_pkt && ((nack == NACK_PROT) || (nack == NACK_INVALID));
-  assign err_status = (nack == NACK_INVALID) ? ST_REMOTE_INV :
+  assign fatal = is_pkt && ((drop_nack == NACK_PROT) || (drop_nack == NACK_INVALID));
+  assign err_status = (drop_nack == NACK_INVALID) ? ST_REMOTE_INV :
                       (opcode == OP_READ_RESP) ? ST_LOCAL_PROT : ST_REMOTE_PROT;
 
   // NEW STATE
@@ -168,7 +183,7 @@ module jsl_qp_ctx_mod
       dyn_new.bmp_valid  = psn_bmp_valid;
       dyn_new.bmp        = psn_bmp;
       dyn_new.gap_nacked = psn_nacked;
-      dyn_new.gap_psn    = psn_nack_psn;
+      dyn_new.gap_tick   = psn_tick;
       haddr              = chk_rsp.haddr;
       if (flags.window_op) begin
         if (!flags.slot_open) begin
@@ -197,6 +212,10 @@ module jsl_qp_ctx_mod
     // A refused READ_RESP also names its Read, so the requester can fail it.
     if (is_pkt && (opcode == OP_READ_RESP)) begin
       cnt_idx = chk_rsp.cnt_idx;
+    end
+
+    if (gap_fire && !accept_tracked) begin
+      dyn_new.gap_nacked = 1'b1;
     end
 
     if (fatal) begin
@@ -317,6 +336,10 @@ module jsl_qp_ctx_mod
       end
     end
   end
+
+  // The ACK generator keeps probing the QP while its hole waits for the decision.
+  assign gap_wait = dyn_new.bmp_valid && !dyn_new.gap_nacked &&
+      (dyn_new.state inside {QPS_RTR, QPS_RTS});
 
   assign gen = (op.kind inside {CTX_PROBE, CTX_RETIRE, CTX_JOB_FREE, CTX_JOB_SENT}) ? op.op.gen :
       dyn_new.gen;

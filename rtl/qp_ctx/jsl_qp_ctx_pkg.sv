@@ -10,8 +10,8 @@ package jsl_qp_ctx_pkg;
     logic [PSN_W-1:0]     high;         // highest PSN received while a gap is open
     logic                 bmp_valid;
     logic [BMP_IDX_W-1:0] bmp;
-    logic                 gap_nacked;
-    logic [PSN_W-1:0]     gap_psn;      // hole named by the last gap NACK
+    logic                 gap_nacked;   // hole at cum NACKed
+    logic [TICK_W-1:0]    gap_tick;     // tick at which the hole at cum was first overtaken
     logic [15:0]          rq_pi;        // receive ring producer index
     logic [15:0]          rq_ci;        // receive ring slots consumed
     logic [MSN_W-1:0]     head;         // oldest unretired receive MSN

@@ -164,7 +164,6 @@ module jsl_retx
           rqpn: cmd.cmd.cfg.rqpn,
           rgen: cmd.cmd.cfg.rgen,
           peer: cmd.cmd.cfg.peer,
-          gap: cmd.cmd.cfg.reorder_gap,
           timeout: cmd.cmd.cfg.timeout_us,
           path_mask: cmd.cmd.cfg.path_mask,
           send_psn: cmd.cmd.cfg.send_psn

@@ -1,7 +1,9 @@
 // Handshake and queue checks for the retransmission tracker.
 module jsl_retx_chk
   import jsl_pkg::*;
-(
+#(
+    parameter int BOARDS = BMP_NUM
+) (
     input logic    clk,
     input logic    rst_n,
     input logic    sweep,
@@ -41,13 +43,14 @@ module jsl_retx_chk
     input logic    link_push_ready,
     input logic    retire_push,
     input logic    retire_push_ready,
-    input logic    take_first,  // a command or a Read retirement
+    input logic    take_first,         // a command or a Read retirement
     input logic    ok_exp,
     input logic    ok_ack,
     input logic    ok_sent,
     input logic    take_exp,
     input logic    take_ack,
-    input logic    take_sent
+    input logic    take_sent,
+    input int      pool_free           // scoreboards free, queued or prefetched
 );
 
   // OUTPUT STREAMS HOLD UNTIL TAKEN
@@ -137,5 +140,22 @@ module jsl_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_push_ready);
   a_retire_room :
   assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_push_ready);
+
+  // SCOREBOARD POOL LOW-WATER MARK
+  // The mark spans resets, so it is set once at time zero rather than by a reset.
+  int pool_low;
+
+  initial pool_low = BOARDS;
+
+  a_pool_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || sweep) pool_free <= BOARDS);
+
+  always @(posedge clk) begin
+    if (rst_n && !sweep && pool_free < pool_low) begin
+      pool_low <= pool_free;
+    end
+  end
+
+  final $display("POOL %m.scoreboards low-water %0d of %0d", pool_low, BOARDS);
 
 endmodule

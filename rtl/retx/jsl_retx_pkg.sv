@@ -45,7 +45,6 @@ package jsl_retx_pkg;
     logic [WIRE_QPN_W-1:0] rqpn;
     logic [GEN_W-1:0]      rgen;
     logic [PEER_W-1:0]     peer;
-    logic [7:0]            gap;
     logic [TIMEOUT_W-1:0]  timeout;
     logic [PATH_NUM-1:0]   path_mask;
     logic [PSN_W-1:0]      send_psn;
@@ -53,7 +52,7 @@ package jsl_retx_pkg;
 
   // resend request from the window to the retransmit queue
   typedef enum logic [1:0] {
-    RS_LOSS    = 2'd0,  // holes declared lost by SACK
+    RS_LOSS    = 2'd0,  // hole named by a gap NACK
     RS_TIMEOUT = 2'd1,  // PSNs older than the timer after a timeout
     RS_NACK    = 2'd2   // PSNs named by resource or RNR NACKs
   } resend_kind_e;
@@ -106,12 +105,9 @@ package jsl_retx_pkg;
     logic [MSN_W-1:0]      credit;        // peer MSN credit
     logic [MSN_W-1:0]      head;          // oldest unacknowledged message
     logic [MSN_W-1:0]      top;           // highest MSN sent plus one
-    logic [7:0]            gap;           // reorder gap
     logic [PATH_W-1:0]     path;          // lowest enabled path
     logic                  board_valid;
     logic [BMP_IDX_W-1:0]  board;
-    logic                  top_valid;     // some PSN is SACKed
-    logic [OFFSET_W-1:0]   board_top;     // highest SACKed offset
     logic                  pend;          // refused PSN kept without a scoreboard
     logic [PSN_W-1:0]      pend_psn;
     logic [READS_W-1:0]    reads;

@@ -102,7 +102,6 @@ module jsl_retx_win
     logic                ack_in_window;
     logic                ack_all;        // ack_psn == next
     logic                sack_ok;
-    logic [OFFSET_W-1:0] sack_top;
     logic                credit_newer;
     logic                blocked_old;
     logic                blocked_ack;
@@ -115,6 +114,8 @@ module jsl_retx_win
     logic [OFFSET_W-1:0] nack_off;
     logic                late_refused;   // refusal in a NACK overtaken by a later ACK
     logic [OFFSET_W-1:0] late_off;       // its PSN from una
+    logic                gap_in;         // gap NACK naming a PSN in [ack_psn, next)
+    logic [PSN_W-1:0]    gap_next;       // PSN after the one named
     logic [3:0]          done_count;
     logic [READS_W-1:0]  done_reads;
     logic                hold_found;
@@ -397,6 +398,7 @@ module jsl_retx_win
     logic [PSN_W-1:0] late_dist;
     logic [PSN_W-1:0] pend_dist;
     logic [PSN_W-1:0] sent_dist;
+    logic [OFFSET_W-1:0] sack_top;
     logic [MSN_W-1:0] top_new;
     logic [MSG_WIN-1:0] msg_done;
     logic [MSG_WIN-1:0] msg_hold;
@@ -421,8 +423,8 @@ module jsl_retx_win
     pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
     pre.ack_in_window = (ack_adv <= span_old);
     pre.ack_all = (span_new == '0);
-    pre.sack_top = highest(a1.sack);
-    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(pre.sack_top) < span_new);
+    sack_top = highest(a1.sack);
+    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(sack_top) < span_new);
     pre.credit_newer = precedes(w1.credit, a1.credit);
     pre.blocked_old = over_credit(w1.top - w1.credit);
     pre.blocked_ack = over_credit(w1.top - a1.credit);
@@ -436,6 +438,8 @@ module jsl_retx_win
     pre.late_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) &&
         (late_dist < span_old);
     pre.late_off = OFFSET_W'(late_dist);
+    pre.gap_in = (a1.nack == NACK_GAP) && (nack_dist < span_new);
+    pre.gap_next = a1.nack_psn + PSN_W'(1);
 
     // messages acknowledged by the new una, counted from the head
     msg_done = '0;
@@ -506,15 +510,11 @@ module jsl_retx_win
   logic        [     WIN-1:0] merged;
   logic        [     WIN-1:0] refused;
   logic        [     WIN-1:0] refused_due;  // resent at this expiry
-  logic                       board_top_live;
-  logic        [OFFSET_W-1:0] board_top_new;
-  logic        [OFFSET_W-1:0] top_sacked;
-  logic                       top_live;
-  logic        [OFFSET_W-1:0] lost_high;
-  logic        [     WIN-1:0] lost_range;
-  logic                       lost_any;  // the loss decision finds a PSN to resend
-  logic        [         7:0] gap;
+  logic        [     WIN-1:0] gap_bit;
+  logic                       gap_resend;  // the PSN named by a gap NACK is resent
   logic                       keep_board;
+  logic                       board_want;  // the operation keeps a scoreboard
+  logic                       board_pend;  // a refused PSN waits if none is had
   logic                       progress;
   logic                       answered;
   logic                       fatal;
@@ -536,7 +536,6 @@ module jsl_retx_win
   assign snt = s2_op.sent;
   assign c = s2_op.cmd;
   assign board_old = w.board_valid ? board_rd_data : '0;
-  assign gap = (w.gap == '0) ? 8'd1 : w.gap;
   assign doubled = {w.timeout, 1'b0};
   assign backed_off = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : TIMEOUT_W'(doubled);
   assign slot_index = 3'(snt.msn);
@@ -551,16 +550,11 @@ module jsl_retx_win
   assign refused = (refused_shifted | nack_bit) & ~merged;
   assign refused_due = board_old.refused | pend_bit;
 
-  // highest SACKed offset from the kept index, without a search
-  assign board_top_live = w.board_valid && w.top_valid && ({1'b0, w.board_top} > p.ack_adv);
-  assign board_top_new = w.board_top - p.ack_adv[OFFSET_W-1:0];
-  assign top_live = board_top_live || (p.sack_ok && p.sack_top != '0);
-  assign top_sacked = !board_top_live ? p.sack_top : (!p.sack_ok || board_top_new >= p.sack_top) ?
-      board_top_new : p.sack_top;
-  assign lost_high = top_sacked - gap;
-  assign lost_range = ({WIN{1'b1}} << p.cursor_off[OFFSET_W-1:0]) &
-      ({WIN{1'b1}} >> (OFFSET_W'(WIN - 1) - lost_high));
-  assign lost_any = (lost_range & ~(merged | refused | pend_bit)) != '0;
+  // A gap NACK resends its PSN once. The cursor never moves back, so a second
+  // NACK of the same PSN finds it behind the cursor and only a timeout resends it.
+  assign gap_bit = WIN'(1) << p.nack_off;
+  assign gap_resend = p.gap_in && ({1'b0, p.nack_off} >= p.cursor_off) &&
+      ((gap_bit & (merged | refused | pend_bit)) == '0);
 
   always_comb begin
     nw              = w;
@@ -570,6 +564,8 @@ module jsl_retx_win
     board_wr_en     = 1'b0;
     board_wr_data   = '{refused: refused, sacked: merged};
     board_wr_handle = w.board;
+    board_want      = 1'b0;
+    board_pend      = 1'b0;
     alloc_take      = 1'b0;
     release_board   = 1'b0;
     keep_board      = 1'b0;
@@ -622,7 +618,6 @@ module jsl_retx_win
                 nw.cursor       = c.send_psn;
                 nw.timeout      = clamp_timeout(c.timeout);
                 nw.base_timeout = clamp_timeout(c.timeout);
-                nw.gap          = c.gap;
                 nw.path         = first_path(c.path_mask);
                 nw.rqpn         = c.rqpn;
                 nw.rgen         = c.rgen;
@@ -642,7 +637,6 @@ module jsl_retx_win
             CMD_QP_ATTR: begin
               if (w.state == QPS_RTR || w.state == QPS_RTS) begin
                 win_we          = 1'b1;
-                nw.gap          = c.gap;
                 nw.base_timeout = clamp_timeout(c.timeout);
                 nw.path         = first_path(c.path_mask);
               end
@@ -699,8 +693,9 @@ module jsl_retx_win
         OK_ACK: begin
           live = (w.state == QPS_RTS) && (w.gen == a.gen);
           if (live && !p.ack_in_window) begin
-            // A NACK overtaken by a later ACK is dropped, but its refused
-            // PSN is still remembered while it is outstanding.
+            // An ACK overtaken by a later one is dropped, but a refused PSN of
+            // its NACK is still remembered while it is outstanding, and its
+            // congestion echo still reaches the rate hook and the path.
             drop_ack = 1'b1;
             if (p.late_refused) begin
               win_we = 1'b1;
@@ -708,19 +703,12 @@ module jsl_retx_win
                   refused: (board_old.refused | (WIN'(1) << p.late_off)) & ~board_old.sacked,
                   sacked: board_old.sacked
               };
-              if (w.board_valid) begin
-                board_wr_en = 1'b1;
-              end else if (alloc_avail) begin
-                alloc_take      = 1'b1;
-                board_wr_en     = 1'b1;
-                board_wr_handle = alloc_handle;
-                nw.board_valid  = 1'b1;
-                nw.board        = alloc_handle;
-                nw.top_valid    = 1'b0;
-              end else begin
-                nw.pend     = 1'b1;
-                nw.pend_psn = a.nack_psn;
-              end
+              board_want = 1'b1;
+              board_pend = 1'b1;
+            end
+            if (a.ecn_echo) begin
+              event_push = 1'b1;
+              event_data = '{qpn: s2_op.qpn, psn: a.ack_psn, path: a.ecn_path, kind: RATE_ECN};
             end
           end else if (live) begin
             win_we      = 1'b1;
@@ -781,44 +769,28 @@ module jsl_retx_win
               qp_err_valid            = 1'b1;
               qp_err_data.status      = fatal_status;
             end else begin
-              // scoreboard, refused PSNs and loss decision
+              // scoreboard and refused PSNs
               keep_board = (merged != '0) || (refused != '0);
-              if (keep_board) begin
-                if (w.board_valid) begin
-                  board_wr_en = 1'b1;
-                end else if (alloc_avail) begin
-                  alloc_take      = 1'b1;
-                  board_wr_en     = 1'b1;
-                  board_wr_handle = alloc_handle;
-                  nw.board_valid  = 1'b1;
-                  nw.board        = alloc_handle;
-                end
-              end else if (w.board_valid) begin
+              board_want = keep_board;
+              board_pend = p.nack_refused;
+              if (!keep_board && w.board_valid) begin
                 release_board  = 1'b1;
                 nw.board_valid = 1'b0;
               end
-              nw.top_valid = nw.board_valid && top_live;
-              nw.board_top = top_sacked;
 
-              // without a scoreboard only the last refused PSN is kept
-              if (p.nack_refused && !nw.board_valid) begin
-                nw.pend     = 1'b1;
-                nw.pend_psn = a.nack_psn;
-              end
-
-              if (merged != '0 && top_sacked >= gap &&
-                  p.cursor_off <= {1'b0, lost_high}) begin
-                resend_push = lost_any;
+              // loss named by the responder
+              if (gap_resend) begin
+                resend_push = 1'b1;
                 resend_data = '{
                     qpn: s2_op.qpn,
                     gen: w.gen,
                     base: a.ack_psn,
-                    sacked: merged | refused | pend_bit,
-                    low: OFFSET_W'(p.cursor_off),
-                    high: lost_high,
+                    sacked: '0,
+                    low: p.nack_off,
+                    high: p.nack_off,
                     kind: RS_LOSS
                 };
-                nw.cursor = a.ack_psn + PSN_W'(lost_high) + PSN_W'(1);
+                nw.cursor = p.gap_next;
               end
               if (a.ecn_echo) begin
                 event_push = 1'b1;
@@ -857,7 +829,6 @@ module jsl_retx_win
               if (w.board_valid && board_old.sacked == '0) begin
                 release_board  = 1'b1;
                 nw.board_valid = 1'b0;
-                nw.top_valid   = 1'b0;
               end else if (w.board_valid) begin
                 board_wr_en   = 1'b1;
                 board_wr_data = '{refused: '0, sacked: board_old.sacked};
@@ -885,8 +856,8 @@ module jsl_retx_win
               nw.head = w.top;
             end else if (!p.span_zero) begin
               // Only PSNs sent before the timer started have had a whole
-              // timeout to be acknowledged. Later ones are left to the loss
-              // decision and to the next expiry, because they may be late.
+              // timeout to be acknowledged. Later ones are left to a gap NACK
+              // and to the next expiry, because they may be late.
               timeout_seen = 1'b1;
               event_push = 1'b1;
               event_data = '{qpn: s2_op.qpn, psn: w.una, path: w.path, kind: RATE_TIMEOUT};
@@ -923,12 +894,28 @@ module jsl_retx_win
         end
       endcase
 
+      // scoreboard allocation, or the refused PSN alone when the pool is empty
+      if (board_want) begin
+        if (w.board_valid) begin
+          board_wr_en = 1'b1;
+        end else if (alloc_avail) begin
+          alloc_take      = 1'b1;
+          board_wr_en     = 1'b1;
+          board_wr_handle = alloc_handle;
+          nw.board_valid  = 1'b1;
+          nw.board        = alloc_handle;
+        end
+      end
+      if (board_pend && !nw.board_valid) begin
+        nw.pend     = 1'b1;
+        nw.pend_psn = a.nack_psn;
+      end
+
       // error state stops the window and returns its resources
       if (to_error) begin
         nw.state       = (s2_op.kind == OK_CMD && c.op == CMD_QP_DESTROY) ? QPS_NONE : QPS_ERROR;
         release_board  = w.board_valid;
         nw.board_valid = 1'b0;
-        nw.top_valid   = 1'b0;
         board_wr_en    = 1'b0;
         alloc_take     = 1'b0;
         resend_push    = 1'b0;

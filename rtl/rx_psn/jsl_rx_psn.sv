@@ -24,9 +24,10 @@ module jsl_rx_psn
     input  logic              upd_bmp_valid,
     input  logic [ IDX_W-1:0] upd_bmp,
     input  logic [WINDOW-1:0] upd_bitmap,
-    input  logic              upd_nacked,
-    input  logic [ PSN_W-1:0] upd_nack_psn,
-    input  logic [       7:0] upd_gap,
+    input  logic              upd_nacked,      // hole at the cumulative point NACKed
+    input  logic [TICK_W-1:0] upd_tick,        // tick at which that hole was first overtaken
+    input  logic [       7:0] upd_reorder,     // reorder time in ticks
+    input  logic [TICK_W-1:0] tick_now,
     // second update cycle
     output logic              res_new,
     output logic              res_dup,
@@ -36,8 +37,9 @@ module jsl_rx_psn
     output logic              res_bmp_valid,
     output logic [ IDX_W-1:0] res_bmp,
     output logic              res_nacked,
-    output logic [ PSN_W-1:0] res_nack_psn,
-    output logic              res_gap_nack,
+    output logic [TICK_W-1:0] res_tick,
+    output logic              res_gap_nack,    // NACK the hole if the packet commits
+    output logic              res_gap_due,     // NACK the hole if nothing commits
     input  logic              res_commit,
     input  logic              res_release,
     // write-back cycle
@@ -66,6 +68,8 @@ module jsl_rx_psn
   logic [GP_W-1:0] first_above[GROUPS];
   logic [GP_W-1:0] first_raw[GROUPS];
   logic [OFF_W-1:0] high_dist;
+  logic [TICK_W-1:0] age;
+  logic [8:0] age_min;
 
   function automatic logic [GP_W-1:0] first_zero(logic [GROUP-1:0] bits);
     logic [GP_W-1:0] index;
@@ -96,6 +100,10 @@ module jsl_rx_psn
   assign above = bitmap | below({1'b0, start});
   assign high_dist = OFF_W'(upd_high - upd_cum);
 
+  // A hole is old after R + 1 ticks, so a coarse tick never declares it early.
+  assign age = tick_now - upd_tick;
+  assign age_min = (upd_reorder == '0) ? 9'd2 : {1'b0, upd_reorder} + 9'd1;
+
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       full_above[g]  = &above[g*GROUP+:GROUP];
@@ -118,10 +126,11 @@ module jsl_rx_psn
   logic [IDX_W-1:0] m2_bmp;
   logic [WINDOW-1:0] m2_bitmap;
   logic m2_nacked;
-  logic [PSN_W-1:0] m2_nack_psn;
+  logic [TICK_W-1:0] m2_tick;
+  logic [TICK_W-1:0] m2_now;
+  logic m2_old;
   logic [OFF_W-1:0] m2_high_off;
   logic [OFF_W-1:0] m2_ahead_off;
-  logic [7:0] m2_gap;
   logic [GROUPS-1:0] m2_full_above;
   logic [GROUPS-1:0] m2_full_raw;
   logic [GP_W-1:0] m2_first_above[GROUPS];
@@ -138,7 +147,7 @@ module jsl_rx_psn
   always_ff @(posedge clk) begin
     m2_new         <= upd_track && in_window && !bit_set;
     m2_dup         <= upd_track && (is_behind || (in_window && bit_set));
-    m2_at_cum      <= (ahead == '0);
+    m2_at_cum      <= upd_track && (ahead == '0);
     m2_need_bitmap <= upd_track && in_window && !bit_set && (ahead != '0) && !upd_bmp_valid;
     m2_psn         <= upd_psn;
     m2_cum         <= upd_cum;
@@ -147,10 +156,11 @@ module jsl_rx_psn
     m2_bmp         <= upd_bmp;
     m2_bitmap      <= bitmap;
     m2_nacked      <= upd_nacked;
-    m2_nack_psn    <= upd_nack_psn;
+    m2_tick        <= upd_tick;
+    m2_now         <= tick_now;
+    m2_old         <= (TICK_W + 1)'(age) >= (TICK_W + 1)'(age_min);
     m2_high_off    <= upd_bmp_valid ? high_dist : '0;
     m2_ahead_off   <= ahead[OFF_W-1:0];
-    m2_gap         <= upd_gap;
     m2_full_above  <= full_above;
     m2_full_raw    <= full_raw;
     m2_first_above <= first_above;
@@ -169,11 +179,7 @@ module jsl_rx_psn
   logic passed;
   logic [WINDOW-1:0] cleared;
   logic [WINDOW-1:0] bitmap_new;
-  logic [OFF_W-1:0] dist_new;
-  logic [OFF_W-1:0] gap_min;
-  logic [PSN_W-1:0] nack_dist;
-  logic nack_near;
-  logic nack_same;
+  logic restart;
   logic free_valid;
   logic [IDX_W-1:0] free_index;
   logic alloc;
@@ -221,8 +227,7 @@ module jsl_rx_psn
     cleared  = (cum_pos < zero_pos) ? (from_cum & to_zero) : (from_cum | to_zero);
   end
 
-  assign gap_min = (m2_gap == '0) ? OFF_W'(1) : OFF_W'(m2_gap);
-  assign alloc   = m2_need_bitmap && free_valid;
+  assign alloc = m2_need_bitmap && free_valid;
 
   always_comb begin
     res_cum       = m2_cum;
@@ -230,18 +235,15 @@ module jsl_rx_psn
     res_bmp_valid = m2_bmp_valid;
     res_bmp       = m2_bmp;
     bitmap_new    = m2_bitmap;
-    dist_new      = m2_high_off;
     if (m2_at_cum) begin
       res_cum       = cum_adv;
       res_bmp_valid = m2_bmp_valid && !passed;
       bitmap_new    = passed ? '0 : (m2_bitmap & ~cleared);
-      dist_new      = m2_high_off - step;
-    end else begin
+    end else if (m2_new) begin
       bitmap_new[m2_psn[POS_W-1:0]] = 1'b1;
       res_bmp_valid = 1'b1;
       if (!m2_bmp_valid || (m2_ahead_off > m2_high_off)) begin
         res_high = m2_psn;
-        dist_new = m2_ahead_off;
       end
       if (!m2_bmp_valid) begin
         res_bmp = free_index;
@@ -249,17 +251,18 @@ module jsl_rx_psn
     end
   end
 
-  // The distance of the NACKed PSN is taken here from the registered copies, because the
-  // cumulative point reaches the first cycle late through the pipeline forwarding.
-  assign nack_dist = m2_nack_psn - m2_cum;
-  assign nack_near = m2_nacked && (nack_dist <= PSN_W'(WINDOW));
-  assign nack_same = nack_near && (nack_dist[OFF_W-1:0] == (m2_at_cum ? step : '0));
+  // HOLE AGE
+  // The tick restarts when a packet opens the gap and when the cumulative point
+  // moves on to a further hole. A hole is then young, so only a packet ahead of
+  // an old hole that it leaves in place can NACK it.
+  assign restart = m2_new && (m2_at_cum ? res_bmp_valid : !m2_bmp_valid);
+  assign res_tick = restart ? m2_now : m2_tick;
+  assign res_gap_due = m2_bmp_valid && !m2_nacked && m2_old;
+  assign res_gap_nack = m2_new && !m2_at_cum && res_gap_due;
+  assign res_nacked = res_bmp_valid && !restart && (m2_nacked || res_gap_nack);
   assign res_new = m2_new;
   assign res_dup = m2_dup;
   assign res_pool_empty = m2_need_bitmap && !free_valid;
-  assign res_gap_nack = m2_new && res_bmp_valid && (dist_new >= gap_min) && !nack_same;
-  assign res_nacked = res_bmp_valid && (res_gap_nack || m2_nacked);
-  assign res_nack_psn = res_gap_nack ? res_cum : m2_nack_psn;
 
   // WRITE-BACK CYCLE
   logic commit;

@@ -77,6 +77,20 @@ module jsl_rx_psn_chk
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= CW'(BITMAPS));
 
+  // BITMAP POOL LOW-WATER MARK
+  // The mark spans resets, so it is set once at time zero rather than by a reset.
+  int pool_low;
+
+  initial pool_low = BITMAPS;
+
+  always @(posedge clk) begin
+    if (rst_n && !sweeping && 32'(free_count) < pool_low) begin
+      pool_low <= 32'(free_count);
+    end
+  end
+
+  final $display("POOL %m.bitmaps low-water %0d of %0d", pool_low, BITMAPS);
+
   a_count_matches :
   assert property (@(posedge clk) disable iff (!rst_n) !sweeping |-> (32'(free_count) + $countones(
       owned

@@ -145,8 +145,8 @@
 #define JSL_QA2_RGEN_MASK         0xFFu
 #define JSL_QA3_PD_SHIFT          0u
 #define JSL_QA3_PD_MASK           0xFFFFu
-#define JSL_QA3_REORDER_GAP_SHIFT 16u
-#define JSL_QA3_REORDER_GAP_MASK  0xFFu
+#define JSL_QA3_REORDER_US_SHIFT  16u
+#define JSL_QA3_REORDER_US_MASK   0xFFu
 #define JSL_QA3_RECV_CQ_SHIFT     24u
 #define JSL_QA3_RECV_CQ_MASK      0xFFu
 #define JSL_QA4_TIMEOUT_US_MASK   0x3FFu

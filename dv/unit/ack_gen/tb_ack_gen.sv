@@ -54,6 +54,8 @@ module tb_ack_gen;
     int credit;
     bit sack_present;
     logic [WIN-1:0] sack;
+    bit gap_wait;  // hole held and not yet NACKed
+    bit gap_due;  // the next live probe finds the hole old
     int gen;
     int old_gen;
   } qp_t;
@@ -85,6 +87,8 @@ module tb_ack_gen;
   int      urgent_seen = 0;
   int      dropped = 0;
   int      disabled_hold = 0;
+  int      gap_probes = 0;  // probes that found a hole waiting
+  int      probe_nacks = 0;
 
   function automatic void fail(string text);
     $fatal(1, "[%0d] %s", cycle, text);
@@ -175,7 +179,7 @@ module tb_ack_gen;
       end
       CTX_PROBE: begin
         qp[q].armed = 0;
-        trigger = (v.decision == VD_ACCEPT) && (qp[q].count != 0);
+        trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0)) || (v.nack != NACK_NONE);
       end
       default: trigger = 1;
     endcase
@@ -188,7 +192,8 @@ module tb_ack_gen;
       qp[q].count = 0;
       qp[q].ecn   = 0;
     end
-    if (qp[q].count != 0 && !qp[q].armed) begin
+    // a hole waiting for the loss decision keeps the timer armed
+    if ((qp[q].count != 0 || v.gap_wait) && !qp[q].armed) begin
       qp[q].armed = 1;
       qp[q].arm_time = cycle;
     end
@@ -206,6 +211,7 @@ module tb_ack_gen;
     v.credit = MSN_W'(qp[q].credit);
     v.sack_present = qp[q].sack_present;
     v.sack = qp[q].sack;
+    v.gap_wait = qp[q].gap_wait;
     v.desc.th.path = PATH_W'($urandom_range(0, PATH_NUM - 1));
     return v;
   endfunction
@@ -220,6 +226,7 @@ module tb_ack_gen;
     if (r < 60) begin
       if ($urandom_range(0, 1) == 0)
         qp[q].cum_psn = (qp[q].cum_psn + $urandom_range(1, 3)) & 32'hFFFFFF;
+      if ($urandom_range(0, 19) == 0) qp[q].gap_wait = !qp[q].gap_wait;
       if ($urandom_range(0, 9) == 0) begin
         qp[q].sack_present = !qp[q].sack_present;
         qp[q].sack = {
@@ -288,7 +295,7 @@ module tb_ack_gen;
         // under backpressure the generator may hold an ACK back, so the
         // timer is only timed against the model when the port is ready
         if (exact) begin
-          if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK", q));
+          if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK or hole", q));
           if (cycle < qp[q].arm_time + ACK_DELAY) fail("probe before the ACK delay");
           if (cycle > qp[q].arm_time + ACK_DELAY + 40) fail("probe late");
         end
@@ -354,6 +361,19 @@ module tb_ack_gen;
           // one is kept as a harder case for the re-arm.
           v.decision = ($urandom_range(0, 9) == 0) ? VD_DROP : VD_ACCEPT;
           v.desc.th.path = '0;
+          // a live probe that finds the hole old carries the gap NACK
+          if (qp[p.qpn].gap_wait) begin
+            gap_probes++;
+            if (qp[p.qpn].gap_due || (traffic && $urandom_range(0, 3) == 0)) begin
+              v.decision = VD_ACCEPT;
+              v.nack = NACK_GAP;
+              v.nack_psn = PSN_W'(qp[p.qpn].cum_psn);
+              v.gap_wait = 1'b0;
+              qp[p.qpn].gap_wait = 0;
+              qp[p.qpn].gap_due = 0;
+              probe_nacks++;
+            end
+          end
           send = 1;
         end else if (traffic && $urandom_range(0, 2) != 0) begin
           v = random_verdict();
@@ -415,6 +435,8 @@ module tb_ack_gen;
     start   = cycle;
     traffic = 0;
     quiet   = 0;
+    // a held hole is probed until NACKed, so each one is let fire
+    for (int q = 0; q < NQP; q++) if (qp[q].gap_wait) qp[q].gap_due = 1;
     do begin
       @(posedge clk);
       busy = (probe_q.size() > 0) || (exact && expect_q.size() > 0) || (!lossy && nack_q.size() > 0);
@@ -452,6 +474,8 @@ module tb_ack_gen;
       qp[q].credit = 0;
       qp[q].sack_present = 0;
       qp[q].sack = '0;
+      qp[q].gap_wait = 0;
+      qp[q].gap_due = 0;
     end
     clear_model();
     repeat (4) @(posedge clk);
@@ -486,6 +510,42 @@ module tb_ack_gen;
     // every CE mark is echoed by an ACK of its own while the ACK port keeps up
     if (ce_marks == 0 || ecn_echoes != ce_marks)
       fail($sformatf("%0d ECN echoes for %0d CE marks", ecn_echoes, ce_marks));
+
+    // A hole with no later arrival: the verdict that leaves it waiting arms the
+    // timer with nothing to acknowledge, the probes come round every delay, and
+    // the probe that carries the gap NACK sends it and ends the probing.
+    begin
+      verdict_t v;
+      int probes_before;
+      int nacks_before;
+      probes_before = probes;
+      nacks_before = nacks;
+      qp[5].gap_wait = 1;
+      v = base_verdict(5);
+      v.kind = CTX_PKT;
+      v.decision = VD_DUP;
+      v.desc.th.opcode = OP_WRITE;
+      @(negedge clk);
+      while (verdict.hold) @(negedge clk);
+      force verdict.valid = 1'b1;
+      force verdict.data = v;
+      @(negedge clk);
+      release verdict.valid;
+      release verdict.data;
+      verdict.valid = 1'b0;
+      model(v);
+      repeat (4 * ACK_DELAY + 60) @(posedge clk);
+      if (probes - probes_before < 4) fail($sformatf("%0d probes of a waiting hole in four delays", probes - probes_before));
+      if (qp[5].count != 0) fail("waiting hole counted as a packet to acknowledge");
+      qp[5].gap_due = 1;
+      repeat (ACK_DELAY + 60) @(posedge clk);
+      if (nacks - nacks_before != 1) fail($sformatf("%0d NACKs from the probe of an old hole", nacks - nacks_before));
+      probes_before = probes;
+      repeat (3 * ACK_DELAY) @(posedge clk);
+      if (probes != probes_before) fail("probes go on after the gap NACK");
+      drain(2000);
+      $display("[%0d] waiting hole probed and NACKed once", cycle);
+    end
 
     // commands clear the state of their QP
     traffic = 1;
@@ -591,8 +651,10 @@ module tb_ack_gen;
     repeat (4000) @(posedge clk);
     drain(3000);
 
-    if (acks < 500 || nacks < 20 || probes < 20 || ecn_echoes < 10) fail("too little was covered");
-    $display("ACKs %0d, NACKs %0d, probes %0d, ECN echoes %0d", acks, nacks, probes, ecn_echoes);
+    if (acks < 500 || nacks < 20 || probes < 20 || ecn_echoes < 10 || gap_probes < 20 || probe_nacks < 10)
+      fail("too little was covered");
+    $display("ACKs %0d, NACKs %0d, probes %0d (%0d of waiting holes, %0d NACKed), ECN echoes %0d", acks, nacks,
+             probes, gap_probes, probe_nacks, ecn_echoes);
     $display("TEST PASSED");
     $finish;
   end

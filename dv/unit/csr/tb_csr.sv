@@ -221,7 +221,7 @@ module tb_csr;
     e.cfg.rqpn = c.args[2][23:0];
     e.cfg.rgen = c.args[2][31:24];
     e.cfg.pd = c.args[3][15:0];
-    e.cfg.reorder_gap = c.args[3][23:16];
+    e.cfg.reorder_us = c.args[3][23:16];
     e.cfg.recv_cq = c.args[3][31:24];
     e.cfg.timeout_us = c.args[4][9:0];
     e.cfg.path_mask = c.args[5];

@@ -14,6 +14,8 @@ module tb_qp_ctx;
   localparam int WATCHDOG = 200000;
   localparam int unsigned PSN_MOD = 1 << PSN_W;
   localparam int MRS = 5;
+  localparam int US_CYCLES = 8;  // a short microsecond, so that holes grow old under traffic
+  localparam int M1_DELAY = 5;  // cycles from the grant to the first modify stage
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -147,8 +149,11 @@ module tb_qp_ctx;
   int unsigned m_high[QPS];
   bit m_has[QPS];
   bit m_rcv[QPS][WIN];
-  bit m_nacked[QPS];
-  int unsigned m_nack_psn[QPS];
+  bit m_nacked[QPS];  // hole at the cumulative point NACKed
+  int unsigned m_tick[QPS];  // tick at which that hole was first overtaken
+  int unsigned tick_at[int];  // tick of the loss decision in each cycle
+  int unsigned tb_us_count;
+  int unsigned tb_tick;
   logic [15:0] m_pi[QPS];
   logic [15:0] m_ci[QPS];
   int unsigned m_head[QPS];
@@ -207,6 +212,7 @@ module tb_qp_ctx;
   int n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key;
   int n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet;
   int n_want, n_owned_refusal, n_frozen, n_thaw;
+  int n_gap_arrival, n_gap_keep, n_gap_probe, n_young, n_restart;
   int last_cmd_cycle;
   int last_cmd_qp;
 
@@ -273,7 +279,7 @@ module tb_qp_ctx;
       m_has[q]   = 0;
       for (int i = 0; i < WIN; i++) m_rcv[q][i] = 0;
       m_nacked[q] = 0;
-      m_nack_psn[q] = 0;
+      m_tick[q] = 0;
       m_pi[q] = '0;
       m_ci[q] = '0;
       m_head[q] = 0;
@@ -318,11 +324,28 @@ module tb_qp_ctx;
     if (m_has[q]) begin
       for (int i = 0; i < WIN; i++) v.sack[i] = m_rcv[q][(m_cum[q]+i)%WIN];
     end
+    v.gap_wait = m_has[q] && !m_nacked[q] && (m_state[q] inside {QPS_RTR, QPS_RTS});
     v.peer = m_cfg[q].peer;
     v.rqpn = m_cfg[q].rqpn;
     v.rgen = m_cfg[q].rgen;
     v.recv_cq = m_cfg[q].recv_cq;
   endfunction
+
+  // A hole is old once R + 1 ticks have passed since its tick, with 0 taken as 1.
+  function automatic bit hole_due(int q, int acc);
+    int unsigned age;
+    int unsigned limit;
+    age = (tick_at[acc+M1_DELAY] - m_tick[q]) & ((1 << TICK_W) - 1);
+    limit = (m_cfg[q].reorder_us == 0) ? 2 : m_cfg[q].reorder_us + 1;
+    return m_has[q] && !m_nacked[q] && (age >= limit);
+  endfunction
+
+  task automatic gap_nack(int q, inout verdict_t v);
+    v.nack = NACK_GAP;
+    v.nack_psn = PSN_W'(m_cum[q]);
+    m_nacked[q] = 1;
+    n_gap++;
+  endtask
 
   // SERIAL MODEL OF ONE PACKET
   task automatic model_packet(input rec_t r, inout verdict_t v, output bit in_range);
@@ -331,7 +354,7 @@ module tb_qp_ctx;
     int q;
     bit tracked, control, window, state_ok;
     int unsigned p, c, ahead, behind, slot;
-    bit is_new, is_dup, need_bmp, msn_out, slot_open, need_chunk, fatal, prot, chunk_ok;
+    bit is_new, is_dup, need_bmp, msn_out, slot_open, need_chunk, fatal, prot, chunk_ok, due;
     drop_e cause;
     chk_req_t req;
     chk_rsp_t rsp;
@@ -442,8 +465,12 @@ module tb_qp_ctx;
       exp_err.push_back(e);
     end
 
+    // Every packet that reaches the PSN check looks at the age of the oldest hole.
+    due = hole_due(q, r.acc);
+    if (m_has[q] && !m_nacked[q] && !due && state_ok && d.th.dgen == m_gen[q]) n_young++;
+
     if (cause == DROP_NONE && tracked) begin
-      int unsigned new_cum, gap_min;
+      int unsigned new_cum;
       n_accept++;
       if (ahead == 0) begin
         new_cum = wrap(longint'(c) + 1);
@@ -456,26 +483,27 @@ module tb_qp_ctx;
           m_has[q] = 0;
           m_nacked[q] = 0;
           free_stamp.push_back(cycle);
+        end else if (m_has[q]) begin
+          // the next hole starts young
+          m_tick[q] = tick_at[r.acc+M1_DELAY];
+          m_nacked[q] = 0;
+          n_restart++;
         end
       end else begin
         if (!m_has[q]) begin
           m_avail--;
           m_has[q]  = 1;
           m_high[q] = p;
-        end else if (ahead > wrap(longint'(m_high[q]) - c)) begin
-          m_high[q] = p;
+          m_tick[q] = tick_at[r.acc+M1_DELAY];
+          m_nacked[q] = 0;
+        end else begin
+          if (ahead > wrap(longint'(m_high[q]) - c)) m_high[q] = p;
+          if (due) begin
+            gap_nack(q, v);
+            n_gap_arrival++;
+          end
         end
         m_rcv[q][p%WIN] = 1;
-      end
-      gap_min = (m_cfg[q].reorder_gap == 0) ? 1 : m_cfg[q].reorder_gap;
-      if (m_has[q] && wrap(
-              longint'(m_high[q]) - m_cum[q]
-          ) >= gap_min && !(m_nacked[q] && m_nack_psn[q] == m_cum[q])) begin
-        v.nack = NACK_GAP;
-        v.nack_psn = PSN_W'(m_cum[q]);
-        m_nacked[q] = 1;
-        m_nack_psn[q] = m_cum[q];
-        n_gap++;
       end
       v.haddr = rsp.haddr;
       if (window) begin
@@ -499,6 +527,10 @@ module tb_qp_ctx;
       if (op == OP_READ_RESP) v.cnt_idx = rsp.cnt_idx;
     end else if (cause == DROP_NONE) begin
       n_accept++;
+    end else if (state_ok && d.th.dgen == m_gen[q] && peer_match(d, q) && tracked && !control &&
+                 v.nack == NACK_NONE && due) begin
+      gap_nack(q, v);
+      n_gap_keep++;
     end
     v.gen = m_gen[q];
   endtask
@@ -555,7 +587,7 @@ module tb_qp_ctx;
         m_held[q] = 0;
         model_abandon(q);
       end
-      CMD_QP_ATTR: m_cfg[q].reorder_gap = k.cfg.reorder_gap;
+      CMD_QP_ATTR: m_cfg[q].reorder_us = k.cfg.reorder_us;
       CMD_QP_ERROR: begin
         if (m_state[q] != QPS_NONE) begin
           m_state[q] = QPS_ERROR;
@@ -623,7 +655,14 @@ module tb_qp_ctx;
         v.gen = m_gen[q];
         n_rq++;
       end
-      default: n_probe++;
+      default: begin
+        // the ACK timer's probe decides on a hole with no later arrival, whatever its generation
+        n_probe++;
+        if (m_state[q] inside {QPS_RTR, QPS_RTS} && hole_due(q, r.acc)) begin
+          gap_nack(q, v);
+          n_gap_probe++;
+        end
+      end
     endcase
   endtask
 
@@ -704,6 +743,9 @@ module tb_qp_ctx;
            x.nack,
            x.nack_psn
            ));
+    end
+    if (got.gap_wait !== x.gap_wait) begin
+      fail($sformatf("%s: hole waiting %b, expected %b", where, got.gap_wait, x.gap_wait));
     end
     if (got.peer !== x.peer || got.rqpn !== x.rqpn || got.rgen !== x.rgen ||
         got.recv_cq !== x.recv_cq) begin
@@ -794,7 +836,7 @@ module tb_qp_ctx;
     c.rq_lkey = key_of(3);
     c.recv_cq = CQ_W'(q);
     c.max_rd = 3'd2;
-    c.reorder_gap = 8'd4;
+    c.reorder_us = 8'd4;
     c.recv_psn = (q < 2) ? PSN_W'(PSN_MOD - 40 - 7 * q) : PSN_W'(1000 * q + 5);
     return c;
   endfunction
@@ -807,7 +849,7 @@ module tb_qp_ctx;
     if (op != CMD_QP_ATTR && op != CMD_QP_ERROR) tb_gen[q] = tb_gen[q] + 8'd1;
     k.gen = tb_gen[q];
     k.cfg = qp_config(q, state);
-    if (op == CMD_QP_ATTR) k.cfg.reorder_gap = 8'($urandom_range(0, 12));
+    if (op == CMD_QP_ATTR) k.cfg.reorder_us = 8'($urandom_range(0, 12));
     cmd_q.push_back(k);
   endtask
 
@@ -1198,7 +1240,7 @@ module tb_qp_ctx;
         desc_q.push_back(make_packet(q));
       end
     end
-    if ($urandom_range(0, 99) < 3 && probe_q.size() < 2) begin
+    if ($urandom_range(0, 99) < 6 && probe_q.size() < 2) begin
       ctx_op_t o;
       o = '0;
       o.kind = CTX_PROBE;
@@ -1264,6 +1306,17 @@ module tb_qp_ctx;
   int last_desc_qp;
 
   always @(posedge clk) begin
+    // microsecond ticks, one every US_CYCLES cycles from reset
+    tick_at[cycle] = tb_tick;
+    if (!rst_n) begin
+      tb_us_count = 0;
+      tb_tick = 0;
+    end else if (tb_us_count + 1 >= US_CYCLES) begin
+      tb_us_count = 0;
+      tb_tick = (tb_tick + 1) & ((1 << TICK_W) - 1);
+    end else begin
+      tb_us_count++;
+    end
     if (!rst_n) begin
       quiet_sources();
     end else begin
@@ -1412,6 +1465,9 @@ module tb_qp_ctx;
 
   initial begin
     cfg   = '0;
+    cfg.us_cycles = 10'(US_CYCLES);
+    tb_us_count = 0;
+    tb_tick = 0;
     mr[0] = '{default: 0};
     mr[1] = '{1'b1, 18'h1234, 16'h11, 3'b011, 64'h1000_0000, 64'h10_0000};
     mr[2] = '{1'b1, 18'h2345, 16'h11, 3'b100, 64'h2000_0000, 64'h10_0000};
@@ -1421,6 +1477,7 @@ module tb_qp_ctx;
     {n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key} = '0;
     {n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet} = '0;
     {n_want, n_owned_refusal, n_frozen, n_thaw} = '0;
+    {n_gap_arrival, n_gap_keep, n_gap_probe, n_young, n_restart} = '0;
     last_cmd_cycle = -100;
     last_cmd_qp = -1;
     last_desc_cycle = -10;
@@ -1479,6 +1536,11 @@ module tb_qp_ctx;
              n_want, n_owned_refusal, n_frozen, n_thaw);
     if (n_want == 0 || n_owned_refusal == 0 || n_frozen == 0 || n_thaw == 0) begin
       fail("stimulus missed a chunk refusal, a held chunk or a frozen credit");
+    end
+    $display("gap NACKs on arrival %0d, by a packet that commits nothing %0d, by a probe %0d; young holes %0d, restarts %0d",
+             n_gap_arrival, n_gap_keep, n_gap_probe, n_young, n_restart);
+    if (n_gap_arrival == 0 || n_gap_keep == 0 || n_gap_probe == 0 || n_young == 0 || n_restart == 0) begin
+      fail("stimulus missed a case of the loss decision");
     end
     foreach (seen_cause[i]) if (seen_cause[i] != 0) $display("  %s %0d", drop_e'(i), seen_cause[i]);
     if (failures == 0) begin

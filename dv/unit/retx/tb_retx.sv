@@ -84,7 +84,6 @@ module tb_retx;
   logic      [ 23:0] m_credit     [QPS];
   logic      [ 23:0] m_head       [QPS];
   logic      [ 23:0] m_top        [QPS];
-  int                m_gap        [QPS];
   int                m_path       [QPS];
   bit                m_has_board  [QPS];
   logic      [255:0] m_board      [QPS];
@@ -103,6 +102,7 @@ module tb_retx;
   longint            m_arm_cycle  [QPS];
   int                m_arm_us     [QPS];
   int                boards_used;
+  int                gap_resends = 0;  // PSNs resent on a gap NACK
   bit                timing_check;
   bit                model_off;  // outputs recorded, the model left alone
 
@@ -195,7 +195,6 @@ module tb_retx;
     m_credit[q] = 0;
     m_head[q] = 0;
     m_top[q] = 0;
-    m_gap[q] = c.reorder_gap;
     m_path[q] = first_path(c.path_mask);
     m_pend[q] = 0;
     m_reads[q] = 0;
@@ -232,7 +231,6 @@ module tb_retx;
       end
       CMD_QP_ATTR: begin
         if (m_state[q] == QPS_RTR || m_state[q] == QPS_RTS) begin
-          m_gap[q]  = c.reorder_gap;
           m_base[q] = clamp_timeout(c.timeout_us);
           m_path[q] = first_path(c.path_mask);
         end
@@ -300,9 +298,8 @@ module tb_retx;
     int done;
     int hold;
     int open;
-    int top_sacked;
     int cursor_off;
-    int g;
+    int gap_off;
     bit fatal;
     bit answered;
     bit resent;
@@ -312,7 +309,9 @@ module tb_retx;
     if (m_state[q] != QPS_RTS || m_gen[q] != gen) return;
     adv = 24'(ack_psn - m_una[q]);
     if (adv > 24'(m_next[q] - m_una[q])) begin
+      // the rest of the ACK is dropped, but its congestion echo still counts
       exp_cnt[DROP_ACK_WINDOW]++;
+      if (ecn) exp_loss.push_back('{qpn: qpn, psn: ack_psn, path: ecn_path, kind: RATE_ECN});
       return;
     end
     old_una = m_una[q];
@@ -392,21 +391,17 @@ module tb_retx;
         m_pend[q] = 1;
         m_pend_psn[q] = nack_psn;
       end
-      top_sacked = highest(merged);
-      g = (m_gap[q] == 0) ? 1 : m_gap[q];
+      // A gap NACK resends the PSN it names once, if it is outstanding, not
+      // SACKed, not refused and at or past the resend cursor.
       cursor_off = precedes(m_cursor[q], ack_psn) ? 0 : int'(24'(m_cursor[q] - ack_psn));
-      if (merged != '0 && top_sacked >= g && cursor_off <= top_sacked - g) begin
-        int high;
-        high = top_sacked - g;
-        for (int i = cursor_off; i <= high; i++) begin
-          if (!merged[i] && !refused[i] && !pend_bit[i]) begin
-            expect_rtq(q, 24'(ack_psn + 24'(i)), 0);
-            exp_loss.push_back('{qpn: qpn, psn: 24'(ack_psn + 24'(i)), path: '0, kind: RATE_LOSS
-                               });
-            resent = 1;
-          end
-        end
-        m_cursor[q] = 24'(ack_psn + 24'(high + 1));
+      gap_off = int'(24'(nack_psn - ack_psn));
+      if (nack == NACK_GAP && 24'(nack_psn - ack_psn) < span && gap_off >= cursor_off &&
+          !merged[gap_off] && !refused[gap_off] && !pend_bit[gap_off]) begin
+        expect_rtq(q, nack_psn, 0);
+        exp_loss.push_back('{qpn: qpn, psn: nack_psn, path: '0, kind: RATE_LOSS});
+        resent = 1;
+        m_cursor[q] = 24'(nack_psn + 24'd1);
+        gap_resends++;
       end
       m_board[q] = m_has_board[q] ? merged : '0;
       m_refused[q] = m_has_board[q] ? refused : '0;
@@ -928,13 +923,13 @@ module tb_retx;
   qp_cfg_t base_cfg;
   logic [7:0] gen_of[QPS];
 
-  task automatic open_qp(int q, logic [23:0] psn, int timeout_us, int gap = 3,
+  task automatic open_qp(int q, logic [23:0] psn, int timeout_us, int reorder_us = 3,
                          logic [31:0] mask = 32'h0000_0f00);
     qp_cfg_t c;
     c = base_cfg;
     c.send_psn = psn;
     c.timeout_us = 10'(timeout_us);
-    c.reorder_gap = 8'(gap);
+    c.reorder_us = 8'(reorder_us);
     c.path_mask = mask;
     c.rqpn = 24'h100 + 24'(q);
     c.rgen = 8'(q + 3);
@@ -1018,6 +1013,7 @@ module tb_retx;
     ack(1, 105, 2);
     ack(1, 200, 2);  // beyond next
     ack(1, 99, 2);  // behind una
+    ack(1, 98, 2, '0, NACK_NONE, '0, 1, 5'd9);  // behind una with a congestion echo
     ack(1, 105, 3);
     ack(1, 109, 3, '0, NACK_NONE, '0, 1, 5'd7);
     ack(1, 109, 3, '0, NACK_NONE, '0, 0, '0, 9);  // other generation
@@ -1026,30 +1022,45 @@ module tb_retx;
 
   task automatic test_sack();
     logic [255:0] s;
+    gap_resends = 0;
     open_qp(2, 24'd5000, 1000, 3);
     for (int m = 0; m < 4; m++) send_message(2, 5);
-    // 5000 and 5001 missing, 5002..5004 received: hole 5000 is lost
+    // 5000 and 5001 missing, 5002..5004 received: SACKs alone resend nothing
     s = '0;
     s[2] = 1;
     s[3] = 1;
     s[4] = 1;
     ack(2, 5000, 0, s);
-    // more arrive, 5001 now three below a received PSN
-    s = '0;
     s[5] = 1;
     s[6] = 1;
     s[9] = 1;
     ack(2, 5000, 0, s);
-    // the resend of 5000 arrived; 5007, 5008 still missing
+    if (gap_resends != 0) fail("a SACK without a gap NACK declared a PSN lost");
+    // the responder names 5000, then names it again: one resend
+    ack(2, 5000, 0, s, NACK_GAP, 24'd5000);
+    ack(2, 5000, 0, s, NACK_GAP, 24'd5000);
+    // 5000 arrived; the next hole 5001 is named, and a NACK of a SACKed PSN is ignored
+    s = '0;
+    s[1] = 1;
+    s[2] = 1;
+    s[3] = 1;
+    ack(2, 5001, 0, s, NACK_GAP, 24'd5001);
+    ack(2, 5001, 0, s, NACK_GAP, 24'd5003);
+    // 5001 in; holes 5007 and 5008, named in turn, and one past next is ignored
     s = '0;
     s[3] = 1;
     s[4] = 1;
     s[7] = 1;
     s[12] = 1;
-    ack(2, 5002, 0, s);
+    ack(2, 5002, 0, s, NACK_GAP, 24'd5007);
+    ack(2, 5002, 0, s, NACK_GAP, 24'd5008);
+    ack(2, 5002, 0, s, NACK_GAP, 24'd5020);
+    // a NACK behind the cursor resends nothing, only a timeout would
+    ack(2, 5002, 0, s, NACK_GAP, 24'd5007);
+    if (gap_resends != 4) fail($sformatf("%0d gap NACK resends, 4 expected", gap_resends));
     ack(2, 5010, 1);
     ack(2, 5020, 4);
-    checkpoint("SACK loss decision");
+    checkpoint("gap NACK loss decision");
     if (m_has_board[2]) fail("scoreboard kept after the window emptied");
   endtask
 
@@ -1095,7 +1106,10 @@ module tb_retx;
     s[8] = 1;
     s[9] = 1;
     ack(8, 24'hFFFFFC, 0, s);  // holes at ...FE, ...FF, 0, 1, 2 and 3
-    ack(8, 24'h000002, 1, s);
+    ack(8, 24'hFFFFFC, 0, s, NACK_GAP, 24'hFFFFFC);
+    ack(8, 24'hFFFFFD, 0, s, NACK_GAP, 24'h000001);  // ahead of the oldest hole, still resent once
+    ack(8, 24'h000002, 1, s, NACK_GAP, 24'h000002);
+    ack(8, 24'h000002, 1, s, NACK_GAP, 24'hFFFFFE);  // behind una
     ack(8, 24'h000006, 2);
     checkpoint("PSN wraparound");
     close_qp(8);
@@ -1299,8 +1313,17 @@ module tb_retx;
     logic [23:0] msn_of[logic [23:0]];
     bit last_of[logic [23:0]];
     rtq_item_t todo[$];
+    logic [23:0] hole;  // oldest hole the receiver holds
+    int hole_round;  // round at which it was first overtaken
+    bit hole_nacked;
+    bit holding;
     q = 15;
     bp = 1;
+    gap_resends = 0;
+    holding = 0;
+    hole_nacked = 0;
+    hole = '0;
+    hole_round = 0;
     first = 24'hFFFF80;
     open_qp(q, first, 50, 3);
     cum = first;
@@ -1357,17 +1380,31 @@ module tb_retx;
         if (msgs >= 60 || $urandom_range(0, 9) != 0) got[todo[i].psn] = 1;
       end
 
-      // receiver state, and an ACK that may be lost
+      // receiver state, and an ACK that may be lost; a hole older than two
+      // rounds is named once by a gap NACK, as the responder's loss decision would
       while (got.exists(cum)) cum++;
       s = '0;
       for (int i = 1; i < 256; i++) s[i] = got.exists(cum + 24'(i));
+      if (s == '0) begin
+        holding = 0;
+      end else if (!holding || hole != cum) begin
+        holding = 1;
+        hole = cum;
+        hole_round = rounds;
+        hole_nacked = 0;
+      end
       if (msgs >= 60 || $urandom_range(0, 4) != 0) begin
         logic [23:0] retired;
         retired = 0;
         for (logic [23:0] p = first; p != cum; p++) begin
           if (last_of[p]) retired++;
         end
-        ack(q, cum, retired, s);
+        if (holding && !hole_nacked && rounds - hole_round >= 2) begin
+          hole_nacked = 1;
+          ack(q, cum, retired, s, NACK_GAP, cum);
+        end else begin
+          ack(q, cum, retired, s);
+        end
       end
       quiet(12);
     end
@@ -1376,7 +1413,9 @@ module tb_retx;
     if (m_head[q] != 24'(msgs)) begin
       fail($sformatf("closed loop acknowledged %0d of %0d messages", m_head[q], msgs));
     end
-    $display("%0t: closed loop, %0d messages, %0d packets lost", $time, msgs, lost);
+    $display("%0t: closed loop, %0d messages, %0d packets lost, %0d resent on gap NACKs", $time, msgs, lost,
+             gap_resends);
+    if (gap_resends == 0) fail("closed loop repaired nothing on a gap NACK");
     bp = 0;
     close_qp(q);
   endtask

@@ -31,8 +31,9 @@ module tb_rx_psn_run
   logic [IDX_W-1:0] upd_bmp;
   logic [WINDOW-1:0] upd_bitmap;
   logic upd_nacked;
-  logic [PSN_W-1:0] upd_nack_psn;
-  logic [7:0] upd_gap;
+  logic [TICK_W-1:0] upd_tick;
+  logic [7:0] upd_reorder;
+  logic [TICK_W-1:0] tick_now;
   logic res_new;
   logic res_dup;
   logic res_pool_empty;
@@ -41,8 +42,9 @@ module tb_rx_psn_run
   logic res_bmp_valid;
   logic [IDX_W-1:0] res_bmp;
   logic res_nacked;
-  logic [PSN_W-1:0] res_nack_psn;
+  logic [TICK_W-1:0] res_tick;
   logic res_gap_nack;
+  logic res_gap_due;
   logic res_commit;
   logic res_release;
   logic [WINDOW-1:0] wb_bitmap;
@@ -68,8 +70,9 @@ module tb_rx_psn_run
       .upd_bmp       (upd_bmp),
       .upd_bitmap    (upd_bitmap),
       .upd_nacked    (upd_nacked),
-      .upd_nack_psn  (upd_nack_psn),
-      .upd_gap       (upd_gap),
+      .upd_tick      (upd_tick),
+      .upd_reorder   (upd_reorder),
+      .tick_now      (tick_now),
       .res_new       (res_new),
       .res_dup       (res_dup),
       .res_pool_empty(res_pool_empty),
@@ -78,8 +81,9 @@ module tb_rx_psn_run
       .res_bmp_valid (res_bmp_valid),
       .res_bmp       (res_bmp),
       .res_nacked    (res_nacked),
-      .res_nack_psn  (res_nack_psn),
+      .res_tick      (res_tick),
       .res_gap_nack  (res_gap_nack),
+      .res_gap_due   (res_gap_due),
       .res_commit    (res_commit),
       .res_release   (res_release),
       .wb_bitmap     (wb_bitmap),
@@ -93,16 +97,16 @@ module tb_rx_psn_run
   logic ctx_bmp_valid[QPS];
   logic [IDX_W-1:0] ctx_bmp[QPS];
   logic ctx_nacked[QPS];
-  logic [PSN_W-1:0] ctx_nack_psn[QPS];
-  logic [7:0] ctx_gap[QPS];
+  logic [TICK_W-1:0] ctx_tick[QPS];
+  logic [7:0] ctx_reorder[QPS];
 
   // REFERENCE MODEL
   int unsigned m_cum[QPS];
   int unsigned m_high[QPS];
   bit m_has[QPS];
   bit m_rcv[QPS][WINDOW];
-  bit m_nacked[QPS];
-  int unsigned m_nack_psn[QPS];
+  bit m_nacked[QPS];  // hole at the cumulative point NACKed
+  int unsigned m_tick[QPS];  // tick at which that hole was first overtaken
   int m_avail;
   int free_stamp[$];
 
@@ -115,6 +119,7 @@ module tb_rx_psn_run
     int unsigned psn;
     bit present;
     logic [WINDOW-1:0] sack;
+    int unsigned tick;  // tick seen in the first update cycle
   } op_t;
 
   op_t op_s1, op_m1, op_m2, op_wb, op_v;
@@ -124,6 +129,9 @@ module tb_rx_psn_run
 
   // COVERAGE OF THE STIMULUS
   int n_new, n_dup, n_out, n_pool, n_gap, n_free, n_wrap, n_release, n_refuse;
+  int n_young, n_keep, n_restart, n_open;
+  int tick_period;
+  int tick_phase;
 
   function automatic int unsigned wrap(longint value);
     return int'(value & (PSN_MOD - 1));
@@ -164,15 +172,15 @@ module tb_rx_psn_run
       m_has[q] = 1'b0;
       m_nacked[q] = 1'b0;
       m_high[q] = m_cum[q];
-      m_nack_psn[q] = 0;
+      m_tick[q] = 0;
       for (int i = 0; i < WINDOW; i++) m_rcv[q][i] = 1'b0;
       ctx_cum[q] = m_cum[q];
       ctx_high[q] = '0;
       ctx_bmp_valid[q] = 1'b0;
       ctx_bmp[q] = '0;
       ctx_nacked[q] = 1'b0;
-      ctx_nack_psn[q] = '0;
-      ctx_gap[q] = 8'($urandom_range(0, (WINDOW > 16) ? 12 : 3));
+      ctx_tick[q] = '0;
+      ctx_reorder[q] = pick_reorder();
       picks[q] = 0;
     end
     m_avail = BITMAPS;
@@ -183,6 +191,19 @@ module tb_rx_psn_run
     op_wb = '{default: 0};
     op_v  = '{default: 0};
   endtask
+
+  function automatic logic [7:0] pick_reorder();
+    return ($urandom_range(0, 9) == 0) ? 8'($urandom_range(200, 255)) : 8'($urandom_range(0, 12));
+  endfunction
+
+  // A hole is old after R + 1 ticks, with 0 taken as 1, and ticks wrap.
+  function automatic bit model_old(int q, int unsigned now);
+    int unsigned age;
+    int unsigned limit;
+    age = (now - m_tick[q]) & ((1 << TICK_W) - 1);
+    limit = (ctx_reorder[q] == 0) ? 2 : ctx_reorder[q] + 1;
+    return age >= limit;
+  endfunction
 
   function automatic int unsigned pick_psn(int q);
     int unsigned c;
@@ -221,8 +242,8 @@ module tb_rx_psn_run
   task automatic model_packet(ref op_t op);
     int q;
     int unsigned p, c, ahead, behind;
-    bit is_new, is_dup, need, empty, commit, gap_nack, passed;
-    int unsigned new_cum, new_high, distance, gap_min;
+    bit is_new, is_dup, need, empty, commit, gap_nack, passed, due, restart;
+    int unsigned new_cum, new_high, new_tick;
     bit new_has, new_nacked;
     q = op.q;
     p = op.psn;
@@ -250,8 +271,20 @@ module tb_rx_psn_run
     end
     if (is_dup) n_dup++;
     if (!is_new && !is_dup) n_out++;
+
+    // age of the oldest hole while nothing commits
+    due = m_has[q] && !m_nacked[q] && model_old(q, op.tick);
+    if (res_gap_due !== due) begin
+      fail($sformatf("hole at %0h due %b, expected %b (tick %0d, hole tick %0d, R %0d, nacked %b)", c,
+                     res_gap_due, due, op.tick, m_tick[q], ctx_reorder[q], m_nacked[q]));
+    end
+    if (m_has[q] && !m_nacked[q] && !due) n_young++;
     res_commit = 1'b0;
-    if (!is_new) return;
+    if (!is_new) begin
+      // the pipeline NACKs the hole with the verdict of this packet
+      if (due) keep_nack(q);
+      return;
+    end
     n_new++;
     need  = (ahead != 0) && !m_has[q];
     empty = need && (m_avail == 0);
@@ -260,6 +293,7 @@ module tb_rx_psn_run
     end
     if (empty) begin
       n_pool++;
+      if (due) keep_nack(q);
       return;
     end
 
@@ -281,10 +315,12 @@ module tb_rx_psn_run
       if (!m_has[q] || ahead > wrap(longint'(m_high[q]) - c)) new_high = p;
       new_has = 1;
     end
-    gap_min = (ctx_gap[q] == 0) ? 1 : ctx_gap[q];
-    distance = wrap(longint'(new_high) - new_cum);
-    gap_nack = new_has && distance >= gap_min && !(m_nacked[q] && m_nack_psn[q] == new_cum);
-    new_nacked = new_has && (gap_nack || m_nacked[q]);
+    // The tick restarts when the gap opens and when the cumulative point moves to
+    // a further hole. Only a packet ahead of an old hole NACKs it.
+    restart = (ahead == 0) ? new_has : !m_has[q];
+    gap_nack = (ahead != 0) && due;
+    new_tick = restart ? op.tick : m_tick[q];
+    new_nacked = new_has && !restart && (m_nacked[q] || gap_nack);
     if (res_cum !== PSN_W'(new_cum)) begin
       fail($sformatf("cum after psn %0h: %0h, expected %0h", p, res_cum, new_cum));
     end
@@ -294,12 +330,17 @@ module tb_rx_psn_run
     if (res_bmp_valid !== new_has) begin
       fail($sformatf("bitmap held after psn %0h: %b, expected %b", p, res_bmp_valid, new_has));
     end
+    if (new_has && (res_nacked !== new_nacked || res_tick !== TICK_W'(new_tick))) begin
+      fail($sformatf("hole after psn %0h: nacked %b tick %0d, expected %b %0d", p, res_nacked, res_tick,
+                     new_nacked, new_tick));
+    end
 
     // some packets fail a later check of the pipeline and commit nothing
     commit = ($urandom_range(0, 99) >= 8);
     res_commit = commit;
     if (!commit) begin
       n_refuse++;
+      if (due && $urandom_range(0, 1) == 0) keep_nack(q);
       return;
     end
 
@@ -316,18 +357,27 @@ module tb_rx_psn_run
       if (model_any(q)) fail("bitmap freed while bits remain");
     end
     if (gap_nack) n_gap++;
+    if (restart && ahead == 0) n_restart++;
+    if (restart && ahead != 0) n_open++;
     m_cum[q] = new_cum;
     m_high[q] = new_high;
     m_has[q] = new_has;
     m_nacked[q] = new_nacked;
-    if (gap_nack) m_nack_psn[q] = new_cum;
+    m_tick[q] = new_tick;
 
     ctx_cum[q] = res_cum;
     ctx_high[q] = res_high;
     ctx_bmp_valid[q] = res_bmp_valid;
     ctx_bmp[q] = res_bmp;
     ctx_nacked[q] = res_nacked;
-    ctx_nack_psn[q] = res_nack_psn;
+    ctx_tick[q] = res_tick;
+  endtask
+
+  // a packet that commits nothing, or a timer probe, NACKs an old hole
+  task automatic keep_nack(int q);
+    n_keep++;
+    m_nacked[q] = 1'b1;
+    ctx_nacked[q] = 1'b1;
   endtask
 
   task automatic model_release(ref op_t op);
@@ -343,7 +393,7 @@ module tb_rx_psn_run
     ctx_cum[q] = op.psn;
     ctx_bmp_valid[q] = 1'b0;
     ctx_nacked[q] = 1'b0;
-    ctx_gap[q] = 8'($urandom_range(0, (WINDOW > 16) ? 12 : 3));
+    ctx_reorder[q] = pick_reorder();
   endtask
 
   task automatic drive_idle();
@@ -358,14 +408,20 @@ module tb_rx_psn_run
     upd_bmp = '0;
     upd_bitmap = '0;
     upd_nacked = 1'b0;
-    upd_nack_psn = '0;
-    upd_gap = '0;
+    upd_tick = '0;
+    upd_reorder = '0;
     res_commit = 1'b0;
     res_release = 1'b0;
   endtask
 
   // ONE CYCLE OF TRAFFIC
   task automatic step(bit issue);
+    // tick counter of the context pipeline, wrapping
+    tick_phase++;
+    if (tick_phase >= tick_period) begin
+      tick_phase = 0;
+      tick_now = tick_now + TICK_W'(1);
+    end
     op_v  = op_wb;
     op_wb = op_m2;
     op_m2 = op_m1;
@@ -410,8 +466,9 @@ module tb_rx_psn_run
       upd_bmp       = ctx_bmp[op_m1.q];
       upd_bitmap    = rd_bitmap;
       upd_nacked    = ctx_nacked[op_m1.q];
-      upd_nack_psn  = ctx_nack_psn[op_m1.q];
-      upd_gap       = ctx_gap[op_m1.q];
+      upd_tick      = ctx_tick[op_m1.q];
+      upd_reorder   = ctx_reorder[op_m1.q];
+      op_m1.tick    = tick_now;
     end
 
     // bitmap read of a new operation
@@ -438,6 +495,10 @@ module tb_rx_psn_run
     finished = 1'b0;
     failures = 0;
     {n_new, n_dup, n_out, n_pool, n_gap, n_free, n_wrap, n_release, n_refuse} = '0;
+    {n_young, n_keep, n_restart, n_open} = '0;
+    tick_period = 3;
+    tick_phase = 0;
+    tick_now = TICK_W'((1 << TICK_W) - 40);
     rr = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -473,9 +534,10 @@ module tb_rx_psn_run
       step(n < CYCLES - 8);
     end
     if (n_new == 0 || n_dup == 0 || n_out == 0 || n_pool == 0 || n_gap == 0 || n_free == 0 ||
-        n_wrap == 0 || n_release == 0 || n_refuse == 0) begin
+        n_wrap == 0 || n_release == 0 || n_refuse == 0 || n_young == 0 || n_keep == 0 ||
+        n_restart == 0 || n_open == 0) begin
       fail($sformatf(
-           "stimulus missed a case: new %0d dup %0d out %0d pool %0d gap %0d free %0d wrap %0d release %0d refuse %0d",
+           "stimulus missed a case: new %0d dup %0d out %0d pool %0d gap %0d free %0d wrap %0d release %0d refuse %0d young %0d keep %0d restart %0d open %0d",
            n_new,
            n_dup,
            n_out,
@@ -484,12 +546,17 @@ module tb_rx_psn_run
            n_free,
            n_wrap,
            n_release,
-           n_refuse
+           n_refuse,
+           n_young,
+           n_keep,
+           n_restart,
+           n_open
            ));
     end
     $display(
-        "run W=%0d B=%0d: new %0d dup %0d out %0d pool %0d gap %0d free %0d wrap %0d release %0d",
-        WINDOW, BITMAPS, n_new, n_dup, n_out, n_pool, n_gap, n_free, n_wrap, n_release);
+        "run W=%0d B=%0d: new %0d dup %0d out %0d pool %0d gap %0d keep %0d young %0d restart %0d free %0d wrap %0d release %0d",
+        WINDOW, BITMAPS, n_new, n_dup, n_out, n_pool, n_gap, n_keep, n_young, n_restart, n_free, n_wrap,
+        n_release);
     finished = 1'b1;
   end
 

@@ -56,7 +56,7 @@ header for software is `sw/include/jsl_regs.h`.
 - Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
   released in QP order, read responses outside the message window, selective retransmission
   from host memory.
-- Retransmission tracker with SACK scoreboards, a reorder-gap loss decision, memory of every
+- Retransmission tracker with SACK scoreboards, a loss decision on time (gap NACKs), memory of every
   refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
   awaited, timeouts that resend only what was outstanding when the timer started, and the
   retry limit with flush.
