@@ -8,21 +8,21 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
+- test ``loss_figure`` in verilator: not yet run with the loss decision on time, which meets the target in the simulator. The last Verilator figure, 3.92 data packets retransmitted per lost one, is from the count-based decision, see Targets.
 - test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
 
 Targets
 -------
 
-- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 4.00 in the simulator and 3.92 in
-  Verilator retransmitted data packets per lost one (target at most 1.2), with goodput
-  at 100 % and 99.94 % of the loss-free round (target at least 85 %). This is the
-  second attempt, after the timeout was changed to resend only the PSNs
-  outstanding when the QP's timer last started (11.06 before). Nearly every
-  resend still comes from a timeout: with the reorder gap the figure's
-  reordering needs (43 PSNs), the loss decision almost never fires, and late
-  timeouts still find 4 to 16 PSNs of a QP unSACKed after a whole timeout,
-  for a reason not found.
+- Figure 2 is met in the simulator and not yet measured in Verilator. With
+  the loss decided on time and the testbench's transmit MAC held to the line
+  rate, ``loss_figure`` at seed 1 measured 1.000 retransmitted data packets
+  per lost one (35 lost, 35 resent, target at most 1.2) and goodput at
+  100.00 % of the loss-free round (target at least 85 %). Every resend came
+  from a GAP NACK and no timeout fired. The reorder time was 22 us, from a
+  delay spread of 8,039 cycles in the loss-free round. The earlier figures
+  (4.00 and 3.92) came from the count-based decision with an unpaced
+  transmit MAC, whose fabric queue spread one-way delays over 171 us.
 - Timing at 384 MHz is missed by 131.9 ps before placement. ``make synth``
   measured a worst slack of -131.9 ps and 128 failing endpoints of 572,688,
   all in the scheduler's packet release (the tail and predecessor registers
@@ -102,6 +102,10 @@ Features not yet built
   waits for a full timeout, because the responder holds no hole for it
   (``tail_loss`` checks this rule). A hole whose later packets have all
   arrived is NACKed by the ACK timer's probe.
+- Holes of one QP are NACKed one after another. The tick of the next hole
+  is taken only when the cumulative point reaches it, so a QP with several
+  holes (a black-holed path, for one) gets one GAP NACK per reorder time
+  plus round trip, and a timeout resends what is left below its mark.
 - The loss decision's probe enters the context pipeline as an internal
   source, so the arbiter starvation case below can also delay a gap NACK.
   The bound on the decision (R + 1 ticks, one ACK delay and the pipeline and
