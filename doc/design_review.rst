@@ -119,7 +119,8 @@ Findings of the first review
        comes.
      - unit tests ``rx_psn`` and ``qp_ctx`` (hole age, probe), ``ack_gen``
        (timer kept armed for a waiting hole) and ``retx`` (one resend per
-       gap NACK)
+       gap NACK); top-level ``gap_nack_tail``, ``gap_nack_single`` and
+       ``gap_nack_late``
    * - The retransmission figure holds only if the first timeout comes after
        SACK-driven recovery.
      - note

@@ -8,21 +8,23 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
 - test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
 
 Targets
 -------
 
-- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 4.00 in the simulator and 3.92 in
-  Verilator retransmitted data packets per lost one (target at most 1.2), with goodput
-  at 100 % and 99.94 % of the loss-free round (target at least 85 %). This is the
-  second attempt, after the timeout was changed to resend only the PSNs
-  outstanding when the QP's timer last started (11.06 before). Nearly every
-  resend still comes from a timeout: with the reorder gap the figure's
-  reordering needs (43 PSNs), the loss decision almost never fires, and late
-  timeouts still find 4 to 16 PSNs of a QP unSACKed after a whole timeout,
-  for a reason not found.
+- Figure 2 was missed with 4.00 (simulator) and 3.92 (Verilator) data packets
+  resent per lost one. Two thirds of those resends left while the earlier copy
+  was still queued in the fabric model, because the testbench's transmit MAC
+  took a 256-byte beat every cycle, about twice the line rate, and the fabric
+  queued the excess (one QP's one-way delays spread over 171 us, above the
+  100 us timeout). The transmit MAC model is now held to 400 Gb/s. With it,
+  the count-based decision at a gap of 10 measured 1.000 with 1 % loss of data
+  packets and 1.021 with 1 % loss of every frame, goodput 100 % of the
+  loss-free round (``loss_figure +REORDER_US=10`` and ``+LOSS_ALL``, simulator,
+  seed 1). ``loss_figure`` on the decision on time (reorder time 22 us from
+  the measured spread of 20.9 us) did not finish in the simulator before this
+  landing, and Verilator was not run on it.
 - Timing at 384 MHz is missed by 131.9 ps before placement. ``make synth``
   measured a worst slack of -131.9 ps and 128 failing endpoints of 572,688,
   all in the scheduler's packet release (the tail and predecessor registers

@@ -101,8 +101,8 @@ The CQE latency is the larger of the two simulators.
 | the same on the RAM macro form | at least 93 % | 97.48 % | `make test ONLY=goodput_macros` |
 | CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
 | CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 4.00 simulator, 3.92 Verilator (missed) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100 % simulator, 99.94 % Verilator | `make test ONLY=loss_figure` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 simulator on the count-based decision with the paced transmit MAC; not yet measured on the decision on time (see Known issues) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % simulator, as above | `make test ONLY=loss_figure` |
 | 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.01 % simulator and 11.03 % Verilator of frames over 30 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
 | goodput with one of 16 paths black-holed | none stated | 97.48 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.911 Verilator, 0.905 simulator | `make test ONLY=tx_sched_rate` |
