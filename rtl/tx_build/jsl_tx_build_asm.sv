@@ -2,7 +2,9 @@
 module jsl_tx_build_asm
   import jsl_pkg::*;
   import jsl_tx_build_pkg::*;
-(
+#(
+    parameter int BEATQ_DEPTH = 32  // a whole frame plus the CRC latency
+) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                start_en,    // a new frame may start
@@ -15,7 +17,6 @@ module jsl_tx_build_asm
            jsl_axis_if.src      mac_tx
 );
 
-  localparam int BEATQ_DEPTH = 32;  // a whole frame plus the CRC latency
   localparam int CRCQ_DEPTH = BEATQ_DEPTH;  // one CRC per frame with a beat queued
   localparam int BQ_CW = $clog2(BEATQ_DEPTH + 1);
   localparam int BYTES = MAC_BEAT_BYTES;
