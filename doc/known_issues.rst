@@ -9,6 +9,7 @@ Tests
 -----
 
 - test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
+- test ``tx_sched_rate``: the simulator measures 0.876 packets per cycle at the test's seed, against the specification's 0.9. The figure follows the random stream, which moved when the unit test was rewritten to observe the scheduler at its ports only and to model the pool's waiters and grants. Seeds 1 to 6 give 0.876 to 0.907 (before the change 0.886 to 0.905), see Targets.
 
 Targets
 -------
@@ -34,10 +35,12 @@ Targets
   31 minutes beside the CI run, on the design before the ready queue's two
   functions were rewritten as continuous assignments, which is the same
   logic.
-- The scheduler reaches 0.911 packets per cycle in Verilator and 0.905 in the
-  simulator at the test's seed (``make test ONLY=tx_sched_rate``), against
-  the specification's 0.9. Other seeds gave 0.886 to 0.905 in the simulator,
-  because each QP has eight send records, each held about 75 cycles.
+- The scheduler's packet rate is missed at the test's seed. ``make test
+  ONLY=tx_sched_rate`` measured 0.876 packets per cycle in the simulator,
+  against the specification's 0.9, and seeds 1 to 6 gave 0.876 to 0.907.
+  Before the restart changes it measured 0.911 in Verilator and 0.905 in the
+  simulator at that seed, and 0.886 to 0.905 at other seeds, because each QP
+  has eight send records, each held about 75 cycles.
 - Coverage runs in CI from the test run itself, with the testbench, the tests,
   the proof checkers and the RAM macro models left uninstrumented. Its figures
   on the whole suite are in the README. With two compiler jobs on a loaded
