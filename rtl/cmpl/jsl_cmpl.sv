@@ -36,6 +36,7 @@ module jsl_cmpl
            jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
            jsl_event_if.src     cqe_err      [HOST_PORTS],  // cqe_err_t
            jsl_event_if.src     cnt,                        // cnt_id_t
+           jsl_event_if.src     cq_full,                    // cnt_id_t
            jsl_event_if.src     qp_err                      // qp_err_t
 );
 
@@ -88,6 +89,7 @@ module jsl_cmpl
   );
 
   assign cnt.data = cnt_id_t'(CNT_CHUNK_WAITS);
+  assign cq_full.data = cnt_id_t'(CNT_CQ_FULL);
 
   // COMMANDS
   typedef enum logic [3:0] {
@@ -387,6 +389,7 @@ module jsl_cmpl
       .recv_taken    (recv_taken),
       .refuse_done   (refuse_done),
       .flush_empty   (flush_empty),
+      .cq_full       (cq_full.valid),
       .flush_qpn     (flush_qpn)
   );
 

@@ -42,7 +42,8 @@ module jsl_cmpl_win
     output logic                  refuse_done,     // refused READ_RESP applied to its Read
     // flush progress
     output logic                  flush_empty,
-    output logic      [QPN_W-1:0] flush_qpn
+    output logic      [QPN_W-1:0] flush_qpn,
+    output logic                  cq_full          // a retirement first held by its full CQ
 );
 
   localparam int WAW = $clog2(2 * QPS);
@@ -76,6 +77,9 @@ module jsl_cmpl_win
   logic [CQS-1:0][4:0] cq_log2;
   logic [CQS-1:0][15:0] cq_pi;  // producer index including reserved entries
   logic [CQS-1:0][15:0] cq_ci;
+  logic [CQS-1:0] cq_held;  // a retirement waits for room in the CQ
+  logic db_q;
+  logic [CQW-1:0] db_cq_q;
 
   // RECHECK AND WAIT QUEUES
   logic ck_push;
@@ -211,7 +215,7 @@ module jsl_cmpl_win
       replay_turn <= !replay_turn;
       // Entries in the two pipeline stages are not in the count yet and may
       // have seen the old consumer index, so they are replayed as well.
-      if (db_valid || cq_write || replay_kick) begin
+      if ((db_q && cq_held[db_cq_q]) || cq_write || replay_kick) begin
         replay_budget <= wt_count + WT_CW'(2);
       end else if (wt_pop) begin
         replay_budget <= replay_budget - 1'b1;
@@ -448,6 +452,9 @@ module jsl_cmpl_win
     ck_in.qpn  = s1_ev.qpn;
   end
   assign wt_push = blocked && (!cur.waiting || s1_ev.from_wait);
+  // A held retirement stays waiting until a replay takes it, so only the pass
+  // that starts the wait counts.
+  assign cq_full = blocked && need_cqe && !cq_room && !cur.waiting;
   assign wt_in.qpn = s1_ev.qpn;
   assign wt_in.dir = s1_ev.dir;
 
@@ -502,6 +509,35 @@ module jsl_cmpl_win
         recv_starved <= 1'b0;
       end
     end
+  end
+
+  // CQS WITH HELD RETIREMENTS
+  // Only a doorbell of a CQ that holds a retirement replays the wait queue.
+  // Replays on every doorbell took every other slot from the acknowledgment
+  // and count events while any CQ was full, which stretched CQE latency on
+  // the other CQs. The flag is read one cycle after the doorbell, so a
+  // retirement held in the doorbell's cycle on the old consumer index is
+  // replayed too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cq_held <= '0;
+      db_q    <= 1'b0;
+    end else begin
+      db_q <= db_valid;
+      if (db_q) begin
+        cq_held[db_cq_q] <= 1'b0;
+      end
+      if (cq_write) begin
+        cq_held[CQW'(cq_write_idx)] <= 1'b0;
+      end
+      if (blocked && need_cqe && !cq_room) begin
+        cq_held[cq_sel] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    db_cq_q <= CQW'(db_cq);
   end
 
   // CQ STATE UPDATE

@@ -270,7 +270,8 @@ package jsl_pkg;
   localparam int CNTS_CMPL = 3;
   localparam int CNTS_PATH = 4;
   localparam int CNTS_ACK = 5;
-  localparam int CNT_SOURCES = 6;
+  localparam int CNTS_CQ_FULL = 6;
+  localparam int CNT_SOURCES = 7;
 
   // GLOBAL CONFIGURATION FROM REGISTERS
   typedef struct packed {

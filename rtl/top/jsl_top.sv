@@ -355,6 +355,7 @@ module jsl_top
       .cqe_wr       (cqe_wr),
       .cqe_err      (cqe_err),
       .cnt          (cnt[CNTS_CMPL]),
+      .cq_full      (cnt[CNTS_CQ_FULL]),
       .qp_err       (qp_err[ERRS_CMPL])
   );
 

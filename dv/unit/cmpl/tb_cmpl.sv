@@ -48,6 +48,7 @@ module tb_cmpl;
   jsl_event_if #(.T(qp_err_t)) qp_err ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
   jsl_event_if #(.T(cnt_id_t)) cnt ();
+  jsl_event_if #(.T(cnt_id_t)) cq_full ();
 
   logic place_done;
   jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
@@ -87,6 +88,7 @@ module tb_cmpl;
       .cqe_wr       (cqe_wr),
       .cqe_err      (cqe_err),
       .cnt          (cnt),
+      .cq_full      (cq_full),
       .qp_err       (qp_err)
   );
 
@@ -164,6 +166,7 @@ module tb_cmpl;
   int issued[CQS];
   cqe_t cq_mem[longint];
   bit db_pending[CQS];
+  bit db_storm;  // software repeats doorbells of the CQs that are not stalled every cycle
   bit cq_armed[CQS];
   bit cq_irq_on[CQS];
   int dut_ci[CQS];
@@ -181,6 +184,7 @@ module tb_cmpl;
   int pool_mode;
   int msg_limit;
   int lat_max;
+  string lat_max_at;
   int lat_checked;
   int lat_exempt_until;  // CQEs before this cycle may wait for write IDs
   int stale_sent;
@@ -203,6 +207,7 @@ module tb_cmpl;
   endfunction
 
   function automatic void fail(string text);
+    $display("CQE latencies checked %0d, worst %0d cycles so far (%s)", lat_checked, lat_max, lat_max_at);
     $fatal(1, "[%0d] %s", cycle, text);
   endfunction
 
@@ -586,7 +591,10 @@ module tb_cmpl;
                  rel
                  ));
           end
-          if (cycle - start > lat_max) lat_max = cycle - start;
+          if (cycle - start > lat_max) begin
+            lat_max = cycle - start;
+            lat_max_at = $sformatf("q%0d d%0d msn %0d at cycle %0d", e.qpn, dir, e.msn, cycle);
+          end
           lat_checked++;
         end
       end
@@ -617,6 +625,19 @@ module tb_cmpl;
 
   function automatic bit pick_doorbell(output cq_db_t db);
     db = '0;
+    if (db_storm) begin
+      for (int i = 0; i < CQS; i++) begin
+        int c;
+        c = (db_rr + i) % CQS;
+        if (cq_on[c] && !cq_stall[c]) begin
+          db.cq = CQ_W'(c);
+          db.ci = 16'(sw_ci[c]);
+          db_pending[c] = 0;
+          db_rr = c + 1;
+          return 1;
+        end
+      end
+    end
     for (int i = 0; i < CQS; i++) begin
       int c;
       c = (db_rr + i) % CQS;
@@ -878,6 +899,10 @@ module tb_cmpl;
       if (cnt.valid) begin
         if (cnt.data != cnt_id_t'(CNT_CHUNK_WAITS)) fail("count event of another id");
         waits_counted++;
+      end
+      if (cq_full.valid) begin
+        if (cq_full.data != cnt_id_t'(CNT_CQ_FULL)) fail("full CQ event of another id");
+        full_counted++;
       end
       rx_want.valid <= 1'b0;
       tx_want.valid <= 1'b0;
@@ -1211,6 +1236,7 @@ module tb_cmpl;
   int got_for[2][$];
   int want_q[2][$];
   int waits_counted;
+  int full_counted;  // retirements held by a full CQ
 
   task automatic expect_grant(bit dir, int q);
     int start;
@@ -1577,6 +1603,7 @@ module tb_cmpl;
 
   initial begin
     int other_before;
+    int full_mark;
     cfg = '0;
     cfg.steer_bit = 6'(STEER);
     cfg.rx_reserve = 10'(RESERVE);
@@ -1592,6 +1619,7 @@ module tb_cmpl;
     place_hold = 0;
     watch_qpn = -1;
     waits_counted = 0;
+    full_counted = 0;
     take_for[0] = -1;
     take_for[1] = -1;
     b_err_pct = 0;
@@ -1634,6 +1662,7 @@ module tb_cmpl;
     $display("[%0d] random traffic: %0d messages, %0d CQEs checked", cycle, total_msgs, cqe_count);
 
     // full CQ: its QP stops, every other QP goes on
+    full_mark = full_counted;
     cq_stall[FULL_CQ] = 1;
     repeat (800) @(posedge clk);
     other_before = retired_other;
@@ -1642,6 +1671,16 @@ module tb_cmpl;
     if (issued[FULL_CQ] - sw_ci[FULL_CQ] != (1 << cq_log2[FULL_CQ])) begin
       fail("full CQ was not filled while its software was stalled");
     end
+    if (full_counted == full_mark) fail("a retirement held by the full CQ was not counted");
+
+    // Doorbells of the other CQs on every cycle while two full CQs hold their QPs. They must not replay the held
+    // retirements, which would take window slots from the acknowledgments and byte counts of the other QPs, so the
+    // CQE latency bound holds on the other CQs.
+    cq_stall[0] = 1;
+    db_storm = 1;
+    repeat (3000) @(posedge clk);
+    db_storm = 0;
+    cq_stall[0] = 0;
     cq_stall[FULL_CQ] = 0;
     $display("[%0d] full CQ held only its own QP", cycle);
     repeat (2000) @(posedge clk);
@@ -1722,10 +1761,12 @@ module tb_cmpl;
     // Every CQ full at once, then returned by software alone. The CQEs of all CQs then wait for the write IDs
     // kept for them, so the latency bound does not hold until they are written.
     traffic = 1;
+    full_mark = full_counted;
     for (int c = 0; c < CQS; c++) cq_stall[c] = 1;
     repeat (2000) @(posedge clk);
     traffic = 0;
     repeat (1500) @(posedge clk);
+    if (full_counted - full_mark < 2) fail("retirements held by full CQs were not counted");
     lat_exempt_until = 1 << 30;
     for (int c = 0; c < CQS; c++) cq_stall[c] = 0;
     wait_idle(6000);
@@ -1738,8 +1779,10 @@ module tb_cmpl;
     if (lat_checked < 100) fail("too few CQE latencies measured");
     if (stale_sent == 0 || noise_sent == 0) fail("no stale events were sent");
     if (irq_count == 0) fail("no CQ interrupt was seen");
-    $display("messages %0d, CQEs %0d, latencies checked %0d, worst %0d cycles, interrupts %0d",
-             total_msgs, cqe_count, lat_checked, lat_max, irq_count);
+    // every held retirement posts its CQE later
+    if (full_counted > cqe_count) fail($sformatf("%0d full-CQ holds counted for %0d CQEs", full_counted, cqe_count));
+    $display("messages %0d, CQEs %0d, latencies checked %0d, worst %0d cycles (%s), interrupts %0d, full-CQ holds %0d",
+             total_msgs, cqe_count, lat_checked, lat_max, lat_max_at, irq_count, full_counted);
     $display("TEST PASSED");
     $finish;
   end
