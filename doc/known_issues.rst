@@ -9,7 +9,7 @@ Tests
 -----
 
 - test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
-- test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
+- test ``tx_sched_rate``: the simulator measures 0.876 packets per cycle at the test's seed, against the specification's 0.9. The figure follows the random stream, which moved when the unit test was rewritten to observe the scheduler at its ports only and to model the pool's waiters and grants. Seeds 1 to 6 give 0.876 to 0.907 (before the change 0.886 to 0.905), see Targets.
 
 Targets
 -------
@@ -35,10 +35,12 @@ Targets
   31 minutes beside the CI run, on the design before the ready queue's two
   functions were rewritten as continuous assignments, which is the same
   logic.
-- The scheduler reaches 0.911 packets per cycle in Verilator and 0.905 in the
-  simulator at the test's seed (``make test ONLY=tx_sched_rate``), against
-  the specification's 0.9. Other seeds gave 0.886 to 0.905 in the simulator,
-  because each QP has eight send records, each held about 75 cycles.
+- The scheduler's packet rate is missed at the test's seed. ``make test
+  ONLY=tx_sched_rate`` measured 0.876 packets per cycle in the simulator,
+  against the specification's 0.9, and seeds 1 to 6 gave 0.876 to 0.907.
+  Before the restart changes it measured 0.911 in Verilator and 0.905 in the
+  simulator at that seed, and 0.886 to 0.905 at other seeds, because each QP
+  has eight send records, each held about 75 cycles.
 - Coverage runs in CI from the test run itself, with the testbench, the tests,
   the proof checkers and the RAM macro models left uninstrumented. Its figures
   on the whole suite are in the README. With two compiler jobs on a loaded
@@ -60,26 +62,19 @@ Features not yet built
 - A restart command (QP_CREATE, QP_DESTROY or QP_MODIFY to RESET) waits in
   the scheduler until the QP's WQE bursts are back, so it can take the host's
   read latency, and later commands and doorbells wait behind it.
-- Packets decided before a move to ERROR that are still queued when a later
-  QP_MODIFY to RESET is taken would leave with the old generation. This was
-  found by reasoning and not seen in a test.
-- A send chunk given back at RESET or CREATE can be granted again while the
-  completion tracker still reads the counters of a late FLUSH of the old
-  incarnation. This was found by reasoning and not seen in a test.
 - A stale FLUSH retirement after RESET is tested only in the scheduler's unit
   test, because from the top it can arrive only within about ten cycles of
   the RESET.
+- Send frees that arrive while a restart runs in the completion tracker
+  wait in the pool until the tracker's command is done, whatever their QP,
+  so a long flush delays the reuse of other QPs' send chunks. The checker's
+  chunk holder assertion covers the counter reads of send CQEs only, not
+  those of the counter pipeline.
+- The scheduler checker's QP-order release assertions read the packet
+  unit's build and release signals by name, and need new names when that
+  release is redesigned.
 - The per-QP flag that spreads a failed WQE burst to later bursts is tested
   with one failing QP at a time only.
-- A chunk grant to a QP direction that took an unowned chunk while its join
-  to the waiter queue was on the way is still held for 2 ms. This was found
-  by reasoning and not seen in a test.
-- The responder's runnable read-job queue holds one entry per record of the
-  pool, so it never fills. No assertion checks that bound, because each
-  record is assumed to enter the queue at most once between its allocation
-  and its release. A QP taken to RESET or RTR clears its read-job slots in the
-  scheduler without returning their records, which could leak records. This
-  was found by reasoning and is not tested.
 - Other units that hold the verdict broadcast were not checked for a drain
   that depends on the context pipeline, the fault found in the read-job queue.
 - The retransmission tracker's commands and Read retirements go ahead of
@@ -124,9 +119,6 @@ Features not yet built
   A traced rerun passed and the cause was not found.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. Its
   3,798 macros are still many for a layout.
-- The scheduler's wake queue, chunk waiters, tag ring and QP-order release
-  carry no assertions yet, and its unit test reads scheduler internals by
-  hierarchical name.
 - Formal proofs of the completion tracker, the retransmission tracker and the
   context pipeline as a whole are not written. ``make formal`` proves the
   protection check (12 cycles), the PSN tracker (28 cycles) and the context

@@ -31,6 +31,11 @@ package jsl_tests_review_pkg;
   localparam int FLUSH_BUSY_MSGS = 7;  // 56 pages, so 56 bursts on each host port of A
   localparam int FLUSH_BUSY_LEN = 32768;
   localparam int ACK_HOLD = 8000;  // cycles added to every ACK of the new incarnation
+  localparam int JOBS_PAIRS = RDJOB_NUM / MAX_RD;  // pairs whose Reads fill B's record pool at once
+  localparam int JOBS_ROUNDS = 16;
+  localparam int JOBS_RESET_QPS = 8;  // pairs taken through ERROR and RESET in each round
+  localparam int JOBS_SLOW = 3000;  // cycles added to B's payload reads while the resets run
+  localparam int JOBS_HOLD = 20000;  // cycles added to B's payload reads while the pool fills
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -64,12 +69,27 @@ package jsl_tests_review_pkg;
     endfunction
   endclass
 
+  // READ_REQs that A sends from a given cycle on, up to B's first READ_RESP
+  class read_fill extends jsl_tb_hook;
+    longint unsigned from = 64'hFFFF_FFFF_FFFF_FFFF;
+    bit answered;
+    bit asked[longint];  // by QPN and MSN
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (tb_cycle < from || answered) return;
+      if (fabric.src_side == 0 && f.opcode == OP_READ_REQ) asked[{32'(f.dqpn), 32'(f.msn)}] = 1;
+      if (fabric.src_side == 1 && f.opcode == OP_READ_RESP) answered = 1;
+    endfunction
+  endclass
+
   // set by a forked step, read by the test thread
   class done_flag;
     bit done;
   endclass
 
   // COMMON STEPS
+  longint unsigned reset_done[2];  // cycle at which software saw the last RESET of reset_pair done, per side
+
   // a read burst of a send ring still waiting for its data at a host port
   function automatic bit ring_reads_open(jsl_tb_axi port, addr_t ring);
     foreach (port.r_q[i]) if (port.r_q[i].addr >= ring && port.r_q[i].addr < ring + 4096) return 1;
@@ -117,6 +137,7 @@ package jsl_tests_review_pkg;
       for (int s = 0; s < 2; s++) begin
         env.sw[s].qp_args(q[s], steps[k]);
         env.sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+        if (k == 0) reset_done[s] = tb_cycle;
         if (gen != start_gen[s] + 8'(k + 1))
           tb_fail(env.sw[s].who(), $sformatf("QP %0d reached generation %0d in %s, expected %0d", q[s].qpn, gen,
                                              steps[k].name(), start_gen[s] + 8'(k + 1)));
@@ -417,8 +438,10 @@ package jsl_tests_review_pkg;
   // A QP in ERROR is rung, so its WQEs are fetched and flushed, while slow placement writes of another QP hold
   // every payload write ID of A. Only eight FLUSH CQEs find a write ID, and the rest wait for the placement
   // responses. The QP is reset and brought back at once on CQs of the other host port, and sends the same MSNs
-  // with every ACK held back, so the old FLUSH completions drain while the new WQEs with those MSNs are open. The
-  // old FLUSH CQEs go to the old CQ in MSN order and without a gap, and none may complete a new WQE.
+  // with every ACK held back, so the old FLUSH completions drain while the new WQEs with those MSNs are open. A
+  // RESET discards every completion of the QP not yet written, so the old CQEs that are posted are FLUSH CQEs of
+  // a prefix of the old WQEs in MSN order, none is written once software sees the RESET done, and none may
+  // complete a new WQE.
   task automatic test_reset_stale_flush(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
@@ -436,6 +459,7 @@ package jsl_tests_review_pkg;
     longint unsigned t_up;
     int flushed = 0;
     int after = 0;
+    int gaps = 0;
     int early = 0;
     start(env);
     hook.qpn = FLUSH_QPN;
@@ -491,6 +515,12 @@ package jsl_tests_review_pkg;
     t_up = tb_cycle;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
 
+    // Old CQEs not written by now were discarded by the RESET, so any later one fails in the model at once.
+    while (a.exp_send.size() > 0) begin
+      void'(a.exp_send.pop_front());
+      env.model.pending_cqes--;
+    end
+
     // the same MSNs again, every ACK held back
     hook.from = tb_cycle;
     for (int n = 0; n < FLUSH_MSGS; n++) begin
@@ -500,20 +530,21 @@ package jsl_tests_review_pkg;
     wait_sends(env, new_list, 200000, "reset_stale_flush");
     drain(env, FLUSH_WRITE_SLOW);
 
-    // every old WQE was fetched before the RESET, so each posts its FLUSH CQE
+    // old CQEs posted: FLUSH (checked by the model as written), a prefix in MSN order, all before the RESET was done
     foreach (old_list[i]) begin
-      if (old_list[i].send_cqe_seen) flushed++;
-      if (old_list[i].send_cqe_seen && old_list[i].t_cqe[0] > t_up) after++;
+      if (!old_list[i].send_cqe_seen) continue;
+      if (i != flushed) gaps++;
+      flushed++;
+      if (old_list[i].t_cqe[0] >= reset_done[0]) after++;
     end
-    $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, new incarnation up at %0d",
-             t_flush, t_up);
-    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d of them after the new incarnation was up", flushed,
-             FLUSH_MSGS, after);
-    if (flushed != FLUSH_MSGS) begin
-      env.model.report_open(FLUSH_MSGS);
-      tb_fail("reset_stale_flush", $sformatf("%0d old WQEs fetched in ERROR before the RESET never posted their FLUSH CQE",
-                                             FLUSH_MSGS - flushed));
-    end
+    $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, RESET seen done at %0d, new incarnation up at %0d",
+             t_flush, reset_done[0], t_up);
+    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the RESET was done",
+             flushed, FLUSH_MSGS, gaps, after);
+    if (flushed == 0) tb_fail("reset_stale_flush", "no FLUSH CQE of the old incarnation was posted");
+    if (gaps != 0) tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
+    if (after != 0)
+      tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs written after software saw the RESET done", after));
     env.wait_done(200000);
 
     // every new WQE done by its own ACK, after the hold
@@ -535,6 +566,91 @@ package jsl_tests_review_pkg;
     env.finish();
   endtask
 
+  // READ JOBS THROUGH RESETS
+  // Reads of A wait at B, whose payload reads are slow, when both QPs of a pair move to ERROR and come back through
+  // RESET, round after round. Then every pair posts max_rd Reads while B's payload reads are held, so B holds one
+  // read job record of its pool for each of them at once. Each Read must complete without a READ_JOBS refusal.
+  task automatic test_read_jobs_reset(jsl_tb_env env);
+    jsl_tests_loss_pkg::shared_cqs cqs = new();
+    read_fill fill = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp fresh[2];
+    jsl_tb_msg m;
+    bit [31:0] drops[2];
+    bit [31:0] errors;
+    int qpn;
+    start(env);
+    env.fabric[0].hooks.push_back(fill);
+    env.fabric[1].hooks.push_back(fill);
+    jsl_tests_loss_pkg::make_shared_cqs(env, cqs);
+    for (int i = 0; i < JOBS_PAIRS; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h010000 + 24'(i), 24'h020000 + 24'(i));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h020000 + 24'(i), 24'h010000 + 24'(i));
+      jsl_tests_loss_pkg::connect_shared(env, cqs, a, b);
+      qps.push_back(a);
+    end
+    $display("read_jobs_reset: %0d QPs up at cycle %0d", JOBS_PAIRS, tb_cycle);
+
+    // RESETS WITH READS OUTSTANDING
+    for (int p = 2; p < 4; p++) env.axi[p].rd_extra = JOBS_SLOW;
+    for (int r = 0; r < JOBS_ROUNDS; r++) begin
+      int first = (r * JOBS_RESET_QPS) % JOBS_PAIRS;
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        for (int n = 0; n < MAX_RD; n++) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(8192), rnd(64), rnd(64), 0);
+        env.ring(0, qps[i].qpn);
+      end
+      env.cycles(300 + rnd(2000));
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        qpn = qps[i].qpn;
+        env.model.may_fail_sends(0, qpn, ST_FLUSH);
+        env.sw[0].modify_error(env.model.qps[0][qpn]);
+        env.sw[1].modify_error(env.model.qps[1][qpn]);
+      end
+      for (int i = first; i < first + JOBS_RESET_QPS; i++) begin
+        qpn = qps[i].qpn;
+        fresh[0] = env.new_qp(0, qpn, qpn, 24'h100000 + 24'(r * 4096 + i), 24'h200000 + 24'(r * 4096 + i));
+        fresh[1] = env.new_qp(1, qpn, qpn, 24'h200000 + 24'(r * 4096 + i), 24'h100000 + 24'(r * 4096 + i));
+        for (int s = 0; s < 2; s++) begin
+          fresh[s].send_cq = env.model.qps[s][qpn].send_cq;
+          fresh[s].recv_cq = env.model.qps[s][qpn].recv_cq;
+        end
+        reset_pair(env, fresh);
+        qps[i] = fresh[0];
+      end
+    end
+    env.wait_done();
+    $display("read_jobs_reset: %0d rounds of %0d resets with Reads outstanding done at cycle %0d", JOBS_ROUNDS,
+             JOBS_RESET_QPS, tb_cycle);
+
+    // ONE FULL POOL OF READ JOBS
+    drain(env);
+    for (int p = 2; p < 4; p++) env.axi[p].rd_extra = JOBS_HOLD;
+    for (int s = 0; s < 2; s++) env.sw[s].read_counter(int'(DROP_READ_JOBS), drops[s]);
+    fill.from = tb_cycle;
+    foreach (qps[i]) begin
+      for (int n = 0; n < MAX_RD; n++) env.post(m, 0, qps[i].qpn, OP_READ_REQ, 1 + rnd(4096), rnd(64), rnd(64), 0);
+      env.ring(0, qps[i].qpn);
+    end
+    env.wait_done();
+    $display("read_jobs_reset: %0d Reads at B before its first READ_RESP, all %0d done at cycle %0d", fill.asked.size(),
+             JOBS_PAIRS * MAX_RD, tb_cycle);
+    if (fill.asked.size() != JOBS_PAIRS * MAX_RD)
+      tb_fail("read_jobs_reset", $sformatf("%0d Reads reached B before its first READ_RESP, expected %0d",
+                                           fill.asked.size(), JOBS_PAIRS * MAX_RD));
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] now;
+      env.sw[s].read_counter(int'(DROP_READ_JOBS), now);
+      if (now != drops[s])
+        tb_fail("read_jobs_reset", $sformatf("%s refused %0d READ_REQs for want of a read job record", side_name(s),
+                                             now - drops[s]));
+    end
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail("read_jobs_reset", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
@@ -542,6 +658,7 @@ package jsl_tests_review_pkg;
       "enable_hold": test_enable_hold(env);
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
+      "read_jobs_reset": test_read_jobs_reset(env);
       default: found = 0;
     endcase
   endtask

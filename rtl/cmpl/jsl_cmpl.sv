@@ -36,6 +36,7 @@ module jsl_cmpl
            jsl_axi_wr_if.client cqe_wr       [HOST_PORTS],
            jsl_event_if.src     cqe_err      [HOST_PORTS],  // cqe_err_t
            jsl_event_if.src     cnt,                        // cnt_id_t
+           jsl_event_if.src     cq_full,                    // cnt_id_t
            jsl_event_if.src     qp_err                      // qp_err_t
 );
 
@@ -49,6 +50,7 @@ module jsl_cmpl
   assign go = init_cnt && init_win && init_pool;
 
   logic [1:0] pool_cancel;
+  logic       restart_fence;
   logic [QPN_W-1:0] hold_qpn;
 
   // CHUNK POOL
@@ -83,11 +85,13 @@ module jsl_cmpl
       .cancel_valid (pool_cancel),
       .cancel_qpn   (hold_qpn),
       .cancel_end   (cmd.valid && cmd.ready),
+      .restart_fence(restart_fence),
       .pool_short   (pool_short),
       .join_event   (cnt.valid)
   );
 
   assign cnt.data = cnt_id_t'(CNT_CHUNK_WAITS);
+  assign cq_full.data = cnt_id_t'(CNT_CQ_FULL);
 
   // COMMANDS
   typedef enum logic [3:0] {
@@ -216,6 +220,10 @@ module jsl_cmpl
     end
   end
 
+  assign restart_fence = cmd.valid && (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_DESTROY} ||
+      cmd.cmd.op == CMD_QP_MODIFY && cmd.cmd.cfg.state == QPS_RESET) ||
+      cmd_state != C_IDLE && cmd_kind inside {WCMD_CREATE, WCMD_RESET, WCMD_DESTROY};
+
   assign cq_write = (cmd_state == C_IDLE) && cmd.valid && cmd.ready && (cmd.cmd.op == CMD_CQ_WRITE);
 
   assign ret_left = ret_target - ret_popped;
@@ -264,9 +272,14 @@ module jsl_cmpl
             end
           end
         end
+        // A RESET discards what the window has not retired, and is done only
+        // once the CQEs retired before it are written.
         C_SETTLE: begin
           settle <= settle - 1'b1;
-          if (settle == 2'd0) begin
+          if (settle == 2'd0 && cmd_kind == WCMD_RESET) begin
+            ret_target <= ret_pushed;
+            cmd_state  <= C_DRAIN_RET;
+          end else if (settle == 2'd0) begin
             cmd_state <= C_DONE;
           end
         end
@@ -387,6 +400,7 @@ module jsl_cmpl
       .recv_taken    (recv_taken),
       .refuse_done   (refuse_done),
       .flush_empty   (flush_empty),
+      .cq_full       (cq_full.valid),
       .flush_qpn     (flush_qpn)
   );
 

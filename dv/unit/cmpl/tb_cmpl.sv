@@ -48,6 +48,7 @@ module tb_cmpl;
   jsl_event_if #(.T(qp_err_t)) qp_err ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
   jsl_event_if #(.T(cnt_id_t)) cnt ();
+  jsl_event_if #(.T(cnt_id_t)) cq_full ();
 
   logic place_done;
   jsl_event_if #(.T(logic [QPN_W-1:0])) rx_want ();
@@ -87,6 +88,7 @@ module tb_cmpl;
       .cqe_wr       (cqe_wr),
       .cqe_err      (cqe_err),
       .cnt          (cnt),
+      .cq_full      (cq_full),
       .qp_err       (qp_err)
   );
 
@@ -164,6 +166,7 @@ module tb_cmpl;
   int issued[CQS];
   cqe_t cq_mem[longint];
   bit db_pending[CQS];
+  bit db_storm;  // software repeats doorbells of the CQs that are not stalled every cycle
   bit cq_armed[CQS];
   bit cq_irq_on[CQS];
   int dut_ci[CQS];
@@ -181,6 +184,7 @@ module tb_cmpl;
   int pool_mode;
   int msg_limit;
   int lat_max;
+  string lat_max_at;
   int lat_checked;
   int lat_exempt_until;  // CQEs before this cycle may wait for write IDs
   int stale_sent;
@@ -203,6 +207,7 @@ module tb_cmpl;
   endfunction
 
   function automatic void fail(string text);
+    $display("CQE latencies checked %0d, worst %0d cycles so far (%s)", lat_checked, lat_max, lat_max_at);
     $fatal(1, "[%0d] %s", cycle, text);
   endfunction
 
@@ -586,7 +591,10 @@ module tb_cmpl;
                  rel
                  ));
           end
-          if (cycle - start > lat_max) lat_max = cycle - start;
+          if (cycle - start > lat_max) begin
+            lat_max = cycle - start;
+            lat_max_at = $sformatf("q%0d d%0d msn %0d at cycle %0d", e.qpn, dir, e.msn, cycle);
+          end
           lat_checked++;
         end
       end
@@ -617,6 +625,19 @@ module tb_cmpl;
 
   function automatic bit pick_doorbell(output cq_db_t db);
     db = '0;
+    if (db_storm) begin
+      for (int i = 0; i < CQS; i++) begin
+        int c;
+        c = (db_rr + i) % CQS;
+        if (cq_on[c] && !cq_stall[c]) begin
+          db.cq = CQ_W'(c);
+          db.ci = 16'(sw_ci[c]);
+          db_pending[c] = 0;
+          db_rr = c + 1;
+          return 1;
+        end
+      end
+    end
     for (int i = 0; i < CQS; i++) begin
       int c;
       c = (db_rr + i) % CQS;
@@ -879,6 +900,10 @@ module tb_cmpl;
         if (cnt.data != cnt_id_t'(CNT_CHUNK_WAITS)) fail("count event of another id");
         waits_counted++;
       end
+      if (cq_full.valid) begin
+        if (cq_full.data != cnt_id_t'(CNT_CQ_FULL)) fail("full CQ event of another id");
+        full_counted++;
+      end
       rx_want.valid <= 1'b0;
       tx_want.valid <= 1'b0;
       if (want_q[0].size() > 0) begin
@@ -962,7 +987,7 @@ module tb_cmpl;
           if (!rd_pending.exists(int'(r.cnt_idx))) rd_pending[int'(r.cnt_idx)] = 0;
           rd_pending[int'(r.cnt_idx)]++;
         end
-        if (open_count[1][q] == 0) begin
+        if (open_count[1][q] == 0 && chunk[1][q] >= 0) begin
           free_q[1].push_back(chunk_t'(chunk[1][q]));
           chunk[1][q] = -1;
         end
@@ -1211,6 +1236,7 @@ module tb_cmpl;
   int got_for[2][$];
   int want_q[2][$];
   int waits_counted;
+  int full_counted;  // retirements held by a full CQ
 
   task automatic expect_grant(bit dir, int q);
     int start;
@@ -1515,6 +1541,79 @@ module tb_cmpl;
     live[q] = 1;
   endtask
 
+  // RESET while send CQEs of the QP wait behind stalled CQE writes of two
+  // other QPs, so their counters are not yet read. The scheduler gives the
+  // send chunk back as it takes the command, and every chunk on offer is taken
+  // at once, so a chunk the tracker has not finished with would go to another
+  // holder while its counters are still to be read.
+  task automatic restart_chunk_test(int q);
+    int k;
+    int base_msn[NQP];
+    int ready_pct;
+    int fill[3];
+    fill = '{5, 6, q};
+    traffic = 0;
+    wait_idle(20000);
+    ready_pct = axi_ready_pct;
+    axi_ready_pct = 0;
+    foreach (fill[f]) begin
+      live[fill[f]] = 0;
+      base_msn[fill[f]] = next_open[1][fill[f]];
+      take_chunk(1, fill[f]);
+      for (int i = 0; i < 6; i++) begin
+        k = key_of(1, fill[f], base_msn[fill[f]] + i);
+        msgs[k] = new_msg(fill[f], 1, base_msn[fill[f]] + i, OP_WRITE, 100 + i);
+        msgs[k].lat_check = 0;
+        next_open[1][fill[f]]++;
+        open_count[1][fill[f]]++;
+        dq_open.push_back(open_item(k));
+      end
+    end
+    repeat (100) @(posedge clk);
+    foreach (fill[f]) begin
+      for (int i = 0; i < 6; i++) begin
+        msgack_t a;
+        a = '0;
+        a.qpn = QPN_W'(fill[f]);
+        a.gen = GEN_W'(gen[fill[f]]);
+        a.msn = MSN_W'(base_msn[fill[f]] + i);
+        a.status = ST_OK;
+        dq_ack.push_back(a);
+      end
+      ack_next[fill[f]] = base_msn[fill[f]] + 6;
+      repeat (30) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    if (head[1][q] != base_msn[q]) fail("a send message retired while CQEs of other QPs could not be written");
+    pool_mode = 1;
+    fork
+      qp_cmd(CMD_QP_MODIFY, q, QPS_RESET);
+      begin
+        repeat (2) @(posedge clk);
+        free_q[1].push_back(chunk_t'(chunk[1][q]));
+        chunk[1][q] = -1;
+        repeat (300) @(posedge clk);
+        axi_ready_pct = ready_pct;
+      end
+    join
+    // the RESET discards what the tracker had not retired, and nothing of the QP retires after it
+    for (int i = 0; i < 6; i++) begin
+      k = key_of(1, q, base_msn[q] + i);
+      if (!msgs[k].retired) msgs[k].abandoned = 1;
+    end
+    wait_idle(20000);
+    $display("[%0d] %0d of 6 send messages retired before the RESET was done", cycle, head[1][q] - base_msn[q]);
+    for (int d = 0; d < 2; d++) begin
+      while (stash[d].size() > 0) free_q[d].push_back(stash[d].pop_front());
+    end
+    pool_mode = 0;
+    repeat (CHUNKS + 20) @(posedge clk);
+    drop_qp_messages(q);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    foreach (fill[f]) live[fill[f]] = 1;
+  endtask
+
   // Destroy flushes the open send messages like a move to ERROR and drops the
   // open receive messages without a CQE.
   task automatic destroy_test(int q);
@@ -1523,10 +1622,18 @@ module tb_cmpl;
     int k;
     traffic = 1;
     repeat (300) @(posedge clk);
-    live[q] = 0;
     traffic = 0;
+    // two Writes whose data never comes are opened below, within the eight
+    // messages of the send window
+    begin
+      int guard = 0;
+      while (next_open[1][q] + 2 > head[1][q] + 8) begin
+        @(posedge clk);
+        if (++guard > 20000) fail("send window of the QP to destroy did not drain");
+      end
+    end
+    live[q] = 0;
     repeat (300) @(posedge clk);
-    // two Writes whose data never comes, so they are open at the destroy
     base_msn = next_open[1][q];
     take_chunk(1, q);
     for (int i = 0; i < 2; i++) begin
@@ -1577,6 +1684,7 @@ module tb_cmpl;
 
   initial begin
     int other_before;
+    int full_mark;
     cfg = '0;
     cfg.steer_bit = 6'(STEER);
     cfg.rx_reserve = 10'(RESERVE);
@@ -1592,6 +1700,7 @@ module tb_cmpl;
     place_hold = 0;
     watch_qpn = -1;
     waits_counted = 0;
+    full_counted = 0;
     take_for[0] = -1;
     take_for[1] = -1;
     b_err_pct = 0;
@@ -1634,6 +1743,7 @@ module tb_cmpl;
     $display("[%0d] random traffic: %0d messages, %0d CQEs checked", cycle, total_msgs, cqe_count);
 
     // full CQ: its QP stops, every other QP goes on
+    full_mark = full_counted;
     cq_stall[FULL_CQ] = 1;
     repeat (800) @(posedge clk);
     other_before = retired_other;
@@ -1642,6 +1752,16 @@ module tb_cmpl;
     if (issued[FULL_CQ] - sw_ci[FULL_CQ] != (1 << cq_log2[FULL_CQ])) begin
       fail("full CQ was not filled while its software was stalled");
     end
+    if (full_counted == full_mark) fail("a retirement held by the full CQ was not counted");
+
+    // Doorbells of the other CQs on every cycle while two full CQs hold their QPs. They must not replay the held
+    // retirements, which would take window slots from the acknowledgments and byte counts of the other QPs, so the
+    // CQE latency bound holds on the other CQs.
+    cq_stall[0] = 1;
+    db_storm = 1;
+    repeat (3000) @(posedge clk);
+    db_storm = 0;
+    cq_stall[0] = 0;
     cq_stall[FULL_CQ] = 0;
     $display("[%0d] full CQ held only its own QP", cycle);
     repeat (2000) @(posedge clk);
@@ -1684,6 +1804,8 @@ module tb_cmpl;
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
     $display("[%0d] destroy flushed open send messages and dropped receive ones", cycle);
+    restart_chunk_test(1);
+    $display("[%0d] send chunk given back at a RESET held until its CQEs were built", cycle);
 
     // reset in mid-traffic
     traffic = 1;
@@ -1722,10 +1844,12 @@ module tb_cmpl;
     // Every CQ full at once, then returned by software alone. The CQEs of all CQs then wait for the write IDs
     // kept for them, so the latency bound does not hold until they are written.
     traffic = 1;
+    full_mark = full_counted;
     for (int c = 0; c < CQS; c++) cq_stall[c] = 1;
     repeat (2000) @(posedge clk);
     traffic = 0;
     repeat (1500) @(posedge clk);
+    if (full_counted - full_mark < 2) fail("retirements held by full CQs were not counted");
     lat_exempt_until = 1 << 30;
     for (int c = 0; c < CQS; c++) cq_stall[c] = 0;
     wait_idle(6000);
@@ -1738,8 +1862,10 @@ module tb_cmpl;
     if (lat_checked < 100) fail("too few CQE latencies measured");
     if (stale_sent == 0 || noise_sent == 0) fail("no stale events were sent");
     if (irq_count == 0) fail("no CQ interrupt was seen");
-    $display("messages %0d, CQEs %0d, latencies checked %0d, worst %0d cycles, interrupts %0d",
-             total_msgs, cqe_count, lat_checked, lat_max, irq_count);
+    // every held retirement posts its CQE later
+    if (full_counted > cqe_count) fail($sformatf("%0d full-CQ holds counted for %0d CQEs", full_counted, cqe_count));
+    $display("messages %0d, CQEs %0d, latencies checked %0d, worst %0d cycles (%s), interrupts %0d, full-CQ holds %0d",
+             total_msgs, cqe_count, lat_checked, lat_max, lat_max_at, irq_count, full_counted);
     $display("TEST PASSED");
     $finish;
   end
