@@ -5,6 +5,8 @@ module jsl_cmpl_formal
 (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 watch_qp,      // watched QP and direction, held
+    input logic                 watch_dir,
     // commands
     input logic                 c_go,
     input logic [          2:0] c_kind,
@@ -101,6 +103,7 @@ module jsl_cmpl_formal
   jsl_axi_wr_if cqe_wr[HOST_PORTS] ();
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
   jsl_event_if #(.T(cnt_id_t)) cnt ();
+  jsl_event_if #(.T(cnt_id_t)) cq_full ();
   jsl_event_if #(.T(qp_err_t)) qp_err ();
   logic place_done;
   logic pool_short;
@@ -144,6 +147,7 @@ module jsl_cmpl_formal
       .cqe_wr       (cqe_wr),
       .cqe_err      (cqe_err),
       .cnt          (cnt),
+      .cq_full      (cq_full),
       .qp_err       (qp_err)
   );
 
@@ -600,8 +604,6 @@ module jsl_cmpl_formal
   end
 
   // WATCHED QP AND DIRECTION
-  logic watch_qp;
-  logic watch_dir;
   logic watch_qp_q;
   logic watch_dir_q;
 
