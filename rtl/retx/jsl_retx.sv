@@ -4,7 +4,8 @@ module jsl_retx
   import jsl_retx_pkg::*;
 #(
     parameter int QPS    = QP_NUM,
-    parameter int BOARDS = BMP_NUM
+    parameter int BOARDS = BMP_NUM,
+    parameter int SLOTS  = TIMER_SLOTS
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -26,7 +27,6 @@ module jsl_retx
           jsl_event_if.src  qp_err         // qp_err_t
 );
 
-  localparam int SLOTS = TIMER_SLOTS;
   localparam int SWEEP_N = (QPS > SLOTS) ? ((QPS > BOARDS) ? QPS : BOARDS) :
       ((SLOTS > BOARDS) ? SLOTS : BOARDS);
   // Every queue depth is a power of two, because the synthesis read cannot
@@ -206,7 +206,8 @@ module jsl_retx
   logic                        ack_req_sent;
 
   jsl_retx_win #(
-      .QPS(QPS)
+      .QPS  (QPS),
+      .SLOTS(SLOTS)
   ) u_win (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -23,7 +23,7 @@ module jsl_retx_timer
     output logic    [SLOT_IDX_W-1:0] now_slot
 );
 
-  localparam int LAG_MAX = 16;  // slots the walk may fall behind
+  localparam int LAG_MAX = (SLOTS < 32) ? SLOTS / 2 : 16;  // slots the walk may fall behind
   localparam int LW = QW + 1;  // link with valid bit
 
   typedef struct packed {

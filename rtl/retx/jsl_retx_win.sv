@@ -3,8 +3,10 @@ module jsl_retx_win
   import jsl_pkg::*;
   import jsl_retx_pkg::*;
 #(
-    parameter  int QPS = QP_NUM,
-    localparam int QW  = $clog2(QPS)
+    parameter  int QPS   = QP_NUM,
+    parameter  int SLOTS = TIMER_SLOTS,
+    localparam int QW    = $clog2(QPS),
+    localparam int SW    = $clog2(SLOTS)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -940,7 +942,8 @@ module jsl_retx_win
   logic [SLOT_IDX_W-1:0] deadline;
 
   assign want_timer = (nw.state == QPS_RTS) && (outstanding || blocked || nw.reads != '0);
-  assign deadline = now_slot + SLOT_IDX_W'(nw.timeout);
+  // A deadline wraps at the wheel's own size, which is below the slot field on a small wheel.
+  assign deadline = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
 
   window_t final_win;
 
