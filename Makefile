@@ -80,7 +80,7 @@ mutants:
 # FORMAL PROOFS AT SMALL SIZES
 # The jobs run side by side, and the target fails on any job that fails or stays undecided.
 formal:
-	@for tool in sby yosys yosys-smtbmc bitwuzla; do \
+	@for tool in sby yosys yosys-smtbmc yosys-abc bitwuzla; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@mkdir -p $(OUT)/formal; status=0; pids=""; \
