@@ -1142,6 +1142,16 @@ rate), so the last of many timers due in one slot can end later than that.
 The wheel's walk and the moves of deadlines take turns, so deadlines that
 keep moving never hold back an expiry.
 
+Every PSN that an expiry resends (cases 1 and 3) or that is declared lost
+(see Loss decision) is offered to the scheduler on the retransmit queue within
+``1 + sum(r + 1)`` cycles of the decision, where the sum runs over the resend
+requests queued up to and including its own and ``r`` is the number of runs of
+consecutive PSNs in a request. An expiry is decided 2 cycles after the tracker
+takes it. At most 8 requests wait and one is being cut into runs, so with at
+most 8 PSNs in flight per QP (at most 4 runs a request) the bound is 46
+cycles. Cycles in which the scheduler holds the retransmit queue or the rate
+hook holds the loss port are not counted.
+
 A PSN resent by case 3 has been outstanding for at least one timeout. With an
 initial timeout well above the round trip under load, case 3 therefore resends
 only lost PSNs and PSNs whose every ACK was lost. The figure's conditions (64

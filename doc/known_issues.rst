@@ -127,10 +127,14 @@ Features not yet built
 - The scheduler's wake queue, chunk waiters, tag ring and QP-order release
   carry no assertions yet, and its unit test reads scheduler internals by
   hierarchical name.
-- Formal proofs of the completion tracker, the retransmission tracker and the
-  context pipeline as a whole are not written. ``make formal`` proves the
+- Formal proofs of the completion tracker and the context pipeline as a
+  whole are not written. ``make formal`` proves the
   protection check (12 cycles), the PSN tracker (28 cycles) and the context
   pipeline's arbiter (unbounded).
+- The retransmission tracker's resend bound is proved only with at most one
+  resend request ahead and from the window's take of an expiry. The tracker
+  as a whole, with its 256-bit bitmaps, was too slow for the solver. Deeper
+  resend queues are checked only by the bound checker in the unit testbench.
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
 - Mutant row 32 (the egress beat queue's full check) survives the

@@ -30,8 +30,9 @@ No PSN is accepted twice in a generation, and the  ``jsl_rx_psn``    smtbmc bitw
 cumulative point never moves backward
 Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none             not proved                  none    none
 after all its write responses
-Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
-after a timeout
+An expiry queues every PSN it must resend, and a   ``jsl_retx``      smtbmc bitwuzla  bounded, expiry 5 cycles    pass    ``make formal``
+queued PSN reaches the retransmit queue within     (window, resend  abc bmc3         from any window record,
+the bound of the specification                     path)                             queue 12 cycles
 The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
 to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
@@ -97,11 +98,49 @@ commit moves the cumulative point forward by at most the window, and that a
 result that is not new leaves the cumulative point where it was. At 28 cycles
 the watched QP completes five operations after the pool sweep.
 
+Retransmission tracker
+~~~~~~~~~~~~~~~~~~~~~~
+
+The specification bounds the time from a resend decision to the run on the
+retransmit queue (Reliability, Timeouts). The job has two harnesses, because
+the whole ``jsl_retx`` with two QPs, two scoreboards and an 8-slot wheel took
+over three minutes for step 19 alone, while the first resend of an expiry
+needs about 27 steps from reset. Its bitmaps keep 256 bits at every size,
+because the window width is in the package types it shares with the verdict.
+
+The expiry harness (``jsl_retx_expiry_formal``) runs the window pipeline
+``jsl_retx_win`` and the scoreboard pool with two QPs and without the init
+sweep, so the window and scoreboard RAMs start from any contents. It offers
+commands, ACK verdicts, sent packets and expiries of any QP and slot. Two
+cycles after the window takes an expiry of the watched QP, the harness reads
+the record that the expiry is applied to and works out from the expiry cases
+whether the watched PSN is due: a remembered refused PSN while any is
+remembered, and otherwise, below the retry limit, a PSN of ``[una, next)``
+that was sent before the timer started and is not SACKed. We assert that the
+resend request pushed in that cycle names a due PSN. The record is assumed to
+span at most 256 PSNs and to hold a mark of at most 256, which the checker
+asserts in simulation.
+
+The queue harness (``jsl_retx_formal``) drives the resend queue of 8 requests
+and the retransmit queue ``jsl_retx_rtq``, wired as in the tracker, with
+requests of two QPs that span at most 8 PSNs. A loss request names one PSN
+and a timeout request starts at ``una``, as the window makes them. The
+scheduler takes every run, and the loss port is never closed to the runs for
+two cycles in a row, which is how the tracker shares it with its window
+events while the rate hook takes every event. For a request that names the
+watched PSN we assert that a run covering it is offered within ``6 + 5k``
+cycles, where ``k`` is the number of requests ahead of it, queued or being
+cut. This is the specification's bound for requests of at most 4 runs. The
+12-cycle depth reaches one request ahead, and the cover task reaches that
+case and the bound itself with none ahead. The expiry harness checks the
+decision of expiries taken in cycles 1 and 2, each from any record.
+
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
-at cycle 13.
+at cycle 13. The retransmit queue sending each run from its last PSN instead
+of its first failed the queue bound at step 8.
 
 What the proofs leave out
 -------------------------
@@ -120,10 +159,14 @@ PSN tracker         Behaviour beyond 28 cycles, so no PSN wrap and no full windo
 Completion tracker  Not proved. The unit has sixteen interface ports (commands, verdicts, write responses,
                     message opens and acknowledgements, chunk pools, doorbells and two AXI write clients). A
                     harness that drives them consistently could not be written and run in the time.
-Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer wheel, which takes 1,024 slots
-                    from the package, so the bound from a timeout to its resend is at least one turn of the
-                    wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
-                    the parameter, was not done in the time.
+Retransmission      The timer wheel, the ACK and expiry queues and the admission ahead of the window, so the
+                    wait of an expiry before the window takes it is not bounded (commands and Read
+                    retirements go first). The window's ACK path and the loss decision itself, whose
+                    requests enter only as the queue harness's free input. More than one request ahead
+                    of the watched one, which only simulation and the argument of the specification cover.
+                    A scheduler that holds the retransmit queue. The record bounds the expiry harness
+                    assumes. Unbounded proofs were not tried beyond a few minutes of abc pdr on the
+                    queue harness, which did not converge.
 Context pipeline    Not proved. A reference context table updated in commit order needs a model of every
                     check of the modify stage and of the chunk, job and protection ports, which could not be
                     written in the time.
@@ -134,8 +177,8 @@ Simulation of the properties
 
 Each checker is compiled with its unit's testbench, from a file list that adds
 the checker and its bind file to the unit's own list. ``make test`` runs them
-as ``place_prot_props``, ``rx_psn_props`` and ``qp_ctx_arb_props`` in both
-simulators. Each checker prints how often every property's antecedent held,
+as ``place_prot_props``, ``rx_psn_props``, ``qp_ctx_arb_props`` and
+``retx_props`` in both simulators. Each checker prints how often every property's antecedent held,
 and the runner fails a run that prints no counts or a count of zero, so a
 bind that is not active cannot pass. With one property inverted in the
 ``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
