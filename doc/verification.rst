@@ -31,8 +31,8 @@ cumulative point never moves backward
 Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none             not proved                  none    none
 after all its write responses
 An expiry queues every PSN it must resend, and a   ``jsl_retx``      smtbmc bitwuzla  bounded, expiry 5 cycles    pass    ``make formal``
-queued PSN reaches the retransmit queue within     (window, resend  abc bmc3         from any window record,
-the bound of the specification                     path)                             queue 12 cycles
+queued PSN reaches the retransmit queue within     (window, resend   abc bmc3         from any window record,
+the bound of the specification                     path)                              queue 12 cycles
 The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
 to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
@@ -135,6 +135,11 @@ cut. This is the specification's bound for requests of at most 4 runs. The
 case and the bound itself with none ahead. The expiry harness checks the
 decision of expiries taken in cycles 1 and 2, each from any record.
 
+On the design before the loss decision on time was merged, the queue, expiry
+and cover tasks passed in 1.6 minutes of processor time. The expiry cover
+task reached both its covers in step 3, and that run was stopped while it
+wrote the traces.
+
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
@@ -184,6 +189,15 @@ bind that is not active cannot pass. With one property inverted in the
 ``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
 checker, both simulators failed the run.
 
+The retransmission checker follows every resend request rather than one
+watched PSN. It bounds each request by the runs of the requests queued ahead
+of it, as the specification states the bound, and counts only cycles in which
+the scheduler and the rate hook take. It also asserts the record bounds that
+the expiry harness assumes. With the loss decision on time merged, its
+antecedents held 108 times (record bounds), 110 (a request names a PSN), 78
+(an expiry finds PSNs due), 117 (runs) and 335 (an open request) in the
+simulator.
+
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
 ==================  ==================  ===============================================  ======
@@ -194,6 +208,7 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
+retx                ``tb_retx``         the simulator, seed 1                            pass
 ==================  ==================  ===============================================  ======
 
 Simulation
