@@ -10,6 +10,7 @@ Tests
 
 - test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
 - test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
+- test ``retx_props`` in verilator: the Verilator build passed the runner's 1,500 s wall-clock limit on a machine loaded far past its cores, and a rerun with a longer limit had not finished. The checker passes in the simulator.
 
 Targets
 -------
@@ -142,6 +143,9 @@ Features not yet built
   resend request ahead and from the window's take of an expiry. The tracker
   as a whole, with its 256-bit bitmaps, was too slow for the solver. Deeper
   resend queues are checked only by the bound checker in the unit testbench.
+  The job's four tasks took over 9 minutes of process time together on a
+  machine loaded far past its cores, and its time on one idle core was not
+  measured, so it may exceed the 5 minutes a formal job is given.
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
 - Mutant row 32 (the egress beat queue's full check) survives the

@@ -136,9 +136,13 @@ case and the bound itself with none ahead. The expiry harness checks the
 decision of expiries taken in cycles 1 and 2, each from any record.
 
 On the design before the loss decision on time was merged, the queue, expiry
-and cover tasks passed in 1.6 minutes of processor time. The expiry cover
-task reached both its covers in step 3, and that run was stopped while it
-wrote the traces.
+and cover tasks passed. The expiry cover task reached both its covers in step
+3, and that run was stopped while it wrote the traces. With the loss decision
+on time merged, the queue, expiry and expiry cover tasks passed, and the cover
+task reached its covers in steps 7 and 9. The machine ran far more jobs than
+it has cores, and sby counted 94 s (queue), 79 s (expiry) and 60 s (cover)
+of process time before the merge and 222 s (queue), 210 s (expiry) and 112 s
+(expiry cover) after it. The job's time on one idle core was not measured.
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
@@ -208,7 +212,8 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
-retx                ``tb_retx``         the simulator, seed 1                            pass
+retx                ``tb_retx``         the simulator, seed 1; the Verilator build       pass
+                                        did not finish
 ==================  ==================  ===============================================  ======
 
 Simulation
