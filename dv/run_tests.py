@@ -45,6 +45,8 @@ def build_paths(build):
         filelist = f"formal/{name}/sim.f"
         for line in open(os.path.join(ROOT, filelist)):
             match = re.match(r"^-f\s+dv/unit/(\w+)/files\.f\s*$", line)
+            # a list that leaves out the unit's bound checkers names the unit in a comment
+            match = match or re.match(r"^//\s*unit\s+(\w+)\s*$", line)
             if match:
                 return filelist, f"tb_{match.group(1)}"
         sys.exit(f"{filelist}: no unit file list to take the testbench from")

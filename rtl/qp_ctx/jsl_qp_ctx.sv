@@ -5,7 +5,8 @@ module jsl_qp_ctx
 #(
     parameter int QPS = QP_NUM,
     parameter int BITMAPS = BMP_NUM,
-    parameter int PEERS = PEER_NUM
+    parameter int PEERS = PEER_NUM,
+    parameter int WINDOW = WIN
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -107,7 +108,7 @@ module jsl_qp_ctx
   ctx_dyn_t w_dyn;
   logic w_msg_we;
   ctx_msg_t w_msg;
-  logic [WIN-1:0] w_bitmap;
+  logic [WINDOW-1:0] w_bitmap;
 
   // COMMANDS
   cmd_op_e cmd_q_op;
@@ -332,15 +333,15 @@ module jsl_qp_ctx
   logic read_msg_fwd;
   ctx_msg_t read_msg_fwd_val;
   logic bm_fwd;
-  logic [WIN-1:0] bm_fwd_val;
+  logic [WINDOW-1:0] bm_fwd_val;
 
   ctx_dyn_t dyn_q[2:ST_M1];
   ctx_dyn_t dyn_e[1:ST_M1];
   ctx_msg_t msg_q[2:ST_M1];
   ctx_msg_t msg_e[1:ST_M1];
-  logic [WIN-1:0] bm_q[3:ST_M1];
-  logic [WIN-1:0] bm_e[2:ST_M1];
-  logic [WIN-1:0] psn_rd_bitmap;
+  logic [WINDOW-1:0] bm_q[3:ST_M1];
+  logic [WINDOW-1:0] bm_e[2:ST_M1];
+  logic [WINDOW-1:0] psn_rd_bitmap;
 
   always_comb begin
     for (int k = 1; k <= ST_M1; k++) begin
@@ -500,13 +501,13 @@ module jsl_qp_ctx
   logic psn_commit;
   logic psn_release;
   logic sack_present;
-  logic [WIN-1:0] sack;
+  logic [WINDOW-1:0] sack;
   ctx_dyn_t m1_dyn;
 
   assign m1_dyn = dyn_e[ST_M1];
 
   jsl_rx_psn #(
-      .WINDOW (WIN),
+      .WINDOW (WINDOW),
       .BITMAPS(BITMAPS)
   ) u_rx_psn (
       .clk(clk),
@@ -770,7 +771,7 @@ module jsl_qp_ctx
   always_comb begin
     verdict = v_q;
     verdict.sack_present = sack_present;
-    verdict.sack = sack_present ? sack : '0;
+    verdict.sack = sack_present ? WIN'(sack) : '0;
   end
 
   assign v_place.valid = pipe[ST_V].valid;
