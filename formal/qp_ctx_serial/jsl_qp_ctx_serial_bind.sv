@@ -34,6 +34,7 @@ bind tb_qp_ctx jsl_qp_ctx_serial_props #(
     .pool_late       (dut.u_rx_psn.m2_valid && dut.u_rx_psn.m2_need_bitmap &&
                       !dut.u_rx_psn.free_valid &&
                       (dut.u_rx_psn.free_count != '0 || dut.u_rx_psn.push_valid)),
+    .tick_now        (dut.tick_now),
     .chk_req_valid   (chk.req_valid),
     .chk_req         (chk.req),
     .chunk_ready     (rx_chunk.ready),

@@ -7,9 +7,8 @@ module jsl_qp_ctx_serial_formal
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 go,         // A may take the next operation
-    input logic [OPS_IN*30-1:0] list_in,  // operations, source and fields
-    input logic [OPS_IN*19-1:0] answer_in  // port answers in the modify cycle, by entry
+    input logic [OPS_IN*28-1:0] list_in,  // operations, source, spacing and fields
+    input logic [OPS_IN*13-1:0] answer_in  // port answers in the modify cycle, by entry
 );
 
   localparam int QPS = 2;
@@ -20,10 +19,10 @@ module jsl_qp_ctx_serial_formal
   localparam int QA_W = 1;
   localparam int BI_W = 1;
   localparam int N_W = 3;
-  localparam int DESC_BITS = 24;
-  localparam int CMD_BITS = 27;
-  localparam int OP_BITS = 14;
-  localparam int SIDE_BITS = 19;
+  localparam int DESC_BITS = 22;
+  localparam int CMD_BITS = 22;  // widest of the three, so also the list width
+  localparam int OP_BITS = 12;
+  localparam int SIDE_BITS = 13;
   localparam int ST_S2 = 2;
   localparam int ST_M2 = 6;
   localparam int ST_WB = 7;
@@ -46,11 +45,11 @@ module jsl_qp_ctx_serial_formal
     d.th.dgen = GEN_W'(bits[6]);
     d.th.psn = PSN_W'(signed'(bits[10:7]));
     d.th.msn = MSN_W'(bits[14:11]);
-    d.th.moff = 32'(bits[16:15]);
-    d.th.mlen = 32'(bits[18:17]);
-    d.pay_len = PAYLEN_W'(bits[20:19]);
-    d.th.recv_idx = 24'(bits[22:21]);
-    d.src_ip = 128'(bits[23]);
+    d.th.moff = 32'(bits[15]);
+    d.th.mlen = 32'(bits[17:16]);
+    d.pay_len = PAYLEN_W'(bits[19:18]);
+    d.th.recv_idx = 24'(bits[20]);
+    d.src_ip = 128'(bits[21]);
     return d;
   endfunction
 
@@ -60,17 +59,17 @@ module jsl_qp_ctx_serial_formal
     c.op = cmd_op_e'({1'b0, bits[2:0]});
     c.qpn = QPN_W'(bits[4:3]);
     c.gen = GEN_W'(bits[5]);
-    c.cfg.state = qp_state_e'(bits[8:6]);
-    c.cfg.recv_psn = PSN_W'(signed'(bits[11:9]));
-    c.cfg.peer = PEER_W'(bits[12]);
-    c.cfg.mtu_log2 = 4'(bits[14:13]);
-    c.cfg.rq_log2 = 4'(bits[16:15]);
-    c.cfg.rq_slot_log2 = 5'(bits[18:17]);
-    c.cfg.max_rd = 3'(bits[20:19]);
-    c.cfg.reorder_gap = 8'(bits[22:21]);
-    c.index = MR_IDX_W'(bits[24:23]);
-    c.peer.valid = bits[25];
-    c.peer.ip = 128'(bits[26]);
+    c.cfg.state = qp_state_e'(3'(bits[7:6]) + 3'd1);
+    c.cfg.recv_psn = PSN_W'(signed'(bits[9:8]));
+    c.cfg.peer = PEER_W'(bits[10]);
+    c.cfg.mtu_log2 = bits[11] ? 4'd1 : 4'd3;
+    c.cfg.rq_log2 = 4'(bits[12]);
+    c.cfg.rq_slot_log2 = bits[13] ? 5'd2 : 5'd1;
+    c.cfg.max_rd = bits[14] ? 3'd2 : 3'd1;
+    c.cfg.reorder_us = bits[15] ? 8'd2 : 8'd0;
+    c.index = MR_IDX_W'(bits[17:16]);
+    c.peer.valid = bits[18];
+    c.peer.ip = 128'(bits[19]);
     return c;
   endfunction
 
@@ -82,8 +81,8 @@ module jsl_qp_ctx_serial_formal
     o.gen = GEN_W'(bits[3]);
     o.msn = MSN_W'(bits[7:4]);
     o.opcode = bits[8] ? OP_SEND : OP_WRITE;
-    o.rdjob = RDJOB_W'(bits[10:9]);
-    o.index = 24'(bits[13:11]);
+    o.rdjob = RDJOB_W'(bits[9]);
+    o.index = 24'(bits[11:10]);
     return o;
   endfunction
 
@@ -115,15 +114,15 @@ module jsl_qp_ctx_serial_formal
       2'd2: s.chk.cause = DROP_BOUNDS;
       default: s.chk.cause = DROP_READ_LEN;
     endcase
-    s.chk.haddr = 64'(bits[5:4]);
-    s.chk.cnt_idx = CNT_IDX_W'(bits[7:6]);
-    s.chunk_valid = bits[8];
-    s.chunk = CHUNK_W'(bits[10:9]);
-    s.owner_valid = bits[11];
-    s.owner = QPN_W'(bits[13:12]);
-    s.pool_short = bits[14];
-    s.rdjob_valid = bits[15];
-    s.rdjob = RDJOB_W'(bits[17:16]);
+    s.chk.haddr = 64'(bits[4]);
+    s.chk.cnt_idx = CNT_IDX_W'(bits[5]);
+    s.chunk_valid = bits[6];
+    s.chunk = CHUNK_W'(bits[7]);
+    s.owner_valid = bits[8];
+    s.owner = QPN_W'(bits[9]);
+    s.pool_short = bits[10];
+    s.rdjob_valid = bits[11];
+    s.rdjob = RDJOB_W'(bits[12]);
     return s;
   endfunction
 
@@ -236,8 +235,14 @@ module jsl_qp_ctx_serial_formal
   jsl_bcast_if #(.T(verdict_t)) b_v_csr ();
   jsl_event_if #(.T(qp_err_t)) b_qp_err ();
 
+  // The microsecond tick never turns within the bound, so a hole never ages and both copies
+  // read the same time whenever they take an operation.
   cfg_t cfg;
-  assign cfg = '0;
+
+  always_comb begin
+    cfg = '0;
+    cfg.us_cycles = '1;
+  end
 
   jsl_qp_ctx #(
       .QPS    (QPS),
@@ -320,18 +325,21 @@ module jsl_qp_ctx_serial_formal
 
   // OPERATION LIST
   // The operations and the port answers are chosen once, in the reset cycle, and both copies
-  // take them in list order. A takes each one as soon as go and its arbiter allow, so any
-  // spacing the arbiter can produce is reached. B takes each one after the previous one has
-  // written back, on a fixed schedule that does not depend on A.
+  // take them in list order. A offers each one after its own gap of 0 to 7 idle cycles and
+  // takes it when its arbiter allows, so every distance up to the pipeline depth is reached.
+  // B takes each one after the previous one has written back, on a fixed schedule that does
+  // not depend on A.
   logic [2:0] list_src[OPS];
+  logic [2:0] list_gap[OPS];  // idle cycles A waits before offering the operation
   logic [CMD_BITS-1:0] list_bits[OPS];
   side_t list_side[OPS];
 
   always_ff @(posedge clk) begin
     if (!started) begin
       for (int k = 0; k < OPS; k++) begin
-        list_src[k]  <= (list_in[k*30+:3] > 3'd5) ? SRC_DESC : list_in[k*30+:3];
-        list_bits[k] <= list_in[k*30+3+:CMD_BITS];
+        list_src[k]  <= (list_in[k*28+:3] > 3'd5) ? SRC_DESC : list_in[k*28+:3];
+        list_gap[k]  <= list_in[k*28+3+:3];
+        list_bits[k] <= list_in[k*28+6+:CMD_BITS];
         list_side[k] <= make_side(answer_in[k*SIDE_BITS+:SIDE_BITS]);
       end
     end
@@ -339,6 +347,7 @@ module jsl_qp_ctx_serial_formal
 
   // ONE COPY'S SOURCES FROM THE LIST
   logic [N_W-1:0] a_taken;  // operations granted to A
+  logic [2:0] a_wait;
   logic [N_W-1:0] b_taken;
   logic a_offer;
   logic b_offer;
@@ -360,7 +369,7 @@ module jsl_qp_ctx_serial_formal
   assign b_src = list_src[b_taken[1:0]];
   assign b_bits = list_bits[b_taken[1:0]];
 
-  assign a_offer = (a_taken < N_W'(OPS)) && go;
+  assign a_offer = (a_taken < N_W'(OPS)) && (a_wait == '0);
   assign b_offer = (b_taken < N_W'(OPS)) && (b_stage[ST_WB-1:1] == '0);
 
   assign a_desc.valid = a_offer && (a_src == SRC_DESC);
@@ -398,9 +407,15 @@ module jsl_qp_ctx_serial_formal
     if (!rst_n) begin
       a_taken <= '0;
       b_taken <= '0;
+      a_wait  <= list_gap[0];
     end else begin
       a_taken <= a_taken + N_W'(a_grant);
       b_taken <= b_taken + N_W'(b_grant);
+      if (a_grant) begin
+        a_wait <= (a_taken[1:0] == 2'(OPS - 1)) ? '0 : list_gap[a_taken[1:0]+2'd1];
+      end else if (a_wait != '0) begin
+        a_wait <= a_wait - 3'd1;
+      end
     end
   end
 

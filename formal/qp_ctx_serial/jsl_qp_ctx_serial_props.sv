@@ -40,6 +40,7 @@ module jsl_qp_ctx_serial_props
     input logic                  rdjob_valid,
     input rdjob_t                rdjob_data,
     input logic                  pool_late,
+    input logic      [TICK_W-1:0] tick_now,
     // results of A
     input logic                  chk_req_valid,
     input chk_req_t              chk_req,
@@ -460,6 +461,35 @@ module jsl_qp_ctx_serial_props
     end else begin
       release u_serial.u_rx_psn.free_valid;
     end
+  end
+
+  // TIME
+  // The age of a hole is measured in microsecond ticks, so B takes each entry at the tick A
+  // read in the same entry's first modify cycle.
+  localparam int ST_M1 = 5;
+
+  int unsigned a_m1_count;
+  int unsigned b_m1_count;
+  logic [TICK_W-1:0] tick_ring[DEPTH];
+  logic [TICK_W-1:0] b_tick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_m1_count <= 0;
+      b_m1_count <= 0;
+    end else begin
+      a_m1_count <= a_m1_count + (a_stage[ST_M1] ? 1 : 0);
+      b_m1_count <= b_m1_count + (b_stage[ST_M1] ? 1 : 0);
+    end
+    if (a_stage[ST_M1] && (a_m1_count < a_entered)) begin
+      tick_ring[a_m1_count%DEPTH] <= tick_now;
+    end
+  end
+
+  assign b_tick = tick_ring[b_m1_count%DEPTH];
+
+  always @(*) begin
+    force u_serial.tick_now = b_tick;
   end
 
   // COMPARISON
