@@ -134,10 +134,23 @@ Features not yet built
 - The scheduler's wake queue, chunk waiters, tag ring and QP-order release
   carry no assertions yet, and its unit test reads scheduler internals by
   hierarchical name.
-- Formal proofs of the completion tracker, the retransmission tracker and the
-  context pipeline as a whole are not written. ``make formal`` proves the
-  protection check (12 cycles), the PSN tracker (28 cycles) and the context
-  pipeline's arbiter (unbounded).
+- Formal proofs of the completion tracker and the retransmission tracker are
+  not written. ``make formal`` proves the protection check (12 cycles), the
+  PSN tracker (28 cycles) and the context pipeline's arbiter (unbounded).
+- The proof that the context pipeline matches a serial copy of itself
+  (``formal/qp_ctx_serial``, three operations in 28 cycles) was not seen to
+  finish, so ``make formal`` does not pass with it. An earlier form of the
+  harness, on the RTL before the loss decision on time, reached step 20 of 28
+  after about 60 s of solver CPU time and was stopped, with each step taking
+  longer than the one before, and the machine's load (average near 100) left
+  no time for a full run. The 5-minute limit of one job on one core is not
+  shown to hold. The simulation form ``qp_ctx_serial_props`` passes.
+- The context pipeline departs from serial execution at the bitmap pool. An
+  index freed in write-back can be popped only from the next cycle, so a
+  packet of another QP right behind the release that needs a bitmap is
+  dropped with ``BMP_POOL`` when the freed index was the last one, where
+  serial execution would accept it. The serial checks give the unit's answer
+  to the serial copy in that case (simulation) or assume it away (proof).
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
 - Mutant row 32 (the egress beat queue's full check) survives the

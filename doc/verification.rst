@@ -32,7 +32,9 @@ Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none       
 after all its write responses
 Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
 after a timeout
-The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
+The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 28 cycles,         open    ``make formal``
+in every verdict, check request, pop and                                              3 operations, 2 QPs
+write-back
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
 to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
 needs no slot, idles only without an eligible
@@ -97,11 +99,57 @@ commit moves the cumulative point forward by at most the window, and that a
 result that is not new leaves the cumulative point where it was. At 28 cycles
 the watched QP completes five operations after the pool sweep.
 
+Context pipeline
+~~~~~~~~~~~~~~~~
+
+The harness compares ``jsl_qp_ctx`` with a serial copy of itself. Two
+instances with two QPs, two peers, two bitmaps and an 8-PSN window take the
+same list of three operations, chosen freely in the reset cycle from packets,
+QP and peer commands, retirements, job returns, receive posts and probes.
+Each operation is built from a few free bits (opcode, QP number in and out of
+range, generation, a PSN within 8 of zero, MSN, offset, lengths, receive index,
+source address, command state and first PSN, MTU, ring and slot sizes,
+``max_rd`` and reorder time), and its other fields are zero. Copy A offers
+each operation after its own gap of 0 to 7 idle cycles and takes it when its
+arbiter allows, so every distance up to the pipeline depth is reached,
+including the same-QP hold and the forwarding from write-back into every
+earlier stage. Copy B takes each operation only after the previous one has
+written back, on a fixed schedule, so it never forwards and never holds.
+
+The port answers (protection check response, receive chunk and its owner,
+``pool_short`` and the read job record) are chosen freely per pipeline entry,
+and both copies hear the same answer in the modify cycle of the same entry.
+For every entry that both copies have passed we assert that they gave the
+same protection check request, the same chunk and read job pops, the same
+write-back (context word and its QP, message table write, bitmap write and
+free, chunk free, chunk want and QP error events) and the same verdict,
+SACK included. ``jsl_qp_ctx`` takes its window as a parameter for this (the
+parameter ``WINDOW``, with the package's ``WIN`` as default).
+
+The pipeline departs from serial execution in two places by design:
+
+* A bitmap index freed in write-back can be popped from the next cycle on, so
+  an allocation right behind the release finds the pool empty where serial
+  execution would not. The harness leaves this case out with an assumption on
+  copy A.
+* The age of a hole is counted in microsecond ticks, and B takes each
+  operation later than A. The harness sets the tick length to 1,023 cycles,
+  so the tick does not turn within the bound.
+
+Registers without reset and RAM words start at zero in both copies, because
+with independent start values every solver step was several times slower.
+With three operations, B's last verdict comes at cycle 27, and the cover task
+checks that it is reached.
+
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
-at cycle 13.
+at cycle 13. The context pipeline harness, run against a copy of
+the arbiter without the same-QP hold (both eligibility checks reduced to
+``enable && valid``), failed the write-back assertion at step 18. That run
+was made on the arbiter as it was before its reservations for the head
+source were added, and was not repeated on the current one.
 
 What the proofs leave out
 -------------------------
@@ -124,9 +172,12 @@ Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer whee
                     from the package, so the bound from a timeout to its resend is at least one turn of the
                     wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
                     the parameter, was not done in the time.
-Context pipeline    Not proved. A reference context table updated in commit order needs a model of every
-                    check of the modify stage and of the chunk, job and protection ports, which could not be
-                    written in the time.
+Context pipeline    Not decided in the time (see Known issues). Sequences longer than three operations, so no
+                    reuse of a freed bitmap by a second allocation and no full message window. Three or more
+                    QPs, more than two peers and bitmaps. An allocation right behind a release of the pool's
+                    last bitmap (assumed away). Time: the tick never turns, so no hole ages and no gap NACK
+                    falls due. Power-up contents of registers without reset. Most header and configuration
+                    fields are zero, addresses and keys included.
 ==================  ==========================================================================================
 
 Simulation of the properties
@@ -134,12 +185,28 @@ Simulation of the properties
 
 Each checker is compiled with its unit's testbench, from a file list that adds
 the checker and its bind file to the unit's own list. ``make test`` runs them
-as ``place_prot_props``, ``rx_psn_props`` and ``qp_ctx_arb_props`` in both
-simulators. Each checker prints how often every property's antecedent held,
-and the runner fails a run that prints no counts or a count of zero, so a
-bind that is not active cannot pass. With one property inverted in the
-``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
-checker, both simulators failed the run.
+as ``place_prot_props``, ``rx_psn_props``, ``qp_ctx_arb_props`` and
+``qp_ctx_serial_props`` in both simulators. Each checker prints how often
+every property's antecedent held, and the runner fails a run that prints no
+counts or a count of zero, so a bind that is not active cannot pass. With one
+property inverted in the ``rx_psn`` checker, and with one antecedent disabled
+in the ``place_prot`` checker, both simulators failed the run.
+
+The serial checker holds its own instance of ``jsl_qp_ctx`` (copy B) and is
+bound into ``tb_qp_ctx`` rather than into the unit. Its file list names the
+unit's files and leaves out the unit's bound checkers, because a bind may not
+place an instance below a bound instance. It records every operation the unit
+grants with the port answers of its modify cycle, replays them to B one at a
+time after each write-back, and asserts the same four comparisons as the
+proof. B also takes the microsecond tick that the unit read in the same
+entry's first modify cycle, and, where the unit found the bitmap pool empty
+while an index was on its way back, that answer too (both by ``force`` on B).
+Without the tick, the run on the current RTL fails about 6,000 comparisons.
+With the seed 1 stimulus the simulator compared 5,756 entries, 3,659 of which
+entered the unit behind an operation of their own QP, and gave B the unit's
+pool answer 4 times. With the same-QP hold taken out of a copy of the
+arbiter, the simulator failed the write-back comparison at cycle 216, on the
+RTL before the merge of the arbiter's head-source reservations.
 
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
@@ -151,6 +218,7 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
+qp_ctx_serial       ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
 
 Simulation

@@ -124,8 +124,9 @@ Other checks of this revision:
   The limit is now 1,800 s, and those three rows were run again and killed.
 - `make formal`: the protection check (bounded, 12 cycles), the PSN tracker (bounded, 28
   cycles) and the context pipeline's arbiter (unbounded, by induction) pass. The proofs of
-  the completion tracker, the retransmission tracker and the whole context pipeline are not
-  written.
+  the completion tracker and the retransmission tracker are not written. The comparison of
+  the whole context pipeline with a serial copy (three operations) is written and was not
+  seen to finish; its simulation form `qp_ctx_serial_props` passes.
 - `make model`: the five protocol model configurations pass with the timeout rule of this
   revision.
 
