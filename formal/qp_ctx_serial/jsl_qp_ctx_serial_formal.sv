@@ -370,7 +370,7 @@ module jsl_qp_ctx_serial_formal
   assign b_bits = list_bits[b_taken[1:0]];
 
   assign a_offer = (a_taken < N_W'(OPS)) && (a_wait == '0);
-  assign b_offer = (b_taken < N_W'(OPS)) && (b_stage[ST_WB-1:1] == '0);
+  assign b_offer = (b_taken < N_W'(OPS)) && (b_stage[ST_WB:1] == '0);
 
   assign a_desc.valid = a_offer && (a_src == SRC_DESC);
   assign a_desc.data = make_desc(DESC_BITS'(a_bits));

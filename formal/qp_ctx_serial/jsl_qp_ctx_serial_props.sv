@@ -294,7 +294,7 @@ module jsl_qp_ctx_serial_props
   logic b_offer;
   op_rec_t b_op;
 
-  assign b_offer = (b_taken < a_taken) && (b_stage[ST_WB-1:1] == '0);
+  assign b_offer = (b_taken < a_taken) && (b_stage[ST_WB:1] == '0);
   assign b_op = op_ring[b_taken%DEPTH];
 
   assign b_desc.valid = b_offer && (b_op.src == SRC_DESC);
