@@ -138,18 +138,19 @@ The pipeline departs from serial execution in two places by design:
 
 Registers without reset and RAM words start at zero in both copies, because
 with independent start values every solver step was several times slower.
-With three operations, B's last verdict comes at cycle 27, and the cover task
-checks that it is reached.
+B takes an operation every eight cycles once the reset sweeps end, so its
+third verdict falls inside the 28-cycle bound. The cover task that reaches it
+is part of the job, but was not run to its end on the current harness.
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
 at cycle 13. The context pipeline harness, run against a copy of
-the arbiter without the same-QP hold (both eligibility checks reduced to
-``enable && valid``), failed the write-back assertion at step 18. That run
-was made on the arbiter as it was before its reservations for the head
-source were added, and was not repeated on the current one.
+the arbiter without the same-QP hold (both eligibility checks without the
+comparison with the last entry), failed the write-back assertion at step 18.
+That run was made on an earlier form of the harness and on the arbiter as it
+was before its reservations for the head source were added.
 
 What the proofs leave out
 -------------------------
@@ -201,12 +202,12 @@ time after each write-back, and asserts the same four comparisons as the
 proof. B also takes the microsecond tick that the unit read in the same
 entry's first modify cycle, and, where the unit found the bitmap pool empty
 while an index was on its way back, that answer too (both by ``force`` on B).
-Without the tick, the run on the current RTL fails about 6,000 comparisons.
-With the seed 1 stimulus the simulator compared 5,756 entries, 3,659 of which
-entered the unit behind an operation of their own QP, and gave B the unit's
-pool answer 4 times. With the same-QP hold taken out of a copy of the
-arbiter, the simulator failed the write-back comparison at cycle 216, on the
-RTL before the merge of the arbiter's head-source reservations.
+Without the tick, the run fails about 6,000 comparisons. With the seed 1
+stimulus the simulator compared 5,041 entries, 3,207 of which entered the
+unit behind an operation of their own QP, and gave B the unit's pool answer
+4 times. With the same-QP hold taken out of a copy of the arbiter, the
+simulator failed the write-back comparison at cycle 222 (and the unit test's
+own model reported 16,874 mismatches).
 
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
