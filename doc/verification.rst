@@ -202,10 +202,10 @@ time after each write-back, and asserts the same four comparisons as the
 proof. B also takes the microsecond tick that the unit read in the same
 entry's first modify cycle, and, where the unit found the bitmap pool empty
 while an index was on its way back, that answer too (both by ``force`` on B).
-Without the tick, the run fails about 6,000 comparisons. With the seed 1
-stimulus the simulator compared 5,041 entries, 3,207 of which entered the
-unit behind an operation of their own QP, and gave B the unit's pool answer
-4 times. With the same-QP hold taken out of a copy of the arbiter, the
+Without the tick, an earlier run on the current RTL failed about 6,000
+comparisons. With the seed 1 stimulus the simulator compared 5,041 entries,
+3,207 of which entered the unit behind an operation of their own QP, and gave
+B the unit's pool answer 4 times. With the same-QP hold taken out of a copy of the arbiter, the
 simulator failed the write-back comparison at cycle 222 (and the unit test's
 own model reported 16,874 mismatches).
 
