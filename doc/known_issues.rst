@@ -138,7 +138,7 @@ Features not yet built
   not written. ``make formal`` proves the protection check (12 cycles), the
   PSN tracker (28 cycles) and the context pipeline's arbiter (unbounded).
 - The proof that the context pipeline matches a serial copy of itself
-  (``formal/qp_ctx_serial``, three operations in 28 cycles) was not seen to
+  (``formal/qp_ctx_serial``, three operations in 30 cycles) was not seen to
   finish, so ``make formal`` does not pass with it. An earlier form of the
   harness, on the RTL before the loss decision on time, reached step 20 of 28
   after about 60 s of solver CPU time and was stopped, with each step taking

@@ -32,7 +32,7 @@ Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none       
 after all its write responses
 Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
 after a timeout
-The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 28 cycles,         open    ``make formal``
+The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 30 cycles,         open    ``make formal``
 in every verdict, check request, pop and                                              3 operations, 2 QPs
 write-back
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
@@ -139,8 +139,8 @@ The pipeline departs from serial execution in two places by design:
 Registers without reset and RAM words start at zero in both copies, because
 with independent start values every solver step was several times slower.
 B takes an operation every eight cycles once the reset sweeps end, so its
-third verdict falls inside the 28-cycle bound. The cover task that reaches it
-is part of the job, but was not run to its end on the current harness.
+third verdict falls inside the 30-cycle bound. At a depth of 28 the cover task
+did not reach that verdict, which is why the depth is 30.
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
@@ -148,9 +148,9 @@ ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
 at cycle 13. The context pipeline harness, run against a copy of
 the arbiter without the same-QP hold (both eligibility checks without the
-comparison with the last entry), failed the write-back assertion at step 18.
-That run was made on an earlier form of the harness and on the arbiter as it
-was before its reservations for the head source were added.
+comparison with the last entry), failed the write-back assertion at step 19
+(an earlier form of the harness, on the arbiter before its reservations for
+the head source, failed the same assertion at step 18).
 
 What the proofs leave out
 -------------------------

@@ -1,14 +1,14 @@
 # Bounded check of the context pipeline against a serial copy of itself, three operations
-# in 28 cycles from reset, and reachability of the last comparison.
+# in 30 cycles from reset, and reachability of the last comparison.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 30
 cover: mode cover
-cover: depth 28
+cover: depth 30
 multiclock off
 
 [engines]
