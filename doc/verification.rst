@@ -33,7 +33,9 @@ after all its write responses
 An expiry queues every PSN it must resend, and a   ``jsl_retx``      smtbmc bitwuzla  bounded, expiry 5 cycles    pass    ``make formal``
 queued PSN reaches the retransmit queue within     (window, resend   abc bmc3         from any window record,
 the bound of the specification                     path)                              queue 12 cycles
-The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
+The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 30 cycles,         open    ``make formal``
+in every verdict, check request, pop and                                              3 operations, 2 QPs
+write-back
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
 to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
 needs no slot, idles only without an eligible
@@ -143,6 +145,48 @@ task reached its covers in steps 7 and 9. The machine ran far more jobs than
 it has cores, and sby counted 94 s (queue), 79 s (expiry) and 60 s (cover)
 of process time before the merge and 222 s (queue), 210 s (expiry) and 112 s
 (expiry cover) after it. The job's time on one idle core was not measured.
+Context pipeline
+~~~~~~~~~~~~~~~~
+
+The harness compares ``jsl_qp_ctx`` with a serial copy of itself. Two
+instances with two QPs, two peers, two bitmaps and an 8-PSN window take the
+same list of three operations, chosen freely in the reset cycle from packets,
+QP and peer commands, retirements, job returns, receive posts and probes.
+Each operation is built from a few free bits (opcode, QP number in and out of
+range, generation, a PSN within 8 of zero, MSN, offset, lengths, receive index,
+source address, command state and first PSN, MTU, ring and slot sizes,
+``max_rd`` and reorder time), and its other fields are zero. Copy A offers
+each operation after its own gap of 0 to 7 idle cycles and takes it when its
+arbiter allows, so every distance up to the pipeline depth is reached,
+including the same-QP hold and the forwarding from write-back into every
+earlier stage. Copy B takes each operation only after the previous one has
+written back, on a fixed schedule, so it never forwards and never holds.
+
+The port answers (protection check response, receive chunk and its owner,
+``pool_short`` and the read job record) are chosen freely per pipeline entry,
+and both copies hear the same answer in the modify cycle of the same entry.
+For every entry that both copies have passed we assert that they gave the
+same protection check request, the same chunk and read job pops, the same
+write-back (context word and its QP, message table write, bitmap write and
+free, chunk free, chunk want and QP error events) and the same verdict,
+SACK included. ``jsl_qp_ctx`` takes its window as a parameter for this (the
+parameter ``WINDOW``, with the package's ``WIN`` as default).
+
+The pipeline departs from serial execution in two places by design:
+
+* A bitmap index freed in write-back can be popped from the next cycle on, so
+  an allocation right behind the release finds the pool empty where serial
+  execution would not. The harness leaves this case out with an assumption on
+  copy A.
+* The age of a hole is counted in microsecond ticks, and B takes each
+  operation later than A. The harness sets the tick length to 1,023 cycles,
+  so the tick does not turn within the bound.
+
+Registers without reset and RAM words start at zero in both copies, because
+with independent start values every solver step was several times slower.
+B takes an operation every eight cycles once the reset sweeps end, so its
+third verdict falls inside the 30-cycle bound. At a depth of 28 the cover task
+did not reach that verdict, which is why the depth is 30.
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
@@ -150,6 +194,11 @@ ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
 at cycle 13. The retransmit queue sending each run from its last PSN instead
 of its first failed the queue bound at step 8.
+at cycle 13. The context pipeline harness, run against a copy of
+the arbiter without the same-QP hold (both eligibility checks without the
+comparison with the last entry), failed the write-back assertion at step 19
+(an earlier form of the harness, on the arbiter before its reservations for
+the head source, failed the same assertion at step 18).
 
 What the proofs leave out
 -------------------------
@@ -179,6 +228,16 @@ Retransmission      The timer wheel, the ACK and expiry queues and the admission
 Context pipeline    Not proved. A reference context table updated in commit order needs a model of every
                     check of the modify stage and of the chunk, job and protection ports, which could not be
                     written in the time.
+Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer wheel, which takes 1,024 slots
+                    from the package, so the bound from a timeout to its resend is at least one turn of the
+                    wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
+                    the parameter, was not done in the time.
+Context pipeline    Not decided in the time (see Known issues). Sequences longer than three operations, so no
+                    reuse of a freed bitmap by a second allocation and no full message window. Three or more
+                    QPs, more than two peers and bitmaps. An allocation right behind a release of the pool's
+                    last bitmap (assumed away). Time: the tick never turns, so no hole ages and no gap NACK
+                    falls due. Power-up contents of registers without reset. Most header and configuration
+                    fields are zero, addresses and keys included.
 ==================  ==========================================================================================
 
 Simulation of the properties
@@ -192,6 +251,27 @@ and the runner fails a run that prints no counts or a count of zero, so a
 bind that is not active cannot pass. With one property inverted in the
 ``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
 checker, both simulators failed the run.
+``qp_ctx_serial_props`` in both simulators. Each checker prints how often
+every property's antecedent held, and the runner fails a run that prints no
+counts or a count of zero, so a bind that is not active cannot pass. With one
+property inverted in the ``rx_psn`` checker, and with one antecedent disabled
+in the ``place_prot`` checker, both simulators failed the run.
+
+The serial checker holds its own instance of ``jsl_qp_ctx`` (copy B) and is
+bound into ``tb_qp_ctx`` rather than into the unit. Its file list names the
+unit's files and leaves out the unit's bound checkers, because a bind may not
+place an instance below a bound instance. It records every operation the unit
+grants with the port answers of its modify cycle, replays them to B one at a
+time after each write-back, and asserts the same four comparisons as the
+proof. B also takes the microsecond tick that the unit read in the same
+entry's first modify cycle, and, where the unit found the bitmap pool empty
+while an index was on its way back, that answer too (both by ``force`` on B).
+Without the tick, an earlier run on the current RTL failed about 6,000
+comparisons. With the seed 1 stimulus the simulator compared 5,041 entries,
+3,207 of which entered the unit behind an operation of their own QP, and gave
+B the unit's pool answer 4 times. With the same-QP hold taken out of a copy of the arbiter, the
+simulator failed the write-back comparison at cycle 222 (and the unit test's
+own model reported 16,874 mismatches).
 
 The retransmission checker follows every resend request rather than one
 watched PSN. It bounds each request by the runs of the requests queued ahead
@@ -214,6 +294,7 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
 retx                ``tb_retx``         the simulator, seed 1; the Verilator build       pass
                                         did not finish
+qp_ctx_serial       ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
 
 Simulation
