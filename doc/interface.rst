@@ -996,8 +996,10 @@ The context pipeline counts microsecond ticks from ``US_CYCLES``. While a
 QP holds an out-of-order bitmap, it keeps the tick at which the hole at
 ``c`` started to be overtaken and whether that hole has been NACKed.
 
-* The tick is taken when a packet opens the gap, that is when a packet is
-  accepted with ``p != c`` while the QP holds no bitmap.
+* The tick is taken and the NACKed flag cleared when a packet opens the
+  gap, that is when a packet is accepted with ``p != c`` while the QP holds
+  no bitmap. Both are cleared with the bitmap when no hole remains, and by
+  QP_CREATE, QP_MODIFY and QP_DESTROY.
 * When ``c`` moves and a hole remains, the tick is taken again and the
   NACKed flag is cleared, because the hole at the new ``c`` is a new oldest
   hole. Its true age may be larger, so its NACK can come late but never
@@ -1014,7 +1016,8 @@ QP holds an out-of-order bitmap, it keeps the tick at which the hole at
   at most ``(R + 1) * US_CYCLES + ACK_DELAY`` cycles after its tick, plus
   the probe's loop through the context pipeline (about 15 cycles), its wait
   at the pipeline's arbiter and in the ACK generator's verdict queue, and
-  at most four ACKs ahead of the NACK in the output queue.
+  at most four ACKs ahead of the NACK in the output queue. A probe whose
+  hole is not yet old sends nothing unless the QP owes an ACK.
 * Ticks are 16 bits wide. A hole is probed at least every ``ACK_DELAY``
   cycles while it waits, so its age never wraps before it is NACKed.
 
@@ -1022,8 +1025,14 @@ A packet that is only late arrives within the spread of one-way delays
 after any later packet of its QP, so it is never NACKed when ``R`` exceeds
 that spread. Software chooses ``R`` as the spread that packets of one QP
 see in the fabric (largest one-way delay minus smallest), measured in a
-loss-free round, plus 1 us. The message credit does not bound ``R``,
-because the decision does not count later PSNs.
+loss-free round, plus 1 us. ``R`` belongs to the QP's receive direction,
+so at a requester it is the spread of the READ_RESP packets from the
+responder. The message credit does not bound ``R``, because the decision
+does not count later PSNs. A GAP NACK can only repair a loss before the
+sender's timeout if ``R + 1`` microseconds, one ``ACK_DELAY`` and the round
+trip together stay below the sender's initial timeout ``T0``. Software must
+choose ``R`` and ``T0`` so, because the hardware checks neither. Otherwise
+every loss is repaired by the timeout, as a retry.
 
 The sender keeps per QP ``una`` (the oldest unacknowledged PSN), ``next``
 (the next new PSN), a resend cursor and a scoreboard of the PSNs in
@@ -1038,10 +1047,13 @@ below, NACKs included, in the order the tracker takes them.
   cumulative PSN and the SACK bitmap is merged into the scoreboard. A SACK
   bitmap that marks a PSN at or beyond ``next`` is ignored as a whole, and
   the rest of the ACK is taken.
+* The cursor always lies in ``[una, next]``, and it is raised to ``una``
+  whenever ``una`` passes it. A PSN ``p`` is at or past the cursor when
+  ``(p - una) mod 2^24`` is at least ``(cursor - una) mod 2^24``.
 * A GAP NACK naming ``p`` then resends ``p`` once, if ``p`` is in
-  ``[una, next)``, not SACKed, not refused and at or past the cursor. The
-  cursor moves to ``p + 1``. The cursor never moves back, so a NACK never
-  resends a PSN twice. Only a timeout resends it again.
+  ``[una, next)``, not SACKed, not refused and at or past the cursor. Only
+  then the cursor moves to ``p + 1``. The cursor never moves back, so a NACK
+  never resends a PSN twice. Only a timeout resends it again.
 * Each such resend counts ``RETX_NACK`` (48) once, sends one rate hook
   event of kind 1 and restarts the QP's timer with its current timeout
   (see Timeouts).
@@ -1192,8 +1204,8 @@ Lost NACK against the timeout
 
 The tracker takes the events of one QP one at a time. An expiry and an ACK
 offered to it in the same cycle are taken expiry first. Where a GAP NACK
-naming ``p`` meets the expiry of the same QP, ``p`` is resent exactly once,
-as follows.
+naming ``p`` meets an expiry of the same QP that resends unacknowledged PSNs
+(case 3 of Timeouts), ``p`` is resent exactly once, as follows.
 
 * The NACK is lost in the fabric before the expiry: the expiry resends ``p``
   (case 3, one retry, ``TIMEOUTS`` and ``RETX_TIMEOUT`` count it). The
@@ -1206,7 +1218,10 @@ as follows.
   count does not move, and ``TIMEOUTS`` does not count.
 
 In every order ``RETX_NACK + RETX_TIMEOUT`` counts ``p`` once and ``p``
-leaves the sender once more.
+leaves the sender once more. Where the expiry instead resends remembered
+refused PSNs (case 1), it resends only those and counts no retry, and a
+NACK taken second still resends ``p`` on its own (``RETX_NACK``). Where the
+expiry moves the QP to ERROR (case 2), ``p`` is not resent at all.
 
 Responder failure after acknowledgment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
