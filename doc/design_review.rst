@@ -360,3 +360,80 @@ above were built and fixed, and each fix was run in the test named.
      - A RAM queue as deep as the record pool (512), one entry per record,
        with no hold after initialisation.
      - top-level ``read_retire_many``
+
+Review of the loss decision on time
+-----------------------------------
+
+The loss decision on time was read by a reviewer who had no part in it, with
+only the specification and the change in hand. The reviewer worked a loss at
+the tail, a lost NACK racing the timeout, a resend overtaken by the original,
+PSN and tick wrap, a recreated QP with old frames in the fabric, several holes
+at once, refusals and Read responses, and the choice of the reorder time.
+Nothing found leads to a duplicate acceptance, a wrong completion or data in
+the wrong incarnation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The specification cleared the NACKed flag only when ``c`` moved to a
+       further hole. After a NACKed hole is repaired and the bitmap freed, a
+       later gap of the QP would find the flag still set and never be NACKed.
+     - major
+     - Wording. The flag is cleared when a gap opens, with the bitmap and by
+       the QP commands, which is what the design does.
+     - unit tests ``rx_psn`` and ``qp_ctx`` (second gap after a repaired
+       one); top-level ``loss_figure`` (every loss repaired by a NACK, no
+       timeout)
+   * - The resend cursor had no stated modular order and was not said to
+       follow ``una``, so a cursor far behind, or a window across zero, could
+       make a NACK look stale.
+     - major
+     - Wording. The cursor stays in ``[una, next]``, is raised to ``una``,
+       moves only on a resend, and is compared as an offset from ``una``, as
+       the design keeps it.
+     - unit test ``retx`` (NACK across PSN wrap); top-level ``psn_wrap_loss``
+   * - Several holes of one QP are NACKed one after another, each a reorder
+       time and a round trip after the one before, because the tick is taken
+       again when ``c`` moves on.
+     - major
+     - None in this revision. A second tick for the highest PSN seen when the
+       first was taken would let a hole already overtaken then be NACKed at
+       once. Listed in the known issues.
+     - top-level ``loss_figure`` (figure met with serial repair)
+   * - A reorder time above the sender's timeout lets every loss go to the
+       timeout, and the specification gave no upper bound.
+     - major
+     - The specification states that ``R + 1`` microseconds, one ACK delay
+       and the round trip must stay below ``T0``, that software sets both,
+       and that ``R`` belongs to the receive direction.
+     - not tested beyond the figure's own choice of ``R`` and ``T0``
+   * - A QP keeps probing every ``ACK_DELAY`` while a hole waits. With many
+       QPs holding holes under spraying, probes can take a large share of
+       the context pipeline's operations.
+     - major
+     - None in this revision. A wake-up per hole at its deadline would bound
+       the load. The specification now says that a probe of a young hole
+       sends nothing unless an ACK is owed. Listed in the known issues.
+     - top-level ``goodput`` and ``loss_figure`` (64 QPs, reordering 128
+       deep, figures met)
+   * - The section on a lost NACK against the timeout held only when the
+       expiry resends unacknowledged PSNs.
+     - minor
+     - Wording for an expiry that resends refused PSNs or reaches the retry
+       limit.
+     - top-level ``nack_lost_timeout`` and ``nack_at_timeout``
+   * - With the bitmap pool empty, PSNs after a lost one are refused, no gap
+       opens, and each expiry resends only the refused PSNs without a retry,
+       so the lost PSN waits until a bitmap is free when a resend arrives.
+       This was in the design before the change.
+     - major
+     - None in this revision. An expiry with refused PSNs could also resend
+       ``una`` when it is neither SACKed nor refused. Listed in the known
+       issues.
+     - not tested at full size, where the pool cannot be exhausted (see the
+       known issues)
