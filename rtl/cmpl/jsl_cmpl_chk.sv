@@ -53,11 +53,15 @@ module jsl_cmpl_chk
     input logic                      msgopen_valid,
     input logic                      msgopen_mark,
     input logic     [     QPN_W-1:0] msgopen_qpn,
+    /* verilator lint_off UNUSEDSIGNAL */  // the chunk bits only
     input logic     [ CNT_IDX_W-1:0] msgopen_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                      info_read,
     input logic                      info_read_send,
     input logic     [     QPN_W-1:0] info_read_qpn,
+    /* verilator lint_off UNUSEDSIGNAL */  // the chunk bits only
     input logic     [ CNT_IDX_W-1:0] info_read_idx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);

@@ -400,6 +400,7 @@ module jsl_tx_sched_engine
   logic [       CNT_IDX_W-1:0] loaded_idx;
   logic                        fetch_set;
   logic                        chunk_release;
+  logic                        chunk_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -480,7 +481,6 @@ module jsl_tx_sched_engine
   logic             need_ack_init;
   logic             cmd_finish;
   logic             cmd_again;
-  logic             chunk_take;
   logic             fetch_after;
   logic [LANE_W-1:0] lane_now;
 
