@@ -59,6 +59,15 @@ Targets
 Features not yet built
 ----------------------
 
+- The restart changes (packets dropped at a restart, send frees held during
+  a restart, RESET done after its CQEs, the want filter of the chunk grants)
+  were run in the simulator only. ``tx_sched``, ``tx_sched_init``,
+  ``cmpl`` and ``cmpl_init`` pass there, as do ``reset``, ``recreate``,
+  ``recreate_loss``, ``reset_fetching``, ``reset_stale_flush``,
+  ``read_both_ways``, ``fail_peer_reset_512`` and ``read_jobs_reset``, some
+  of them on a revision before the last scheduler change.
+  ``flush_fetching`` and ``read_retire_many`` were not run to their end, and
+  no top-level test was run in Verilator on these changes.
 - A restart command (QP_CREATE, QP_DESTROY or QP_MODIFY to RESET) waits in
   the scheduler until the QP's WQE bursts are back, so it can take the host's
   read latency, and later commands and doorbells wait behind it.
