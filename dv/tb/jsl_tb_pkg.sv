@@ -4,6 +4,11 @@ package jsl_tb_pkg;
   typedef bit [63:0] addr_t;
 
   longint unsigned tb_cycle = 0;
+  // cycles each verdict sink held the broadcast while sink_hold_live is set, counted in tb_top
+  longint unsigned sink_hold[2][7];
+  bit sink_hold_live;
+  localparam string sink_hold_name[7] = '{"placement", "completion", "ACK generator", "retransmission",
+                                          "path selector", "scheduler", "counters"};
 
   // ADDRESS MAP OF EACH HOST
   localparam addr_t SQ_REGION = 64'h0000_1000_0000_0000;

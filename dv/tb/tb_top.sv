@@ -209,6 +209,21 @@ module tb_top;
   // CYCLE COUNT
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
+  // VERDICT SINK HOLDS
+  // cycles in which each sink of each instance held the verdict broadcast, in the order of sink_hold_name
+  always @(posedge clk) begin
+    logic [6:0] hold[2];
+    hold[0] = {dut_a.v_csr.hold, dut_a.v_sched.hold, dut_a.v_path.hold, dut_a.v_retx.hold, dut_a.v_ack.hold,
+               dut_a.v_cmpl.hold, dut_a.v_place.hold};
+    hold[1] = {dut_b.v_csr.hold, dut_b.v_sched.hold, dut_b.v_path.hold, dut_b.v_retx.hold, dut_b.v_ack.hold,
+               dut_b.v_cmpl.hold, dut_b.v_place.hold};
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 7; k++) begin
+        if (hold[s][k] && sink_hold_live) sink_hold[s][k] <= sink_hold[s][k] + 1;
+      end
+    end
+  end
+
   // TEST
   initial begin
     jsl_tb_env env;

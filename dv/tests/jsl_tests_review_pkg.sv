@@ -22,7 +22,7 @@ package jsl_tests_review_pkg;
   localparam int BUSY_QPN = 45;
   localparam int BUSY_MR = 100;  // MR index written while the engine must stay busy
   localparam int OLD_READ_SLOW = 16000;
-  localparam int NEW_FETCH_SLOW = 2000;
+  localparam int NEW_FETCH_SLOW = 8000;
   localparam int FLUSH_QPN = 47;
   localparam int FLUSH_MSGS = 16;
   localparam int FLUSH_OLD_LEN = 1024;
@@ -31,6 +31,13 @@ package jsl_tests_review_pkg;
   localparam int FLUSH_BUSY_MSGS = 7;  // 56 pages, so 56 bursts on each host port of A
   localparam int FLUSH_BUSY_LEN = 32768;
   localparam int ACK_HOLD = 8000;  // cycles added to every ACK of the new incarnation
+  localparam int FULL_QPN = 49;
+  localparam int FULL_MSGS = 8;  // the message credit of the QP
+  localparam int FULL_LOG2 = 1;  // a send CQ of two entries
+  localparam int FULL_SETTLE = 3000;  // cycles for every ACK and the next held retirement
+  localparam int SINK_QPS = 16;
+  localparam int SINK_MSGS = 8;
+  localparam int SINK_WRITE_SLOW = 3000;  // cycles added to B's write responses
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -340,11 +347,12 @@ package jsl_tests_review_pkg;
       tb_fail("hwerr_generation", $sformatf("new incarnation up at cycle %0d, too close to the old read error at %0d",
                                             tb_cycle, t_old_error));
 
-    // ENGINE KEPT BUSY by an MR_WRITE behind placement writes at A that are answered after the old read error
-    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = int'(t_old_error - tb_cycle) + 4000;
+    // ENGINE KEPT BUSY by an MR_WRITE behind placement writes at A that are answered after the old read error.
+    // Only port 1 is slowed. A's CQs lie on port 0, so its CQ doorbells, which a command waits for, keep draining.
+    env.axi[1].wr_extra = int'(t_old_error - tb_cycle) + 4000;
     env.post(big, 1, BUSY_QPN, OP_WRITE, 65536, 0, 0);
     deadline = tb_cycle + 20000;
-    while (env.axi[0].wr_outstanding + env.axi[1].wr_outstanding == 0) begin
+    while (env.axi[1].wr_outstanding == 0) begin
       if (tb_cycle >= deadline) tb_fail("hwerr_generation", "no placement write at A for the busy command");
       env.cycles(4);
     end
@@ -365,6 +373,19 @@ package jsl_tests_review_pkg;
         busy.done = 1;
       end
     join_none
+
+    // The engine must already run the MR_WRITE when the live event comes, or it takes that event at once and the
+    // scheduler halts the QP before the old read fails, so the old event is never raised.
+    deadline = tb_cycle + NEW_FETCH_SLOW;
+    forever begin
+      bit [31:0] status;
+      env.sw[0].apb.read(R_CMD_STATUS, status);
+      if (status[0]) break;
+      if (busy.done || tb_cycle >= deadline) tb_fail("hwerr_generation", "the MR_WRITE never kept the engine busy");
+    end
+    $display("hwerr_generation: MR_WRITE running at cycle %0d", tb_cycle);
+    if (new_fetch.hits != 0 && new_fetch.t_first + env.cfg.host_lat + NEW_FETCH_SLOW <= tb_cycle)
+      tb_fail("hwerr_generation", "the live WQE fetch failed before the MR_WRITE kept the engine busy");
     deadline = tb_cycle + 20000;
     while (new_fetch.hits == 0) begin
       if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the live incarnation never came");
@@ -535,6 +556,88 @@ package jsl_tests_review_pkg;
     env.finish();
   endtask
 
+  // RETIREMENTS HELD BY A FULL CQ
+  // A's send CQ has two entries that software returns one at a time, each only once the next retirement has had
+  // time to find the ring full. Every retirement past the first two is then held exactly once, so CQ_FULL moves
+  // by the number of messages less the ring size at A and not at all at B.
+  task automatic test_cq_full_count(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_msg sent[$];
+    jsl_tb_cq cq;
+    longint unsigned deadline;
+    int ring_size;
+    start(env);
+    env.connect_pair(FULL_QPN, 24'h007700, 24'h008800, a, b);
+    cq = env.model.cqs[0][a.send_cq];
+    cq.log2 = FULL_LOG2;
+    ring_size = 1 << FULL_LOG2;
+    env.sw[0].cq_write(cq);
+    env.sw[0].hold_cq[a.send_cq] = 1;
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+
+    for (int n = 0; n < FULL_MSGS; n++) begin
+      env.post(m, 0, FULL_QPN, n % 2 ? OP_SEND : OP_WRITE, 64 + 64 * n, 0, 0, 0);
+      sent.push_back(m);
+    end
+    env.ring(0, FULL_QPN);
+
+    // one entry returned per step, after the ring has filled again
+    for (int n = 0; n <= FULL_MSGS - ring_size; n++) begin
+      deadline = tb_cycle + 100000;
+      while (cq.wr_count < cq.ci + ring_size && cq.wr_count < FULL_MSGS) begin
+        if (tb_cycle >= deadline)
+          tb_fail("cq_full_count", $sformatf("%0d CQEs written with %0d returned", cq.wr_count, cq.ci));
+        env.cycles(64);
+      end
+      env.cycles(FULL_SETTLE);
+      if (cq.wr_count > cq.ci + ring_size)
+        tb_fail("cq_full_count", $sformatf("%0d CQEs written into a ring of %0d with %0d returned", cq.wr_count,
+                                           ring_size, cq.ci));
+      if (n < FULL_MSGS - ring_size) begin
+        cq.ci++;
+        env.sw[0].apb.write(R_CQ_DB, {1'b0, 7'd0, 8'(cq.index), 16'(cq.ci)});
+      end
+    end
+    env.sw[0].hold_cq.delete(a.send_cq);
+    wait_sends(env, sent, 100000, "cq_full_count");
+    env.wait_done(100000);
+
+    env.sw[0].want_counter(CNT_CQ_FULL, FULL_MSGS - ring_size);
+    env.sw[1].want_counter(CNT_CQ_FULL, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
+
+  // VERDICT SINKS HELD WITH TRAFFIC BEHIND THEM
+  // Slow write responses at B fill its placement queue while packets keep arriving, beside 1 % loss, CE marks and
+  // MAC backpressure on both sides. B's placement must hold the broadcast, and the traffic must end with every
+  // byte and CQE as predicted. The cycles every sink held are printed.
+  task automatic test_bcast_fill(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    env.cfg.backpressure(40);
+    env.cfg.host_ready_pct = 100;
+    env.cfg.ecn_ppm = 200_000;
+    env.cfg.loss_ppm = 10_000;
+    start(env);
+    connect_many(env, SINK_QPS, 24'h000900, 0, qps);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = SINK_WRITE_SLOW;
+    sink_hold_live = 1;
+    traffic_both_ways(env, qps, SINK_MSGS, 16384);
+    env.cycles(40000);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = 0;
+    env.cfg.backpressure(100);
+    env.wait_done();
+    sink_hold_live = 0;
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 7; k++)
+        $display("bcast_fill: %s %s held the broadcast for %0d cycles", side_name(s), sink_hold_name[k],
+                 sink_hold[s][k]);
+    if (sink_hold[1][0] == 0) tb_fail("bcast_fill", "the placement of B never held the verdict broadcast");
+    env.finish();
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
@@ -542,6 +645,8 @@ package jsl_tests_review_pkg;
       "enable_hold": test_enable_hold(env);
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
+      "cq_full_count": test_cq_full_count(env);
+      "bcast_fill": test_bcast_fill(env);
       default: found = 0;
     endcase
   endtask
