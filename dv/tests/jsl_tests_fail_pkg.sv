@@ -183,6 +183,17 @@ package jsl_tests_fail_pkg;
     env.sw[side].cq_write(cq);
   endtask
 
+  // AXI ERROR RESPONSES, one client each, on the port given by +PORT
+  function automatic int port_arg();
+    int port = 0;
+    void'($value$plusargs("PORT=%d", port));
+    return port;
+  endfunction
+
+  function automatic bit [1:0] port_resp(int port);
+    return port[0] ? RESP_DECERR : RESP_SLVERR;
+  endfunction
+
   // TESTS
   // a responder read fails after the Read was acknowledged, so the requester runs into the retry limit
   task automatic resp_read_error(jsl_tb_env env, int port, bit [1:0] resp);
@@ -233,9 +244,7 @@ package jsl_tests_fail_pkg;
   endtask
 
   task automatic test_fail_axi_resp_read(jsl_tb_env env);
-    int port = 0;
-    void'($value$plusargs("PORT=%d", port));
-    resp_read_error(env, port, RESP_DECERR);
+    resp_read_error(env, port_arg(), RESP_DECERR);
   endtask
 
   // the peer QP is destroyed while the requester waits for credit
@@ -513,17 +522,6 @@ package jsl_tests_fail_pkg;
     env.model.qps[s][q.qpn] = q;
   endtask
 
-  // AXI ERROR RESPONSES, one client each, on the port given by +PORT
-  function automatic int port_arg();
-    int port = 0;
-    void'($value$plusargs("PORT=%d", port));
-    return port;
-  endfunction
-
-  function automatic bit [1:0] port_resp(int port);
-    return port[0] ? RESP_DECERR : RESP_SLVERR;
-  endfunction
-
   task automatic axi_setup(jsl_tb_env env, int qpn, output int port, output jsl_tb_qp a, output jsl_tb_qp b);
     port = port_arg();
     start(env);
@@ -545,8 +543,16 @@ package jsl_tests_fail_pkg;
     env.finish();
   endtask
 
-  task automatic test_fail_axi_wqe(jsl_tb_env env);
-    localparam int QPN = 35;
+  // host access of A that fails once
+  typedef enum {
+    AXI_WQE,
+    AXI_REQ_READ,
+    AXI_PLACE
+  } axi_client_e;
+
+  // One failed access of the client on the port given by +PORT moves A's QP to ERROR with LOCAL_HOST, and B's
+  // stays in RTS.
+  task automatic fail_axi_local(jsl_tb_env env, int qpn, axi_client_e client);
     int port;
     jsl_tb_qp a;
     jsl_tb_qp b;
@@ -554,68 +560,75 @@ package jsl_tests_fail_pkg;
     jsl_tb_msg first;
     jsl_tb_fault fault;
     addr_t base;
-    axi_setup(env, QPN, port, a, b);
-    a.sq_log2 = 6;
-    base = a.sq_base;
-    base[env.cfg.steer_bit] = port[0];
-    a.sq_base = base;
+    string who;
+    string what;
+    axi_setup(env, qpn, port, a, b);
+    case (client)
+      AXI_WQE: begin
+        a.sq_log2 = 6;
+        base = a.sq_base;
+        base[env.cfg.steer_bit] = port[0];
+        a.sq_base = base;
+      end
+      AXI_PLACE: env.sw[0].apb.write(R_ACK_COUNT, 1);
+      default: ;
+    endcase
     env.connect(a, b);
-    fault = env.axi[port].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1, port_resp(port));
+    if (client == AXI_WQE) fault = env.axi[port].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1, port_resp(port));
     snapshot(env);
-    for (int n = 0; n < 3; n++) begin
-      env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, n == 2);
-      m.unread = 1;
-      if (n == 0) first = m;
+
+    case (client)
+      AXI_WQE: begin
+        for (int n = 0; n < 3; n++) begin
+          env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, n == 2);
+          m.unread = 1;
+          if (n == 0) first = m;
+        end
+        who  = "WQE fetch error";
+        what = "WQE fetch";
+      end
+      AXI_REQ_READ: begin
+        env.sw[0].align_port(port);
+        env.post(first, 0, qpn, OP_WRITE, 2048, 0, 0, 0);
+        fault = env.axi[port].add_fault(0, first.local_va, first.local_va + 2048, 0, 0, port_resp(port));
+        for (int n = 0; n < 2; n++) begin
+          env.sw[0].align_port(1 - port);
+          env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, 0);
+        end
+        env.ring(0, qpn);
+        who  = "requester read error";
+        what = "payload read";
+      end
+      default: begin
+        env.sw[0].align_port(port);
+        env.post(m, 1, qpn, OP_WRITE_IMM, 2048, 0, 0, 1);
+        fault = env.axi[port].add_fault(1, m.dst_addr, m.dst_addr + 2048, 0, 0, port_resp(port));
+        m.recv_status = ST_LOCAL_HOST;
+        env.model.loosen(m);
+        who  = "placement error";
+        what = "placement write";
+      end
+    endcase
+
+    // a failed requester access sends nothing of the message
+    if (client != AXI_PLACE) begin
+      env.model.fail_sends(0, qpn, first.msn, ST_LOCAL_HOST);
+      env.sw[1].want_counter(CNT_RX_PKTS, 0);
     end
-    env.model.fail_sends(0, QPN, first.msn, ST_LOCAL_HOST);
     want_local_error(env);
-    env.sw[1].want_counter(CNT_RX_PKTS, 0);
-    expect_local_error(env, QPN, fault, "WQE fetch error", "WQE fetch");
+    expect_local_error(env, qpn, fault, who, what);
+  endtask
+
+  task automatic test_fail_axi_wqe(jsl_tb_env env);
+    fail_axi_local(env, 35, AXI_WQE);
   endtask
 
   task automatic test_fail_axi_req_read(jsl_tb_env env);
-    localparam int QPN = 37;
-    int port;
-    jsl_tb_qp a;
-    jsl_tb_qp b;
-    jsl_tb_msg m;
-    jsl_tb_msg first;
-    jsl_tb_fault fault;
-    axi_setup(env, QPN, port, a, b);
-    env.connect(a, b);
-    snapshot(env);
-    env.sw[0].align_port(port);
-    env.post(first, 0, QPN, OP_WRITE, 2048, 0, 0, 0);
-    fault = env.axi[port].add_fault(0, first.local_va, first.local_va + 2048, 0, 0, port_resp(port));
-    for (int n = 0; n < 2; n++) begin
-      env.sw[0].align_port(1 - port);
-      env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, 0);
-    end
-    env.ring(0, QPN);
-    env.model.fail_sends(0, QPN, first.msn, ST_LOCAL_HOST);
-    want_local_error(env);
-    env.sw[1].want_counter(CNT_RX_PKTS, 0);
-    expect_local_error(env, QPN, fault, "requester read error", "payload read");
+    fail_axi_local(env, 37, AXI_REQ_READ);
   endtask
 
   task automatic test_fail_axi_place(jsl_tb_env env);
-    localparam int QPN = 39;
-    int port;
-    jsl_tb_qp a;
-    jsl_tb_qp b;
-    jsl_tb_msg m;
-    jsl_tb_fault fault;
-    axi_setup(env, QPN, port, a, b);
-    env.sw[0].apb.write(R_ACK_COUNT, 1);
-    env.connect(a, b);
-    snapshot(env);
-    env.sw[0].align_port(port);
-    env.post(m, 1, QPN, OP_WRITE_IMM, 2048, 0, 0, 1);
-    fault = env.axi[port].add_fault(1, m.dst_addr, m.dst_addr + 2048, 0, 0, port_resp(port));
-    m.recv_status = ST_LOCAL_HOST;
-    env.model.loosen(m);
-    want_local_error(env);
-    expect_local_error(env, QPN, fault, "placement error", "placement write");
+    fail_axi_local(env, 39, AXI_PLACE);
   endtask
 
   task automatic test_fail_axi_cqe(jsl_tb_env env);

@@ -643,13 +643,10 @@ package jsl_tests_path_pkg;
   task automatic test_goodput_black_hole(jsl_tb_env env);
     jsl_tb_qp qps[$];
     jsl_tb_path_fault holes[2];
-    int per_qp = 4;
+    int per_qp;
     real pct;
-    void'($value$plusargs("MSGS=%d", per_qp));
-    figure_fabric(env);
-    start(env);
+    figure_setup(env, 0, 100, qps, per_qp);
     for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, FIGURE_HOLE, BLACK_HOLE, 0, 0);
-    connect_many(env, 64, 24'h000100, 0, qps, 100, 64);
     write_round(env, qps, per_qp, pct);
     $display("goodput_black_hole: %0d and %0d frames lost on path %0d", holes[0].dropped, holes[1].dropped,
              FIGURE_HOLE);

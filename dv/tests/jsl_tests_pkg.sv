@@ -396,14 +396,20 @@ package jsl_tests_pkg;
     env.finish();
   endtask
 
-  task automatic goodput(jsl_tb_env env, bit same_psn);
-    jsl_tb_qp qps[$];
-    int per_qp = 4;
-    real pct;
+  // The figures' fabric and 64 QPs, with the Writes per QP given by +MSGS.
+  task automatic figure_setup(jsl_tb_env env, bit same_psn, int timeout_us, ref jsl_tb_qp qps[$], output int per_qp);
+    per_qp = 4;
     void'($value$plusargs("MSGS=%d", per_qp));
     figure_fabric(env);
     start(env);
-    connect_many(env, 64, 24'h000100, same_psn, qps, 1000, 64);
+    connect_many(env, 64, 24'h000100, same_psn, qps, timeout_us, 64);
+  endtask
+
+  task automatic goodput(jsl_tb_env env, bit same_psn);
+    jsl_tb_qp qps[$];
+    int per_qp;
+    real pct;
+    figure_setup(env, same_psn, 1000, qps, per_qp);
     write_round(env, qps, per_qp, pct);
     $display("FIGURE goodput_pct=%0.2f", pct);
     if (pct < 93.0) tb_fail("goodput", $sformatf("%0.2f%% of 400 Gb/s, at least 93%% required", pct));
