@@ -87,6 +87,55 @@ Receive path
 The RX buffer holds a frame until its verdict has passed and its last W beat has
 been read. Placement releases rows in verdict order.
 
+Verdict sinks
+~~~~~~~~~~~~~
+
+A sink that raises ``hold`` stops every verdict, so the context pipeline stops
+with it. No sink may therefore wait, directly or through another queue, for an
+operation that still has to pass the context pipeline. The table lists what
+each sink waits for while it holds. We checked it by reading the RTL, and the
+test ``bcast_fill`` runs traffic to completion with the sinks held.
+
+=================  ===========================  ==============================================================
+sink               holds when                   the queue drains on
+=================  ===========================  ==============================================================
+placement          job queue of 32 near full,   RX buffer reads (fixed latency) and host write bursts, which
+                   protection table sweep       wait only for host write IDs and write responses
+completion         verdict queue of 32 near     its counter and window pipelines. The window waits only for
+                   full, until the pools are    room in its retirement queue, which drains to CQE writes (host
+                   swept                        write IDs), send retirements (the scheduler's wake queue,
+                                                never held longer than a command's three issue cycles) and
+                                                receive retirements to the context pipeline. These wait on the
+                                                pipeline, but a window issues one only with one of eight
+                                                credits that the retirement queue returns as the pipeline
+                                                takes them, and a retirement without a credit waits in the
+                                                wait queue as one held by a full CQ, so the window never stops
+                                                for them. A full CQ holds only its own QP in the wait queue.
+ACK generator      verdict queue of 32 near     the state pipeline. Only a NACK or an ECN echo at the head
+                   full, QP table sweep         waits, for room in the output queue, which the egress builder
+                                                empties ahead of every other packet at the MAC's pace. While
+                                                ``CTRL.enable`` is clear such an item is dropped and counted.
+                                                ACK probes go to the pipeline from a timer queue with one entry
+                                                per QP, which never fills.
+retransmission     ACK queue of 32 near full,   the tracker pipeline, which needs room in its resend, batch,
+                   QP table sweep               ACK_REQ, loss event and timer link queues. These drain to the
+                                                scheduler's retransmission intake (its packet queue, emptied by
+                                                payload reads and the MAC), the completion window's
+                                                acknowledgment input, the egress builder and the path selector.
+                                                Read retirements need only timer link room.
+path selector      verdict queue of 32 near     its own pipeline. A probe reply waits for the probe queue to
+                   full, QP table sweep         the egress builder, and a PROBE_REPLY behind commands and loss
+                                                events, which never wait on the context pipeline.
+scheduler          only until its read job      nothing: every verdict is taken in the cycle it arrives. The
+(read jobs)        records are swept            runnable read job queue holds the whole record pool.
+counters (csr)     never                        nothing
+=================  ===========================  ==============================================================
+
+The loops we looked for close through the context pipeline's own inputs: receive
+retirements, read job returns, receive ring posts, commands and ACK probes. Each of
+these is queued at its source, and none of the sinks above waits for such a queue to
+drain.
+
 Transmit path
 -------------
 

@@ -360,3 +360,49 @@ above were built and fixed, and each fix was run in the test named.
      - A RAM queue as deep as the record pool (512), one entry per record,
        with no hold after initialisation.
      - top-level ``read_retire_many``
+   * - The context pipeline's arbiter moves its round-robin pointer past an
+       internal source that is held by its own QP, and a waiting packet wins
+       each free cycle, so a source whose QP alternates with another
+       source's or with packets on that QP can wait for ever.
+     - major
+     - The pointer rests on the first valid source until that source is
+       granted. Nothing else enters the QP of that source or of a waiting
+       packet, and where the two meet on one QP they take turns. A packet
+       waits at most 4 cycles and an internal operation at most 5 per
+       source.
+     - formal job ``qp_ctx_arb`` (three and five sources);
+       ``qp_ctx_arb_props``; unit checker of ``qp_ctx``
+   * - ``CQ_FULL`` (counter 55) has no source.
+     - minor
+     - The completion window counts a retirement once, in the pass that
+       starts its wait for room in its CQ, through a counter source of its
+       own.
+     - top-level ``cq_full_count``; unit test ``cmpl`` (full-CQ phases)
+   * - A verdict sink that waits, through another queue, for an operation
+       that must pass the context pipeline stops the pipeline for good, as
+       the responder's read-job queue did.
+     - critical
+     - No other sink waits so. What each sink waits for while it holds is
+       listed in the Architecture notes (Verdict sinks). This was checked by
+       reading the RTL.
+     - top-level ``bcast_fill`` (placement only)
+   * - ``hwerr_generation`` starts its MR_WRITE after the live WQE fetch
+       fails, so the engine takes the live event at once, the scheduler halts
+       the QP, and the old read error is never raised. The generation filter
+       of the error queue is not reached.
+     - minor
+     - The MR_WRITE is written before the live WQE fetch can fail, and the
+       test checks that the engine is busy before that fetch fails.
+     - top-level ``hwerr_generation``
+   * - Every ``CQ_DB`` write replays the whole wait queue of the completion
+       window, and replays take every other window slot from acknowledgments
+       and byte counts. While a CQ is full, the doorbells of the other CQs
+       keep its held retirements cycling, and a receive CQE on another CQ
+       took 49 cycles in the unit test (doorbell on every cycle beside two
+       full CQs, seed 15), above the specification's 48.
+     - minor
+     - A flag per CQ marks a held retirement, and only a doorbell of a
+       flagged CQ replays the wait queue. The flag is read one cycle after
+       the doorbell, so a retirement held on the old consumer index in the
+       doorbell's cycle is replayed too.
+     - unit test ``cmpl`` (doorbell storm phase, 20 seeds)

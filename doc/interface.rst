@@ -1293,6 +1293,10 @@ Completion rules
   finds all 64 write IDs of its port outstanding (for example when the CQEs
   of many QPs on one port arrive faster than one per 6 cycles at a 1 us host
   latency) waits for a write response.
+  The 48 cycles do not count the time a retirement waits for room in a full
+  CQ, which ends at the ``CQ_DB`` write that makes room, the time a CQE waits
+  for a write response to free a write ID as above, or cycles in which the
+  host holds ``awready`` or ``wready`` low.
 * A full CQ holds the retirement, and every later one of that QP and
   direction, until the consumer index moves. Each held retirement counts
   ``CQ_FULL`` once. Nothing is dropped. A ``CQ_DB`` write that makes room
@@ -1550,6 +1554,11 @@ Where requests meet on one address or resource, the outcome is as follows.
 * A command against traffic: a command passes through the receive pipeline
   as an operation. Packets ahead of it see the old entry and packets behind
   it the new one. This holds for QP commands and for MR_WRITE.
+* Internal operations against packets: the receive pipeline takes packets,
+  commands, message retirements, read job returns, receive ring posts and
+  ACK probes one per cycle. A packet waits at most 4 cycles and any other
+  operation at most 5 cycles per internal source, 25 with the five sources.
+  Cycles in which a unit holds the pipeline's output do not count.
 * A doorbell against the scheduler: an SQ doorbell only raises the producer
   index, so the WQEs it covers are fetched after the doorbell is taken, in
   ring order. The scheduler's choice among ready QPs is free.

@@ -80,8 +80,6 @@ Features not yet built
   and its release. A QP taken to RESET or RTR clears its read-job slots in the
   scheduler without returning their records, which could leak records. This
   was found by reasoning and is not tested.
-- Other units that hold the verdict broadcast were not checked for a drain
-  that depends on the context pipeline, the fault found in the read-job queue.
 - The retransmission tracker's commands and Read retirements go ahead of
   expiries, ACKs and sent packets, which take turns. A sent packet taken
   within three cycles was not checked again at the top level under a mass
@@ -94,10 +92,6 @@ Features not yet built
   ``ACK_FULL`` (37). After a discarded fatal NACK the peer reaches its retry
   limit with RETRY status instead of the NACK's status. A NACK or echo taken
   in the cycle of the write that sets ``CTRL.enable`` can still be discarded.
-- An old-generation hardware error event is discarded as it arrives, which
-  the ``csr`` unit test shows. ``hwerr_generation`` passes on the design
-  before and after that change, so the top-level test does not reach the
-  fault.
 - No tail-loss probe: a loss at the tail of a QP's sequence waits for a full
   timeout (``tail_loss`` checks this rule).
 - A timeout counts a PSN as outstanding from the scheduler's decision, not
@@ -112,16 +106,16 @@ Features not yet built
   the lost copy was a resend on another path.
 - An ECN echo ACK that arrives behind ``una`` fails the ACK window check and
   raises no rate hook event.
-- The context pipeline arbiter can starve an internal source whose QP
-  alternates with another source's. This was found by reasoning and is not
-  proved.
-- ``CQ_FULL`` (counter 55) has no source.
 - The bitmap pool cannot be exhausted at full size, because every QP that
   holds a bitmap also holds a counter chunk and both pools have 512 entries,
   so ``BMP_POOL`` is only reachable at reduced sizes.
-- In the simulator, the ``cmpl`` unit test once measured a send CQE latency
-  of 55 cycles during its full-CQ phase when its random stream was shifted.
-  A traced rerun passed and the cause was not found.
+- The ``cmpl`` unit test fails in the simulator at some seeds in its destroy
+  phase, with a CQE or retirement whose opcode or length differs from the
+  message it completes (seeds 4, 5, 7 and 11 of one build, seed 18 of
+  another). It was not traced. The suite runs seed 1, which passes.
+- ``bcast_fill`` makes only B's placement hold the verdict broadcast. The
+  completion tracker, ACK generator, retransmission tracker and path selector
+  are shown not to wait on the context pipeline by reading alone.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. Its
   3,798 macros are still many for a layout.
 - The scheduler's wake queue, chunk waiters, tag ring and QP-order release
@@ -130,7 +124,7 @@ Features not yet built
 - Formal proofs of the completion tracker, the retransmission tracker and the
   context pipeline as a whole are not written. ``make formal`` proves the
   protection check (12 cycles), the PSN tracker (28 cycles) and the context
-  pipeline's arbiter (unbounded).
+  pipeline's arbiter with its wait bounds (unbounded).
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
 - Mutant row 32 (the egress beat queue's full check) survives the

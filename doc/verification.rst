@@ -33,20 +33,29 @@ after all its write responses
 Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
 after a timeout
 The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
-The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
-to the QP that entered the cycle before unless it  (arbiter)                          depth 8, 3 sources, 4 QPs
-needs no slot, idles only without an eligible
-request, and a descriptor that lost wins its next
-eligible cycle
+The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    abc pdr          unbounded, PDR,             pass    ``make formal``
+to the QP that entered the cycle before unless it  (arbiter)                          3 sources and 5 sources,
+needs no slot, idles only without an eligible                                         4 QPs
+request that needs a slot, a descriptor loses at
+most two cycles and waits at most 4, and an
+internal operation waits at most 5 cycles per
+source
 =================================================  ================  ===============  ==========================  ======  ===============
 
 A full ``make formal`` takes about 12 minutes, of which the protection check
-takes 11 and the arbiter proof 15 seconds. ``make ci`` runs it beside the
-tests. The arbiter proof needs one helper assertion that names the arbiter's
-descriptor turn, and it treats the operation that entered the pipeline last
-as the previous cycle's grant, which is how the RTL wires it. With the
-same-QP hold taken out of a copy of the arbiter, the ownership assertion fails
-at step 2.
+takes 11. ``make ci`` runs it beside the tests. The arbiter job proves its
+properties by property-directed reachability (abc pdr), once with three
+sources (about 20 seconds) and once with the design's five (about 3 minutes
+on a loaded machine), and runs its cover task with smtbmc. k-induction did
+not close the wait bounds at depth 20, because a disabled cycle can repeat
+any state. The harness lets an internal request be withdrawn but not changed
+while it waits, counts waits in enabled cycles, and treats the operation that
+entered the pipeline last as the previous cycle's grant, which is how the RTL
+wires it. With the arbiter of the previous revision, which kept the
+round-robin pointer moving past a source held by its QP, bounded model
+checking finds an internal source waiting 16 cycles at step 17 with three
+sources. With the same-QP hold taken out of a copy of the arbiter, the
+ownership assertion fails at step 2.
 
 Both bounded jobs also run a cover task that reaches the case the property
 guards. For the protection check this is an accepted READ_RESP and an accepted
@@ -190,6 +199,10 @@ random initial state.
   incarnation's host error beside a live one (``hwerr_generation``), and
   issue commands and doorbells while ``CTRL.enable`` is clear and the ACK
   output is full (``enable_hold``).
+* ``cq_full_count`` returns a two-entry send CQ one entry at a time and
+  checks ``CQ_FULL`` against the number of held retirements, and
+  ``bcast_fill`` runs traffic to completion while B's placement holds the
+  verdict broadcast and prints how long every sink held it.
 * ``corrupt_ingress`` corrupts about 11 % of the frames into both instances
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches
