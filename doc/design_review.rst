@@ -386,14 +386,13 @@ above were built and fixed, and each fix was run in the test named.
        listed in the Architecture notes (Verdict sinks). This was checked by
        reading the RTL.
      - top-level ``bcast_fill`` (placement only)
-   * - ``hwerr_generation`` starts its MR_WRITE after the live WQE fetch
-       fails, so the engine takes the live event at once, the scheduler halts
-       the QP, and the old read error is never raised. The generation filter
-       of the error queue is not reached.
+   * - ``hwerr_generation`` does not reach the generation filter of the
+       hardware error queue: the engine takes the live event at once, so the
+       scheduler halts the QP before the old read fails.
      - minor
-     - The MR_WRITE is written before the live WQE fetch can fail, and the
-       test checks that the engine is busy before that fetch fails.
-     - top-level ``hwerr_generation``
+     - Open. The test needs a command that keeps the engine busy while the
+       live event waits.
+     - unit test ``csr`` (old-generation event)
    * - Every ``CQ_DB`` write replays the whole wait queue of the completion
        window, and replays take every other window slot from acknowledgments
        and byte counts. While a CQ is full, the doorbells of the other CQs

@@ -113,6 +113,16 @@ Features not yet built
   phase, with a CQE or retirement whose opcode or length differs from the
   message it completes (seeds 4, 5, 7 and 11 of one build, seed 18 of
   another). It was not traced. The suite runs seed 1, which passes.
+- An old-generation hardware error event is discarded as it arrives, which
+  the ``csr`` unit test shows. ``hwerr_generation`` passes with and without
+  that filter, so the top-level test does not reach the fault. Traced runs
+  in the simulator showed why: the engine starts the MR_WRITE at cycle
+  20,322 and is idle again when the live WQE fetch error arrives near cycle
+  22,700, so the MR_WRITE does not wait for the slowed placement writes as
+  the test assumes. The engine takes the live event 3 cycles after it
+  arrives, the scheduler halts the QP before the old read fails, and the old
+  event comes only after the live one is gone. Writing the MR_WRITE before
+  the ring only delays the doorbell, and so the live fetch, behind it.
 - ``bcast_fill`` makes only B's placement hold the verdict broadcast. The
   completion tracker, ACK generator, retransmission tracker and path selector
   are shown not to wait on the context pipeline by reading alone.
