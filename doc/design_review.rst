@@ -404,4 +404,5 @@ above were built and fixed, and each fix was run in the test named.
        flagged CQ replays the wait queue. The flag is read one cycle after
        the doorbell, so a retirement held on the old consumer index in the
        doorbell's cycle is replayed too.
-     - unit test ``cmpl`` (doorbell storm phase, 20 seeds)
+     - unit test ``cmpl`` (doorbell storm phase, 20 seeds in the simulator,
+       with one latency failure in another phase, see Known issues)
