@@ -118,8 +118,8 @@ Features not yet built
 - The ``cmpl`` unit test fails in the simulator at some seeds in its destroy
   phase, with a CQE or retirement whose opcode or length differs from the
   message it completes (seeds 4, 5, 7 and 11 of the design before this
-  revision, seed 7 of this one). It was not traced. The suite runs seed 1,
-  which passes.
+  revision, seeds 4 and 7 of this one, seed 19 of this one without the
+  replay change). It was not traced. The suite runs seed 1, which passes.
 - On this revision the top-level tests ``cq_full_count``, ``bcast_fill``,
   ``cqe_latency`` (20 seeds), ``cqe_latency_storm``, the ``fail_axi`` tests
   and the goodput tests were not run in Verilator, because the top-level
