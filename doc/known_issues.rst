@@ -113,8 +113,9 @@ Features not yet built
   simulator at seed 5, in its traffic after the destroy phase, on this
   revision (20 seeds, the other passing ones at most 38). Without the
   replay change, seed 15 measured 49 cycles in the doorbell storm phase and
-  no other seed of 20 passed 40. The 54 cycles were not traced, and the
-  55 cycles once seen in the full-CQ phase were not seen again.
+  no other seed of 20 passed 40. In Verilator, seeds 1 to 20 of this
+  revision pass with at most 39 cycles. The 54 cycles were not traced, and
+  the 55 cycles once seen in the full-CQ phase were not seen again.
 - The ``cmpl`` unit test fails in the simulator at some seeds in its destroy
   phase, with a CQE or retirement whose opcode or length differs from the
   message it completes (seeds 4, 5, 7 and 11 of the design before this
