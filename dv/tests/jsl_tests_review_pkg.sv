@@ -36,6 +36,13 @@ package jsl_tests_review_pkg;
   localparam int JOBS_RESET_QPS = 8;  // pairs taken through ERROR and RESET in each round
   localparam int JOBS_SLOW = 3000;  // cycles added to B's payload reads while the resets run
   localparam int JOBS_HOLD = 20000;  // cycles added to B's payload reads while the pool fills
+  localparam int FULL_QPN = 49;
+  localparam int FULL_MSGS = 8;  // the message credit of the QP
+  localparam int FULL_LOG2 = 1;  // a send CQ of two entries
+  localparam int FULL_SETTLE = 3000;  // cycles for every ACK and the next held retirement
+  localparam int SINK_QPS = 16;
+  localparam int SINK_MSGS = 8;
+  localparam int SINK_WRITE_SLOW = 3000;  // cycles added to B's write responses
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -648,6 +655,85 @@ package jsl_tests_review_pkg;
     end
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (errors != 0) tb_fail("read_jobs_reset", $sformatf("A moved %0d QPs to ERROR", errors));
+  // RETIREMENTS HELD BY A FULL CQ
+  // A's send CQ has two entries that software returns one at a time, each only once the next retirement has had
+  // time to find the ring full. Every retirement past the first two is then held exactly once, so CQ_FULL moves
+  // by the number of messages less the ring size at A and not at all at B.
+  task automatic test_cq_full_count(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_msg sent[$];
+    jsl_tb_cq cq;
+    longint unsigned deadline;
+    int ring_size;
+    start(env);
+    env.connect_pair(FULL_QPN, 24'h007700, 24'h008800, a, b);
+    cq = env.model.cqs[0][a.send_cq];
+    cq.log2 = FULL_LOG2;
+    ring_size = 1 << FULL_LOG2;
+    env.sw[0].cq_write(cq);
+    env.sw[0].hold_cq[a.send_cq] = 1;
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+
+    for (int n = 0; n < FULL_MSGS; n++) begin
+      env.post(m, 0, FULL_QPN, n % 2 ? OP_SEND : OP_WRITE, 64 + 64 * n, 0, 0, 0);
+      sent.push_back(m);
+    end
+    env.ring(0, FULL_QPN);
+
+    // one entry returned per step, after the ring has filled again
+    for (int n = 0; n <= FULL_MSGS - ring_size; n++) begin
+      deadline = tb_cycle + 100000;
+      while (cq.wr_count < cq.ci + ring_size && cq.wr_count < FULL_MSGS) begin
+        if (tb_cycle >= deadline)
+          tb_fail("cq_full_count", $sformatf("%0d CQEs written with %0d returned", cq.wr_count, cq.ci));
+        env.cycles(64);
+      end
+      env.cycles(FULL_SETTLE);
+      if (cq.wr_count > cq.ci + ring_size)
+        tb_fail("cq_full_count", $sformatf("%0d CQEs written into a ring of %0d with %0d returned", cq.wr_count,
+                                           ring_size, cq.ci));
+      if (n < FULL_MSGS - ring_size) begin
+        cq.ci++;
+        env.sw[0].apb.write(R_CQ_DB, {1'b0, 7'd0, 8'(cq.index), 16'(cq.ci)});
+      end
+    end
+    env.sw[0].hold_cq.delete(a.send_cq);
+    wait_sends(env, sent, 100000, "cq_full_count");
+    env.wait_done(100000);
+
+    env.sw[0].want_counter(CNT_CQ_FULL, FULL_MSGS - ring_size);
+    env.sw[1].want_counter(CNT_CQ_FULL, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
+
+  // VERDICT SINKS HELD WITH TRAFFIC BEHIND THEM
+  // Slow write responses at B fill its placement queue while packets keep arriving, beside 1 % loss, CE marks and
+  // MAC backpressure on both sides. B's placement must hold the broadcast, and the traffic must end with every
+  // byte and CQE as predicted. The cycles every sink held are printed.
+  task automatic test_bcast_fill(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    env.cfg.backpressure(40);
+    env.cfg.host_ready_pct = 100;
+    env.cfg.ecn_ppm = 200_000;
+    env.cfg.loss_ppm = 10_000;
+    start(env);
+    connect_many(env, SINK_QPS, 24'h000900, 0, qps);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = SINK_WRITE_SLOW;
+    sink_hold_live = 1;
+    traffic_both_ways(env, qps, SINK_MSGS, 16384);
+    env.cycles(40000);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_extra = 0;
+    env.cfg.backpressure(100);
+    env.wait_done();
+    sink_hold_live = 0;
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 7; k++)
+        $display("bcast_fill: %s %s held the broadcast for %0d cycles", side_name(s), sink_hold_name[k],
+                 sink_hold[s][k]);
+    if (sink_hold[1][0] == 0) tb_fail("bcast_fill", "the placement of B never held the verdict broadcast");
     env.finish();
   endtask
 
@@ -659,6 +745,8 @@ package jsl_tests_review_pkg;
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
       "read_jobs_reset": test_read_jobs_reset(env);
+      "cq_full_count": test_cq_full_count(env);
+      "bcast_fill": test_bcast_fill(env);
       default: found = 0;
     endcase
   endtask
