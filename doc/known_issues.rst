@@ -143,7 +143,7 @@ Features not yet built
   resend request ahead and from the window's take of an expiry. The tracker
   as a whole, with its 256-bit bitmaps, was too slow for the solver. Deeper
   resend queues are checked only by the bound checker in the unit testbench.
-  The job's four tasks took over 9 minutes of process time together on a
+  The job's four tasks took about 14 minutes of process time together on a
   machine loaded far past its cores, and its time on one idle core was not
   measured, so it may exceed the 5 minutes a formal job is given.
 - A test that stops before its end leaves no coverage data, so the coverage

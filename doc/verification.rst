@@ -141,8 +141,9 @@ and cover tasks passed. The expiry cover task reached both its covers in step
 on time merged, the queue, expiry and expiry cover tasks passed, and the cover
 task reached its covers in steps 7 and 9. The machine ran far more jobs than
 it has cores, and sby counted 94 s (queue), 79 s (expiry) and 60 s (cover)
-of process time before the merge and 222 s (queue), 210 s (expiry) and 112 s
-(expiry cover) after it. The job's time on one idle core was not measured.
+of process time before the merge and 222 s (queue), 210 s (expiry), 112 s
+(expiry cover) and 304 s (cover, most of it writing traces) after it. The
+job's time on one idle core was not measured.
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
