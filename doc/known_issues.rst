@@ -10,7 +10,6 @@ Tests
 
 - test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
 - test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
-- test ``retx_props`` in verilator: the Verilator build passed the runner's 1,500 s wall-clock limit on a machine loaded far past its cores, and a rerun with a longer limit had not finished. The checker passes in the simulator.
 
 Targets
 -------

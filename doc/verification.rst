@@ -201,7 +201,7 @@ the scheduler and the rate hook take. It also asserts the record bounds that
 the expiry harness assumes. With the loss decision on time merged, its
 antecedents held 108 times (record bounds), 110 (a request names a PSN), 78
 (an expiry finds PSNs due), 117 (runs) and 335 (an open request) in the
-simulator.
+simulator, and 110, 113, 80, 124 and 355 times in Verilator.
 
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
@@ -213,8 +213,7 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
-retx                ``tb_retx``         the simulator, seed 1; the Verilator build       pass
-                                        did not finish
+retx                ``tb_retx``         the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
 
 Simulation
