@@ -160,8 +160,10 @@ and cover tasks passed. The expiry cover task reached both its covers in step
 on time merged, the queue, expiry and expiry cover tasks passed, and the cover
 task reached its covers in steps 7 and 9. The machine ran far more jobs than
 it has cores, and sby counted 94 s (queue), 79 s (expiry) and 60 s (cover)
-of process time before the merge and 222 s (queue), 210 s (expiry) and 112 s
-(expiry cover) after it. The job's time on one idle core was not measured.
+of process time before the merge and 222 s (queue), 210 s (expiry), 112 s
+(expiry cover) and 304 s (cover, most of it writing traces) after it. The
+job's time on one idle core was not measured.
+
 Context pipeline
 ~~~~~~~~~~~~~~~~
 
@@ -210,8 +212,7 @@ fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
 at cycle 13. The retransmit queue sending each run from its last PSN instead
-of its first failed the queue bound at step 8.
-at cycle 13. The context pipeline harness, run against a copy of
+of its first failed the queue bound at step 8. The context pipeline harness, run against a copy of
 the arbiter without the same-QP hold (both eligibility checks without the
 comparison with the last entry), failed the write-back assertion at step 19
 (an earlier form of the harness, on the arbiter before its reservations for
@@ -297,7 +298,7 @@ the scheduler and the rate hook take. It also asserts the record bounds that
 the expiry harness assumes. With the loss decision on time merged, its
 antecedents held 108 times (record bounds), 110 (a request names a PSN), 78
 (an expiry finds PSNs due), 117 (runs) and 335 (an open request) in the
-simulator.
+simulator, and 110, 113, 80, 124 and 355 times in Verilator.
 
 ==================  ==================  ===============================================  ======
 Checker             Testbench           Runs                                             Result
@@ -312,6 +313,7 @@ qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1     
 retx                ``tb_retx``         the simulator, seed 1; the Verilator build       pass
                                         did not finish
 qp_ctx_serial       ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
+retx                ``tb_retx``         the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
 
 Simulation
