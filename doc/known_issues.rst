@@ -119,16 +119,17 @@ Features not yet built
   A traced rerun passed and the cause was not found.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. Its
   3,798 macros are still many for a layout.
-- Formal proofs of the completion tracker, the retransmission tracker and the
-  context pipeline as a whole are not written. ``make formal`` proves the
-  protection check (12 cycles), the PSN tracker (28 cycles) and the context
-  pipeline's arbiter (unbounded).
+- Formal proofs of the retransmission tracker and the context pipeline as a
+  whole are not written. ``make formal`` proves the protection check (12
+  cycles), the PSN tracker (28 cycles), the context pipeline's arbiter and
+  the egress beat queue's room (unbounded).
+- The completion tracker's formal job (45 cycles) was not run to its end on
+  its final harness, because the machine was loaded. Its bounded check had
+  passed 36 cycles and its cover task had reached a second posting when this
+  landing was cut, so its result in ``make formal`` and its run time are not
+  known.
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
-- Mutant row 32 (the egress beat queue's full check) survives the
-  ``tx_build`` unit test, including long MAC stalls with every source busy,
-  and is waived. This is a gap in the test, not a proof that the line is
-  safe.
 - The review of the last architecture changes was made by reading the RTL,
   and most of its findings are open (see the Design review document).
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist

@@ -28,8 +28,8 @@ An accepted request lies inside its key's region   ``jsl_place``     smtbmc bitw
 and matches the key's tag and PD                   (protection)
 No PSN is accepted twice in a generation, and the  ``jsl_rx_psn``    smtbmc bitwuzla  bounded, 28 cycles          pass    ``make formal``
 cumulative point never moves backward
-Each message posts exactly once, in MSN order,     ``jsl_cmpl``      none             not proved                  none    none
-after all its write responses
+Each message posts exactly once, in MSN order,     ``jsl_cmpl``      smtbmc bitwuzla  bounded, 45 cycles          open    ``make formal``
+after all its write responses                                                         2 QPs, 2 CQs, 2 chunks
 Every unacknowledged PSN is resent within a bound  ``jsl_retx``      none             not proved                  none    none
 after a timeout
 The context pipeline matches serial execution      ``jsl_qp_ctx``    none             not proved                  none    none
@@ -38,12 +38,16 @@ to the QP that entered the cycle before unless it  (arbiter)                    
 needs no slot, idles only without an eligible
 request, and a descriptor that lost wins its next
 eligible cycle
+The frame assembly never offers a beat to a full   ``jsl_tx_build``  smtbmc bitwuzla  unbounded, k-induction      pass    ``make formal``
+beat queue                                         (assembly)                         depth 6, full queue depth
 =================================================  ================  ===============  ==========================  ======  ===============
 
 A full ``make formal`` takes about 12 minutes, of which the protection check
-takes 11 and the arbiter proof 15 seconds. ``make ci`` runs it beside the
-tests. The arbiter proof needs one helper assertion that names the arbiter's
-descriptor turn, and it treats the operation that entered the pipeline last
+takes 11 and the arbiter proof 15 seconds. The beat queue proof took 108
+seconds of process time for its induction. The completion tracker job was
+not timed to its end, so whether it keeps within five minutes on one core is
+not known. ``make ci`` runs it beside the tests. The arbiter proof needs one
+helper assertion that names the arbiter's descriptor turn, and it treats the operation that entered the pipeline last
 as the previous cycle's grant, which is how the RTL wires it. With the
 same-QP hold taken out of a copy of the arbiter, the ownership assertion fails
 at step 2.
@@ -97,11 +101,81 @@ commit moves the cumulative point forward by at most the window, and that a
 result that is not new leaves the cumulative point where it was. At 28 cycles
 the watched QP completes five operations after the pool sweep.
 
+Completion tracker
+~~~~~~~~~~~~~~~~~~
+
+The harness runs ``jsl_cmpl`` with two QPs, two CQs and sixteen counters (two
+chunks), and plays the context pipeline, the scheduler, placement, software
+and the command engine around it. It keeps, for each QP and direction, the
+chunk it holds, the oldest MSN not yet posted, the next send MSN, and for each
+of the eight window slots whether a message is open, how many bytes it still
+waits for and whether it was acknowledged. The stimulus follows the
+specification's rules:
+
+- one command at a time, held until taken, and the next only after ``done``:
+  CQ_WRITE, QP_CREATE, QP_MODIFY to ERROR or RESET, QP_ERROR and QP_DESTROY,
+  in the order of the QP states, with the generation bumped as the
+  specification gives it,
+- receive opens through accepted verdicts with ``msg_open`` (any MSN in the
+  window of eight above the oldest open one, in any order), send opens in MSN
+  order, both only on a live QP with no command in progress, and both on the
+  chunk the QP direction took from the pool,
+- write responses (``bytes``) only for an open message, never more than it
+  waits for, and only against a placement write issued while the QP was live
+  and before the command was presented,
+- acknowledgments for open send messages, once each,
+- ``place_done`` only while a command is in progress and no placement write
+  of its QP is outstanding,
+- CQ doorbells that move the consumer index only over CQEs whose address was
+  issued,
+- a chunk returned when its window empties, and both of a QP's chunks returned
+  at QP_CREATE and at QP_MODIFY to RESET.
+
+One QP and direction is watched, chosen by the solver and then held. For
+every posting of the watched QP and direction in its current incarnation (its
+generation at most three above the one of its last restart) we assert that
+it names the oldest open MSN, that this message was opened, that a posting
+with status OK comes only once every byte is written back and, on the send
+side, once it was acknowledged, and that any other posting is a send posting
+of a QP that left the live state with no placement write outstanding. Because
+the model tracks every slot, every MSN of the watched window is checked, not
+one picked MSN. The first assertion makes each message post at most once and
+in MSN order. That every message posts at least once is a liveness property
+and not shown.
+
+The cover task looks for a second posting, a FLUSH posting and a posting
+after a restart from ERROR. A first version of the harness left the watched
+QP and direction undriven. The synthesis read gave them a constant undefined
+value, which disabled every assertion, so that version passed 60 cycles and
+missed a planted fault while its covers stayed unreached. They are now
+harness inputs. In the run on the final harness the cover task reached a
+second posting at step 37, and the FLUSH and restart covers were still open
+when this landing was cut.
+
+Egress beat queue
+~~~~~~~~~~~~~~~~~
+
+The harness runs ``jsl_tx_build_asm`` at its full size, with the beat queue
+32 deep and 2,048-bit beats, and leaves jobs, the enable, the TX buffer data
+and the MAC ready free, so the result holds for any job stream and any
+backpressure. We assert that the queue never sees a push while it is full.
+Four helper assertions close the induction: the in-flight beat count equals
+the beats of non-dropped tokens in the pipeline, the queue count plus the
+in-flight count never exceeds the depth, the RAM count never exceeds the
+depth, and the output buffer with its pending read holds at most two words.
+The producer does not read the queue's ``push_ready``, so mutant row 32,
+which changes only ``push_ready`` at a full queue, is equivalent. The cover
+task, at a queue depth of eight (the assembly takes the depth as a parameter,
+32 by default), reaches a full queue in step 13.
+
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
 ignoring the low half failed the base assertion at cycle 9, and the PSN tracker
 admitting a PSN whose bitmap bit is set failed the new-or-duplicate assertion
-at cycle 13.
+at cycle 13. The completion tracker's fault counts a
+message done at its first write response instead of its last (the byte
+compare in ``jsl_cmpl_cnt``). Its bounded check failed the bytes assertion at
+step 36.
 
 What the proofs leave out
 -------------------------
@@ -117,9 +191,17 @@ PSN tracker         Behaviour beyond 28 cycles, so no PSN wrap and no full windo
                     packets. Back-to-back operations of the watched QP, because the context pipeline forwards
                     that case itself. Other QPs holding bitmaps of their own. The SACK and NACK outputs. An
                     unbounded proof with abc pdr was tried and did not converge.
-Completion tracker  Not proved. The unit has sixteen interface ports (commands, verdicts, write responses,
-                    message opens and acknowledgements, chunk pools, doorbells and two AXI write clients). A
-                    harness that drives them consistently could not be written and run in the time.
+Completion tracker  Behaviour beyond 45 cycles from reset, of which the counter sweep takes 16, so at most a few
+                    commands and some ten messages. No QP is refused a chunk, so the waiter queues, grants,
+                    the shortage and ``CHUNK_WAITS`` are not reached, and a chunk is taken ahead of the open
+                    that uses it. Write errors, refused READ_RESPs, fatal NACK statuses, failed payload reads
+                    (``mark``), opens in ERROR and late opens of an earlier generation are not driven, and
+                    QP_MODIFY to RTR or RTS and QP_ATTR are not issued. Write responses of an incarnation
+                    after its restart are not modelled. Postings of an earlier incarnation are not checked.
+                    The CQE content, the AXI write path, B responses, interrupts and the CQE latency bound
+                    are not asserted. That every message posts at least once is not shown.
+Beat queue          Only the room of the beat queue. The CRC queue's room, frame order and content, and the
+                    rest of the egress builder (arbitration, header stages, job queue) are not covered.
 Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer wheel, which takes 1,024 slots
                     from the package, so the bound from a timeout to its resend is at least one turn of the
                     wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
@@ -134,9 +216,9 @@ Simulation of the properties
 
 Each checker is compiled with its unit's testbench, from a file list that adds
 the checker and its bind file to the unit's own list. ``make test`` runs them
-as ``place_prot_props``, ``rx_psn_props`` and ``qp_ctx_arb_props`` in both
-simulators. Each checker prints how often every property's antecedent held,
-and the runner fails a run that prints no counts or a count of zero, so a
+as ``place_prot_props``, ``rx_psn_props``, ``qp_ctx_arb_props``,
+``cmpl_props`` and ``tx_build_beatq_props`` in both simulators. Each checker
+prints how often every property's antecedent held, and the runner fails a run that prints no counts or a count of zero, so a
 bind that is not active cannot pass. With one property inverted in the
 ``rx_psn`` checker, and with one antecedent disabled in the ``place_prot``
 checker, both simulators failed the run.
@@ -151,7 +233,19 @@ rx_psn              ``tb_rx_psn``       the simulator, seed 1, and with random i
                                         state of ``jsl_rx_psn``; Verilator with
                                         ``--assert``
 qp_ctx_arb          ``tb_qp_ctx``       the simulator and Verilator, seed 1              pass
+cmpl                ``tb_cmpl``         the simulator and Verilator, seed 1              pass
+tx_build_beatq      ``tb_tx_build``     the simulator and Verilator, seed 1              pass
 ==================  ==================  ===============================================  ======
+
+The completion checker keeps reference state for every counter and every QP
+and direction of the testbench rather than one watched QP. At each posting of
+a QP's current incarnation it asserts the next MSN, an open message of that
+MSN, every byte written back and, for a send posting with OK, the
+acknowledgment, unless the message failed (write error, refused READ_RESP,
+fatal NACK or failed payload read). A flushed send posting that did not fail
+must follow a ``place_done`` of the QP's last flushing command. With the
+expected MSN advanced by two instead of one, the simulator failed
+``a_send_order`` at the first send posting.
 
 Simulation
 ----------
@@ -266,7 +360,8 @@ their text. Row 16 (the completion window's replay budget) survived the
 single CQ doorbell must release every retirement held by full CQs, as the
 specification's completion rules require. Row 32 (the egress beat queue's
 full check) survives the ``tx_build`` unit test, including its MAC stalls of
-200 to 1,500 cycles with every source busy, and is the one row waived, with
-its reason in the table. Every other row was killed in the last CI run,
+200 to 1,500 cycles with every source busy, and is the one row waived. The
+beat queue proof shows why: the assembly never offers a beat to a full queue
+and does not read ``push_ready``, so the mutant is equivalent. Every other row was killed in the last CI run,
 rows 6, 9 and 12 in a run of their own after their unmutated baseline build
 passed the runner's wall-clock limit beside seven other builds.
