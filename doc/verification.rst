@@ -47,8 +47,8 @@ takes 11 and the arbiter proof 15 seconds. The beat queue proof took 108
 seconds of process time for its induction. The completion tracker job was
 not timed to its end, so whether it keeps within five minutes on one core is
 not known. ``make ci`` runs it beside the tests. The arbiter proof needs one
-helper assertion that names the arbiter's descriptor turn, and it treats the operation that entered the pipeline last
-as the previous cycle's grant, which is how the RTL wires it. With the
+helper assertion that names the arbiter's descriptor turn, and it treats the
+operation that entered the pipeline last as the previous cycle's grant, which is how the RTL wires it. With the
 same-QP hold taken out of a copy of the arbiter, the ownership assertion fails
 at step 2.
 
