@@ -49,8 +49,8 @@ not timed to its end, so whether it keeps within five minutes on one core is
 not known. ``make ci`` runs it beside the tests. The arbiter proof needs one
 helper assertion that names the arbiter's descriptor turn, and it treats the
 operation that entered the pipeline last as the previous cycle's grant,
-which is how the RTL wires it. With the same-QP hold taken out of a copy of the arbiter, the ownership assertion fails
-at step 2.
+which is how the RTL wires it. With the same-QP hold taken out of a copy of
+the arbiter, the ownership assertion fails at step 2.
 
 Both bounded jobs also run a cover task that reaches the case the property
 guards. For the protection check this is an accepted READ_RESP and an accepted
