@@ -140,7 +140,11 @@ the pipeline goes through it.
   outside the burst in the same cycle.
 * Packets leave the TX buffer in QP order, not build order. Each slot records
   the slot built before it on the same QP, found by comparing the 64 slot
-  owners in parallel.
+  owners in parallel. The pick of the next slot to leave is registered and
+  clears its slot and its follower's wait one cycle later, so the pick and the
+  search for a new packet's predecessor are separate paths. A packet built in
+  the cycle its predecessor is picked still links to it, and the registered
+  pick frees it.
 
 Each QP is held to its eight send records, which stay in use from the WQE
 fetch until the message retires, so the rate with ten QPs depends on the
@@ -293,9 +297,11 @@ tiles and, of those, the least area.
 An array goes on one port where its reads and writes can be kept apart:
 
 * The MR table (16,384 x 150, 32 tiles of 2048 x 39 instead of 384 register
-  files). A read goes first. The sweep after reset pauses for it, and the
-  place unit holds an ``MR_WRITE`` command in a cycle in which the check
-  pipeline reads the table.
+  files). A read goes first. A taken ``MR_WRITE`` waits in a register for a
+  cycle without a read, and reads take the entry from that register until
+  then, so the write counts from the cycle it was taken, as before. A second
+  ``MR_WRITE`` waits while one is held, and the sweep after reset pauses for
+  a read.
 * The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
   The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
   presented, and none during the sweep.
@@ -320,10 +326,10 @@ Paths that were cut for the clock:
   ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
 * The retransmit queue registers its run length before the counter adders.
 
-The scheduler's packet release still misses the clock. Its slot-order list
-updates the tail and predecessor registers from the written flags of all 64
-slots in one cycle, and ``make synth`` finds these the only failing
-endpoints. The figures are in the Known issues document.
+* The scheduler's QP-order release registers its pick and applies it to the
+  slot list one cycle later, so the pick no longer reaches the tail and
+  predecessor registers, which were the only failing endpoints of the last
+  complete ``make synth`` run. The figures are in the Known issues document.
 
 Protocol models
 ---------------

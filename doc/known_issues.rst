@@ -23,18 +23,28 @@ Targets
   reordering needs (43 PSNs), the loss decision almost never fires, and late
   timeouts still find 4 to 16 PSNs of a QP unSACKed after a whole timeout,
   for a reason not found.
-- Timing at 384 MHz is missed by 131.9 ps before placement. ``make synth``
-  measured a worst slack of -131.9 ps and 128 failing endpoints of 572,688,
-  all in the scheduler's packet release (the tail and predecessor registers
-  of its QP-order slot list), with every other unit meeting the clock (the
-  closest are the path selector's QP table write at 98.8 ps and the
-  retransmission tracker's second stage at 102.0 ps). Synthesis's own
-  estimate of the layout misses the clock by 249 ps. This is the second
-  attempt at the clock. The design has 3,798 RAM macros, 251,402 flops and
-  1,214,260 um2 of cell area, 1,031,708 um2 of it in macros. The run took
-  31 minutes beside the CI run, on the design before the ready queue's two
-  functions were rewritten as continuous assignments, which is the same
-  logic.
+- Timing at 384 MHz is not yet measured on this revision. The last complete
+  ``make synth`` run, on the design before the scheduler's QP-order release
+  was redesigned, measured a worst slack of -131.9 ps and 128 failing
+  endpoints of 572,688, all in the release's tail and predecessor registers,
+  with every other unit meeting the clock (the closest were the path
+  selector's QP table write at 98.8 ps and the retransmission tracker's second
+  stage at 102.0 ps), and synthesis's own estimate of the layout missed the
+  clock by 249 ps. That run reported 3,798 RAM macros, 251,402 flops and
+  1,214,260 um2 of cell area, 1,031,708 um2 of it in macros. The release now
+  applies each pick to the slot list one cycle later, from a register. Its
+  packet unit synthesized alone at full size (``jsl_tx_sched_pkt`` with the TX
+  buffer, in a flat wrapper) meets the clock in synthesis's estimate of the
+  layout by 52 ps, at a port path that the port budget makes look worse than
+  it is, and its worst path between registers has 125.8 ps of slack (the
+  payload port choice of the TX buffer). ``make synth`` on this revision was
+  started twice and did not finish. The first run was stopped after a minute
+  of synthesis to take the RAM mapping in, and the second ended after 27
+  minutes of synthesis, still in its logic optimization, on a machine at a
+  load of about 100. The whole design's slack, failing endpoints, cell area,
+  flop count, macro count and longest path per unit are therefore not
+  measured. This is the third attempt at
+  the clock.
 - The scheduler reaches 0.911 packets per cycle in Verilator and 0.905 in the
   simulator at the test's seed (``make test ONLY=tx_sched_rate``), against
   the specification's 0.9. Other seeds gave 0.886 to 0.905 in the simulator,
@@ -122,8 +132,18 @@ Features not yet built
 - In the simulator, the ``cmpl`` unit test once measured a send CQE latency
   of 55 cycles during its full-CQ phase when its random stream was shifted.
   A traced rerun passed and the cause was not found.
-- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. Its
-  3,798 macros are still many for a layout.
+- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. The MR
+  table and the builder's peer table moved to single-port RAMs (32 and 4
+  macros instead of 384 and 32), so the wrappers' tiling of the elaborated
+  design gives 3,450 macros against 3,830 by the same rules before. This count
+  is computed, not yet read from a ``make synth`` run. The rest stays on
+  register files, still many for a layout: the other tables are read and
+  written in one cycle by their read-modify-write pipelines or take their
+  writes as events that cannot wait, and none of them was banked. The
+  single-port RAMs take about 25 % more area per bit than the register files.
+- While an MR write waits for a cycle in which the check pipeline does not
+  read the MR table, a second ``MR_WRITE`` is held, so under a check in every
+  cycle it waits as long. No test presents two MR writes under such a load.
 - The scheduler's wake queue, chunk waiters, tag ring and QP-order release
   carry no assertions yet, and its unit test reads scheduler internals by
   hierarchical name.

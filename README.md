@@ -107,10 +107,12 @@ The CQE latency is the larger of the two simulators.
 | goodput with one of 16 paths black-holed | none stated | 97.48 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.911 Verilator, 0.905 simulator | `make test ONLY=tx_sched_rate` |
 | line and branch coverage | at least 90 % each | 99.1 % lines, 97.7 % branches, 7 of 7 cover points, over every test that leaves data (all but `loss_figure`, `read_retire_many` and `reset_stale_flush`, which stopped early in that run) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -131.9 ps, 128 of 572,688 endpoints (missed) | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (the run did not finish); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` also reports 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area.
+`make synth` reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area before the
+release redesign and the single-port RAM mapping. On this revision the wrappers' tiling gives
+3,450 macros, computed from the elaborated design and not yet confirmed by a `make synth` run.
 
 Other checks of this revision:
 
