@@ -58,15 +58,16 @@ Targets
 - On the revision with the registered release pick and the single-port MR
   and peer tables, the simulator passes ``tx_sched``, ``tx_sched_init`` and
   ``tx_sched_rate`` (0.906, 0.888 and 0.905 packets per cycle), ``place``,
-  ``place_init``, ``tx_build``, ``tx_build_init`` and ``loss_macros``, and
+  ``place_init``, ``tx_build``, ``tx_build_init``, ``loss_macros`` and
+  ``goodput`` (97.48 % of 400 Gb/s), and
   the scheduler's unit test passes with seeds 1 and 2 on this design merged
   with the scheduler's restart work, whose checker asserts the QP-order
   release. The protection check's proof reaches both cover points, and its
-  bounded check had reached step 10 of 12 without a failure when it was
-  stopped. The Verilator runs of these tests, ``goodput`` and
-  ``goodput_macros`` in both simulators, ``make lint`` and ``make synth`` did
-  not finish on this revision, so the goodput figures are from the revision
-  before. Synthesized alone, the protection check meets the clock in
+  bounded check had reached step 11 of 12 without a failure when it was
+  stopped. The Verilator runs of these tests, ``goodput_macros`` in both
+  simulators, ``make lint`` and ``make synth`` did not finish on this
+  revision, so the Verilator and macro-form goodput figures are from the
+  revision before. Synthesized alone, the protection check meets the clock in
   synthesis's estimate of the layout by 12 ps, and the new path from the MR
   write register's hit flag has 34.5 ps.
 - The last CI run on a clean clone was made before the responder's read-job
