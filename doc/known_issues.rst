@@ -43,12 +43,62 @@ Targets
   Before the restart changes it measured 0.911 in Verilator and 0.905 in the
   simulator at that seed, and 0.886 to 0.905 at other seeds, because each QP
   has eight send records, each held about 75 cycles.
+- Figure 2 is missed. ``make test ONLY=loss_figure`` measured 4.00 in the simulator and 3.92 in
+  Verilator retransmitted data packets per lost one (target at most 1.2), with goodput
+  at 100 % and 99.94 % of the loss-free round (target at least 85 %). This is the
+  second attempt, after the timeout was changed to resend only the PSNs
+  outstanding when the QP's timer last started (11.06 before). Nearly every
+  resend still comes from a timeout: with the reorder gap the figure's
+  reordering needs (43 PSNs), the loss decision almost never fires, and late
+  timeouts still find 4 to 16 PSNs of a QP unSACKed after a whole timeout,
+  for a reason not found.
+- Timing at 384 MHz is not yet measured on this revision. The last complete
+  ``make synth`` run, on the design before the scheduler's QP-order release
+  was redesigned, measured a worst slack of -131.9 ps and 128 failing
+  endpoints of 572,688, all in the release's tail and predecessor registers,
+  with every other unit meeting the clock (the closest were the path
+  selector's QP table write at 98.8 ps and the retransmission tracker's second
+  stage at 102.0 ps), and synthesis's own estimate of the layout missed the
+  clock by 249 ps. That run reported 3,798 RAM macros, 251,402 flops and
+  1,214,260 um2 of cell area, 1,031,708 um2 of it in macros. The release now
+  applies each pick to the slot list one cycle later, from a register. Its
+  packet unit synthesized alone at full size (``jsl_tx_sched_pkt`` with the TX
+  buffer, in a flat wrapper) meets the clock in synthesis's estimate of the
+  layout by 52 ps, at a port path that the port budget makes look worse than
+  it is, and its worst path between registers has 125.8 ps of slack (the
+  payload port choice of the TX buffer). ``make synth`` on this revision was
+  started twice and did not finish. The first run was stopped after a minute
+  of synthesis to take the RAM mapping in, and the second ended after 27
+  minutes of synthesis, still in its logic optimization, on a machine at a
+  load of about 100. The whole design's slack, failing endpoints, cell area,
+  flop count, macro count and longest path per unit are therefore not
+  measured. This is the third attempt at
+  the clock.
+- The scheduler reaches 0.911 packets per cycle in Verilator and 0.905 in the
+  simulator at the test's seed (``make test ONLY=tx_sched_rate``), against
+  the specification's 0.9. Other seeds gave 0.886 to 0.905 in the simulator,
+  because each QP has eight send records, each held about 75 cycles.
 - Coverage runs in CI from the test run itself, with the testbench, the tests,
   the proof checkers and the RAM macro models left uninstrumented. Its figures
   on the whole suite are in the README. With two compiler jobs on a loaded
   machine, the instrumented top-level build took 34 minutes against 22 plain,
   and ``goodput`` took 4 % more processor time.
 
+- On the revision with the registered release pick and the single-port MR
+  and peer tables, the simulator passes ``tx_sched``, ``tx_sched_init`` and
+  ``tx_sched_rate`` (0.906, 0.888 and 0.905 packets per cycle), ``place``,
+  ``place_init``, ``tx_build``, ``tx_build_init``, ``loss_macros`` and
+  ``goodput`` (97.48 % of 400 Gb/s), and
+  the scheduler's unit test passes with seeds 1 and 2 on this design merged
+  with the scheduler's restart work, whose checker asserts the QP-order
+  release. The protection check's proof reaches both cover points, and its
+  bounded check had reached step 11 of 12 without a failure when it was
+  stopped. The Verilator runs of these tests, ``goodput_macros`` in both
+  simulators, ``make lint`` and ``make synth`` did not finish on this
+  revision, so the Verilator and macro-form goodput figures are from the
+  revision before. Synthesized alone, the protection check meets the clock in
+  synthesis's estimate of the layout by 12 ps, and the new path from the MR
+  write register's hit flag has 34.5 ps.
 - The last CI run on a clean clone was made before the responder's read-job
   queue fix. After the fix, ``make lint`` and the tests ``read_retire_many``,
   ``retx``, ``tx_sched``, ``tx_sched_init``, ``tx_sched_rate``,
@@ -189,6 +239,21 @@ Features not yet built
   3,798 macros are still many for a layout.
 - Formal proofs of the completion tracker, the retransmission tracker and the
   context pipeline as a whole are not written. ``make formal`` proves the
+- In the simulator, the ``cmpl`` unit test once measured a send CQE latency
+  of 55 cycles during its full-CQ phase when its random stream was shifted.
+  A traced rerun passed and the cause was not found.
+- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. The MR
+  table and the builder's peer table moved to single-port RAMs (32 and 4
+  macros instead of 384 and 32), so the wrappers' tiling of the elaborated
+  design gives 3,450 macros against 3,830 by the same rules before. This count
+  is computed, not yet read from a ``make synth`` run. The rest stays on
+  register files, still many for a layout: the other tables are read and
+  written in one cycle by their read-modify-write pipelines or take their
+  writes as events that cannot wait, and none of them was banked. The
+  single-port RAMs take about 25 % more area per bit than the register files.
+- While an MR write waits for a cycle in which the check pipeline does not
+  read the MR table, a second ``MR_WRITE`` is held, so under a check in every
+  cycle it waits as long. No test presents two MR writes under such a load.
 - The scheduler's wake queue, chunk waiters, tag ring and QP-order release
   carry no assertions yet, and its unit test reads scheduler internals by
   hierarchical name.
