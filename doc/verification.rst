@@ -139,8 +139,9 @@ The pipeline departs from serial execution in two places by design:
 Registers without reset and RAM words start at zero in both copies, because
 with independent start values every solver step was several times slower.
 B takes an operation every eight cycles once the reset sweeps end, so its
-third verdict falls inside the 30-cycle bound. At a depth of 28 the cover task
-did not reach that verdict, which is why the depth is 30.
+third verdict falls inside the 30-cycle bound. The cover task reaches the
+cycle after it, where both copies have given all three verdicts, at step 28
+(it does not at a depth of 28).
 
 Each harness was also run once against a copy of its unit with a one-line
 fault, to show that it can fail. The protection check with its base comparison
