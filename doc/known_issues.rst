@@ -139,12 +139,11 @@ Features not yet built
   PSN tracker (28 cycles) and the context pipeline's arbiter (unbounded).
 - The proof that the context pipeline matches a serial copy of itself
   (``formal/qp_ctx_serial``, three operations in 30 cycles) was not seen to
-  finish, so ``make formal`` does not pass with it. An earlier form of the
-  harness, on the RTL before the loss decision on time, reached step 20 of 28
-  after about 60 s of solver CPU time and was stopped, with each step taking
-  longer than the one before, and the machine's load (average near 100) left
-  no time for a full run. The 5-minute limit of one job on one core is not
-  shown to hold. The simulation form ``qp_ctx_serial_props`` passes.
+  finish, so ``make formal`` does not pass with it. On the current RTL its
+  BMC task reached step 28 of 30 without a failure after 259 s of solver CPU
+  time, each step taking longer than the one before, and its cover task used
+  about 100 s more, so the job takes well over the 5-minute limit of one job
+  on one core. The simulation form ``qp_ctx_serial_props`` passes.
 - The context pipeline departs from serial execution at the bitmap pool. An
   index freed in write-back can be popped only from the next cycle, so a
   packet of another QP right behind the release that needs a bitmap is
