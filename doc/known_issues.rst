@@ -140,8 +140,9 @@ Features not yet built
 - The proof that the context pipeline matches a serial copy of itself
   (``formal/qp_ctx_serial``, three operations in 30 cycles) was not seen to
   finish, so ``make formal`` does not pass with it. On the current RTL its
-  BMC task reached step 28 of 30 without a failure after 259 s of solver CPU
-  time, each step taking longer than the one before, and its cover task used
+  BMC task found no failure up to step 27 and was checking step 28 of 30
+  after 259 s of solver CPU time, each step taking longer than the one
+  before, and its cover task used
   about 100 s more, so the job takes well over the 5-minute limit of one job
   on one core. The simulation form ``qp_ctx_serial_props`` passes.
 - The context pipeline departs from serial execution at the bitmap pool. An

@@ -174,7 +174,7 @@ Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer whee
                     from the package, so the bound from a timeout to its resend is at least one turn of the
                     wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
                     the parameter, was not done in the time.
-Context pipeline    Not decided in the time (see Known issues), no failure up to step 28. Sequences longer
+Context pipeline    Not decided in the time (see Known issues), no failure up to step 27. Sequences longer
                     than three operations, so no reuse of a freed bitmap by a second allocation and no full
                     message window. Three or more QPs, more than two peers and bitmaps. An allocation right
                     behind a release of the pool's last bitmap (assumed away). Time: the tick never turns, so
