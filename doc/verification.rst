@@ -197,8 +197,9 @@ The pipeline departs from serial execution in two places by design:
 Registers without reset and RAM words start at zero in both copies, because
 with independent start values every solver step was several times slower.
 B takes an operation every eight cycles once the reset sweeps end, so its
-third verdict falls inside the 30-cycle bound. At a depth of 28 the cover task
-did not reach that verdict, which is why the depth is 30.
+third verdict falls inside the 30-cycle bound. The cover task reaches the
+cycle after it, where both copies have given all three verdicts, at step 28
+(it does not at a depth of 28).
 
 Completion tracker
 ~~~~~~~~~~~~~~~~~~
@@ -306,13 +307,6 @@ Completion tracker  Behaviour beyond 45 cycles from reset, of which the counter 
                     are not asserted. That every message posts at least once is not shown.
 Beat queue          Only the room of the beat queue. The CRC queue's room, frame order and content, and the
                     rest of the egress builder (arbitration, header stages, job queue) are not covered.
-Retransmission      Not proved. ``jsl_retx`` has no parameter for its timer wheel, which takes 1,024 slots
-                    from the package, so the bound from a timeout to its resend is at least one turn of the
-                    wheel and lies far beyond a BMC depth. A proof on ``jsl_retx_timer`` alone, which has
-                    the parameter, was not done in the time.
-Context pipeline    Not proved. A reference context table updated in commit order needs a model of every
-                    check of the modify stage and of the chunk, job and protection ports, which could not be
-                    written in the time.
 Retransmission      The timer wheel, the ACK and expiry queues and the admission ahead of the window, so the
                     wait of an expiry before the window takes it is not bounded (commands and Read
                     retirements go first). The window's ACK path and the loss decision itself, whose
@@ -321,12 +315,12 @@ Retransmission      The timer wheel, the ACK and expiry queues and the admission
                     A scheduler that holds the retransmit queue. The record bounds the expiry harness
                     assumes. Unbounded proofs were not tried beyond a few minutes of abc pdr on the
                     queue harness, which did not converge.
-Context pipeline    Not decided in the time (see Known issues). Sequences longer than three operations, so no
-                    reuse of a freed bitmap by a second allocation and no full message window. Three or more
-                    QPs, more than two peers and bitmaps. An allocation right behind a release of the pool's
-                    last bitmap (assumed away). Time: the tick never turns, so no hole ages and no gap NACK
-                    falls due. Power-up contents of registers without reset. Most header and configuration
-                    fields are zero, addresses and keys included.
+Context pipeline    Not decided in the time (see Known issues), no failure up to step 27. Sequences longer
+                    than three operations, so no reuse of a freed bitmap by a second allocation and no full
+                    message window. Three or more QPs, more than two peers and bitmaps. An allocation right
+                    behind a release of the pool's last bitmap (assumed away). Time: the tick never turns, so
+                    no hole ages and no gap NACK falls due. Power-up contents of registers without reset. Most
+                    header and configuration fields are zero, addresses and keys included.
 ==================  ==========================================================================================
 
 Simulation of the properties
