@@ -151,10 +151,12 @@ def main():
     # VERDICTS
     passed = failed = 0
     waived = [r["id"] for r in table if r.get("note", "").startswith("waived:")]
+    # a survivor proved equivalent names its proof and does not count as waived
+    equivalent = [r["id"] for r in table if r.get("note", "").startswith("equivalent:")]
     for row, verdict, number, seconds in results:
         if verdict == "killed" and base[row["test"]] != "pass":
             verdict = "base " + base[row["test"]]
-        good = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
+        good = verdict == "killed" or (verdict == "survived" and row["id"] in waived + equivalent)
         passed += good
         failed += not good
         moved = f" (now line {number})" if number and str(number) != row["line"] else ""
