@@ -10,8 +10,6 @@ Tests
 
 - test ``loss_figure`` in verilator: not yet run with the loss decision on time, which meets the target in the simulator. The last Verilator figure, 3.92 data packets retransmitted per lost one, is from the count-based decision, see Targets.
 - test ``tx_sched_rate``: the simulator measures 0.876 packets per cycle at the test's seed, against the specification's 0.9. The figure follows the random stream, which moved when the unit test was rewritten to observe the scheduler at its ports only and to model the pool's waiters and grants. Seeds 1 to 6 give 0.876 to 0.907 (before the change 0.886 to 0.905), see Targets.
-- test ``loss_figure``: at 1 % loss, 4.00 (simulator) and 3.92 (Verilator) data packets are retransmitted per lost one (target at most 1.2), see Targets.
-- test ``reset_stale_flush``: a QP in ERROR whose 16 fetched WQEs wait for CQE write IDs is reset, and the 7 FLUSH CQEs not yet written when the RESET is taken (MSN 9 to 15) are never posted. The test expects all 16, because the specification says every WQE fetched in ERROR completes with FLUSH, while the rule for QP_MODIFY to RESET covers only WQE bursts that are out at the command. The specification does not yet say which holds. No completion of the old incarnation reached the new one.
 
 Targets
 -------
