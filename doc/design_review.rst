@@ -366,8 +366,7 @@ above were built and fixed, and each fix was run in the test named.
      - major
      - The epoch of a PSN is exact by forwarding, a loss after two changes of
        the set strikes nothing, and the probe scan drops the older set.
-     - unit test ``path_sel``; top-level ``path_exclude`` still fails on
-       false losses under deep reordering, listed
+     - unit test ``path_sel``; top-level ``path_exclude``
    * - A timeout resends the whole window, most of it only late.
      - major
      - A timeout resends only the PSNs outstanding when the timer last
