@@ -153,7 +153,7 @@ Verification not complete
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist and
   no netlist simulation from an unknown state.
 - The review of the architecture changes before this revision was made by
-  reading the RTL, and two of its findings stay open (see the Design review
+  reading the RTL, and its findings marked open stay open (see the Design review
   document).
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.

@@ -479,6 +479,17 @@ takes from their libraries. The report also fails on a missed cover point and
 on a checker cover statement absent from the data. The figures of the last
 CI run are in the README.
 
+CI time
+-------
+
+CI must finish within 120 minutes on the machine it runs on, which may have
+eight cores or only two, and aims at half an hour. The runner prints the
+wall-clock and processor seconds of every Verilator build and every run, and
+the processor minutes of the whole test step, so the time on two cores can be
+read from a run on eight.
+
+CI_TIME_RESULTS
+
 Protocol models
 ---------------
 
@@ -497,6 +508,10 @@ No timer while a Read is unanswered                    top-level ``fail_read_una
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
 No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-back packets)
 =====================================================  ==========================================
+
+The retry model was changed to the loss decision on time, with a receiver
+that may send its GAP NACK at any moment while a hole waits. Its four
+configurations found no counterexample.
 
 The pipeline model follows the RTL cycle by cycle, with its two modify
 cycles, the one-cycle hold of a follower of the same QP and the forwarding

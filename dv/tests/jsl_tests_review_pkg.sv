@@ -655,6 +655,9 @@ package jsl_tests_review_pkg;
     end
     env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (errors != 0) tb_fail("read_jobs_reset", $sformatf("A moved %0d QPs to ERROR", errors));
+    env.finish();
+  endtask
+
   // RETIREMENTS HELD BY A FULL CQ
   // A's send CQ has two entries that software returns one at a time, each only once the next retirement has had
   // time to find the ring full. Every retirement past the first two is then held exactly once, so CQ_FULL moves
