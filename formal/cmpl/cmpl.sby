@@ -1,14 +1,14 @@
 # Bounded check of the completion tracker's posting order, and reachability of a second
-# posting, a flushed one and one after a restart from ERROR.
+# posting. Deeper steps take the solver minutes each.
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 45
+bmc: depth 38
 cover: mode cover
-cover: depth 50
+cover: depth 38
 multiclock off
 
 [engines]

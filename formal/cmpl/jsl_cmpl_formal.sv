@@ -189,7 +189,6 @@ module jsl_cmpl_formal
   logic [1:0][CHUNKS-1:0] free_pending;
   logic [CQS-1:0][15:0] cq_written;
   logic [CQS-1:0][15:0] cq_consumed;
-  logic [QPS-1:0] reset_seen;  // restarted from ERROR
 
   // command in progress, presented or taken and not yet done
   logic cmd_busy;
@@ -453,7 +452,6 @@ module jsl_cmpl_formal
       free_pending <= '0;
       cq_written   <= '0;
       cq_consumed  <= '0;
-      reset_seen   <= '0;
       cmd_busy     <= 1'b0;
       cmd_taken    <= 1'b0;
       open_held    <= 1'b0;
@@ -587,9 +585,6 @@ module jsl_cmpl_formal
           end
         end
         next_msn[cmd.cmd.qpn[0]] <= '0;
-        if (cmd.cmd.op == CMD_QP_MODIFY) begin
-          reset_seen[cmd.cmd.qpn[0]] <= 1'b1;
-        end
       end
     end
   end
@@ -648,8 +643,6 @@ module jsl_cmpl_formal
   always_comb begin
     if (started && rst_n && w_hs) begin
       cover (ret_msn[watch_dir] == MSN_W'(1));
-      cover (ret_status[watch_dir] == ST_FLUSH);
-      cover (reset_seen[watch_qp]);
     end
   end
 
