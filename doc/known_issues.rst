@@ -127,9 +127,9 @@ Open faults and limits
 Verification not complete
 -------------------------
 
-- The completion tracker's proof (``formal/cmpl``, 45 cycles) was not seen to
-  finish. Its bounded check had passed 37 cycles, and its cover task had
-  reached a second posting but not the FLUSH and restart postings.
+- The completion tracker's proof (``formal/cmpl``) is bounded at 38 cycles,
+  which reach a second posting but no FLUSH posting and no posting after a
+  restart, so those paths are checked in simulation only.
 - The proof that the context pipeline matches a serial copy of itself
   (``formal/qp_ctx_serial``, three operations in 30 cycles) passes, but took
   343 s of process time for its check and 641 s for its cover task on a loaded

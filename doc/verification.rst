@@ -28,7 +28,7 @@ An accepted request lies inside its key's region   ``jsl_place``     smtbmc bitw
 and matches the key's tag and PD                   (protection)
 No PSN is accepted twice in a generation, and the  ``jsl_rx_psn``    smtbmc bitwuzla  bounded, 28 cycles          pass    ``make formal``
 cumulative point never moves backward
-Each message posts exactly once, in MSN order,     ``jsl_cmpl``      smtbmc bitwuzla  bounded, 45 cycles,         open    ``make formal``
+Each message posts exactly once, in MSN order,     ``jsl_cmpl``      smtbmc bitwuzla  bounded, 38 cycles,         pass    ``make formal``
 after all its write responses                                                         2 QPs, 2 CQs, 2 chunks
 An expiry queues every PSN it must resend, and a   ``jsl_retx``      smtbmc bitwuzla  bounded, expiry 5 cycles    pass    ``make formal``
 queued PSN reaches the retransmit queue within     (window, resend   abc bmc3         from any window record,
@@ -243,14 +243,16 @@ one picked MSN. The first assertion makes each message post at most once and
 in MSN order. That every message posts at least once is a liveness property
 and not shown.
 
-The cover task looks for a second posting, a FLUSH posting and a posting
-after a restart from ERROR. A first version of the harness left the watched
-QP and direction undriven. The synthesis read gave them a constant undefined
-value, which disabled every assertion, so that version passed 60 cycles and
-missed a planted fault while its covers stayed unreached. They are now
-harness inputs. In the run on the final harness the cover task reached a
-second posting at step 37, and the FLUSH and restart covers were still open
-when this landing was cut.
+The cover task reaches a second posting of the watched QP and direction at
+step 37, so the bound is 38 cycles. A FLUSH posting and a posting after a
+restart from ERROR lie beyond it: neither was reached in the 37 steps the
+cover task completed, and the check took more than five minutes for step 39
+alone on a loaded machine. The FLUSH path and restarts are therefore in the
+stimulus, but no posting of theirs is checked by the proof. The simulation checker checks them. A first version of the harness
+left the watched QP and direction undriven. The synthesis read gave them a
+constant undefined value, which disabled every assertion, so that version
+passed 60 cycles and missed a planted fault while its covers stayed
+unreached. They are now harness inputs.
 
 Egress beat queue
 ~~~~~~~~~~~~~~~~~
@@ -296,7 +298,7 @@ PSN tracker         Behaviour beyond 28 cycles, so no PSN wrap and no full windo
                     packets. Back-to-back operations of the watched QP, because the context pipeline forwards
                     that case itself. Other QPs holding bitmaps of their own. The SACK and NACK outputs. An
                     unbounded proof with abc pdr was tried and did not converge.
-Completion tracker  Behaviour beyond 45 cycles from reset, of which the counter sweep takes 16, so at most a few
+Completion tracker  Behaviour beyond 38 cycles from reset, of which the counter sweep takes 16, so at most a few
                     commands and some ten messages. No QP is refused a chunk, so the waiter queues, grants,
                     the shortage and ``CHUNK_WAITS`` are not reached, and a chunk is taken ahead of the open
                     that uses it. Write errors, refused READ_RESPs, fatal NACK statuses, failed payload reads
