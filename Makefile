@@ -51,11 +51,12 @@ header:
 # top-level tests marked @both in dv/tests.txt, and with SECOND=all (make
 # test-full, before a release) every test. With COVERAGE=1 the Verilator builds
 # also count lines, branches and cover points, and each test leaves its data in
-# $(OUT)/test/coverage. The instrumented top-level build takes longer than the
-# plain one, so its time limit is raised to an hour.
+# $(OUT)/test/coverage. The instrumented top-level build spends about 40
+# minutes compiling one file of testbench classes in one process, so its time
+# limit is raised to 90 minutes.
 test: check-tools
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --only '$(ONLY)' \
-	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 3600) --second $(SECOND) \
+	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 5400) --second $(SECOND) \
 	  --sim '$(SIM2_NAME)=$(SIM2_RUN)' --init '$(SIM2_INIT)'
 
 test-full:
