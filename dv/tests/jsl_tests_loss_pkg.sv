@@ -893,6 +893,9 @@ package jsl_tests_loss_pkg;
       b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h00B000, 24'h00A000 + 24'(i));
       a.timeout_us = 1000;
       b.timeout_us = 1000;
+      // the longest reorder time keeps every gap un-NACKed while the pool fills
+      a.reorder_us = 255;
+      b.reorder_us = 255;
       connect_shared(env, cqs, a, b);
       if (i == 1) r = a;
       else qps.push_back(a);

@@ -109,17 +109,18 @@ package jsl_tests_path_pkg;
       longint key;
       if (f.opcode != OP_ACK || !env.model.qps[side].exists(f.dqpn)) return 0;
       cum = 24'(f.get24(f.th + TH_OFF_ACK_PSN + 1));
+      // an echo is reported also when the rest of its ACK fails the window check
+      if (side == 0 && f.flags[FLAG_ECN_ECHO]) begin
+        key = (longint'(f.dqpn) << 8) | longint'(f.data[f.th+TH_OFF_ACK_ECN_PATH]);
+        if (!events.exists(key)) events[key] = 0;
+        events[key]++;
+      end
       if (!una[side].exists(f.dqpn)) una[side][f.dqpn] = env.model.qps[side][f.dqpn].send_psn;
       if (cum - una[side][f.dqpn] >= 24'h80_0000) begin
         stale_count[side]++;
         return 1;
       end
       una[side][f.dqpn] = cum;
-      if (side == 0 && f.flags[FLAG_ECN_ECHO]) begin
-        key = (longint'(f.dqpn) << 8) | longint'(f.data[f.th+TH_OFF_ACK_ECN_PATH]);
-        if (!events.exists(key)) events[key] = 0;
-        events[key]++;
-      end
       return 0;
     endfunction
 
@@ -526,11 +527,11 @@ package jsl_tests_path_pkg;
       end
     end
 
-    // one event per echo that passes the ACK window at A
+    // one event per echo that reaches A
     foreach (order.events[key]) begin
       int got = seen.exists(key) ? seen[key] : 0;
       if (got != order.events[key]) begin
-        $display("%s: QP %0d path %0d, %0d echoes passed the ACK window, %0d rate events", what, key >> 8,
+        $display("%s: QP %0d path %0d, %0d echoes reached A, %0d rate events", what, key >> 8,
                  key & 8'hFF, order.events[key], got);
         findings++;
       end
@@ -591,7 +592,7 @@ package jsl_tests_path_pkg;
       acks = order.events;
       foreach (acks[key]) echoes += acks[key];
       env.sw[0].read_counter(CNT_RATE_DROP, dropped);
-      $display("%s: %0d echoes passed the ACK window, %0d events counted as dropped", what, echoes, dropped);
+      $display("%s: %0d echoes reached A, %0d events counted as dropped", what, echoes, dropped);
       if (env.rate.events[0].size() != 0) tb_fail(what, "an event was taken while rate_ready was low");
       if (echoes <= ECHO_QUEUE) tb_fail(what, $sformatf("only %0d echoes, the queue was never full", echoes));
       if (!env.rate.waiting[0]) tb_fail(what, "rate_valid is low after marked traffic with rate_ready held low");
