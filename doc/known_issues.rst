@@ -8,21 +8,30 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``loss_figure`` in verilator: not yet run with the loss decision on time, which meets the target in the simulator. The last Verilator figure, 3.92 data packets retransmitted per lost one, is from the count-based decision, see Targets.
-- test ``tx_sched_rate``: the simulator measures 0.876 packets per cycle at the test's seed, against the specification's 0.9. The figure follows the random stream, which moved when the unit test was rewritten to observe the scheduler at its ports only and to model the pool's waiters and grants. Seeds 1 to 6 give 0.876 to 0.907 (before the change 0.886 to 0.905), see Targets.
+- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
+- test ``read_jobs_reset`` in verilator: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The test passed in the simulator on the scheduler changes before the last merge. Not traced.
+- test ``ecn_echo`` in verilator: the test expected a rate hook event only for echoes that pass the ACK window and failed in Verilator on this revision. Its reference now counts every echo that reaches the requester, as the specification says, and it passes in the simulator. Not run again in Verilator.
+- test ``ecn_rate_hold`` in verilator: as ``ecn_echo``, on the same reference.
+- test ``bitmap_reuse`` in verilator: the test's gaps were NACKed by the loss decision on time while the pool was still filling, and it failed in Verilator on this revision. Its QPs now take the longest reorder time, and it passes in the simulator. Not run again in Verilator.
 
 Targets
 -------
 
-- Figure 2 is met in the simulator. With the loss decided on time and the
-  testbench's transmit MAC held to the line rate, ``make test
-  ONLY=loss_figure`` at seed 1 measured 1.000 retransmitted data packets per
-  lost one (35 lost, 35 resent, target at most 1.2) and goodput at 100.00 %
-  of the loss-free round (target at least 85 %). Every resend came from a GAP
-  NACK and no timeout fired. The reorder time was 22 us, from a delay spread
-  of 8,039 cycles in the loss-free round. The earlier figures (4.00 and 3.92)
-  came from the count-based decision with an unpaced transmit MAC, whose
-  fabric queue spread one-way delays over 171 us, above the 100 us timeout.
+- Figure 2 is met. With the loss decided on time and the testbench's
+  transmit MAC held to the line rate, ``make test ONLY=loss_figure`` at seed
+  1 measured 1.000 retransmitted data packets per lost one in Verilator (48
+  lost, 48 resent, 47 on GAP NACKs and one by a timeout) and in the simulator
+  (35 lost, 35 resent, every one on a GAP NACK, on the merge of the loss
+  decision before the other changes of this revision), against at most 1.2,
+  and goodput at 100.00 % of the loss-free round in both (at least 85 %).
+  The earlier figures (4.00 and 3.92) came from the count-based decision with
+  an unpaced transmit MAC, whose fabric queue spread one-way delays over
+  171 us, above the 100 us timeout.
+- With one of 16 paths black-holed, ``make test ONLY=goodput_black_hole``
+  measured 92.45 % of 400 Gb/s in Verilator, where the count-based decision
+  gave 97.48 %. No figure is required for this case. Each QP has several
+  holes at once on the dead path, which the loss decision on time NACKs one
+  after another (see Open faults and limits).
 - Timing at 384 MHz is not measured on this revision. The last complete
   ``make synth`` run, on the design before the scheduler's QP-order release
   was redesigned, measured a worst slack of -131.9 ps with 128 failing
@@ -37,18 +46,21 @@ Targets
   did not finish on a machine loaded far past its cores. This is the third
   attempt at the clock, and -131.9 ps stays the best whole-design figure.
 - The scheduler's packet rate at the unit test's seed: ``make test
-  ONLY=tx_sched_rate`` measured 0.905 packets per cycle in the simulator on
-  the redesigned release alone, and 0.876 once the unit test was rewritten to
-  observe the scheduler at its ports (seeds 1 to 6 gave 0.876 to 0.907),
-  against the specification's 0.9. Each QP has eight send records, each held
-  about 75 cycles, so the rate over ten QPs follows the random stream.
-- CI time. ``.ci/run`` on eight cores is given in the Verification notes. On
-  two cores (``taskset -c 0,1``) the run on the revision before the merged
-  work did not finish: the two instrumented top-level builds, run side by
-  side, each passed the runner's 3,600 s limit, so CI on a two-core machine
-  misses its 100 minutes. A Verilator top-level build takes far longer than
-  every other step, and lower C++ optimization was tried on one core without
-  a result in the time.
+  ONLY=tx_sched_rate`` measured 0.889 packets per cycle in Verilator and
+  0.876 in the simulator (seeds 1 to 6 gave 0.876 to 0.907 in the
+  simulator), against the specification's 0.9. The redesigned release alone
+  gave 0.905 in the simulator. The figure moved when the unit test was
+  rewritten to observe the scheduler at its ports and to model the pool's
+  waiters and grants, which changed its random stream. Each QP has eight
+  send records, each held about 75 cycles, so the rate over ten QPs follows
+  that stream.
+- CI time. ``.ci/run`` took 49 minutes on eight cores, against the half
+  hour it aims at, and its 221.7 processor minutes of tests alone exceed the
+  100 minutes allowed on a two-core machine. A run on two cores (``taskset -c
+  0,1``) of the revision before the merged work was stopped when its two
+  instrumented top-level builds passed the runner's 3,600 s limit. One
+  generated file of testbench classes takes most of each top-level build in
+  a single compiler process (see the Verification notes, CI time).
 
 Open faults and limits
 ----------------------

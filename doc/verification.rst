@@ -33,7 +33,7 @@ after all its write responses                                                   
 An expiry queues every PSN it must resend, and a   ``jsl_retx``      smtbmc bitwuzla  bounded, expiry 5 cycles    pass    ``make formal``
 queued PSN reaches the retransmit queue within     (window, resend   abc bmc3         from any window record,
 the bound of the specification                     path)                              queue 12 cycles
-The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 30 cycles,         open    ``make formal``
+The context pipeline matches serial execution      ``jsl_qp_ctx``    smtbmc bitwuzla  bounded, 30 cycles,         pass    ``make formal``
 in every verdict, check request, pop and                                              3 operations, 2 QPs
 write-back
 The arbiter grants one operation per cycle, never  ``jsl_qp_ctx``    abc pdr          unbounded, PDR,             pass    ``make formal``
@@ -317,9 +317,8 @@ Retransmission      The timer wheel, the ACK and expiry queues and the admission
                     A scheduler that holds the retransmit queue. The record bounds the expiry harness
                     assumes. Unbounded proofs were not tried beyond a few minutes of abc pdr on the
                     queue harness, which did not converge.
-Context pipeline    Not decided in the time (see Known issues), no failure up to step 27. Sequences longer
-                    than three operations, so no reuse of a freed bitmap by a second allocation and no full
-                    message window. Three or more QPs, more than two peers and bitmaps. An allocation right
+Context pipeline    Behaviour beyond 30 cycles. Sequences longer than three operations, so no reuse of a freed
+                    bitmap by a second allocation and no full message window. Three or more QPs, more than two peers and bitmaps. An allocation right
                     behind a release of the pool's last bitmap (assumed away). Time: the tick never turns, so
                     no hole ages and no gap NACK falls due. Power-up contents of registers without reset. Most
                     header and configuration fields are zero, addresses and keys included.
@@ -490,7 +489,27 @@ wall-clock and processor seconds of every Verilator build and every run, and
 the processor minutes of the whole test step, so the time on two cores can be
 read from a run on eight.
 
-CI_TIME_RESULTS
+``.ci/run`` on a clean clone of the merged revision, on an eight-core
+machine with nothing else running, took 2,943 s (49 minutes), before the
+last testbench fixes. It failed on four top-level tests that those fixes and
+the known issues now cover. The test step counted 221.7 processor
+minutes, of which the two instrumented top-level builds took 92.5 (34.7 for
+``tb`` and 57.9 for ``tb_macros``), the 22 unit and proof-checker builds
+about 70, and the runs about 60. The formal jobs ran beside the tests and
+the longest took 32 minutes of wall-clock time. The 30 mutants, in the
+simulator, took about two minutes, and every one was killed or, for row 32,
+is equivalent by the beat queue proof.
+
+Each top-level build spends most of its time compiling one generated file of
+testbench classes in a single compiler process (``tb`` 2,007 s of wall-clock
+time for the whole build, most of it in that file), so more cores do not
+shorten it. On two cores the processor minutes alone come to more than 100
+minutes of wall-clock time. A run of the revision before the merged work
+under ``taskset -c 0,1`` was stopped after both instrumented top-level
+builds, run side by side, passed the runner's limit of 3,600 s. CI therefore
+misses its 100 minutes on a two-core machine and its half hour on eight
+cores. The next steps are a lower C++ optimization for the testbench class
+files and fewer Verilator builds of the RAM macro form.
 
 Protocol models
 ---------------

@@ -56,8 +56,9 @@ header for software is `sw/include/jsl_regs.h`.
 - Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
   released in QP order, read responses outside the message window, selective retransmission
   from host memory.
-- Retransmission tracker with SACK scoreboards, a loss decision on time (gap NACKs), memory of every
-  refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
+- Loss decided at the receiver on time: a GAP NACK names a hole once a later packet of its QP
+  has overtaken it for longer than the QP's reorder time, and the sender resends that PSN once.
+- Retransmission tracker with SACK scoreboards, memory of every refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
   awaited, timeouts that resend only what was outstanding when the timer started, and the
   retry limit with flush.
 - Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
@@ -66,9 +67,12 @@ header for software is `sw/include/jsl_regs.h`.
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Each feature above runs between two instances in the top-level tests. One of those tests
-fails: the loss figure. It is listed, with everything not built
-yet, in the Known issues document.
+Each feature above runs between two instances in the top-level tests. In the last CI run four
+top-level tests failed in Verilator: `read_jobs_reset` (two read job records not returned at a
+restart, not traced) and `ecn_echo`, `ecn_rate_hold` and `bitmap_reuse`, whose references were
+then brought to the loss decision on time and the ECN rule and pass in the simulator. They are
+listed, with the scheduler's packet rate and everything not built yet, in the Known issues
+document.
 
 ## Build and test
 
@@ -93,45 +97,47 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-The CQE latency is the larger of the two simulators.
+They come from the last CI run (Verilator, seed 1) unless the simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| the same on the RAM macro form | at least 93 % | 97.48 % | `make test ONLY=goodput_macros` |
-| CQE latency from the last write response | at most 48 cycles | 29 cycles | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 simulator on the count-based decision with the paced transmit MAC; not yet measured on the decision on time (see Known issues) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % simulator, as above | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.01 % simulator and 11.03 % Verilator of frames over 30 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 97.48 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
-| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.911 Verilator, 0.905 simulator | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 99.1 % lines, 97.7 % branches, 7 of 7 cover points, over every test that leaves data (all but `loss_figure`, `read_retire_many` and `reset_stale_flush`, which stopped early in that run) | `make coverage` after `make test COVERAGE=1` |
+| CQE latency from the last write response | at most 48 cycles | 28 cycles, 29 in the simulator | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles, 25 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (48 lost, 48 resent, 47 on GAP NACKs) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.94 % of frames (11.06 % in the simulator) over 31 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 92.45 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.889, 0.876 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
+| line and branch coverage | at least 90 % each | 99.0 % lines, 97.6 % branches, 7 of 7 cover points, over 102 of 107 tests (the five that failed left no data) | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (the run did not finish); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
 `make synth` reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area before the
 release redesign and the single-port RAM mapping. On this revision the wrappers' tiling gives
 3,450 macros, computed from the elaborated design and not yet confirmed by a `make synth` run.
+The RAM macro form (`goodput_macros`, `loss_macros`) passed in the last CI run.
 
 Other checks of this revision:
 
-- `make test`: 97 tests, each in both simulators. In the last CI run on a clean clone, made on
-  this revision before the responder's read-job queue was fixed, every test passed except
-  `loss_figure`, `reset_stale_flush` and `read_retire_many`. With the fix, `read_retire_many`
-  and the nine tests nearest to it pass in both simulators. The whole suite was not run again.
-- `make mutants`: 30 rows. In that CI run 27 rows were killed, row 32 survived and is waived with
-  its reason (see the Verification notes), and rows 6, 9 and 12 failed because the unmutated
-  build of the `retx` unit test passed the runner's 900 s limit with eight builds side by side.
-  The limit is now 1,800 s, and those three rows were run again and killed.
-- `make formal`: the protection check (bounded, 12 cycles), the PSN tracker (bounded, 28
-  cycles) and the context pipeline's arbiter (unbounded, by induction) pass. The proofs of
-  the completion tracker and the retransmission tracker are not written. The comparison of
-  the whole context pipeline with a serial copy (three operations) is written and was not
-  seen to finish; its simulation form `qp_ctx_serial_props` passes.
-- `make model`: the five protocol model configurations pass with the timeout rule of this
-  revision.
+- `make test`: 107 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
+  checkers and ten top-level tests). In the last CI run every run passed except the five listed
+  in the Known issues document. `make test-full`, every test in both simulators, was not run on
+  this revision.
+- `make mutants`: 30 rows, run in the simulator. In the last CI run 29 were killed and row 32
+  survived, which the beat queue proof shows to be equivalent (see the Verification notes).
+- `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
+  (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
+  resend path (bounded, 5 and 12 cycles), the context pipeline against a serial copy (bounded, 30
+  cycles, three operations), the arbiter's wait bounds (unbounded, PDR) and the egress beat
+  queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
+- `make model`: the four retry model configurations find no error with the loss decision on
+  time. On a heavily loaded machine the recreate configuration took 505 s, over the target's
+  300 s limit, and the unchanged pipeline model was stopped by that limit, so `make model` was not
+  seen to pass on this revision.
+- CI took 49 minutes on eight cores. It does not fit in 100 minutes on two cores (see the Known
+  issues document).
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
