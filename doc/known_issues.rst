@@ -10,9 +10,6 @@ Tests
 
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
 - test ``read_jobs_reset`` in verilator: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The test passed in the simulator on the scheduler changes before the last merge. Not traced.
-- test ``ecn_echo`` in verilator: the test expected a rate hook event only for echoes that pass the ACK window and failed in Verilator on this revision. Its reference now counts every echo that reaches the requester, as the specification says, and it passes in the simulator. Not run again in Verilator.
-- test ``ecn_rate_hold`` in verilator: as ``ecn_echo``, on the same reference.
-- test ``bitmap_reuse`` in verilator: the test's gaps were NACKed by the loss decision on time while the pool was still filling, and it failed in Verilator on this revision. Its QPs now take the longest reorder time, and it passes in the simulator. Not run again in Verilator.
 
 Targets
 -------

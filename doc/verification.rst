@@ -491,8 +491,11 @@ read from a run on eight.
 
 ``.ci/run`` on a clean clone of the merged revision, on an eight-core
 machine with nothing else running, took 2,943 s (49 minutes), before the
-last testbench fixes. It failed on four top-level tests that those fixes and
-the known issues now cover. The test step counted 221.7 processor
+last testbench fixes. It failed on four top-level tests. Three of them
+(``ecn_echo``, ``ecn_rate_hold``, ``bitmap_reuse``) had references older than
+the ECN rule and the loss decision on time, and passed in Verilator without
+coverage once brought up to date. ``read_jobs_reset`` is listed in the known
+issues. The test step counted 221.7 processor
 minutes, of which the two instrumented top-level builds took 92.5 (34.7 for
 ``tb`` and 57.9 for ``tb_macros``), the 22 unit and proof-checker builds
 about 70, and the runs about 60. The formal jobs ran beside the tests and
@@ -500,10 +503,12 @@ the longest took 32 minutes of wall-clock time. The 30 mutants, in the
 simulator, took about two minutes, and every one was killed or, for row 32,
 is equivalent by the beat queue proof.
 
-Each top-level build spends most of its time compiling one generated file of
-testbench classes in a single compiler process (``tb`` 2,007 s of wall-clock
-time for the whole build, most of it in that file), so more cores do not
-shorten it. On two cores the processor minutes alone come to more than 100
+Each instrumented top-level build spends most of its time compiling one
+generated file of testbench classes in a single compiler process (``tb``
+2,007 s of wall-clock time for the whole build, most of it in that file), so
+more cores do not shorten it. The same build without coverage took 240 s with
+eight compiler jobs (745 processor seconds), so the instrumentation, although
+the control file leaves the testbench out of it, is where the time goes. On two cores the processor minutes alone come to more than 100
 minutes of wall-clock time. A run of the revision before the merged work
 under ``taskset -c 0,1`` was stopped after both instrumented top-level
 builds, run side by side, passed the runner's limit of 3,600 s. CI therefore
