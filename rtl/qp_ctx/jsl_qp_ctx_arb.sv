@@ -33,30 +33,32 @@ module jsl_qp_ctx_arb #(
   logic desc_reserve;
   logic meet;
 
-  // HEAD OF THE ROUND
-  // The pointer rests on the first valid source at or above it. That source
-  // keeps the pointer until it is granted, so a source held by its QP for a
-  // cycle is never passed over.
-  always_comb begin
+  // Index of the first set bit at or above from, else of the first set bit below it.
+  function automatic logic [SW-1:0] first_from(logic [SOURCES-1:0] bits, logic [SW-1:0] from);
     logic found_above;
     logic [SW-1:0] above;
     logic [SW-1:0] any;
     found_above = 1'b0;
     above = '0;
     any = '0;
-    head_valid = 1'b0;
     for (int i = SOURCES - 1; i >= 0; i--) begin
-      if (op_valid[i]) begin
-        head_valid = 1'b1;
+      if (bits[i]) begin
         any = SW'(i);
-        if (SW'(i) >= pointer) begin
+        if (SW'(i) >= from) begin
           found_above = 1'b1;
           above = SW'(i);
         end
       end
     end
-    head = found_above ? above : any;
-  end
+    return found_above ? above : any;
+  endfunction
+
+  // HEAD OF THE ROUND
+  // The pointer rests on the first valid source at or above it. That source
+  // keeps the pointer until it is granted, so a source held by its QP for a
+  // cycle is never passed over.
+  assign head_valid = |op_valid;
+  assign head = first_from(op_valid, pointer);
 
   assign head_addr = op_addr[head];
 
@@ -90,26 +92,8 @@ module jsl_qp_ctx_arb #(
   // ROUND ROBIN OVER INTERNAL SOURCES
   // The first eligible source at or above the pointer wins, else the first
   // eligible one below it.
-  always_comb begin
-    logic found_above;
-    logic [SW-1:0] pick_above;
-    logic [SW-1:0] pick_any;
-    found_above = 1'b0;
-    pick_above = '0;
-    pick_any = '0;
-    op_any = 1'b0;
-    for (int i = SOURCES - 1; i >= 0; i--) begin
-      if (op_ok[i]) begin
-        op_any   = 1'b1;
-        pick_any = SW'(i);
-        if (SW'(i) >= pointer) begin
-          found_above = 1'b1;
-          pick_above  = SW'(i);
-        end
-      end
-    end
-    op_pick = found_above ? pick_above : pick_any;
-  end
+  assign op_any  = |op_ok;
+  assign op_pick = first_from(op_ok, pointer);
 
   // DESCRIPTORS AGAINST INTERNAL OPERATIONS
   // An internal operation wins over a waiting descriptor, but a descriptor
