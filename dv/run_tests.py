@@ -54,6 +54,28 @@ def build_paths(build):
     return f"dv/unit/{name}/files.f", f"tb_{name}"
 
 
+def verilator_hosts(builds):
+    """Maps each build of the tests to the Verilator build that runs it, and gives the file
+    list of every Verilator build. A proof checker whose list adds its files to a unit's list
+    is compiled into that unit's testbench, so the unit tests and the checker share one build."""
+    hosts = {}
+    extra = {}
+    for build in sorted(builds):
+        hosts.setdefault(build, build)
+        if not build.startswith("formal/"):
+            continue
+        filelist = f"formal/{build.split('/', 1)[1]}/sim.f"
+        lines = [line.strip() for line in open(os.path.join(ROOT, filelist)) if line.strip()]
+        match = re.match(r"^-f\s+dv/unit/(\w+)/files\.f$", lines[0])
+        if not match:
+            continue
+        host = f"unit/{match.group(1)}"
+        hosts[build] = host
+        hosts.setdefault(host, host)
+        extra.setdefault(host, []).extend(lines[1:])
+    return hosts, extra
+
+
 def run(cmd, log, timeout):
     """Runs one command. Returns its exit code, wall-clock and processor seconds."""
     start = time.time()
@@ -79,12 +101,21 @@ def run(cmd, log, timeout):
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4):
+def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=()):
     filelist, top = build_paths(build)
     mdir = os.path.join(outdir, "verilator-coverage" if coverage else "verilator", build.replace("/", "_"))
     os.makedirs(mdir, exist_ok=True)
+    if added:
+        filelist = os.path.relpath(os.path.join(mdir, "files.f"), ROOT)
+        with open(os.path.join(ROOT, filelist), "w") as out:
+            out.write("\n".join([f"-f {build_paths(build)[0]}"] + list(added)) + "\n")
     # the control file goes ahead of the sources, so its file rules reach every one of them
     extra = "--coverage-line --coverage-user dv/coverage.vlt " if coverage else ""
+    # Instrumented builds compile their eval code at -O1. At the default -Os the compiler's
+    # value numbering walks every counter increment of a long eval function for every load,
+    # and one such file takes 150 processor seconds instead of 26.
+    if coverage:
+        extra += "-MAKEFLAGS OPT_FAST=-O1 "
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
@@ -205,13 +236,17 @@ def main():
     # The other simulator's runs start at once, and the Verilator runs of a build
     # as soon as it is built, because a top-level build spends most of its time in
     # one or two compiler processes.
-    builds = sorted({t["build"] for t in tests}) if not args.no_verilator else []
+    hosts, extra = verilator_hosts({t["build"] for t in tests})
+    # the top-level builds take longest, so they start first
+    builds = sorted(set(hosts.values()), key=lambda b: (b not in ("tb", "tb_macros"), b))
+    builds = builds if not args.no_verilator else []
     build_times = []
     results = [None] * len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
         for b in builds:
-            pending[pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs)] = ("build", b)
+            pending[pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs,
+                                extra.get(b, ()))] = ("build", b)
         for index, item in enumerate(runs):
             if item[1] != "verilator":
                 pending[pool.submit(execute, item)] = ("run", index)
@@ -226,7 +261,7 @@ def main():
                 build_times.append((key, seconds, cpu))
                 for index, item in enumerate(runs):
                     test, sim, plusargs, log, _ = item
-                    if sim != "verilator" or test["build"] != key:
+                    if sim != "verilator" or hosts[test["build"]] != key:
                         continue
                     cmd = f"{binary} {plusargs}" if code == 0 else None
                     runs[index] = (test, sim, cmd, log, binary)
