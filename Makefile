@@ -51,9 +51,9 @@ header:
 # top-level tests marked @both in dv/tests.txt, and with SECOND=all (make
 # test-full, before a release) every test. With COVERAGE=1 the Verilator builds
 # also count lines, branches and cover points, and each test leaves its data in
-# $(OUT)/test/coverage. The instrumented top-level build spends over half an
-# hour compiling one file of testbench classes in one process, so its time
-# limit is raised to 90 minutes.
+# $(OUT)/test/coverage. The instrumented top-level builds can take most of an
+# hour on a loaded two-core machine, so their time limit is raised to 90
+# minutes.
 test: check-tools
 	python3 dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --only '$(ONLY)' \
 	  $(if $(filter 1,$(COVERAGE)),--coverage --timeout 5400) --second $(SECOND) \

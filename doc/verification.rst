@@ -503,18 +503,62 @@ the longest took 32 minutes of wall-clock time. The 30 mutants, in the
 simulator, took about two minutes, and every one was killed or, for row 32,
 is equivalent by the beat queue proof.
 
-Each instrumented top-level build spends most of its time compiling one
-generated file of testbench classes in a single compiler process (``tb``
-2,007 s of wall-clock time for the whole build, most of it in that file), so
-more cores do not shorten it. The same build without coverage took 240 s with
-eight compiler jobs (745 processor seconds), so the instrumentation, although
-the control file leaves the testbench out of it, is where the time goes. On two cores the processor minutes alone come to more than 100
-minutes of wall-clock time. A run of the revision before the merged work
-under ``taskset -c 0,1`` was stopped after both instrumented top-level
-builds, run side by side, passed the runner's limit of 3,600 s. CI therefore
-misses its 100 minutes on a two-core machine and its half hour on eight
-cores. The next steps are a lower C++ optimization for the testbench class
-files and fewer Verilator builds of the RAM macro form.
+The instrumented top-level build's time is spread over the generated eval
+files rather than one file of testbench classes. We compiled single files of
+the generated ``tb`` code (Verilator 5.052, GCC 12) one compiler process each
+on a loaded machine, and profiled the slow ones with perf.
+
+==============================  ====================================  ========  ========
+File                            Contents                              ``-Os``   ``-O1``
+==============================  ====================================  ========  ========
+``Vtb_top___024root__7.cpp``    17,800 lines of clocked logic with    152 s     26 s
+                                3,537 coverage counter increments
+``Vtb_top___024root__2.cpp``    22,600 lines of the testbench's       134 s     148 s
+                                initial process as one coroutine,
+                                no counters
+==============================  ====================================  ========  ========
+
+21 of the 28 eval files of ``tb`` hold 630 to 3,740 counter increments each. At ``-Os`` the compiler spends most of such a file in value numbering
+(``get_ref_base_and_extent``, ``vn_reference_eq``,
+``get_continuation_for_phi``), which walks back over every counter store for
+every load of the function. Limiting that walk to 100 queries per access
+(``--param=sccvn-max-alias-queries-per-access=100``) brought the first file
+to 61 s, and ``-O1`` to 26 s. The coroutine file gains nothing from ``-O1``.
+Its profile is mostly register allocation, and the file is the same with and
+without coverage.
+
+We changed the following:
+
+- Every Verilator build with coverage compiles its eval code with
+  ``OPT_FAST=-O1`` (``dv/run_tests.py``). Plain builds keep Verilator's
+  default.
+- A proof checker whose file list adds its files to a unit's list is
+  compiled into that unit's testbench, so the unit tests and the checker run
+  from one build. Six checkers share their unit's build, which leaves 14
+  unit-level builds instead of 20. The serial checker of the context pipeline
+  keeps a build of its own, because it holds a second instance of the unit
+  and its list leaves out the unit's bound checkers.
+- The two top-level builds are started ahead of the unit builds.
+
+Formal's longest job is the context pipeline against its serial copy. Its
+bounded task needs the full 30 cycles, because copy B gives its third verdict
+inside that bound, and its cover task stops at step 28 where the last
+comparison is reached, so neither depth can be lowered. We ran the bounded
+task alone, one process each, with four engines on the loaded machine.
+
+======================================  ========================================
+Engine                                  Progress
+======================================  ========================================
+``smtbmc --nopresat bitwuzla`` (kept)   step 24 at 14:39, step 29 at 28:38
+``smtbmc --nopresat yices``             step 19 at 8:45, stopped
+``smtbmc --nopresat boolector``         step 17 at 4:46 (bitwuzla 3:23), stopped
+``btor btormc``                         bound 17 after about 10 minutes, stopped
+``abc bmc3``                            step 20 at 222 s, the last step 135 s, stopped
+======================================  ========================================
+
+Bitwuzla stays the fastest at the deep steps, so the job is unchanged and
+does not fit in a few minutes of one core. Its two tasks run side by side
+beside the tests.
 
 Protocol models
 ---------------
