@@ -543,8 +543,15 @@ We changed the following:
 Formal's longest job is the context pipeline against its serial copy. Its
 bounded task needs the full 30 cycles, because copy B gives its third verdict
 inside that bound, and its cover task stops at step 28 where the last
-comparison is reached, so neither depth can be lowered. We ran the bounded
-task alone, one process each, with four engines on the loaded machine.
+comparison is reached, so neither depth can be lowered. On the loaded machine
+the bounded task alone took 343 processor seconds (2,017 s of wall-clock
+time). The cover task reached its cover at step 28 after 107 s, and the
+solver then spent more than 15 minutes writing the trace signal by signal.
+With ``vcd_sim on`` Yosys replays the witness into the trace instead, and the
+whole cover task took 53 processor seconds (204 s of wall-clock time). The
+job now sets ``vcd_sim on``. We also ran the bounded task alone with four
+other engines, one process each, and read their progress from the wall-clock
+times in the solver log.
 
 ======================================  ========================================
 Engine                                  Progress
@@ -556,9 +563,7 @@ Engine                                  Progress
 ``abc bmc3``                            step 20 at 222 s, the last step 135 s, stopped
 ======================================  ========================================
 
-Bitwuzla stays the fastest at the deep steps, so the job is unchanged and
-does not fit in a few minutes of one core. Its two tasks run side by side
-beside the tests.
+Bitwuzla stays the fastest at the deep steps, so the engine is unchanged.
 
 Protocol models
 ---------------

@@ -10,6 +10,9 @@ bmc: depth 30
 cover: mode cover
 cover: depth 30
 multiclock off
+# Yosys replays the cover witness into the trace, because the solver took longer to
+# dump the trace signal by signal than to reach the cover.
+vcd_sim on
 
 [engines]
 smtbmc --nopresat bitwuzla
