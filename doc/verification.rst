@@ -545,8 +545,9 @@ bounded task needs the full 30 cycles, because copy B gives its third verdict
 inside that bound, and its cover task stops at step 28 where the last
 comparison is reached, so neither depth can be lowered. On the loaded machine
 the bounded task alone took 343 processor seconds (2,017 s of wall-clock
-time). The cover task reached its cover at step 28 after 107 s, and the
-solver then spent more than 15 minutes writing the trace signal by signal.
+time). The cover task reached its cover at step 28 after 107 s. The solver
+then spent 22 minutes (257 processor seconds) writing the trace signal by
+signal and had not finished when it was stopped.
 With ``vcd_sim on`` Yosys replays the witness into the trace instead, and the
 whole cover task took 53 processor seconds (204 s of wall-clock time). The
 job now sets ``vcd_sim on``. We also ran the bounded task alone with four
