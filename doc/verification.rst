@@ -550,8 +550,8 @@ then spent 22 minutes (257 processor seconds) writing the trace signal by
 signal and had not finished when it was stopped.
 With ``vcd_sim on`` Yosys replays the witness into the trace instead, and the
 whole cover task took 53 processor seconds (204 s of wall-clock time). The
-job now sets ``vcd_sim on``. ``make formal``'s run of the job then passed
-both tasks in 801 s of wall-clock time on the loaded machine, with 344 and
+job now sets ``vcd_sim on``. The job alone, run with the command of
+``make formal``, then passed both tasks in 801 s of wall-clock time on the loaded machine, with 344 and
 98 processor seconds for the bounded and the cover task. We also ran the bounded task alone with four
 other engines, one process each, and read their progress from the wall-clock
 times in the solver log.
