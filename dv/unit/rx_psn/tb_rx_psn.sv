@@ -42,7 +42,10 @@ module tb_rx_psn;
     end
   end
 
+  // The done flags are read only after the first edge, because a random initial
+  // state can hold them high before the runs clear them at time zero.
   initial begin
+    @(posedge clk);
     wait (full_done === 1'b1 && small_done === 1'b1);
     if (full_failures == 0 && small_failures == 0) begin
       $display("TEST PASSED");
