@@ -51,8 +51,9 @@ module jsl_cmpl_win
   localparam int CQW = (CQS > 1) ? $clog2(CQS) : 1;
   localparam int RQ_DEPTH = 8;
   localparam int RQ_CW = $clog2(RQ_DEPTH + 1);
-  localparam int CK_DEPTH = 4;
+  localparam int CK_DEPTH = 16;
   localparam int CK_CW = $clog2(CK_DEPTH + 1);
+  localparam int CK_SW = $clog2(2 * CK_DEPTH + 2);
   localparam int WT_DEPTH = 2 * QPS;
   localparam int WT_CW = $clog2(WT_DEPTH + 5);
   localparam int RC_W = $clog2(RECV_EVENTS + 1);
@@ -82,30 +83,55 @@ module jsl_cmpl_win
   logic [CQW-1:0] db_cq_q;
 
   // RECHECK AND WAIT QUEUES
-  logic ck_push;
-  win_ev_t ck_in;
-  // Only the checker reads this, because the issue credit keeps the queue from filling.
+  // A retirement whose successor is ready pushes a recheck of its QP. After a
+  // retirement without a CQE the successor's latency still counts from the
+  // same start, so its recheck is urgent. After a CQE the successor's count
+  // starts only at that CQE's write, so its recheck can wait behind new events.
+  logic urgent_push;
+  logic urgent_valid;
+  logic urgent_pop;
+  wait_t urgent_head;
+  logic [CK_CW-1:0] urgent_count;
+  logic posted_push;
+  logic posted_valid;
+  logic posted_pop;
+  wait_t posted_head;
+  logic [CK_CW-1:0] posted_count;
+  wait_t ck_in;
+  // Only the checker reads these, because the issue credit keeps the queues from filling.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic ck_push_ready;
+  logic urgent_push_ready;
+  logic posted_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic ck_valid;
-  logic ck_pop;
-  win_ev_t ck_head;
-  logic [CK_CW-1:0] ck_count;
 
   jsl_fifo #(
-      .T    (win_ev_t),
+      .T    (wait_t),
       .DEPTH(CK_DEPTH)
-  ) u_recheck (
+  ) u_urgent (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(ck_push),
-      .push_ready(ck_push_ready),
+      .push_valid(urgent_push),
+      .push_ready(urgent_push_ready),
       .push_data (ck_in),
-      .pop_valid (ck_valid),
-      .pop_ready (ck_pop),
-      .pop_data  (ck_head),
-      .count     (ck_count)
+      .pop_valid (urgent_valid),
+      .pop_ready (urgent_pop),
+      .pop_data  (urgent_head),
+      .count     (urgent_count)
+  );
+
+  jsl_fifo #(
+      .T    (wait_t),
+      .DEPTH(CK_DEPTH)
+  ) u_posted (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(posted_push),
+      .push_ready(posted_push_ready),
+      .push_data (ck_in),
+      .pop_valid (posted_valid),
+      .pop_ready (posted_pop),
+      .pop_data  (posted_head),
+      .count     (posted_count)
   );
 
   logic wt_push;
@@ -160,21 +186,38 @@ module jsl_cmpl_win
 
   // ARBITRATION
   logic room;
+  logic ck_room;
+  logic fresh_valid;
+  logic [1:0] posted_skips;
+  logic posted_turn;
   logic other_ok;
   logic replay_pick;
   logic issue;
+  logic ck_pop;
   win_ev_t issue_ev;
   win_ev_t ack_ev;
   win_ev_t wait_ev;
+  win_ev_t ck_ev;
 
-  // Rechecks stay near the head of the line, so they are served right
-  // after commands and the recheck queue never fills.
+  // Urgent rechecks go first. New events (replays, counter events and
+  // acknowledgments) go ahead of posted rechecks, which take every third slot
+  // they compete for. Every issue may push one recheck from the modify stage,
+  // so any other event, a command included, is issued only with room for that
+  // push and the one ahead of it in both queues. Without that room the
+  // rechecks go first.
   assign room = go && (RQ_CW'(rq_count) + RQ_CW'(s1_valid) < RQ_CW'(RQ_DEPTH));
-  assign other_ok = room && !cmd_valid && !ck_valid && (ck_count < CK_CW'(2));
+  assign ck_room = (CK_SW'(urgent_count) + CK_SW'(posted_count) + CK_SW'(s1_valid) <
+      CK_SW'(CK_DEPTH));
+  assign fresh_valid = cnt_valid || ack_valid || (wt_valid && (replay_budget != '0));
+  assign posted_turn = (posted_skips == 2'd2) || !fresh_valid;
+  assign urgent_pop = room && urgent_valid && (!ck_room || !cmd_valid);
+  assign posted_pop = room && posted_valid && !urgent_valid &&
+      (!ck_room || (!cmd_valid && posted_turn));
+  assign ck_pop = urgent_pop || posted_pop;
+  assign other_ok = room && !cmd_valid && !ck_pop && ck_room;
   assign replay_pick = other_ok && wt_valid && (replay_budget != '0) &&
       (replay_turn || !(cnt_valid || ack_valid));
-  assign cmd_ready = room && (ck_count < CK_CW'(2));
-  assign ck_pop = room && !cmd_valid && ck_valid;
+  assign cmd_ready = room && ck_room;
   assign wt_pop = replay_pick;
   assign cnt_ready = other_ok && !replay_pick;
   assign ack_ready = other_ok && !replay_pick && !cnt_valid;
@@ -194,16 +237,30 @@ module jsl_cmpl_win
     wait_ev.dir       = wt_head.dir;
     wait_ev.qpn       = wt_head.qpn;
     wait_ev.from_wait = 1'b1;
-    if (cmd_valid) begin
+    ck_ev             = '0;
+    ck_ev.kind        = WEV_CHECK;
+    ck_ev.dir         = urgent_pop ? urgent_head.dir : posted_head.dir;
+    ck_ev.qpn         = urgent_pop ? urgent_head.qpn : posted_head.qpn;
+    if (ck_pop) begin
+      issue_ev = ck_ev;
+    end else if (cmd_valid) begin
       issue_ev = cmd_data;
-    end else if (ck_valid) begin
-      issue_ev = ck_head;
     end else if (replay_pick) begin
       issue_ev = wait_ev;
     end else if (cnt_valid) begin
       issue_ev = cnt_data;
     end else begin
       issue_ev = ack_ev;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      posted_skips <= '0;
+    end else if (posted_pop) begin
+      posted_skips <= '0;
+    end else if (posted_valid && !urgent_valid && other_ok && fresh_valid) begin
+      posted_skips <= posted_skips + 1'b1;
     end
   end
 
@@ -444,13 +501,10 @@ module jsl_cmpl_win
   assign next_ready = (upd.open[next_slot] && upd.ack[next_slot] && upd.data[next_slot]) ||
       (upd.state == WS_FLUSH);
   assign rq_push = retire;
-  assign ck_push = retire && next_ready;
-  always_comb begin
-    ck_in      = '0;
-    ck_in.kind = WEV_CHECK;
-    ck_in.dir  = s1_ev.dir;
-    ck_in.qpn  = s1_ev.qpn;
-  end
+  assign urgent_push = retire && next_ready && !need_cqe;
+  assign posted_push = retire && next_ready && need_cqe;
+  assign ck_in.qpn = s1_ev.qpn;
+  assign ck_in.dir = s1_ev.dir;
   assign wt_push = blocked && (!cur.waiting || s1_ev.from_wait);
   // A held retirement stays waiting until a replay takes it, so only the pass
   // that starts the wait counts.
