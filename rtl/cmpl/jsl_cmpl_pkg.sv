@@ -95,6 +95,7 @@ package jsl_cmpl_pkg;
     logic [CHUNK_W-1:0] chunk;
     logic [CQ_W-1:0]    cq;
     logic               waiting;  // queued for a CQ doorbell or an event credit
+    logic               quiet;    // destroyed, the flush writes no CQE
     logic [7:0]         open;
     logic [7:0]         ack;
     logic [7:0]         data;

@@ -351,8 +351,8 @@ module jsl_cmpl_win
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
   // WQEs fetched before QP_MODIFY to ERROR or QP_DESTROY open with an earlier generation, once
-  // the flush may already be over. They are taken, so they post FLUSH and the send head moves
-  // past them. The scheduler restarts a QP only after its fetches end, so an open from an
+  // the flush may already be over. They are taken, so they retire with FLUSH (without a CQE
+  // after a destroy) and the send head moves past them. The scheduler restarts a QP only after its fetches end, so an open from an
   // earlier incarnation never meets a flushing window.
   assign late_gap = cur.gen - s1_ev.gen;
   assign late_open = (cur.state == WS_FLUSH) && (late_gap != '0) && !late_gap[GEN_W-1];
@@ -383,11 +383,14 @@ module jsl_cmpl_win
               ev_applied.open = '0;
             end
           end
-          // a destroyed QP flushes its send window as ERROR does
+          // A destroyed QP discards its completions as RESET does. The send window still
+          // retires its open messages, without CQEs, so the scheduler frees their records
+          // and chunk.
           WCMD_DESTROY: begin
             ev_applied.gen = s1_ev.gen;
             if (s1_ev.dir == DIR_SEND && cur.state != WS_IDLE) begin
               ev_applied.state = WS_FLUSH;
+              ev_applied.quiet = 1'b1;
             end else begin
               ev_applied.state = WS_IDLE;
               ev_applied.open  = '0;
@@ -452,7 +455,7 @@ module jsl_cmpl_win
   assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
       head_done && !head_failed && !frozen) || (ev_applied.state == WS_FLUSH));
   assign cq_sel = CQW'(ev_applied.cq);
-  assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel];
+  assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel] && !ev_applied.quiet;
   assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
   assign cq_room = 17'(cq_used) < (17'd1 << cq_log2[cq_sel]);
   assign retire = s1_valid && can_retire && (!need_cqe || cq_room) && event_room;

@@ -189,6 +189,8 @@ module tb_cmpl;
   int lat_exempt_until;  // CQEs before this cycle may wait for write IDs
   int stale_sent;
   int noise_sent;
+  int quiet_qpn;  // no CQE of this QP is written once the command in flight is done
+  bit quiet_on;
 
   function automatic int key_of(bit dir, int qpn, int msn);
     return (int'(dir) << 30) | (qpn << 24) | (msn & 32'hFFFFFF);
@@ -286,6 +288,7 @@ module tb_cmpl;
     if (cmd.done) begin
       done_seen <= done_seen + 1;
     end
+    quiet_on <= (quiet_qpn >= 0) && (quiet_on || cmd.done);
   end
 
   // Placement reports each command done a few cycles after it is taken, or after
@@ -567,6 +570,8 @@ module tb_cmpl;
       end
       if (watch_qpn >= 0 && int'(e.qpn) == watch_qpn && place_busy)
         fail($sformatf("CQE of QP %0d msn %0d written before placement settled", e.qpn, e.msn));
+      if (quiet_on && int'(e.qpn) == quiet_qpn)
+        fail($sformatf("CQE of QP %0d msn %0d written after the destroy was done", e.qpn, e.msn));
       cq_mem[a.addr] = e;
       dir = !e.flags[CQE_FLAG_RECV];
       k = key_of(dir, int'(e.qpn), int'(e.msn));
@@ -1614,8 +1619,9 @@ module tb_cmpl;
     foreach (fill[f]) live[fill[f]] = 1;
   endtask
 
-  // Destroy flushes the open send messages like a move to ERROR and drops the
-  // open receive messages without a CQE.
+  // Destroy discards every completion of the QP that has not retired. Open send
+  // messages, done or not, retire to the scheduler with FLUSH and the new
+  // generation but write no CQE, and open receive messages are dropped.
   task automatic destroy_test(int q);
     int flushed;
     int base_msn;
@@ -1623,11 +1629,10 @@ module tb_cmpl;
     traffic = 1;
     repeat (300) @(posedge clk);
     traffic = 0;
-    // two Writes whose data never comes are opened below, within the eight
-    // messages of the send window
+    // three messages are opened below, within the eight of the send window
     begin
       int guard = 0;
-      while (next_open[1][q] + 2 > head[1][q] + 8) begin
+      while (next_open[1][q] + 3 > head[1][q] + 8) begin
         @(posedge clk);
         if (++guard > 20000) fail("send window of the QP to destroy did not drain");
       end
@@ -1636,16 +1641,29 @@ module tb_cmpl;
     repeat (300) @(posedge clk);
     base_msn = next_open[1][q];
     take_chunk(1, q);
-    for (int i = 0; i < 2; i++) begin
+    // a Read whose data never comes, then two Writes that are acknowledged and
+    // so done, but wait behind the Read
+    for (int i = 0; i < 3; i++) begin
       k = key_of(1, q, base_msn + i);
-      msgs[k] = new_msg(q, 1, base_msn + i, OP_WRITE, 200 + i);
+      msgs[k] = new_msg(q, 1, base_msn + i, (i == 0) ? OP_READ_REQ : OP_WRITE, 200 + i);
       msgs[k].hold_data = 1;
       next_open[1][q]++;
       open_count[1][q]++;
       dq_open.push_back(open_item(k));
     end
+    repeat (50) @(posedge clk);
+    for (int i = 1; i < 3; i++) begin
+      msgack_t a;
+      a = '0;
+      a.qpn = QPN_W'(q);
+      a.gen = GEN_W'(gen[q]);
+      a.msn = MSN_W'(base_msn + i);
+      a.status = ST_OK;
+      dq_ack.push_back(a);
+    end
     repeat (100) @(posedge clk);
-    // flush CQEs and retirements carry the generation after the command
+    if (!msgs[key_of(1, q, base_msn + 2)].done) fail("acknowledged Write before the destroy not done");
+    if (msgs[key_of(1, q, base_msn + 2)].retired) fail("Write behind an open Read retired");
     flushed = 0;
     foreach (msgs[kk]) begin
       if (msgs[kk].qpn == q && !msgs[kk].retired && msgs[kk].dir) begin
@@ -1653,10 +1671,14 @@ module tb_cmpl;
         if (msgs[kk].status == ST_OK) msgs[kk].status = ST_FLUSH;
         msgs[kk].gen = (gen[q] + 1) & 32'h7F;
         msgs[kk].lat_check = 0;
+        msgs[kk].need_cqe = 0;
       end
     end
+    quiet_qpn = q;
     qp_cmd(CMD_QP_DESTROY, q, QPS_NONE);
     foreach (msgs[kk]) begin
+      if (msgs[kk].qpn == q && msgs[kk].dir && !msgs[kk].retired)
+        fail("send message of a destroyed QP not retired when the destroy was done");
       if (msgs[kk].qpn == q && !msgs[kk].retired && !msgs[kk].dir) msgs[kk].abandoned = 1;
     end
     begin
@@ -1668,13 +1690,76 @@ module tb_cmpl;
     repeat (500) @(posedge clk);
     traffic = 0;
     wait_idle(20000);
-    foreach (msgs[kk]) begin
-      if (msgs[kk].qpn == q && msgs[kk].dir && !msgs[kk].retired)
-        fail("send message of a destroyed QP not flushed");
-    end
-    if (flushed < 2) fail($sformatf("%0d send messages open at the destroy, expected at least 2", flushed));
-    $display("[%0d] destroy flushed %0d send messages", cycle, flushed);
+    if (flushed < 3) fail($sformatf("%0d send messages open at the destroy, expected at least 3", flushed));
+    $display("[%0d] destroy discarded the completions of %0d send messages", cycle, flushed);
+    quiet_qpn = -1;
     return_chunks(q);
+    drop_qp_messages(q);
+    qp_cmd(CMD_QP_CREATE, q, QPS_RESET);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
+    qp_cmd(CMD_QP_MODIFY, q, QPS_RTS);
+    live[q] = 1;
+  endtask
+
+  // Destroy while the send CQ is full. The retirement held by the CQ and the
+  // one behind it are discarded, and the command needs no room in the CQ.
+  task automatic destroy_full_test(int q);
+    int base_msn;
+    int c;
+    int size;
+    int k;
+    int start;
+    traffic = 0;
+    wait_idle(20000);
+    live[q] = 0;
+    c = send_cq(q);
+    size = 1 << cq_log2[c];
+    cq_stall[c] = 1;
+    base_msn = next_open[1][q];
+    take_chunk(1, q);
+    for (int i = 0; i < size + 2; i++) begin
+      k = key_of(1, q, base_msn + i);
+      msgs[k] = new_msg(q, 1, base_msn + i, OP_WRITE, 64 + i);
+      next_open[1][q]++;
+      open_count[1][q]++;
+      dq_open.push_back(open_item(k));
+    end
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < size + 2; i++) begin
+      msgack_t a;
+      a = '0;
+      a.qpn = QPN_W'(q);
+      a.gen = GEN_W'(gen[q]);
+      a.msn = MSN_W'(base_msn + i);
+      a.status = ST_OK;
+      dq_ack.push_back(a);
+    end
+    ack_next[q] = base_msn + size + 2;
+    repeat (300) @(posedge clk);
+    if (head[1][q] != base_msn + size)
+      fail($sformatf("%0d send messages retired into a CQ of %0d entries", head[1][q] - base_msn, size));
+    for (int i = size; i < size + 2; i++) begin
+      k = key_of(1, q, base_msn + i);
+      msgs[k].status = ST_FLUSH;
+      msgs[k].gen = (gen[q] + 1) & 32'h7F;
+      msgs[k].need_cqe = 0;
+    end
+    quiet_qpn = q;
+    start = cycle;
+    fork
+      qp_cmd(CMD_QP_DESTROY, q, QPS_NONE);
+      begin
+        repeat (2000) @(posedge clk);
+        fail("destroy waited for room in the full CQ");
+      end
+    join_any
+    disable fork;
+    if (head[1][q] != base_msn + size + 2) fail("destroy did not retire the messages held by the full CQ");
+    $display("[%0d] destroy beside a full CQ done in %0d cycles", cycle, cycle - start);
+    cq_stall[c] = 0;
+    wait_idle(20000);
+    repeat (100) @(posedge clk);
+    quiet_qpn = -1;
     drop_qp_messages(q);
     qp_cmd(CMD_QP_CREATE, q, QPS_RESET);
     qp_cmd(CMD_QP_MODIFY, q, QPS_RTR);
@@ -1699,6 +1784,8 @@ module tb_cmpl;
     lat_exempt_until = 0;
     place_hold = 0;
     watch_qpn = -1;
+    quiet_qpn = -1;
+    quiet_on = 0;
     waits_counted = 0;
     full_counted = 0;
     take_for[0] = -1;
@@ -1803,7 +1890,9 @@ module tb_cmpl;
     flush_test(2);
     $display("[%0d] flush posted its CQEs in order", cycle);
     destroy_test(4);
-    $display("[%0d] destroy flushed open send messages and dropped receive ones", cycle);
+    $display("[%0d] destroy retired open send messages without CQEs and dropped receive ones", cycle);
+    destroy_full_test(FULL_QP);
+    $display("[%0d] destroy discarded the retirements held by a full CQ", cycle);
     restart_chunk_test(1);
     $display("[%0d] send chunk given back at a RESET held until its CQEs were built", cycle);
 
