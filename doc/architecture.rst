@@ -287,6 +287,18 @@ queue is searched.
   message with FLUSH or its own error status. While the send window flushes
   it also takes opens of the previous generation, from WQE fetches that were
   outstanding when the command passed.
+* QP_DESTROY flushes the send window with a flag that keeps every
+  retirement from writing a CQE. Its open messages still retire to the
+  scheduler, which frees their records and chunk then. QP_MODIFY to RESET
+  clears the window instead, because the scheduler frees them at the command
+  itself.
+* The window pipeline takes one event per cycle. A retirement whose
+  successor is ready queues a recheck of its QP and direction. A recheck
+  after a retirement without a CQE goes ahead of new events, because the
+  successor's latency count has already started. A recheck after a CQE goes
+  behind counter events, acknowledgments and replays, and takes every third
+  slot it competes for, because the successor's count starts at that CQE's
+  write.
 
 State ownership
 ---------------

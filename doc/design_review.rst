@@ -529,3 +529,23 @@ the wrong incarnation.
        doorbell's cycle is replayed too.
      - unit test ``cmpl`` (doorbell storm phase, 20 seeds in the simulator,
        with one latency failure in another phase, see Known issues)
+   * - Rechecks of the completion window, each of which retires the next
+       message of a QP, had every issue slot ahead of counter events and
+       acknowledgments. While the retirement chains of other QPs ran, a
+       message that became done waited in the counter pipeline's event
+       queue, and a send CQE took 53 cycles in the unit test (seed 16 in the
+       simulator), above the specification's 48. Putting every new event
+       ahead of the rechecks instead slowed chains of messages without a
+       CQE, whose successors count from the start of the chain, and gave up
+       to 57 cycles.
+     - major
+     - Rechecks wait in two queues. One queued after a retirement without a
+       CQE goes ahead of new events, because its successor's count has
+       already started. One queued after a CQE goes behind them and takes
+       every third slot it competes for, because its successor's count
+       starts at that CQE's write. The specification now lists the waits
+       that the 48 cycles leave out and where the count starts behind a
+       message without a CQE.
+     - unit test ``cmpl``, seeds 1 to 20 in both simulators and 1 to 100 in
+       the simulator; top-level ``cqe_latency``, seeds 1 to 20 (figures in
+       the Verification notes)

@@ -637,11 +637,12 @@ reported, and only then does ``busy`` clear.
   the new state into every unit that keeps per-QP state, so software writes
   the full set of QP arguments with both. A move to RESET restarts the QP's
   sequence state at ``send_psn`` and ``recv_psn`` with empty windows.
-* QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR flush the QP: open send WQEs
-  post CQEs with status FLUSH in MSN order, open receive messages and read
-  jobs are abandoned, and pool chunks, bitmaps and records return to their
-  pools. Packets to the QP are dropped from then on (``QP_STATE`` or
-  ``GEN``).
+* QP_MODIFY to ERROR, QP_DESTROY and QP_ERROR flush the QP: open receive
+  messages and read jobs are abandoned, and pool chunks, bitmaps and records
+  return to their pools. Packets to the QP are dropped from then on
+  (``QP_STATE`` or ``GEN``). After QP_MODIFY to ERROR and QP_ERROR the open
+  send WQEs post CQEs with status FLUSH in MSN order. QP_DESTROY discards
+  them instead, as QP_MODIFY to RESET does (QP lifecycle and flush).
 * A QP in ERROR sends nothing but keeps fetching its send ring up to the
   producer index, and every WQE fetched then completes with FLUSH, so every
   WQE that software posts gets a CQE. Doorbells written in ERROR are served
@@ -1348,18 +1349,24 @@ Completion rules
   write, or at acceptance for a zero-length message and a READ_REQ.
 * Send side: every WQE posts a send CQE. WRITE, WRITE_IMM and SEND are done
   when their last PSN is acknowledged. A Read is done as stated above.
-* The CQE's W beat is accepted within 48 cycles of the last write response
-  of its message. Where an earlier message of the same QP and direction is
-  still open, the count starts at that earlier message's CQE.
-  The bound holds while the CQEs of a host port fit its write IDs. Payload
-  bursts never take the last free IDs from a waiting CQE, but a CQE that
-  finds all 64 write IDs of its port outstanding (for example when the CQEs
-  of many QPs on one port arrive faster than one per 6 cycles at a 1 us host
-  latency) waits for a write response.
-  The 48 cycles do not count the time a retirement waits for room in a full
-  CQ, which ends at the ``CQ_DB`` write that makes room, the time a CQE waits
-  for a write response to free a write ID as above, or cycles in which the
-  host holds ``awready`` or ``wready`` low.
+* The CQE's W beat is accepted within 48 cycles of the moment its message
+  is done, which for a message with payload is the last write response.
+  Where an earlier message of the same QP and direction is still open, the
+  count starts at that earlier message's CQE, or when that message is done
+  if it posts no CQE. The 48 cycles do not count these waits:
+
+  - the time a retirement waits for room in a full CQ, which ends at the
+    ``CQ_DB`` write that makes room,
+  - the time a CQE waits for the host's write response to free a write ID
+    of its port. Payload bursts never take the last free IDs from a waiting
+    CQE, but a CQE that finds all 64 write IDs of its port outstanding (for
+    example when the CQEs of many QPs on one port arrive faster than one per
+    6 cycles at a 1 us host latency) waits for a write response,
+  - cycles in which the host holds ``awready`` or ``wready`` low while a CQE
+    of that port waits for it.
+
+  Every other wait counts, the CQEs of other QPs and CQs ahead of it
+  included.
 * A full CQ holds the retirement, and every later one of that QP and
   direction, until the consumer index moves. Each held retirement counts
   ``CQ_FULL`` once. Nothing is dropped. A ``CQ_DB`` write that makes room
@@ -1540,23 +1547,22 @@ the command takes effect there, and no WQE fetched for one incarnation ever
 opens in the next. Packets of the QP that the scheduler decided earlier and
 that have not left when it takes the command are dropped, so none of them
 leaves with the old generation. Such a command can wait for the host's read
-latency. The WQEs of a burst out at the command complete as follows.
+latency. A WQE of a burst out at QP_DESTROY or QP_MODIFY to RESET completes
+with FLUSH or gets no CQE. Which is free, but those that complete form a
+prefix in MSN order.
 
-* QP_DESTROY: they complete with FLUSH, in MSN order behind the WQEs that
-  were already open. WQEs that were posted but not yet requested get no CQE,
-  so the FLUSH CQEs of a destroyed QP cover a prefix of its posted WQEs.
-* QP_MODIFY to RESET (the QP is in ERROR): each of them completes with FLUSH
-  or gets no CQE. Which is free, but those that complete form a prefix in MSN
-  order.
-
-QP_MODIFY to RESET discards every completion of the QP that has not been
-written when the command is taken, FLUSH CQEs of WQEs fetched in ERROR
-included. QP_DESTROY is a flushing command, so the WQEs open at it complete
-as above before it is done. CQEs already written stay in the ring. No CQE
-write of the old incarnation is issued once ``CMD_STATUS`` shows either
-command done, and no completion of the old incarnation reaches the new one.
-The FLUSH CQEs that the old incarnation does post therefore cover a prefix of
-its fetched WQEs in MSN order, as the ERROR flush rule requires.
+QP_MODIFY to RESET and QP_DESTROY discard every completion of the QP that
+has not retired when the completion tracker takes the command, whatever its
+status and direction, FLUSH CQEs of WQEs fetched in ERROR included. A
+retirement held by a full CQ has not retired, so it is discarded too, and
+neither command waits for room in a CQ. A completion that retired before
+that point has its CQE written before the command is reported done, and
+CQEs already written stay in the ring. No CQE write of the old incarnation
+is issued once ``CMD_STATUS`` shows either command done, and no completion
+of the old incarnation reaches the new one. The CQEs that the old incarnation
+does post therefore cover a prefix of its WQEs in MSN order, as the ERROR
+flush rule requires. QP_DESTROY flushes the QP in every other respect
+(Execution).
 
 Completions of an earlier incarnation never retire work of a later one. Every
 retirement carries the generation of its CQE, and the scheduler ignores a

@@ -62,16 +62,6 @@ Targets
 Open faults and limits
 ----------------------
 
-- ``QP_DESTROY`` still writes the FLUSH CQEs of the WQEs open at the command
-  before it reports done, where QP_MODIFY to RESET discards every completion
-  not yet written. No CQE of the old incarnation is written after either
-  command is done.
-- The ``cmpl`` unit test measured a receive CQE latency of 53 cycles in the
-  simulator at seed 16 (19 of 20 seeds pass, seed 1 runs in the suite). The
-  cause was not traced, so the 48-cycle bound outside a full CQ is not shown
-  for every stream. Before the doorbell replay change, seed 15 measured 49
-  cycles in the doorbell storm phase, and 55 cycles were once seen in the
-  full-CQ phase.
 - ``hwerr_generation`` passes with and without the filter that discards an
   old-generation hardware error event, so the top-level test does not reach
   that fault. The ``csr`` unit test does. Traced runs showed that the command
@@ -136,6 +126,10 @@ Open faults and limits
 Verification not complete
 -------------------------
 
+- The 48-cycle CQE latency bound is shown in simulation only, on the streams
+  of the ``cmpl`` unit test and the top-level ``cqe_latency`` tests (see the
+  Verification notes). No proof or analysis bounds it when the windows of
+  many QPs become ready at once.
 - The completion tracker's proof (``formal/cmpl``) is bounded at 38 cycles,
   which reach a second posting but no FLUSH posting and no posting after a
   restart, so those paths are checked in simulation only.

@@ -456,6 +456,27 @@ build and run, and the processor minutes of the whole run.
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches
   every drop counter against the fabric's own tally cause by cause.
+* The ``cmpl`` unit test checks the CQE latency bound on every CQE outside
+  a full CQ, and counts the cycles in which its host model holds ``awready``
+  or ``wready`` low, which the specification leaves out. ``make test
+  ONLY=cmpl`` runs it at seed 1. Its testbench was also run outside the
+  runner at seeds 1 to 20 in both simulators and at seeds 1 to 100 in the
+  simulator, and the top-level ``cqe_latency`` test at seeds 1 to 20 in the
+  simulator only, because its Verilator build did not finish on the loaded
+  machine. The worst latencies are in the table below. Before the recheck
+  queues of the completion window were split, the same unit runs gave 43
+  cycles in Verilator and 53 in the simulator (seed 16, a failure). The
+  unit test also destroys a QP with done messages behind an open Read and a
+  QP whose send CQ is full, and fails on any CQE of the QP written after
+  the command is done.
+
+=========================  ==========  ===========  ===================================
+run                        Verilator   simulator    worst seed
+=========================  ==========  ===========  ===================================
+``cmpl``, seeds 1 to 20    33 cycles   33 cycles    15 (Verilator), 12 (simulator)
+``cmpl``, seeds 1 to 100   not run     34 cycles    63
+``cqe_latency``, 1 to 20   not run     30 cycles    10 and 16
+=========================  ==========  ===========  ===================================
 
 Coverage
 --------

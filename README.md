@@ -49,8 +49,9 @@ header for software is `sw/include/jsl_regs.h`.
 - Protection table of 16,384 keys; placement at any byte alignment over both host ports.
 - In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
   with consumer index and full-CQ hold, flush CQEs held until earlier placement writes have
-  their responses, WQEs fetched before a move to ERROR or a destroy flushed in order, and
-  restarts of a QP held until its WQE fetches are back.
+  their responses, WQEs fetched before a move to ERROR flushed in order, completions not
+  yet retired at a destroy or a move to RESET discarded, and restarts of a QP held until its
+  WQE fetches are back.
 - Counter chunks shared through waiter queues in grant order, with a receive reserve, and
   the waiters of a restarted QP taken out of the queues.
 - Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
