@@ -9,7 +9,7 @@ Tests
 -----
 
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
-- test ``read_jobs_reset`` in verilator: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The test passed in the simulator on the scheduler changes before the last merge. Not traced.
+- test ``read_jobs_reset``: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The simulator passed it until the completion window's recheck queues were split, and fails it in the same way since, which points to a fault that depends on when receive retirements meet a restart. Not traced.
 
 Targets
 -------
