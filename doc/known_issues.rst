@@ -9,7 +9,7 @@ Tests
 -----
 
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
-- test ``read_jobs_reset``: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The simulator passed it until the completion window's recheck queues were split, and fails it in the same way since, which points to a fault that depends on when receive retirements meet a restart. Not traced.
+- test ``read_jobs_reset``: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record. In the simulator at seed 1 the two records belong to READ_REQs of one QP (MSNs 1 and 2) that B accepted during the reset rounds and that never retired. The completion tracker drops the open receive messages of a QP at QP_MODIFY to RESET or ERROR, QP_ERROR and QP_DESTROY, and ignores receive opens of the old generation that reach it later, so a READ_REQ accepted but not yet retired then never sends the retirement through which the scheduler returns its record. The simulator passed the test until the completion window's recheck queues were split, which changed when such READ_REQs meet a restart.
 
 Targets
 -------
