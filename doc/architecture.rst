@@ -21,7 +21,7 @@ Unit                Module              Owns                                    
 parser              ``jsl_rx_parse``    RX buffer, 256 rows of 2,048 bits                frame checks, drop causes, descriptors
 context pipeline    ``jsl_qp_ctx``      context RAM, 4,096 entries                       per-packet read-modify-write, every check
 PSN tracker         ``jsl_rx_psn``      512 bitmaps of 256 bits and their free list      window, duplicates, cumulative point,
-                                                                                     hole age and GAP NACK
+                                                                                         hole age and GAP NACK
 placement           ``jsl_place``       MR table (16,384), read placement table (4,096)  protection check, AXI write bursts
 completion          ``jsl_cmpl``        4,096 counters in 512 chunks, 256 CQs            byte accounting, in-order CQEs
 ACK generator       ``jsl_ack_gen``     per-QP coalescing state, ACK timer FIFO          ACK, NACK, SACK, ECN echo

@@ -491,6 +491,7 @@ the wrong incarnation.
        internal source that is held by its own QP, and a waiting packet wins
        each free cycle, so a source whose QP alternates with another
        source's or with packets on that QP can wait for ever.
+     - major
      - The pointer rests on the first valid source until that source is
        granted. Nothing else enters the QP of that source or of a waiting
        packet, and where the two meet on one QP they take turns. A packet
@@ -499,6 +500,7 @@ the wrong incarnation.
      - formal job ``qp_ctx_arb`` (three and five sources);
        ``qp_ctx_arb_props``; unit checker of ``qp_ctx``
    * - ``CQ_FULL`` (counter 55) has no source.
+     - minor
      - The completion window counts a retirement once, in the pass that
        starts its wait for room in its CQ, through a counter source of its
        own.
@@ -514,6 +516,7 @@ the wrong incarnation.
    * - ``hwerr_generation`` does not reach the generation filter of the
        hardware error queue: the engine takes the live event at once, so the
        scheduler halts the QP before the old read fails.
+     - minor
      - Open. The test needs a command that keeps the engine busy while the
        live event waits.
      - unit test ``csr`` (old-generation event)
@@ -523,6 +526,7 @@ the wrong incarnation.
        keep its held retirements cycling, and a receive CQE on another CQ
        took 49 cycles in the unit test (doorbell on every cycle beside two
        full CQs, seed 15), above the specification's 48.
+     - major
      - A flag per CQ marks a held retirement, and only a doorbell of a
        flagged CQ replays the wait queue. The flag is read one cycle after
        the doorbell, so a retirement held on the old consumer index in the
