@@ -44,11 +44,15 @@ done
 cd "$root"
 
 # LINT OF THE MACRO FORM OF THE RAM WRAPPERS
+# It runs beside synthesis, because on a loaded machine it took as long as a quarter of the run.
+step() { echo "synth: $(date +%T) $*"; }
+step "lint, elaborated tree and synthesis started"
 verilator --lint-only -Wall --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f -f dv/bind/binds.f \
-  > "$out/lint.log" 2>&1 || { tail -40 "$out/lint.log" >&2; echo "synth: lint of the macro form failed" >&2; exit 1; }
+  > "$out/lint.log" 2>&1 &
+lint_pid=$!
 
 # ELABORATED TREE
-# The report takes the depth and width of every RAM wrapper from it. It runs beside synthesis.
+# The report takes the depth and width of every RAM wrapper from it.
 verilator --json-only --top-module jsl_top -f syn/ram_macros.f -f rtl/jsl_top.f --Mdir "$out/tree" \
   > "$out/tree.log" 2>&1 &
 tree_pid=$!
@@ -70,13 +74,18 @@ gatesyn --top jsl_top \
   -f rtl/jsl_top.f \
   > "$out/synth.log" 2>&1 || { tail -40 "$out/synth.log" >&2; echo "synth: synthesis failed" >&2; exit 1; }
 
+step "synthesis done"
+wait $lint_pid || { tail -40 "$out/lint.log" >&2; echo "synth: lint of the macro form failed" >&2; exit 1; }
 wait $tree_pid || { tail -40 "$out/tree.log" >&2; echo "synth: elaborated tree failed" >&2; exit 1; }
+step "lint and elaborated tree done, timing started"
 
 # TIMING
 LIBS="${cell_libs[*]} ${macro_libs[*]}" NETLIST="$out/jsl_top.v" SDC="$root/syn/jsl_top.sdc" \
   SYNTH_SDC="$root/syn/jsl_top_synth.sdc" REPORT="$out/timing.rpt" \
   laypnr -no_splash -exit syn/timing.tcl > "$out/timing.log" 2>&1 || {
     tail -40 "$out/timing.log" >&2; echo "synth: timing failed" >&2; exit 1; }
+
+step "timing done"
 
 # SUMMARY
 python3 tools/synth_report.py --stat "$out/stat.txt" --timing "$out/timing.rpt" \
