@@ -37,5 +37,8 @@ bind jsl_qp_ctx jsl_qp_ctx_chk #(
     .stage1_valid(pipe[1].valid),
     .stage1_addr(pipe[1].qpn[QA_W-1:0]),
     .stage2_valid(pipe[2].valid),
-    .stage2_addr(pipe[2].qpn[QA_W-1:0])
+    .stage2_addr(pipe[2].qpn[QA_W-1:0]),
+    .table_read(a_pipe.valid),
+    .table_write(u_cfg.cfg_we || u_cfg.reorder_we),
+    .peer_write(u_cfg.peer_we)
 );

@@ -15,7 +15,7 @@ multiclock off
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang --top jsl_qp_ctx_serial_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_lookup_if.sv jsl_cmd_if.sv jsl_ram_1r1w.sv jsl_qp_ctx_pkg.sv jsl_rx_psn_free.sv jsl_rx_psn.sv jsl_qp_ctx_arb.sv jsl_qp_ctx_cfg.sv jsl_qp_ctx_mod.sv jsl_qp_ctx.sv jsl_qp_ctx_serial_formal.sv
+read_slang --top jsl_qp_ctx_serial_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_lookup_if.sv jsl_cmd_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_qp_ctx_pkg.sv jsl_rx_psn_free.sv jsl_rx_psn.sv jsl_qp_ctx_arb.sv jsl_qp_ctx_cfg.sv jsl_qp_ctx_mod.sv jsl_qp_ctx.sv jsl_qp_ctx_serial_formal.sv
 prep -top jsl_qp_ctx_serial_formal
 memory_map
 opt -fast
@@ -30,6 +30,7 @@ opt -fast
 ../../rtl/common/jsl_lookup_if.sv
 ../../rtl/common/jsl_cmd_if.sv
 ../../rtl/common/jsl_ram_1r1w.sv
+../../rtl/common/jsl_ram_1rw.sv
 ../../rtl/qp_ctx/jsl_qp_ctx_pkg.sv
 ../../rtl/rx_psn/jsl_rx_psn_free.sv
 ../../rtl/rx_psn/jsl_rx_psn.sv

@@ -6,6 +6,7 @@ rtl/common/jsl_bcast_if.sv
 rtl/common/jsl_lookup_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_ram_1r1w.sv
+rtl/common/jsl_ram_1rw.sv
 rtl/qp_ctx/jsl_qp_ctx_pkg.sv
 rtl/rx_psn/jsl_rx_psn_free.sv
 rtl/rx_psn/jsl_rx_psn.sv

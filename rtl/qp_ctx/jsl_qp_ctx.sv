@@ -283,6 +283,7 @@ module jsl_qp_ctx
       .SW_W (SW_W)
   ) u_cfg (
       .clk          (clk),
+      .rst_n        (rst_n),
       .sweeping     (sweeping),
       .sweep_index  (sweep_index),
       .cmd_take     (cmd_take),

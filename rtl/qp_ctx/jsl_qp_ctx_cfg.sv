@@ -10,6 +10,7 @@ module jsl_qp_ctx_cfg
     parameter int SW_W  = 13
 ) (
     input logic clk,
+    input logic rst_n,
     input logic sweeping,
     input logic [SW_W-1:0] sweep_index,
     // command taken this cycle
@@ -46,6 +47,9 @@ module jsl_qp_ctx_cfg
   ctx_peer_t peer_wdata;
   logic cmd_cfg_write;
   ctx_cfg_t cmd_cfg_q;
+  logic peer_write;  // a taken PEER_WRITE, written one cycle later
+  logic [PA_W-1:0] peer_write_index;
+  ctx_peer_t peer_write_data;
 
   // WRITES
   // Commands write when they are taken, so every operation behind a command
@@ -57,10 +61,28 @@ module jsl_qp_ctx_cfg
   assign reorder_we = (sweeping && (sweep_index < SW_W'(QPS))) || cfg_write ||
                   (cmd_take && (cmd_op == CMD_QP_ATTR) && cmd_in_range);
   assign reorder_wdata = sweeping ? '0 : cmd_reorder;
-  assign peer_we = (sweeping && (sweep_index < SW_W'(PEERS))) ||
-                   (cmd_take && (cmd_op == CMD_PEER_WRITE) && (32'(cmd_index) < PEERS));
-  assign peer_waddr = sweeping ? sweep_index[PA_W-1:0] : cmd_index[PA_W-1:0];
-  assign peer_wdata = sweeping ? '0 : cmd_peer;
+  assign peer_we = (sweeping && (sweep_index < SW_W'(PEERS))) || peer_write;
+  assign peer_waddr = sweeping ? sweep_index[PA_W-1:0] : peer_write_index;
+  assign peer_wdata = sweeping ? '0 : peer_write_data;
+
+  // The peer table has one port and is read in stage 1. A PEER_WRITE takes a cycle of the
+  // arbiter without entering the pipeline, so stage 1 is empty in the next cycle and the write
+  // goes there. Operations ahead of the command still read the old entry and those behind it
+  // the new one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peer_write <= 1'b0;
+    end else begin
+      peer_write <= cmd_take && (cmd_op == CMD_PEER_WRITE) && (32'(cmd_index) < PEERS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_take) begin
+      peer_write_index <= cmd_index[PA_W-1:0];
+      peer_write_data  <= cmd_peer;
+    end
+  end
 
   // A command reads the table in the cycle it writes it, so its own verdict
   // takes the new entry from the command register.
@@ -74,43 +96,44 @@ module jsl_qp_ctx_cfg
   assign cfg_rdata = (stage1_cmd && cmd_cfg_write) ? cmd_cfg_q : cfg_ram;
 
   // TABLES
-  jsl_ram_1r1w #(
+  // The configuration and reorder tables have one port each, because they are written only by
+  // the sweep, when nothing reads, and by the QP command in the cycle it is taken, whose own
+  // read the write replaces. The command's configuration comes from the register above, and no
+  // command uses the reorder time.
+  jsl_ram_1rw #(
       .DEPTH(QPS),
       .WIDTH(CFG_W)
   ) u_cfg_ram (
       .clk  (clk),
-      .re   (cfg_re),
-      .raddr(cfg_raddr),
-      .rdata(cfg_ram),
+      .en   (cfg_re || cfg_we),
       .we   (cfg_we),
-      .waddr(cfg_waddr),
-      .wdata(cfg_wdata)
+      .addr (cfg_we ? cfg_waddr : cfg_raddr),
+      .wdata(cfg_wdata),
+      .rdata(cfg_ram)
   );
 
-  jsl_ram_1r1w #(
+  jsl_ram_1rw #(
       .DEPTH(QPS),
       .WIDTH(8)
   ) u_reorder_ram (
       .clk  (clk),
-      .re   (cfg_re),
-      .raddr(cfg_raddr),
-      .rdata(reorder_rdata),
+      .en   (cfg_re || reorder_we),
       .we   (reorder_we),
-      .waddr(cfg_waddr),
-      .wdata(reorder_wdata)
+      .addr (reorder_we ? cfg_waddr : cfg_raddr),
+      .wdata(reorder_wdata),
+      .rdata(reorder_rdata)
   );
 
-  jsl_ram_1r1w #(
+  jsl_ram_1rw #(
       .DEPTH(PEERS),
       .WIDTH(PEER_BITS)
   ) u_peer_ram (
       .clk  (clk),
-      .re   (peer_re),
-      .raddr(cfg_rdata.peer[PA_W-1:0]),
-      .rdata(peer_rdata),
+      .en   (peer_re || peer_we),
       .we   (peer_we),
-      .waddr(peer_waddr),
-      .wdata(peer_wdata)
+      .addr (peer_we ? peer_waddr : cfg_rdata.peer[PA_W-1:0]),
+      .wdata(peer_wdata),
+      .rdata(peer_rdata)
   );
 
 endmodule

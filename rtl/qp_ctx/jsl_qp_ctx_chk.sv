@@ -31,7 +31,10 @@ module jsl_qp_ctx_chk
     input logic              stage1_valid,
     input logic     [AW-1:0] stage1_addr,
     input logic              stage2_valid,
-    input logic     [AW-1:0] stage2_addr
+    input logic     [AW-1:0] stage2_addr,
+    input logic              table_read,     // configuration and reorder tables, stage 0
+    input logic              table_write,
+    input logic              peer_write
 );
 
   // NOTHING TAKEN BEFORE THE SWEEP ENDS
@@ -43,6 +46,15 @@ module jsl_qp_ctx_chk
 
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({desc_ready, op_ready}));
+
+  // SINGLE-PORT TABLES
+  // A configuration or reorder write meets a read only in the cycle of its own command, and a
+  // peer write never meets the stage-1 read.
+  a_table_port :
+  assert property (@(posedge clk) disable iff (!rst_n) table_write && table_read |-> op_ready[0]);
+
+  a_peer_port :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_write |-> !stage1_valid);
 
   // SOURCE HANDSHAKES
   a_desc_held :
