@@ -22,3 +22,5 @@ rtl/rx_parse/jsl_rx_parse_chk.sv
 dv/bind/jsl_rx_parse_bind.sv
 rtl/tx_build/jsl_tx_build_chk.sv
 dv/bind/jsl_tx_build_bind.sv
+rtl/common/jsl_ram_fifo_chk.sv
+dv/bind/jsl_ram_fifo_bind.sv

@@ -18,11 +18,18 @@ module jsl_ram_fifo #(
   localparam int OUT_DEPTH = 4;
   localparam int OCW = $clog2(OUT_DEPTH + 1);
 
+  // A large queue is kept in two single-port banks of even and odd entries. A push always
+  // writes, so a read of the bank being written waits a cycle, after which the pointers sit in
+  // opposite banks for as long as both move every cycle.
+  localparam int BANK_MIN_BITS = 4096;
+  localparam bit BANKED = (DEPTH % 2 == 0) && (DEPTH / 2 * $bits(T) > BANK_MIN_BITS);
+
   logic [AW-1:0] wr_ptr;
   logic [AW-1:0] rd_ptr;
   logic [CW-1:0] ram_count;
   logic read_issue;
   logic read_pending;
+  logic bank_clash;
   T ram_rdata;
   logic [OCW-1:0] out_count;
   // Only the checker reads this, because the issue credit keeps the queue from filling.
@@ -34,7 +41,9 @@ module jsl_ram_fifo #(
     return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
   endfunction
 
-  assign read_issue = (ram_count != '0) && (CW'(out_count) + CW'(read_pending) < CW'(OUT_DEPTH - 1));
+  assign bank_clash = BANKED && push_valid && (wr_ptr[0] == rd_ptr[0]);
+  assign read_issue = (ram_count != '0) && !bank_clash &&
+      (CW'(out_count) + CW'(read_pending) < CW'(OUT_DEPTH - 1));
   assign count = ram_count + CW'(read_pending) + CW'(out_count);
 
   // POINTERS
@@ -57,18 +66,56 @@ module jsl_ram_fifo #(
   end
 
   // STORAGE
-  jsl_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(T))
-  ) u_ram (
-      .clk  (clk),
-      .re   (read_issue),
-      .raddr(rd_ptr),
-      .rdata(ram_rdata),
-      .we   (push_valid),
-      .waddr(wr_ptr),
-      .wdata(push_data)
-  );
+  if (BANKED) begin : g_banks
+    localparam int BANK_AW = AW - 1;
+
+    T bank_rdata[2];
+    logic read_bank;
+
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic bank_read;
+      logic bank_write;
+
+      assign bank_read  = read_issue && (rd_ptr[0] == 1'(bank));
+      assign bank_write = push_valid && (wr_ptr[0] == 1'(bank));
+
+      jsl_ram_1rw #(
+          .DEPTH(DEPTH / 2),
+          .WIDTH($bits(T))
+      ) u_ram (
+          .clk  (clk),
+          .en   (bank_read || bank_write),
+          .we   (bank_write),
+          .addr (bank_write ? wr_ptr[AW-1:1] : rd_ptr[AW-1:1]),
+          .wdata(push_data),
+          .rdata(bank_rdata[bank])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_issue) begin
+        read_bank <= rd_ptr[0];
+      end
+    end
+
+    assign ram_rdata = bank_rdata[read_bank];
+
+  end else begin : g_one_ram
+
+    jsl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH($bits(T))
+    ) u_ram (
+        .clk  (clk),
+        .re   (read_issue),
+        .raddr(rd_ptr),
+        .rdata(ram_rdata),
+        .we   (push_valid),
+        .waddr(wr_ptr),
+        .wdata(push_data)
+    );
+
+  end
 
   // OUTPUT STAGE
   jsl_fifo #(

@@ -5,6 +5,7 @@ rtl/common/jsl_bcast_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_axi_wr_if.sv
 rtl/common/jsl_ram_1r1w.sv
+rtl/common/jsl_ram_1rw.sv
 rtl/common/jsl_fifo.sv
 rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv

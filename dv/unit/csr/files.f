@@ -6,6 +6,7 @@ rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_fifo.sv
 rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_ram_1r1w.sv
+rtl/common/jsl_ram_1rw.sv
 rtl/csr/jsl_csr_err.sv
 rtl/csr/jsl_csr_cmd.sv
 rtl/csr/jsl_csr_db.sv

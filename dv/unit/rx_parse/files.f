@@ -4,6 +4,7 @@ rtl/common/jsl_event_if.sv
 rtl/common/jsl_lookup_if.sv
 rtl/common/jsl_axis_if.sv
 rtl/common/jsl_ram_1r1w.sv
+rtl/common/jsl_ram_1rw.sv
 rtl/common/jsl_fifo.sv
 rtl/common/jsl_ram_fifo.sv
 rtl/common/jsl_fifo_chk.sv

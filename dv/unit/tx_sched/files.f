@@ -6,6 +6,7 @@ rtl/common/jsl_lookup_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_axi_rd_if.sv
 rtl/common/jsl_ram_1r1w.sv
+rtl/common/jsl_ram_1rw.sv
 rtl/common/jsl_fifo.sv
 rtl/common/jsl_ram_fifo.sv
 rtl/tx_sched/jsl_tx_sched_pkg.sv
