@@ -67,8 +67,6 @@ module jsl_ram_fifo #(
 
   // STORAGE
   if (BANKED) begin : g_banks
-    localparam int BANK_AW = AW - 1;
-
     T bank_rdata[2];
     logic read_bank;
 
