@@ -368,13 +368,62 @@ An array goes on one port where its reads and writes can be kept apart:
 * The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
   The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
   presented, and none during the sweep.
+* The context pipeline's configuration and reorder tables (4,096 x 178 and
+  4,096 x 8, 10 and 2 tiles of 2048 x 39 instead of 96 and 4). They are
+  written by the reset sweep, when the arbiter grants nothing, and by a QP
+  command in the cycle it is granted, which is that command's own read slot.
+  The command's verdict takes its configuration from the command register, and
+  no command uses the reorder time.
+* The context pipeline's peer table (1,024 x 130, 4 tiles of 256 x 256 instead
+  of 24). It is read in stage 1. A ``PEER_WRITE`` is written one cycle after
+  its grant, when stage 1 is empty because the command does not enter the
+  pipeline, so operations ahead of it read the old entry and those behind it
+  the new one, as before.
+* RAM-backed FIFOs whose halves are each over 4,096 bits. ``jsl_ram_fifo``
+  keeps the even and odd entries in two single-port banks. A push always
+  writes, and a read of the bank being written waits one cycle, after which
+  the pointers sit in opposite banks while both move every cycle. The output
+  stage of four words hides the wait. The banked queues are:
 
-The other tables are read and written in the same cycle by their
-read-modify-write pipelines, or take writes as events that cannot wait, so they
-stay on register files. The behaviour of both forms is the same, and the
-``tb_macros`` build runs the top-level tests ``goodput_macros`` and
-``loss_macros`` on the macro form with the macro models of ``rtl/common``,
-one parameterized core per port type under the macro names.
+  ====================================  ==============  =======  ======
+  queue                                 depth x width    before   after
+  ====================================  ==============  =======  ======
+  ACK generator timer queue             4,096 x 37           32       2
+  hardware error order, four sources    4,096 x 12           32       8
+  RX descriptor queue                   256 x 830            26       8
+  chunk waiter queues, two              4,096 x 12           16       4
+  completion window wait queue          8,192 x 13           16       4
+  scheduler ready queues, two           4,096 x 12           16       4
+  ACK generator verdict queue           32 x 413              9       4
+  completion counter verdict queue      32 x 299              7       4
+  read job run queue                    512 x 61              4       2
+  ====================================  ==============  =======  ======
+
+The checkers assert the port rules of the context pipeline's tables
+(``a_table_port``, ``a_peer_port``) and of the banked queues
+(``a_bank_port``).
+
+Every other table needs a read and a write in the same cycle, so it stays on
+register files:
+
+* Read-modify-write pipelines, which read the entry of one operation while
+  they write back that of an earlier one in every cycle: the scheduler's QP
+  state, ACK state and retirement table, the path selector's QP state and
+  last PSN, the context pipeline's dynamic state and message windows, the
+  PSN tracker's bitmaps, the retransmission tracker's window, message rows and
+  scoreboards, the timer wheel's links, the completion tracker's windows and
+  counters, and the ACK generator's state.
+* Tables that one stream writes while another reads, where neither can wait:
+  the TX and RX buffers, the WQE fetch store, the scheduler's WQE and PSN
+  lanes, the packet unit's WQE table and descriptor slots, the path lookup
+  table (written back by the path pipeline, read by every packet), the read
+  placement table, the SQ producer indexes (doorbells are written beside the
+  decision pipeline), the read job records, the completion records and CQ
+  bases, and the hardware error records, generation copies and command table,
+  whose events are never dropped.
+* Queues too small to bank, whose halves hold 4,096 bits or less (the pool
+  lists of 512 x 9, the bitmap free ring), and the builder's beat queue
+  (32 x 2,069), which has its own proof.
 
 Paths that were cut for the clock:
 

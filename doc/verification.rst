@@ -423,6 +423,12 @@ build and run, and the processor minutes of the whole run.
   engine. Each holds its own model of the unit written from the
   specification, drives backpressure on every port it has, resets in
   mid-traffic and makes an access in the first cycle after reset.
+* ``tb_ram_fifo`` runs the RAM-backed FIFO in two banks (1,024 x 16) and on
+  one two-port RAM (64 x 16) against a queue. Pushes and pops are random
+  first, at a push rate that alternates so the queue fills and drains, and
+  then come in every cycle for 2,000 cycles, in which at most two pops may be
+  lost to the bank wait. With the bank wait taken out of a copy of the FIFO,
+  the simulator failed ``a_bank_port`` and the data check at the first clash.
 * The top-level testbench (``dv/tb``) joins two instances through a fabric
   model and checks every placed byte, every CQE and every drop counter
   against a transaction-level model of the transport and of host memory. Its
