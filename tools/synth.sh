@@ -36,6 +36,16 @@ main() {
     "$libs/fakeram_256x64.lib"
     "$libs/fakeram_512x8.lib"
   )
+  # MEMORY
+  # Synthesis of the whole design peaks near 5.5 GB. On a machine without that much free, the
+  # kernel kills it after half an hour of logic optimization, so the run stops here instead.
+  need_kb=$((6 * 1024 * 1024))
+  free_kb=$(awk '/^MemAvailable:/ {print $2}' /proc/meminfo)
+  if [[ -z $free_kb || $free_kb -lt $need_kb ]]; then
+    echo "synth: ${free_kb:-unknown} kB of memory available, synthesis needs about $need_kb kB" >&2
+    exit 1
+  fi
+
   for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
     [[ -f $lib ]] || { echo "synth: missing library $lib" >&2; exit 1; }
   done
