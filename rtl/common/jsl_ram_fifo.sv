@@ -27,9 +27,12 @@ module jsl_ram_fifo #(
   logic [AW-1:0] wr_ptr;
   logic [AW-1:0] rd_ptr;
   logic [CW-1:0] ram_count;
+  logic read_ready;  // a word to read and room for it
+  logic read_clash;  // the read's bank is the one a push writes
   logic read_issue;
   logic read_pending;
-  logic bank_clash;
+  logic [CW-1:0] count_push;
+  logic [CW-1:0] count_idle;
   T ram_rdata;
   logic [OCW-1:0] out_count;
   // Only the checker reads this, because the issue credit keeps the queue from filling.
@@ -41,9 +44,13 @@ module jsl_ram_fifo #(
     return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
   endfunction
 
-  assign bank_clash = BANKED && push_valid && (wr_ptr[0] == rd_ptr[0]);
-  assign read_issue = (ram_count != '0) && !bank_clash &&
-      (CW'(out_count) + CW'(read_pending) < CW'(OUT_DEPTH - 1));
+  assign read_ready = (ram_count != '0) && (CW'(out_count) + CW'(read_pending) < CW'(OUT_DEPTH - 1));
+  assign read_clash = BANKED && (wr_ptr[0] == rd_ptr[0]);
+  assign read_issue = read_ready && !(push_valid && read_clash);
+
+  // The push comes late from some producers, so both counts are ready before it picks one.
+  assign count_push = ram_count + CW'(1) - CW'(read_ready && !read_clash);
+  assign count_idle = ram_count - CW'(read_ready);
   assign count = ram_count + CW'(read_pending) + CW'(out_count);
 
   // POINTERS
@@ -60,7 +67,7 @@ module jsl_ram_fifo #(
       if (read_issue) begin
         rd_ptr <= next_ptr(rd_ptr);
       end
-      ram_count    <= ram_count + CW'(push_valid) - CW'(read_issue);
+      ram_count    <= push_valid ? count_push : count_idle;
       read_pending <= read_issue;
     end
   end
