@@ -438,6 +438,12 @@ Paths that were cut for the clock:
   ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
 * The retransmit queue registers its run length before the counter adders.
 
+* The RAM-backed FIFO works out its RAM fill count both for a push and for
+  none, and the push picks one at the end, because a late push also decides
+  whether a banked read waits. Synthesized alone at full size, the hardware
+  error queue (``jsl_csr_err``) has its latest path from the arrival register
+  through the waiting set and the push to the bank address, 6.6 ps inside the
+  clock before repair and 175 ps in synthesis's estimate of the layout.
 * The scheduler's QP-order release registers its pick and applies it to the
   slot list one cycle later, so the pick no longer reaches the tail and
   predecessor registers, which were the only failing endpoints of the last

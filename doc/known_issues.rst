@@ -39,9 +39,24 @@ Targets
   from a register. Synthesized alone at full size, its packet unit meets the
   clock in synthesis's estimate of the layout by 52 ps (125.8 ps between
   registers), and the protection check with its single-port MR table by
-  12 ps. ``make synth`` on the whole of this revision was started twice and
-  did not finish on a machine loaded far past its cores. This is the third
-  attempt at the clock, and -131.9 ps stays the best whole-design figure.
+  12 ps. On this revision ``make synth`` was started four times on a machine
+  at a load of 55 to 80 with its memory full. Three runs were stopped early,
+  one because its script was edited while it ran, one to take in the RAM
+  mapping and one whose lint failed on an unused parameter. The last was
+  killed by the kernel for want of memory after 30 minutes in synthesis's
+  logic optimization, with 7.8 minutes of processor time. No run
+  reached timing, so no path was fixed against it. Synthesized alone, the
+  context pipeline's tables meet the clock in the layout estimate by 180 ps
+  and the hardware error queue by 175 ps (6.6 ps before repair). This is the
+  fourth attempt at the clock, and -131.9 ps stays the best whole-design
+  figure.
+- The single-port RAMs and banks cut the macro count but not the macro area.
+  ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
+  than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
+  fill the 39-bit word of the 2048 x 39 shape poorly. By the wrappers'
+  tiling rules the macros of this revision take 1,139,926 um2, against
+  1,044,000 um2 before the context pipeline's tables and the FIFOs moved.
+  Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate at the unit test's seed: ``make test
   ONLY=tx_sched_rate`` measured 0.889 packets per cycle in Verilator and
   0.876 in the simulator (seeds 1 to 6 gave 0.876 to 0.907 in the
@@ -153,12 +168,14 @@ Verification not complete
 - The retry model's recreate configuration took 505 s with four threads on a
   machine loaded far past its cores, over ``make model``'s 300 s limit, and was
   not timed again on an idle machine.
-- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. The MR
-  table and the builder's peer table moved to single-port RAMs (32 and 4
-  macros instead of 384 and 32), so the wrappers' tiling gives 3,450 macros
-  against 3,830 by the same rules before, computed and not read from a
-  ``make synth`` run. The other tables are read and written in one cycle or
-  take their writes as events that cannot wait, and none was banked.
+- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
+  passed in the simulator on this revision and were not run in Verilator.
+  With the context pipeline's configuration, reorder and peer tables on
+  single-port RAMs and the large RAM-backed FIFOs in two single-port banks
+  (see the Architecture notes), the wrappers' tiling gives 3,224 macros
+  against 3,450 before. Both counts are computed from the elaborated design
+  that ``make synth`` writes, not read from a netlist. The other tables are
+  read and written in one cycle, and none of them was banked.
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist and
   no netlist simulation from an unknown state.
 - The review of the architecture changes before this revision was made by

@@ -111,13 +111,15 @@ They come from the last CI run (Verilator, seed 1) unless the simulator is named
 | goodput with one of 16 paths black-holed | none stated | 92.45 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.889, 0.876 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
 | line and branch coverage | at least 90 % each | 99.0 % lines, 97.6 % branches, 7 of 7 cover points, over 102 of 107 tests (the five that failed left no data) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (the run did not finish); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (four runs, none reached timing, the last killed for want of memory); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
 `make synth` reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area before the
 release redesign and the single-port RAM mapping. On this revision the wrappers' tiling gives
-3,450 macros, computed from the elaborated design and not yet confirmed by a `make synth` run.
-The RAM macro form (`goodput_macros`, `loss_macros`) passed in the last CI run.
+3,224 macros of 1,139,926 um2, against 3,450 of 1,044,000 um2 before the context pipeline's
+tables and the large FIFOs moved to single-port RAMs, computed from the elaborated design of
+`make synth` and not read from a netlist. The RAM macro form (`goodput_macros`, `loss_macros`)
+passed in the simulator on this revision.
 
 Other checks of this revision:
 
