@@ -40,5 +40,7 @@ bind jsl_qp_ctx jsl_qp_ctx_chk #(
     .stage2_addr(pipe[2].qpn[QA_W-1:0]),
     .table_read(a_pipe.valid),
     .table_write(u_cfg.cfg_we || u_cfg.reorder_we),
+    .table_raddr(a_addr),
+    .table_waddr(u_cfg.cfg_waddr),
     .peer_write(u_cfg.peer_we)
 );

@@ -99,7 +99,8 @@ module jsl_qp_ctx_cfg
   // The configuration and reorder tables have one port each, because they are written only by
   // the sweep, when nothing reads, and by the QP command in the cycle it is taken, whose own
   // read the write replaces. The command's configuration comes from the register above, and no
-  // command uses the reorder time.
+  // command uses the reorder time. A command writes the entry that its own operation reads, so
+  // the address takes the write side only in the sweep, and the late grant never selects it.
   jsl_ram_1rw #(
       .DEPTH(QPS),
       .WIDTH(CFG_W)
@@ -107,7 +108,7 @@ module jsl_qp_ctx_cfg
       .clk  (clk),
       .en   (cfg_re || cfg_we),
       .we   (cfg_we),
-      .addr (cfg_we ? cfg_waddr : cfg_raddr),
+      .addr (sweeping ? cfg_waddr : cfg_raddr),
       .wdata(cfg_wdata),
       .rdata(cfg_ram)
   );
@@ -119,7 +120,7 @@ module jsl_qp_ctx_cfg
       .clk  (clk),
       .en   (cfg_re || reorder_we),
       .we   (reorder_we),
-      .addr (reorder_we ? cfg_waddr : cfg_raddr),
+      .addr (sweeping ? cfg_waddr : cfg_raddr),
       .wdata(reorder_wdata),
       .rdata(reorder_rdata)
   );

@@ -34,6 +34,8 @@ module jsl_qp_ctx_chk
     input logic     [AW-1:0] stage2_addr,
     input logic              table_read,     // configuration and reorder tables, stage 0
     input logic              table_write,
+    input logic     [AW-1:0] table_raddr,
+    input logic     [AW-1:0] table_waddr,
     input logic              peer_write
 );
 
@@ -48,10 +50,11 @@ module jsl_qp_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({desc_ready, op_ready}));
 
   // SINGLE-PORT TABLES
-  // A configuration or reorder write meets a read only in the cycle of its own command, and a
-  // peer write never meets the stage-1 read.
+  // A configuration or reorder write meets a read only in the cycle of its own command, at the
+  // same entry, and a peer write never meets the stage-1 read.
   a_table_port :
-  assert property (@(posedge clk) disable iff (!rst_n) table_write && table_read |-> op_ready[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_write && table_read |-> op_ready[0] && table_raddr == table_waddr);
 
   a_peer_port :
   assert property (@(posedge clk) disable iff (!rst_n) peer_write |-> !stage1_valid);
