@@ -373,7 +373,9 @@ An array goes on one port where its reads and writes can be kept apart:
   written by the reset sweep, when the arbiter grants nothing, and by a QP
   command in the cycle it is granted, which is that command's own read slot.
   The command's verdict takes its configuration from the command register, and
-  no command uses the reorder time.
+  no command uses the reorder time. The command writes the entry its own
+  operation reads, so the RAM address takes the write side only in the sweep
+  and the arbiter's grant does not select it.
 * The context pipeline's peer table (1,024 x 130, 4 tiles of 256 x 256 instead
   of 24). It is read in stage 1. A ``PEER_WRITE`` is written one cycle after
   its grant, when stage 1 is empty because the command does not enter the
