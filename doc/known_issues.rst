@@ -48,23 +48,25 @@ Targets
   reached timing, so no path was fixed against it. This is the fourth
   attempt at the clock, and -131.9 ps stays the best whole-design figure.
 - Blocks were synthesized alone at full size instead (see the Tools notes):
-  those with plain ports, and the context pipeline through a flat wrapper
-  that is not kept in the project. A third of the period goes to the world at
-  every port, so a path from port to port has 886 ps. In synthesis's estimate
-  of the layout these miss the clock, each on such a path: the scheduler's
-  decision (``jsl_tx_sched_decide``, -316 ps, 1,119 ps from ``op_psn`` to
-  ``pkt_new``), its ready queues (-166 ps), the completion window (-26 ps)
-  and the retransmission window (-3 ps). Every other block meets it: the
-  context pipeline with its arbiter, tables and PSN tracker (+41 ps, and
-  +38 ps before the single-port tables), the completion counters (+15 ps on
-  a path of 2.5 ns between registers, -94 ps before repair), the completion
-  pool (+11 ps) and return (+36 ps), the retransmit queue (+3 ps), the
-  command engine (+26 ps), the hardware error queue (+175 ps) and seven more
-  by 196 ps or more. Before repair the context pipeline's worst path runs
-  from a source's valid through the arbiter to a RAM address (-458 ps, and
-  -602 ps before the single-port tables). The placement, path selector, ACK
-  generator, host ports, parser, builder and the scheduler's engine, packet
-  unit, fetch and jobs were not synthesized alone.
+  those with plain ports, and the context pipeline and the builder's frame
+  assembler through flat wrappers that are not kept in the project. A third
+  of the period goes to the world at every port, so a path from port to port
+  has 886 ps. In synthesis's estimate of the layout these miss the clock,
+  each on such a path: the scheduler's decision (``jsl_tx_sched_decide``,
+  -316 ps, 1,119 ps from ``op_psn`` to ``pkt_new``), its ready queues (-166
+  ps), the completion window (-26 ps) and the retransmission window (-3 ps).
+  Every other block meets it: the context pipeline with its arbiter, tables
+  and PSN tracker (+41 ps, and +38 ps before the single-port tables), the
+  completion counters (+15 ps on a path of 2.5 ns between registers, -94 ps
+  before repair), the completion pool (+11 ps) and return (+36 ps), the
+  retransmit queue (+3 ps), the command engine (+26 ps), the hardware error
+  queue (+175 ps), the frame assembler (+1 ps, from ``start_en``, which is a
+  register bit in the design) and seven more by 196 ps or more. Before
+  repair the context pipeline's worst path runs from a source's valid
+  through the arbiter to a RAM address (-458 ps, and -602 ps before the
+  single-port tables). The placement, path selector, ACK generator, host
+  ports, parser and the scheduler's engine, packet unit, fetch and jobs were
+  not synthesized alone.
 - The single-port RAMs and banks cut the macro count but not the macro area.
   ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
   than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
