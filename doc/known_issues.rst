@@ -39,16 +39,15 @@ Targets
   later, from a register. Synthesized alone at full size, its packet unit
   meets the clock in synthesis's estimate of the layout by 52 ps (125.8 ps
   between registers), and the protection check with its single-port MR table
-  by 12 ps. On this revision ``make synth`` was started four times on a
-  machine at a load of 55 to 80 with its memory full, and a fifth time when
-  the load fell to about 30, which had not finished when these notes were
-  written. Three runs were stopped early, one because its script was edited
-  while it ran, one to take in the RAM mapping and one whose lint failed on
-  an unused parameter. The fourth was killed by the kernel for want of
-  memory after 30 minutes in synthesis's logic optimization, with 7.8
-  minutes of processor time. No run reached timing, so no path was fixed
-  against it. This is the fourth attempt at the clock, and -131.9 ps stays
-  the best whole-design figure.
+  by 12 ps. On this revision ``make synth`` was started five times on a
+  machine at a load of 30 to 80 whose memory other jobs kept nearly full.
+  Three runs were stopped early, one because its script was edited while it
+  ran, one to take in the RAM mapping and one whose lint failed on an unused
+  parameter. The kernel killed the other two for want of memory in
+  synthesis's logic optimization, after 30 minutes at 3.2 GB and after 13
+  minutes at 3.7 GB. No run reached timing, so no path was fixed against it.
+  This is the fourth attempt at the clock, and -131.9 ps stays the best
+  whole-design figure.
 - Blocks were synthesized alone at full size instead (see the Tools notes):
   those with plain ports, and the context pipeline and the builder's frame
   assembler through flat wrappers that are not kept in the project. A third

@@ -111,7 +111,7 @@ They come from the last CI run (Verilator, seed 1) unless the simulator is named
 | goodput with one of 16 paths black-holed | none stated | 92.45 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.889, 0.876 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
 | line and branch coverage | at least 90 % each | 99.0 % lines, 97.6 % branches, 7 of 7 cover points, over 102 of 107 tests (the five that failed left no data) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (four runs did not reach timing, the last killed for want of memory, and a fifth was still running); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (five runs did not reach timing, two of them killed for want of memory); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
 `make synth` reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area before the
