@@ -33,15 +33,48 @@ Targets
   ``make synth`` run, on the design before the scheduler's QP-order release
   was redesigned, measured a worst slack of -131.9 ps with 128 failing
   endpoints of 572,688, all in the release's tail and predecessor registers,
-  and synthesis's own estimate of the layout missed the clock by 249 ps. That
-  run reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell
-  area. The release now applies each pick to the slot list one cycle later,
-  from a register. Synthesized alone at full size, its packet unit meets the
-  clock in synthesis's estimate of the layout by 52 ps (125.8 ps between
-  registers), and the protection check with its single-port MR table by
-  12 ps. ``make synth`` on the whole of this revision was started twice and
-  did not finish on a machine loaded far past its cores. This is the third
-  attempt at the clock, and -131.9 ps stays the best whole-design figure.
+  and synthesis's own estimate of the layout missed the clock by 249 ps.
+  That run reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of
+  cell area. The release now applies each pick to the slot list one cycle
+  later, from a register. Synthesized alone at full size, its packet unit
+  meets the clock in synthesis's estimate of the layout by 52 ps (125.8 ps
+  between registers), and the protection check with its single-port MR table
+  by 12 ps. On this revision ``make synth`` was started five times on a
+  machine at a load of 30 to 80 whose memory other jobs kept nearly full.
+  Three runs were stopped early, one because its script was edited while it
+  ran, one to take in the RAM mapping and one whose lint failed on an unused
+  parameter. The kernel killed the other two for want of memory in
+  synthesis's logic optimization, after 30 minutes at 3.2 GB and after 13
+  minutes at 3.7 GB. No run reached timing, so no path was fixed against it.
+  This is the fourth attempt at the clock, and -131.9 ps stays the best
+  whole-design figure.
+- Blocks were synthesized alone at full size instead (see the Tools notes):
+  those with plain ports, and the context pipeline and the builder's frame
+  assembler through flat wrappers that are not kept in the project. A third
+  of the period goes to the world at every port, so a path from port to port
+  has 886 ps. In synthesis's estimate of the layout these miss the clock,
+  each on such a path: the scheduler's decision (``jsl_tx_sched_decide``,
+  -316 ps, 1,119 ps from ``op_psn`` to ``pkt_new``), its ready queues (-166
+  ps), the completion window (-26 ps) and the retransmission window (-3 ps).
+  Every other block meets it: the context pipeline with its arbiter, tables
+  and PSN tracker (+41 ps, and +38 ps before the single-port tables), the
+  completion counters (+15 ps on a path of 2.5 ns between registers, -94 ps
+  before repair), the completion pool (+11 ps) and return (+36 ps), the
+  retransmit queue (+3 ps), the command engine (+26 ps), the hardware error
+  queue (+175 ps), the frame assembler (+1 ps, from ``start_en``, which is a
+  register bit in the design) and seven more by 196 ps or more. Before
+  repair the context pipeline's worst path runs from a source's valid
+  through the arbiter to a RAM address (-458 ps, and -602 ps before the
+  single-port tables). The placement, path selector, ACK generator, host
+  ports, parser and the scheduler's engine, packet unit, fetch and jobs were
+  not synthesized alone.
+- The single-port RAMs and banks cut the macro count but not the macro area.
+  ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
+  than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
+  fill the 39-bit word of the 2048 x 39 shape poorly. By the wrappers'
+  tiling rules the macros of this revision take 1,139,926 um2, against
+  1,044,000 um2 before the context pipeline's tables and the FIFOs moved.
+  Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate at the unit test's seed: ``make test
   ONLY=tx_sched_rate`` measured 0.889 packets per cycle in Verilator and
   0.876 in the simulator (seeds 1 to 6 gave 0.876 to 0.907 in the
@@ -147,12 +180,14 @@ Verification not complete
 - The retry model's recreate configuration took 505 s with four threads on a
   machine loaded far past its cores, over ``make model``'s 300 s limit, and was
   not timed again on an idle machine.
-- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``. The MR
-  table and the builder's peer table moved to single-port RAMs (32 and 4
-  macros instead of 384 and 32), so the wrappers' tiling gives 3,450 macros
-  against 3,830 by the same rules before, computed and not read from a
-  ``make synth`` run. The other tables are read and written in one cycle or
-  take their writes as events that cannot wait, and none was banked.
+- The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
+  passed in the simulator on this revision and were not run in Verilator.
+  With the context pipeline's configuration, reorder and peer tables on
+  single-port RAMs and the large RAM-backed FIFOs in two single-port banks
+  (see the Architecture notes), the wrappers' tiling gives 3,224 macros
+  against 3,450 before. Both counts are computed from the elaborated design
+  that ``make synth`` writes, not read from a netlist. The other tables are
+  read and written in one cycle, and none of them was banked.
 - ``make pnr`` is not set up: no layout, no equivalence check of a netlist and
   no netlist simulation from an unknown state.
 - The review of the architecture changes before this revision was made by
