@@ -304,7 +304,7 @@ module jsl_cmpl_cnt
             win_ev.status = ST_LOCAL_HOST;
           end
           if (s1_ev.err) begin
-            err_valid       = 1'b1;
+            err_valid       = s1_valid;
             err_data.qpn    = s1_ev.qpn;
             err_data.gen    = s1_ev.gen;
             err_data.status = ST_LOCAL_HOST;
