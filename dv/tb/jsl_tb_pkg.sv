@@ -1,5 +1,6 @@
 package jsl_tb_pkg;
   import jsl_pkg::*;
+  import jsl_tb_sizes_pkg::*;
 
   typedef bit [63:0] addr_t;
 
@@ -37,6 +38,7 @@ package jsl_tb_pkg;
   localparam bit [15:0] R_ACK_COUNT = 16'h0038;
   localparam bit [15:0] R_ACK_DELAY = 16'h003C;
   localparam bit [15:0] R_US_CYCLES = 16'h0040;
+  localparam bit [15:0] R_RX_RESERVE = 16'h0044;
   localparam bit [15:0] R_IRQ_STATUS = 16'h0050;
   localparam bit [15:0] R_IRQ_ENABLE = 16'h0054;
   localparam bit [15:0] R_QP_ERR = 16'h0058;
@@ -1951,6 +1953,7 @@ package jsl_tb_pkg;
       apb.read(R_ID, value);
       if (value != ID_VALUE) tb_fail(who(), $sformatf("ID 0x%08x, expected 0x%08x", value, ID_VALUE));
       wait_ready(2000);
+      if (RX_RESERVE_SET >= 0) apb.write(R_RX_RESERVE, RX_RESERVE_SET);
       apb.write(R_UDP_DPORT, 4791);
       apb.write(R_MAC_LO, mac[31:0]);
       apb.write(R_MAC_HI, {16'd0, mac[47:32]});

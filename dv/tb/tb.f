@@ -1,13 +1,4 @@
 -f rtl/jsl_top.f
 -f dv/bind/binds.f
-dv/tb/jsl_tb_mac_if.sv
-dv/tb/jsl_tb_axi_if.sv
-dv/tb/jsl_tb_apb_if.sv
-dv/tb/jsl_tb_pkg.sv
-dv/tb/jsl_tb_hostile.sv
-dv/tests/jsl_tests_pkg.sv
-dv/tests/jsl_tests_fail_pkg.sv
-dv/tests/jsl_tests_loss_pkg.sv
-dv/tests/jsl_tests_path_pkg.sv
-dv/tests/jsl_tests_review_pkg.sv
-dv/tb/tb_top.sv
+dv/tb/jsl_tb_sizes_pkg.sv
+-f dv/tb/tb_bench.f

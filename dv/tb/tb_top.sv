@@ -1,6 +1,7 @@
 module tb_top;
   import jsl_pkg::*;
   import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -28,7 +29,22 @@ module tb_top;
   );
 
   // INSTANCES
+`ifdef JSL_TB_NETLIST
+  // The netlist was synthesized at the sizes of jsl_tb_sizes_pkg and takes no parameters.
   jsl_top dut_a (
+`else
+  jsl_top #(
+      .QP_NUM_P(QP_NUM_P),
+      .BMP_NUM_P(BMP_NUM_P),
+      .MR_NUM_P(MR_NUM_P),
+      .CNT_NUM_P(CNT_NUM_P),
+      .CQ_NUM_P(CQ_NUM_P),
+      .PEER_NUM_P(PEER_NUM_P),
+      .RDJOB_NUM_P(RDJOB_NUM_P),
+      .TXBUF_SLOTS_P(TXBUF_SLOTS_P),
+      .RXBUF_ROWS_P(RXBUF_ROWS_P)
+  ) dut_a (
+`endif
       .clk(clk),
       .rst_n(apb_a.rst_n),
       .rx_tdata(mac_a.rx_tdata),
@@ -117,7 +133,22 @@ module tb_top;
       .rate_kind(apb_a.rate_kind)
   );
 
+`ifdef JSL_TB_NETLIST
+  // The netlist was synthesized at the sizes of jsl_tb_sizes_pkg and takes no parameters.
   jsl_top dut_b (
+`else
+  jsl_top #(
+      .QP_NUM_P(QP_NUM_P),
+      .BMP_NUM_P(BMP_NUM_P),
+      .MR_NUM_P(MR_NUM_P),
+      .CNT_NUM_P(CNT_NUM_P),
+      .CQ_NUM_P(CQ_NUM_P),
+      .PEER_NUM_P(PEER_NUM_P),
+      .RDJOB_NUM_P(RDJOB_NUM_P),
+      .TXBUF_SLOTS_P(TXBUF_SLOTS_P),
+      .RXBUF_ROWS_P(RXBUF_ROWS_P)
+  ) dut_b (
+`endif
       .clk(clk),
       .rst_n(apb_b.rst_n),
       .rx_tdata(mac_b.rx_tdata),
@@ -209,6 +240,7 @@ module tb_top;
   // CYCLE COUNT
   always @(posedge clk) tb_cycle <= tb_cycle + 1;
 
+`ifndef JSL_TB_NETLIST
   // VERDICT SINK HOLDS
   // cycles in which each sink of each instance held the verdict broadcast, in the order of sink_hold_name
   always @(posedge clk) begin
@@ -223,6 +255,30 @@ module tb_top;
       end
     end
   end
+`endif
+
+  // KNOWN CONTROL OUTPUTS
+  // With +XCHECK every control output of both instances must be 0 or 1 from the first
+  // cycle after reset, and the fields of a channel whenever its valid is high.
+  jsl_tb_xcheck #(
+      .SIDE("A")
+  ) xcheck_a (
+      .clk (clk),
+      .mac (mac_a),
+      .apb (apb_a),
+      .axi0(axi_a0),
+      .axi1(axi_a1)
+  );
+
+  jsl_tb_xcheck #(
+      .SIDE("B")
+  ) xcheck_b (
+      .clk (clk),
+      .mac (mac_b),
+      .apb (apb_b),
+      .axi0(axi_b0),
+      .axi1(axi_b1)
+  );
 
   // TEST
   initial begin

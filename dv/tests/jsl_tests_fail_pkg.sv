@@ -9,7 +9,6 @@ package jsl_tests_fail_pkg;
   localparam int EARLY = FAST_US + 48;  // a deadline kept in whole slots, and the send path
   localparam int LATE = 64 + 48;
   localparam int ERROR_SLACK = 1024;  // error command and flush CQE after the last deadline
-  localparam bit [15:0] R_RX_RESERVE = 16'h0044;
   localparam int CNT_CQE_ERRORS_ID = 56;
 
   // HOOKS

@@ -1,11 +1,11 @@
 package jsl_tests_loss_pkg;
   import jsl_pkg::*;
   import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
   import jsl_tests_pkg::*;
 
   localparam int LOSS_PPM = 10000;  // 1 % of every frame kind
   localparam int CHUNK_WAITS = 57;  // counter id, QP directions queued for a counter chunk
-  localparam bit [15:0] R_RX_RESERVE = 16'h0044;
   localparam int US_CYCLES = 384;
   localparam int TAIL_LATE = 64 + 48 + 256;  // wheel, send path and the fabric's line model
   localparam int TAIL_FRAME = 64;  // from the MAC to the fabric's log, a 4 KB frame and the egress check
@@ -298,7 +298,7 @@ package jsl_tests_loss_pkg;
     template_qp.recv_cq = 0;
     env.sw[s].qp_args(template_qp, QPS_RESET);
     for (int i = 0; i < 13; i++) env.sw[s].apb.write(R_CMD_ARG0 + 16'(4 * i), env.sw[s].args[i]);
-    for (int qpn = 0; qpn < QP_NUM; qpn++) begin
+    for (int qpn = 0; qpn < QP_NUM_P; qpn++) begin
       if (busy.exists(qpn)) continue;
       env.sw[s].command(CMD_QP_CREATE, qpn, 0, result, gen);
       if (result != 0) tb_fail(env.sw[s].who(), $sformatf("create of idle QP %0d returned result %0d", qpn, result));
@@ -831,7 +831,7 @@ package jsl_tests_loss_pkg;
         create_idle(env, 0, busy);
         create_idle(env, 1, busy);
       join
-      $display("%s: %0d idle QPs created at cycle %0d", who, QP_NUM - count, tb_cycle);
+      $display("%s: %0d idle QPs created at cycle %0d", who, QP_NUM_P - count, tb_cycle);
     end
     connect_shared_many(env, cqs, count, qps);
     $display("%s: %0d busy QPs up at cycle %0d", who, count, tb_cycle);
@@ -875,7 +875,7 @@ package jsl_tests_loss_pkg;
     bit [31:0] dup0;
     bit [31:0] dup1;
     bit [31:0] errors;
-    int writers = BMP_NUM - 1;
+    int writers = BMP_NUM_P - 1;
     longint unsigned sent;
     start(env);
     env.fabric[0].hooks.push_back(hook);
@@ -928,7 +928,7 @@ package jsl_tests_loss_pkg;
     env.sw[1].read_counter(int'(DROP_MSG_WINDOW), pool_drops);
     if (pool_drops != 0)
       tb_fail("bitmap_reuse", $sformatf({"B refused %0d receive messages a counter chunk with %0d receive windows and one ",
-                                         "send window open in its pool of %0d"}, pool_drops, writers, CHUNK_NUM));
+                                         "send window open in its pool of %0d"}, pool_drops, writers, CHUNK_NUM_P));
     if (hook.early_retx != 0) env.dump_counters();
     if (hook.early_retx != 0)
       tb_fail("bitmap_reuse", $sformatf("%0d kept packets were resent before every gap was open", hook.early_retx));
@@ -1211,7 +1211,7 @@ package jsl_tests_loss_pkg;
     bit [31:0] waits0;
     bit [31:0] waits1;
     bit [31:0] errors;
-    int count = CHUNK_NUM - FETCH_RESERVE - 1;
+    int count = CHUNK_NUM_P - FETCH_RESERVE - 1;
     for (int i = 0; i < count; i++) begin
       a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
       b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);

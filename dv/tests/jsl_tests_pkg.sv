@@ -1,6 +1,7 @@
 package jsl_tests_pkg;
   import jsl_pkg::*;
   import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
   import jsl_tb_hostile_pkg::*;
 
   localparam int SIZES[6] = '{0, 1, 127, 4096, 4097, 65536};
@@ -192,7 +193,7 @@ package jsl_tests_pkg;
   endtask
 
   function automatic int qpn_of(int i);
-    return (1 + 37 * i) & (QP_NUM - 1);
+    return (1 + 37 * i) & (QP_NUM_P - 1);
   endfunction
 
   function automatic int pick_len(int max_len);

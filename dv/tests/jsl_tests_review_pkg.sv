@@ -1,6 +1,7 @@
 package jsl_tests_review_pkg;
   import jsl_pkg::*;
   import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
   import jsl_tests_pkg::*;
 
   // The specification states no command latency. This bound covers the host latency and the drain of a full RX
@@ -31,7 +32,7 @@ package jsl_tests_review_pkg;
   localparam int FLUSH_BUSY_MSGS = 7;  // 56 pages, so 56 bursts on each host port of A
   localparam int FLUSH_BUSY_LEN = 32768;
   localparam int ACK_HOLD = 8000;  // cycles added to every ACK of the new incarnation
-  localparam int JOBS_PAIRS = RDJOB_NUM / MAX_RD;  // pairs whose Reads fill B's record pool at once
+  localparam int JOBS_PAIRS = RDJOB_NUM_P / MAX_RD;  // pairs whose Reads fill B's record pool at once
   localparam int JOBS_ROUNDS = 16;
   localparam int JOBS_RESET_QPS = 8;  // pairs taken through ERROR and RESET in each round
   localparam int JOBS_SLOW = 3000;  // cycles added to B's payload reads while the resets run
@@ -238,7 +239,7 @@ package jsl_tests_review_pkg;
              t_back);
 
     // a command that reaches every unit
-    spare = env.new_qp(1, QP_NUM - 1, QP_NUM - 1, 24'd0, 24'd0);
+    spare = env.new_qp(1, QP_NUM_P - 1, QP_NUM_P - 1, 24'd0, 24'd0);
     spare.send_cq = b.send_cq;
     spare.recv_cq = b.recv_cq;
     env.sw[1].qp_args(spare, QPS_RESET);

@@ -1,0 +1,12 @@
+dv/tb/jsl_tb_mac_if.sv
+dv/tb/jsl_tb_axi_if.sv
+dv/tb/jsl_tb_apb_if.sv
+dv/tb/jsl_tb_pkg.sv
+dv/tb/jsl_tb_hostile.sv
+dv/tb/jsl_tb_xcheck.sv
+dv/tests/jsl_tests_pkg.sv
+dv/tests/jsl_tests_fail_pkg.sv
+dv/tests/jsl_tests_loss_pkg.sv
+dv/tests/jsl_tests_path_pkg.sv
+dv/tests/jsl_tests_review_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,4 @@
+-f rtl/jsl_top.f
+-f dv/bind/binds.f
+dv/tb/jsl_tb_sizes_reduced.sv
+-f dv/tb/tb_bench.f
