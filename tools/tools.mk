@@ -11,3 +11,5 @@ ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl
 SYNTH_RUN  = tools/synth.sh $(OUT)/synth
 
 TOOLS_REQUIRED := poppy gatesyn
+
+NETLIST_RUN = tools/netlist.sh $(OUT)/netlist
