@@ -14,7 +14,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test test-full elab synth header formal model mutants coverage check-tools clean
+.PHONY: all ci lint test test-full elab synth netlist header formal model mutants coverage check-tools clean
 
 all: ci
 
@@ -70,6 +70,12 @@ elab: check-tools
 # SYNTHESIS AND TIMING AT FULL SIZE, outside CI
 synth: check-tools
 	$(SYNTH_RUN)
+
+# SYNTHESIZED NETLIST IN SIMULATION, outside CI
+# One top-level test at the testbench's reduced sizes: on the RTL, on the netlist from
+# drawn start values, and on the netlist from x with every control output checked.
+netlist: check-tools
+	$(NETLIST_RUN)
 
 # LINE, BRANCH AND COVER POINTS
 # Reads the data that make test COVERAGE=1 left, so the tests run only once. It
