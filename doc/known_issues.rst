@@ -133,6 +133,18 @@ Open faults and limits
   cycle it waits as long. No test presents two MR writes under such a load.
 - The steering bit cannot be set below 12.
 
+- The synthesized netlist at reduced sizes does not leave reset with its
+  control outputs known. Started from x in the simulator (``make netlist``),
+  both instances keep every control output known for 72 cycles after reset,
+  then ``m0_arvalid`` and ``m1_arvalid`` turn unknown for the rest of the
+  run, and ``write_single`` fails when the create of QP 1 returns generation
+  0. From a drawn start state the same netlist passes, and so does the RTL
+  from x. The first unknown seen is the output flag of the command engine's
+  error queue for the completion tracker, 13 cycles after reset, which the
+  RTL resets and holds at 0. Whether the netlist is more pessimistic there
+  or the RTL hides an unknown input is not yet known (see the Verification
+  notes).
+
 Verification not complete
 -------------------------
 
@@ -159,8 +171,8 @@ Verification not complete
   against 3,830 by the same rules before, computed and not read from a
   ``make synth`` run. The other tables are read and written in one cycle or
   take their writes as events that cannot wait, and none was banked.
-- ``make pnr`` is not set up: no layout, no equivalence check of a netlist and
-  no netlist simulation from an unknown state.
+- ``make pnr`` is not set up: no layout and no equivalence check of a
+  netlist. The netlist simulation runs on its own as ``make netlist``.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

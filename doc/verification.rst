@@ -457,6 +457,83 @@ build and run, and the processor minutes of the whole run.
   copies of live frames and forged packets to single-use QPs, and matches
   every drop counter against the fabric's own tally cause by cause.
 
+Netlist simulation
+------------------
+
+``make netlist`` (outside CI) synthesizes ``jsl_top`` to ASAP7 at reduced
+table sizes and runs one top-level test, ``write_single``, on two instances of
+the netlist in the simulator with the kit's cell models. The testbench takes
+its sizes from ``dv/tb/jsl_tb_sizes_reduced.sv``, and synthesis reads the
+top's parameter values from the same file, so the netlist and the reference
+model always agree. RAMs of over 4,096 bits become register-file macros as in
+``make synth`` and the rest become flops.
+
+==================  ==========  ========
+parameter           full size   reduced
+==================  ==========  ========
+``QP_NUM_P``        4,096       16
+``BMP_NUM_P``       512         4
+``MR_NUM_P``        16,384      16
+``CNT_NUM_P``       4,096       256
+``CQ_NUM_P``        256         8
+``PEER_NUM_P``      1,024       8
+``RDJOB_NUM_P``     512         16
+``TXBUF_SLOTS_P``   64          64
+``RXBUF_ROWS_P``    256         64
+==================  ==========  ========
+
+The TX buffer keeps its 64 slots. It is built from 512 byte-wide arrays, which
+at 16 slots fall to 2,048 bits each and become flops, over a million of them,
+where at 64 slots each is one macro. At the reduced sizes the driver writes
+``RX_RESERVE`` to 4 chunks, because the reset value of 128 exceeds the pool.
+Each instance of the netlist has 893,902 cells, of which 217,747 are flops and
+1,001 are macros. Synthesis took 17 minutes on a machine loaded to 50 to 80 on
+eight cores.
+
+The test runs three times:
+
+================================  ===================================  ======  =========
+run                               start state                          result  wall time
+================================  ===================================  ======  =========
+RTL at the reduced sizes          x (four states)                      pass    25 s
+netlist                           x (four states)                      fail    6.5 min
+netlist                           every cell flop drawn (seed 1)       pass    2 min
+================================  ===================================  ======  =========
+
+The RTL run and the netlist run from x also check with ``+XCHECK`` that every
+control output of both instances is 0 or 1 on every cycle from the first one
+after reset to the end of the test. Reset is held for the testbench's 8
+cycles from time 0, since the interface specification states no minimum.
+The outputs are sampled on the falling clock edge.
+
+* Checked on every cycle: ``rx_tready``, ``tx_tvalid``, ``mN_awvalid``,
+  ``mN_wvalid``, ``mN_bready``, ``mN_arvalid``, ``mN_rready``, ``pready``,
+  ``pslverr``, ``irq`` and ``rate_valid``.
+* Checked while their valid is high: ``tx_tlast`` and ``tx_tkeep``, the AW
+  and AR fields, ``mN_wlast`` and ``mN_wstrb``, ``rate_qpn``, ``rate_path``
+  and ``rate_kind``, and ``prdata`` on a completed read.
+* Not checked: the data buses (``tx_tdata``, ``mN_wdata``).
+
+From a drawn state the netlist completes the test in 3,199 cycles, as the RTL
+does. From x it does not. Both instances keep every control output known for
+the first 72 cycles after reset, and ``m0_arvalid`` and ``m1_arvalid`` are
+unknown from then on (268 of the 341 cycles checked before the test
+stopped). The driver then reads generation 0 back from the create of QP 1,
+where 1 is expected, and the test fails.
+
+We followed the unknown through A's netlist by printing its flops by name
+from a probe module that is not part of the project. The first control flop
+seen unknown is the output flag (``out_full``) of the command engine's error
+queue for the completion tracker's events, 13 cycles after reset, the first
+cycle sampled. When the reset sweep ends, the command engine's state (16
+cycles after reset) and its command valids to the units (18 cycles) turn
+unknown. The send engine's pipeline and stop flag follow, then the WQE fetch
+request queue (70 cycles) and the AR valid of both host ports (72 cycles). In
+the RTL that flag is reset and set only by a taken event, so it stays 0.
+Either the synthesized logic around it is more pessimistic than the RTL, or
+one of its inputs is unknown and the RTL's if statements hide it. We have not
+told the two apart.
+
 Coverage
 --------
 

@@ -90,6 +90,7 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 | `make formal` | proofs at small sizes |
 | `make mutants` | the mutant table's rows for units whose tests pass, each in the simulator |
 | `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
+| `make netlist` | synthesis at the testbench's reduced sizes and `write_single` on the netlist, from x with every control output checked and from a drawn state (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 
 The test command is `make ci`; `.ci/run` installs packages and calls it.
@@ -127,6 +128,9 @@ Other checks of this revision:
   three tests whose references were then fixed. Those three passed afterwards in Verilator
   without coverage. `make test-full`, every test in both simulators, was not run on
   this revision.
+- `make netlist`: `write_single` passes on the netlist from a drawn start state and on the
+  reduced RTL from x, and fails on the netlist from x, where `m0_arvalid` and `m1_arvalid`
+  turn unknown 72 cycles after reset (see the Known issues document).
 - `make mutants`: 30 rows, run in the simulator. In the last CI run 29 were killed and row 32
   survived, which the beat queue proof shows to be equivalent (see the Verification notes).
 - `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
