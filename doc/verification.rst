@@ -490,14 +490,16 @@ Each instance of the netlist has 893,902 cells, of which 217,747 are flops and
 1,001 are macros. Synthesis took 17 minutes on a machine loaded to 50 to 80 on
 eight cores.
 
-The test runs three times:
+The test runs three times. The times are those of the last ``make
+netlist``, with the compiled netlist kept in the simulator's cache from an
+earlier run. Compiling it the first time took about 5 minutes more.
 
 ================================  ===================================  ======  =========
 run                               start state                          result  wall time
 ================================  ===================================  ======  =========
-RTL at the reduced sizes          x (four states)                      pass    25 s
-netlist                           x (four states)                      fail    6.5 min
-netlist                           every cell flop drawn (seed 1)       pass    2 min
+RTL at the reduced sizes          x (four states)                      pass    13 s
+netlist                           x (four states)                      fail    73 s
+netlist                           every cell flop drawn (seed 1)       pass    47 s
 ================================  ===================================  ======  =========
 
 The RTL run and the netlist run from x also check with ``+XCHECK`` that every
