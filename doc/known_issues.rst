@@ -139,11 +139,10 @@ Open faults and limits
   then ``m0_arvalid`` and ``m1_arvalid`` turn unknown for the rest of the
   run, and ``write_single`` fails when the create of QP 1 returns generation
   0. From a drawn start state the same netlist passes, and so does the RTL
-  from x. The first unknown seen is the output flag of the command engine's
-  error queue for the completion tracker, 13 cycles after reset, which the
-  RTL resets and holds at 0. Whether the netlist is more pessimistic there
-  or the RTL hides an unknown input is not yet known (see the Verification
-  notes).
+  from x. The unknown starts at the completion tracker's error event valid
+  (``err_valid`` in ``jsl_cmpl_cnt``), which is decoded from the unreset
+  stage-1 event without ``s1_valid`` (see the Verification notes). The RTL
+  is not changed on this branch.
 
 Verification not complete
 -------------------------

@@ -524,17 +524,26 @@ stopped). The driver then reads generation 0 back from the create of QP 1,
 where 1 is expected, and the test fails.
 
 We followed the unknown through A's netlist by printing its flops by name
-from a probe module that is not part of the project. The first control flop
-seen unknown is the output flag (``out_full``) of the command engine's error
-queue for the completion tracker's events, 13 cycles after reset, the first
-cycle sampled. When the reset sweep ends, the command engine's state (16
-cycles after reset) and its command valids to the units (18 cycles) turn
-unknown. The send engine's pipeline and stop flag follow, then the WQE fetch
-request queue (70 cycles) and the AR valid of both host ports (72 cycles). In
-the RTL that flag is reset and set only by a taken event, so it stays 0.
-Either the synthesized logic around it is more pessimistic than the RTL, or
-one of its inputs is unknown and the RTL's if statements hide it. We have not
-told the two apart.
+from a probe module that is not part of the project. Counted from the first
+cycle after reset:
+
+* cycle 0: the error event valid of the completion tracker's counter stage
+  (``err_valid`` of ``jsl_cmpl_cnt``) is unknown, and the command engine's
+  error queue for that source registers it,
+* cycles 1 to 5: the queue's waiting set, its order FIFO and its output flag
+  turn unknown,
+* cycles 16 and 18: once the reset sweep is done, the command engine's state
+  and its command valids to the units turn unknown,
+* cycles 65 to 72: the send engine's pipeline, its WQE fetch request queue
+  and the AR valid of both host ports follow.
+
+The source is in the RTL. ``err_valid`` is decoded from the stage-1 event
+register ``s1_ev`` and the counter word without ``s1_valid``, whereas the
+window push, the refusal and the counter write all take ``s1_valid``.
+``s1_ev`` has no reset and keeps the last event, so the error valid depends
+on a stale or unset event whenever stage 1 is empty. The RTL run from x
+misses it because an if statement with an unknown condition takes the else
+branch.
 
 Coverage
 --------
