@@ -141,8 +141,9 @@ Open faults and limits
   0. From a drawn start state the same netlist passes, and so does the RTL
   from x. The unknown starts at the completion tracker's error event valid
   (``err_valid`` in ``jsl_cmpl_cnt``), which is decoded from the unreset
-  stage-1 event without ``s1_valid`` (see the Verification notes). The RTL
-  is not changed on this branch.
+  stage-1 event without ``s1_valid`` (see the Verification notes). Setting
+  it only with ``s1_valid`` made every run of ``make netlist`` pass on a copy
+  of the RTL. The RTL is not changed on this branch.
 
 Verification not complete
 -------------------------

@@ -545,6 +545,12 @@ on a stale or unset event whenever stage 1 is empty. The RTL run from x
 misses it because an if statement with an unknown condition takes the else
 branch.
 
+We checked the diagnosis on a copy of the RTL outside the repository, in which
+``err_valid`` is set only with ``s1_valid``. With that one change the whole
+``netlist`` target passed. The netlist from x completed ``write_single`` with
+every control output of both instances known on all 3,192 cycles after reset,
+and the RTL and drawn-state runs passed as before.
+
 Coverage
 --------
 
