@@ -130,7 +130,9 @@ Other checks of this revision:
   this revision.
 - `make netlist`: `write_single` passes on the netlist from a drawn start state and on the
   reduced RTL from x, and fails on the netlist from x, where `m0_arvalid` and `m1_arvalid`
-  turn unknown 72 cycles after reset (see the Known issues document).
+  turn unknown 72 cycles after reset. The unknown starts at the completion tracker's error
+  event valid, and a one-line change to it made every run pass on a copy of the RTL (see the
+  Known issues document).
 - `make mutants`: 30 rows, run in the simulator. In the last CI run 29 were killed and row 32
   survived, which the beat queue proof shows to be equivalent (see the Verification notes).
 - `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
