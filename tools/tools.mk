@@ -9,5 +9,6 @@ ELAB_TOP  ?= jsl_top
 ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl_top.f
 
 SYNTH_RUN  = tools/synth.sh $(OUT)/synth
+PNR_RUN    = tools/pnr.sh $(OUT)/pnr
 
 TOOLS_REQUIRED := poppy gatesyn

@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# Layout of units: gatesyn, then the stock OpenROAD flow on laypnr, then eqcheck of the routed netlist.
+# Usage: tools/pnr.sh OUT_DIR UNIT...
+set -uo pipefail
+
+out=${1:?output folder}
+shift
+(( $# > 0 )) || { echo "pnr: no unit named" >&2; exit 1; }
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "$out"
+out=$(cd "$out" && pwd -P)
+config=$root/syn/pnr/config.mk
+flow=${FLOW_HOME:?FLOW_HOME is not set}/Makefile
+cores=${NUM_CORES:-2}
+router=$(command -v laypnr) || { echo "pnr: missing tool laypnr" >&2; exit 1; }
+for tool in gatesyn eqcheck make; do
+  command -v $tool >/dev/null || { echo "pnr: missing tool $tool" >&2; exit 1; }
+done
+
+flow_make() {
+  make --no-print-directory -f "$flow" DESIGN_CONFIG="$config" UNIT="$unit" PNR_OUT="$out" \
+    WORK_HOME="$out/$unit/flow" OPENROAD_EXE="$router" NUM_CORES="$cores" "$@"
+}
+
+flow_var() {
+  flow_make "print-$1" | sed -n "s/^$1: //p"
+}
+
+run_unit() {
+  local unit=$1
+  local dir=$out/$unit
+  rm -rf "$dir"
+  mkdir -p "$dir/synth" "$dir/eq/in"
+
+  # SETTINGS OF THE FLOW
+  local top files params results reports libs macro_libs
+  top=$(flow_var DESIGN_NAME)
+  files=$(flow_var VERILOG_FILES)
+  params=$(flow_var UNIT_PARAMS)
+  results=$(flow_var RESULTS_DIR)
+  reports=$(flow_var REPORTS_DIR)
+  libs=$(flow_var WC_NLDM_LIB_FILES)
+  macro_libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake{ram,regfile}*.lib)
+  [[ -n $top && -n $files && -n $libs ]] || { echo "pnr: $unit: flow settings not read" >&2; return 1; }
+  local lib_args=() param_args=()
+  for lib in $libs $macro_libs; do
+    lib_args+=(--lib "$lib")
+  done
+  for param in $params; do
+    param_args+=(-G "$param")
+  done
+  echo "$params" > "$dir/params.txt"
+
+  # SYNTHESIS
+  # The macros come last because the first library sets the time unit.
+  echo "pnr: $unit: synthesis of $top ${params:-at full size}"
+  gatesyn --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --threads "$cores" \
+    --stages "$dir/eq/in/stages" --stat "$dir/synth/stat.txt" -o "$dir/synth/$unit.v" $files \
+    > "$dir/synth/synth.log" 2>&1 || { tail -20 "$dir/synth/synth.log" >&2; echo "pnr: $unit: synthesis failed" >&2; return 1; }
+
+  # LAYOUT
+  # The second call gets -o on the netlist and its SDC, so that the flow does not redo them.
+  echo "pnr: $unit: layout"
+  flow_make synth > "$dir/flow_synth.log" 2>&1 || {
+    tail -20 "$dir/flow_synth.log" >&2; echo "pnr: $unit: netlist not taken by the flow" >&2; return 1; }
+  flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1 || {
+    tail -20 "$dir/flow.log" >&2; echo "pnr: $unit: layout failed" >&2; return 1; }
+  cp "$results/6_final.v" "$dir/eq/in/routed.v"
+  cp "$reports/5_route_drc.rpt" "$dir/route_drc.rpt" 2>/dev/null || : > "$dir/route_drc.rpt"
+
+  # EQUIVALENCE
+  # eqcheck refuses inputs in its working folder and paths through links, so they lie in in/.
+  echo "pnr: $unit: equivalence"
+  gatesyn ref --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
+    -o "$dir/eq/in/ref.v" --findings "$dir/eq/ref_findings.txt" $files \
+    > "$dir/eq/ref.log" 2>&1 || { tail -20 "$dir/eq/ref.log" >&2; echo "pnr: $unit: reference failed" >&2; return 1; }
+  local lib_list
+  lib_list=$(printf "'%s', " $libs $macro_libs)
+  cat > "$dir/eq/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: 1800
+threads: $cores
+report_json: 'report.json'
+log_file: 'eq.log'
+JOB
+  # Only exit 0 of eqcheck is a proof; 1 is a difference, anything else no answer.
+  local status=0
+  (cd "$dir/eq" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+  echo "$status" > "$dir/eq/exit.txt"
+  case $status in
+    0) echo equivalent > "$dir/equivalence.txt"; echo "pnr: $unit: equivalent" ;;
+    1) echo different > "$dir/equivalence.txt"; echo "pnr: $unit: not equivalent" >&2; return 1 ;;
+    *) echo undecided > "$dir/equivalence.txt"; echo "pnr: $unit: no proof (exit $status)" >&2; return 1 ;;
+  esac
+}
+
+status=0
+for unit in "$@"; do
+  run_unit "$unit" || status=1
+done
+exit $status
