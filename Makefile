@@ -14,7 +14,7 @@ TOP_F  := rtl/jsl_top.f
 BIND_F := dv/bind/binds.f
 LINT_F := $(TOP_F) $(if $(wildcard $(BIND_F)),$(BIND_F))
 
-.PHONY: all ci lint test test-full elab synth header formal model mutants coverage check-tools clean
+.PHONY: all ci lint test test-full elab synth pnr header formal model mutants coverage check-tools clean
 
 all: ci
 
@@ -70,6 +70,18 @@ elab: check-tools
 # SYNTHESIS AND TIMING AT FULL SIZE, outside CI
 synth: check-tools
 	$(SYNTH_RUN)
+
+# LAYOUT UNIT BY UNIT, outside CI
+# Each unit is synthesized and taken through the stock OpenROAD flow by the router at the slow
+# and fast corners, and its routed netlist is proved equal to its RTL. The sizes of each unit
+# are set in syn/pnr/config.mk. The summary fails on a unit that misses or left no figures.
+PNR_UNITS ?= rx_psn crc32c path_sel ack_gen csr axi_port rx_parse tx_build cmpl retx place qp_ctx tx_sched
+pnr: check-tools
+	@mkdir -p $(OUT)/pnr; status=0; \
+	$(PNR_RUN) $(PNR_UNITS) || status=1; \
+	python3 syn/pnr_report.py --out $(OUT)/pnr $(PNR_UNITS) > $(OUT)/pnr/summary.txt || status=1; \
+	cat $(OUT)/pnr/summary.txt; \
+	exit $$status
 
 # LINE, BRANCH AND COVER POINTS
 # Reads the data that make test COVERAGE=1 left, so the tests run only once. It

@@ -1,0 +1,83 @@
+# Layout of one unit of Jaslo-RDMA on ASAP7, chosen by UNIT.
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+UNIT ?= rx_psn
+PNR_OUT ?= $(REPO_ROOT)/build/pnr
+
+# UNIT TABLE
+# Each unit names its top, the RTL folders beside rtl/common and the sizes it is taken at.
+# Units with interface ports are taken through a flat wrapper in syn/pnr/wrap.
+UNIT_TOP_rx_psn       = jsl_rx_psn
+UNIT_DIRS_rx_psn      = rx_psn
+UNIT_PARAMS_rx_psn    =
+
+UNIT_TOP_crc32c       = jsl_crc32c
+UNIT_DIRS_crc32c      =
+UNIT_PARAMS_crc32c    = BYTES=256
+
+UNIT_TOP_path_sel     = jsl_path_sel_flat
+UNIT_DIRS_path_sel    = path_sel
+UNIT_PARAMS_path_sel  =
+
+UNIT_TOP_ack_gen      = jsl_ack_gen_flat
+UNIT_DIRS_ack_gen     = ack_gen
+UNIT_PARAMS_ack_gen   =
+
+UNIT_TOP_csr          = jsl_csr_flat
+UNIT_DIRS_csr         = csr
+UNIT_PARAMS_csr       =
+
+UNIT_TOP_axi_port     = jsl_axi_port_flat
+UNIT_DIRS_axi_port    = axi_port
+UNIT_PARAMS_axi_port  =
+
+ifeq ($(UNIT_TOP_$(UNIT)),)
+  $(error unknown UNIT $(UNIT))
+endif
+
+export UNIT
+export UNIT_PARAMS = $(UNIT_PARAMS_$(UNIT))
+export DESIGN_NAME = $(UNIT_TOP_$(UNIT))
+export DESIGN_NICKNAME = $(UNIT)
+export PLATFORM = asap7
+
+# SOURCES
+# The order of rtl/jsl_top.f is kept, because packages come before their users. The macro
+# models are left out, since the libraries give those cells.
+UNIT_LIST_LINES := $(shell grep -E '^rtl/' $(REPO_ROOT)/rtl/jsl_top.f)
+UNIT_SOURCES := $(filter-out %/jsl_macro_ram.sv %/jsl_macro_regfile.sv rtl/common/fake%, \
+  $(filter rtl/common/% $(foreach dir,$(UNIT_DIRS_$(UNIT)),rtl/$(dir)/%),$(UNIT_LIST_LINES)))
+UNIT_WRAPPER := $(wildcard $(REPO_ROOT)/syn/pnr/wrap/$(DESIGN_NAME).sv)
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(UNIT_SOURCES)) $(UNIT_WRAPPER)
+export VERILOG_DEFINES = -DJSL_RAM_MACROS
+export SDC_FILE = $(REPO_ROOT)/syn/pnr/jsl_unit.sdc
+
+# NETLIST FROM SYNTHESIS
+export SYNTH_NETLIST_FILES = $(PNR_OUT)/$(UNIT)/synth/$(UNIT).v
+
+# CORNERS
+export CORNERS = WC BC
+export CORNER = WC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Only the macros that the netlist instantiates are read.
+UNIT_MACROS := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export CORE_ASPECT_RATIO ?= 1
+
+# HOLD
+export HOLD_SLACK_MARGIN ?= 20
+export TNS_END_PERCENT ?= 100
+
+# HOOKS
+export POST_FLOORPLAN_TCL = $(REPO_ROOT)/syn/pnr/time_resets.tcl
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr/unit_report.tcl
