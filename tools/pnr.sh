@@ -29,16 +29,18 @@ flow_var() {
 run_unit() {
   local unit=$1
   local dir=$out/$unit
-  rm -rf "$dir"
+  # With PNR_KEEP=1 a unit that stopped goes on from its last finished step of the flow.
+  local keep=0
+  [[ ${PNR_KEEP:-0} == 1 && -s $dir/synth/$unit.v ]] && keep=1
+  (( keep )) || rm -rf "$dir"
   mkdir -p "$dir/synth" "$dir/eq/in"
 
   # SETTINGS OF THE FLOW
-  local top files params results reports libs macro_libs
+  local top files params results libs macro_libs
   top=$(flow_var DESIGN_NAME)
   files=$(flow_var VERILOG_FILES)
   params=$(flow_var UNIT_PARAMS)
   results=$(flow_var RESULTS_DIR)
-  reports=$(flow_var REPORTS_DIR)
   libs=$(flow_var WC_NLDM_LIB_FILES)
   macro_libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake{ram,regfile}*.lib)
   [[ -n $top && -n $files && -n $libs ]] || { echo "pnr: $unit: flow settings not read" >&2; return 1; }
@@ -53,22 +55,26 @@ run_unit() {
 
   # SYNTHESIS
   # The macros come last because the first library sets the time unit.
-  echo "pnr: $unit: synthesis of $top ${params:-at full size}"
-  gatesyn --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --threads "$cores" \
-    --stages "$dir/eq/in/stages" --stat "$dir/synth/stat.txt" -o "$dir/synth/$unit.v" $files \
-    > "$dir/synth/synth.log" 2>&1 || { tail -20 "$dir/synth/synth.log" >&2; echo "pnr: $unit: synthesis failed" >&2; return 1; }
+  if (( keep )); then
+    echo "pnr: $unit: netlist of the earlier run kept"
+  else
+    echo "pnr: $unit: synthesis of $top ${params:-at full size}"
+    gatesyn --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
+      --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+      --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --threads "$cores" \
+      --stages "$dir/eq/in/stages" --stat "$dir/synth/stat.txt" -o "$dir/synth/$unit.v" $files \
+      > "$dir/synth/synth.log" 2>&1 || {
+        tail -20 "$dir/synth/synth.log" >&2; echo "pnr: $unit: synthesis failed" >&2; return 1; }
+  fi
 
   # LAYOUT
   # The second call gets -o on the netlist and its SDC, so that the flow does not redo them.
   echo "pnr: $unit: layout"
-  flow_make synth > "$dir/flow_synth.log" 2>&1 || {
+  (( keep )) || flow_make synth > "$dir/flow_synth.log" 2>&1 || {
     tail -20 "$dir/flow_synth.log" >&2; echo "pnr: $unit: netlist not taken by the flow" >&2; return 1; }
-  flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$dir/flow.log" 2>&1 || {
+  flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >> "$dir/flow.log" 2>&1 || {
     tail -20 "$dir/flow.log" >&2; echo "pnr: $unit: layout failed" >&2; return 1; }
   cp "$results/6_final.v" "$dir/eq/in/routed.v"
-  cp "$reports/5_route_drc.rpt" "$dir/route_drc.rpt" 2>/dev/null || : > "$dir/route_drc.rpt"
 
   # EQUIVALENCE
   # eqcheck refuses inputs in its working folder and paths through links, so they lie in in/.
