@@ -17,7 +17,7 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel  =
+UNIT_PARAMS_path_sel  = QPS=1024
 
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
 UNIT_DIRS_ack_gen     = ack_gen
@@ -30,6 +30,14 @@ UNIT_PARAMS_csr       =
 UNIT_TOP_axi_port     = jsl_axi_port_flat
 UNIT_DIRS_axi_port    = axi_port
 UNIT_PARAMS_axi_port  =
+
+UNIT_TOP_rx_parse     = jsl_rx_parse_flat
+UNIT_DIRS_rx_parse    = rx_parse
+UNIT_PARAMS_rx_parse  =
+
+UNIT_TOP_tx_build     = jsl_tx_build_flat
+UNIT_DIRS_tx_build    = tx_build
+UNIT_PARAMS_tx_build  =
 
 ifeq ($(UNIT_TOP_$(UNIT)),)
   $(error unknown UNIT $(UNIT))
