@@ -78,12 +78,21 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
+# Units with thousands of port bits take a pin on every track of the edge, because every
+# second track leaves too few places on a die sized by the cells.
+PIN_DENSE_UNITS = axi_port rx_parse tx_build
+ifneq ($(filter $(UNIT),$(PIN_DENSE_UNITS)),)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO ?= 1
 
 # HOLD
-export HOLD_SLACK_MARGIN ?= 20
+# The wide-port units need more margin at the clock tree, because the skew between the
+# reference flop of the port delays and the other flops eats into hold after routing.
+UNIT_HOLD_MARGIN_axi_port = 50
+export HOLD_SLACK_MARGIN ?= $(or $(UNIT_HOLD_MARGIN_$(UNIT)),20)
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
