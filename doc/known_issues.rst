@@ -159,8 +159,32 @@ Verification not complete
   against 3,830 by the same rules before, computed and not read from a
   ``make synth`` run. The other tables are read and written in one cycle or
   take their writes as events that cannot wait, and none was banked.
-- ``make pnr`` is not set up: no layout, no equivalence check of a netlist and
-  no netlist simulation from an unknown state.
+- ``make pnr`` does not pass. Units with RAM macros leave router DRC
+  violations around the ``fakeregfile`` macros, every one of them within
+  2.5 um of a macro, on M4 and M5. The platform's views put a signal pin on every M4
+  track of the pin edge, and the macro's own M4 power stripes end 24 nm
+  beyond the pins of their rows, under M4's end-to-end spacing of 40 nm, so a
+  wire into such a pin cannot be clean. Of the 1,426 violations left in
+  ``rx_psn``, 828 lie at pins in power stripe rows, 123 at other pins and 475
+  elsewhere around the macros. ``rx_psn`` at full size (17 macros) met timing after
+  global routing (worst setup slack 179.9 ps at WC, worst hold slack 20.0 ps
+  at BC) and kept 1,426 violations after 16 router iterations. A first run had
+  reached 1,239 after 12 iterations. On the same global route, a router run
+  with vias kept in pins up to M3 came to the default's count after three
+  iterations (1,593), and one with wires allowed off the tracks to about the
+  same after two (1,931 against 1,918). With shorts left, the final report's
+  extraction refuses the layout (RCX-0577), so the flow writes no final
+  netlist, ``make pnr`` has no proof for these units and the summary fails
+  them for a missing report. The units without macros route clean (see the
+  Verification notes, Layout).
+- ``make pnr`` covers only some units. ``csr`` (97,779 cells), ``rx_parse``
+  (80,985) and ``tx_build`` (121,066) are over 40,000 cells in synthesis at
+  full size and were not laid out. ``csr`` at 256 QPs came to 137,475 cells,
+  because its tables fall under the macro threshold and become flops, so it
+  must be split. ``rx_parse`` and ``tx_build`` were not tried at reduced
+  sizes. ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and ``tx_sched`` have no
+  flat wrapper and no entry in the layout configuration yet, so ``make pnr``
+  fails on them. No netlist simulation from an unknown state was run.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

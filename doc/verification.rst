@@ -480,6 +480,53 @@ takes from their libraries. The report also fails on a missed cover point and
 on a checker cover statement absent from the data. The figures of the last
 CI run are in the README.
 
+Layout
+------
+
+``make pnr`` takes the units through synthesis and the stock OpenROAD flow
+for ASAP7 one at a time, outside CI. One flow configuration
+(``syn/pnr/config.mk``) and one constraint file (``syn/pnr/jsl_unit.sdc``)
+serve every unit. ``UNIT`` chooses the top, the sources and the sizes, and
+units with interface ports are laid out through a flat wrapper in
+``syn/pnr/wrap``. Every unit is timed at the slow (WC) and fast (BC) corners
+at 2,604 ps, with input and output delays of a third of the period as the
+maximum and 20 ps as the minimum on every port. The port delays count from
+the clock at one of the unit's own flops, because the neighbouring units see
+the same kind of tree. The reset is left out of timing until the floorplan is
+done and is timed from placement on, once its tree is built. The macros that
+the netlist uses are read as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+with a 2 um halo.
+
+The equivalence checker proves the routed netlist (``6_final.v``) of each
+unit against its RTL at the same sizes, with the macros compared at their
+pins. Only a proof counts: a difference, a time-out or an error is a miss.
+``syn/pnr_report.py`` then reads the flow's reports and prints one row per
+unit, and fails on a missing report, a line it cannot parse, a negative
+slack, a DRC violation, an open net or a missing proof. Units are listed
+smallest first, and a unit over 40,000 cells is taken at reduced sizes or
+split.
+
+Units run on this revision, each with the script of ``make pnr`` and the
+router's iterations capped at 16 (8 for ``ack_gen``) to fit a shared machine:
+
+====================  ============  =========================================
+Unit                  Sizes         Result
+====================  ============  =========================================
+``crc32c``            256 bytes     passes: no DRC violation, no open net,
+                                    slack positive at both corners, proved
+``axi_port``          full          RESULT_AXI
+``rx_psn``            full          timing met after global routing, 1,426
+                                    DRC violations at the macro pins, no
+                                    final netlist (see the Known issues)
+``ack_gen``           full          RESULT_ACK
+``path_sel``          1,024 QPs     not run
+====================  ============  =========================================
+
+``csr``, ``rx_parse`` and ``tx_build`` are over 40,000 cells at full size
+and have not been split, and ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and
+``tx_sched`` are not set up, so ``make pnr`` with its default unit list does
+not pass. The figures are in the README.
+
 CI time
 -------
 

@@ -90,6 +90,7 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 | `make formal` | proofs at small sizes |
 | `make mutants` | the mutant table's rows for units whose tests pass, each in the simulator |
 | `make synth` | full-size synthesis to ASAP7 and timing before placement (outside CI) |
+| `make pnr` | synthesis and layout of each unit at both ASAP7 corners, with an equivalence proof of every routed netlist (outside CI, see Layout of the units) |
 | `make model` | the Murphi protocol models (outside CI) |
 
 The test command is `make ci`; `.ci/run` installs packages and calls it.
@@ -140,6 +141,26 @@ Other checks of this revision:
   seen to pass on this revision.
 - CI took 49 minutes on eight cores. It does not fit in 100 minutes on two cores (see the Known
   issues document).
+
+### Layout of the units
+
+`make pnr` synthesizes each unit and takes it through the stock OpenROAD flow on ASAP7 at the
+slow (WC) and fast (BC) corners, then proves the routed netlist equal to the unit's RTL. One
+configuration and one constraint file in `syn/pnr/` serve every unit, and the unit's sizes are
+set there. Each row below was measured by the script of `make pnr` run on that unit alone
+(`make pnr PNR_UNITS=<unit>`), with the router capped at 16 iterations. Cells are counted after
+layout, with the hold and port buffers, and without fill and tap cells. Slacks are in ps.
+
+| unit | sizes | cells | macros | setup WC | hold WC | setup BC | hold BC | DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
+ROW_AXI
+| `rx_psn` | full | | 17 | 179.9 after global routing | | | 20.0 after global routing | 1,426 | not run (no final netlist) |
+ROW_ACK
+
+Units with RAM macros leave DRC violations at the macros' pin edges, and the larger units are
+not split or set up yet, so `make pnr` does not pass on this revision (see the Known issues
+document). The tool steps are described in the Tools notes in `tools/`.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
