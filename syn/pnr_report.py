@@ -72,8 +72,11 @@ def summarize(out, unit):
     if not params.is_file():
         raise ReportError(f"missing {params}")
     row = {"unit": unit, "sizes": params.read_text().strip() or "full"}
-    row.update(read_figures(reports / "unit_figures.txt"))
     row["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    try:
+        row.update(read_figures(reports / "unit_figures.txt"))
+    except ReportError as error:
+        raise ReportError(f"{error} (routed with {row['drc']} DRC violations)") from error
     row["equivalence"] = read_equivalence(unit_dir / "equivalence.txt")
     misses = []
     for key in ("setup_slack_ps_WC", "hold_slack_ps_WC", "setup_slack_ps_BC", "hold_slack_ps_BC"):
