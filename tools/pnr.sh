@@ -72,8 +72,14 @@ run_unit() {
   echo "pnr: $unit: layout"
   (( keep )) || flow_make synth > "$dir/flow_synth.log" 2>&1 || {
     tail -20 "$dir/flow_synth.log" >&2; echo "pnr: $unit: netlist not taken by the flow" >&2; return 1; }
+  local layout=0
   flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >> "$dir/flow.log" 2>&1 || {
-    tail -20 "$dir/flow.log" >&2; echo "pnr: $unit: layout failed" >&2; return 1; }
+    tail -20 "$dir/flow.log" >&2; echo "pnr: $unit: layout failed" >&2; layout=1; }
+
+  # The final report writes the routed netlist before its extraction, which refuses a layout
+  # with shorts, so such a netlist is still proved.
+  [[ -f $results/6_final.v && $results/6_final.v -nt $results/5_route.odb ]] || {
+    echo "pnr: $unit: no routed netlist" >&2; return 1; }
   cp "$results/6_final.v" "$dir/eq/in/routed.v"
 
   # EQUIVALENCE
@@ -110,6 +116,7 @@ JOB
     1) echo different > "$dir/equivalence.txt"; echo "pnr: $unit: not equivalent" >&2; return 1 ;;
     *) echo undecided > "$dir/equivalence.txt"; echo "pnr: $unit: no proof (exit $status)" >&2; return 1 ;;
   esac
+  return $layout
 }
 
 status=0
