@@ -73,11 +73,12 @@ def summarize(out, unit):
         raise ReportError(f"missing {params}")
     row = {"unit": unit, "sizes": params.read_text().strip() or "full"}
     row["drc"] = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    row["equivalence"] = read_equivalence(unit_dir / "equivalence.txt")
     try:
         row.update(read_figures(reports / "unit_figures.txt"))
     except ReportError as error:
-        raise ReportError(f"{error} (routed with {row['drc']} DRC violations)") from error
-    row["equivalence"] = read_equivalence(unit_dir / "equivalence.txt")
+        raise ReportError(f"{error} (routed with {row['drc']} DRC violations, "
+                          f"netlist {row['equivalence']})") from error
     misses = []
     for key in ("setup_slack_ps_WC", "hold_slack_ps_WC", "setup_slack_ps_BC", "hold_slack_ps_BC"):
         if row[key] < 0:
