@@ -76,6 +76,15 @@ run_unit() {
   flow_make -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >> "$dir/flow.log" 2>&1 || {
     tail -20 "$dir/flow.log" >&2; echo "pnr: $unit: layout failed" >&2; layout=1; }
 
+  # A step that failed in an earlier run can leave its log behind, which make then takes as done,
+  # so the figures of the final report must be newer than the route.
+  local figures
+  figures=$(flow_var REPORTS_DIR)/unit_figures.txt
+  if (( ! layout )) && [[ ! ( -f $figures && $figures -nt $results/5_route.odb ) ]]; then
+    echo "pnr: $unit: no final figures, the final report did not finish" >&2
+    layout=1
+  fi
+
   # The final report writes the routed netlist before its extraction, which refuses a layout
   # with shorts, so such a netlist is still proved.
   [[ -f $results/6_final.v && $results/6_final.v -nt $results/5_route.odb ]] || {
