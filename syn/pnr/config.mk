@@ -89,10 +89,7 @@ export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO ?= 1
 
 # HOLD
-# The wide-port units need more margin at the clock tree, because the skew between the
-# reference flop of the port delays and the other flops eats into hold after routing.
-UNIT_HOLD_MARGIN_axi_port = 50
-export HOLD_SLACK_MARGIN ?= $(or $(UNIT_HOLD_MARGIN_$(UNIT)),20)
+export HOLD_SLACK_MARGIN ?= 20
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
