@@ -173,10 +173,21 @@ Verification not complete
   with vias kept in pins up to M3 came to the default's count after three
   iterations (1,593), and one with wires allowed off the tracks to about the
   same after two (1,931 against 1,918). With shorts left, the final report's
-  extraction refuses the layout (RCX-0577), so the flow writes no final
-  netlist, ``make pnr`` has no proof for these units and the summary fails
-  them for a missing report. The units without macros route clean (see the
-  Verification notes, Layout).
+  extraction refuses the layout (RCX-0577), so the final report has no
+  figures and the summary fails these units for a missing report. The routed
+  netlist of ``rx_psn``, written before the extraction, was proved equal to
+  its RTL. The units without macros route clean (see the Verification notes,
+  Layout).
+- ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
+  PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
+  write register slice. Its wide data ports feed registers with no logic
+  between, and with a minimum input delay of 20 ps, 50 ps of clock
+  uncertainty and the skew to the reference flop of the port delays, each
+  such path needs some 70 ps of delay. A second run with a hold margin of
+  50 ps instead of 20 ps found 13,545 endpoints short of that margin, stopped
+  at the hold repair's limit of 9,068 buffers and ended at -10.3 ps, so the
+  first figure stands. Setup is met at both corners, the route is clean and
+  the routed netlist is proved.
 - ``make pnr`` covers only some units. ``csr`` (97,779 cells), ``rx_parse``
   (80,985) and ``tx_build`` (121,066) are over 40,000 cells in synthesis at
   full size and were not laid out. ``csr`` at 256 QPs came to 137,475 cells,

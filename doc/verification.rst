@@ -499,7 +499,8 @@ with a 2 um halo.
 
 The equivalence checker proves the routed netlist (``6_final.v``) of each
 unit against its RTL at the same sizes, with the macros compared at their
-pins. Only a proof counts: a difference, a time-out or an error is a miss.
+pins. The final report writes that netlist before its extraction, so a
+layout with shorts, which extraction refuses, is still proved. Only a proof counts: a difference, a time-out or an error is a miss.
 ``syn/pnr_report.py`` then reads the flow's reports and prints one row per
 unit, and fails on a missing report, a line it cannot parse, a negative
 slack, a DRC violation, an open net or a missing proof. Units are listed
@@ -514,10 +515,11 @@ Unit                  Sizes         Result
 ====================  ============  =========================================
 ``crc32c``            256 bytes     passes: no DRC violation, no open net,
                                     slack positive at both corners, proved
-``axi_port``          full          RESULT_AXI
+``axi_port``          full          no DRC violation, no open net, proved,
+                                    hold missed at BC by 6.7 ps
 ``rx_psn``            full          timing met after global routing, 1,426
-                                    DRC violations at the macro pins, no
-                                    final netlist (see the Known issues)
+                                    DRC violations at the macro pins, routed
+                                    netlist proved
 ``ack_gen``           full          RESULT_ACK
 ``path_sel``          1,024 QPs     not run
 ====================  ============  =========================================

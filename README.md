@@ -154,13 +154,14 @@ layout, with the hold and port buffers, and without fill and tap cells. Slacks a
 | unit | sizes | cells | macros | setup WC | hold WC | setup BC | hold BC | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
 | `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
-ROW_AXI
-| `rx_psn` | full | | 17 | 179.9 after global routing | | | 20.0 after global routing | 1,426 | not run (no final netlist) |
+| `axi_port` | full | 63,605 | 0 | 559.1 | 23.3 | 695.8 | -6.7 (missed) | 0 | proved |
+| `rx_psn` | full | 14,598 | 17 | 179.9 after global routing | not read | not read | 20.0 after global routing | 1,426 (missed) | proved |
 ROW_ACK
 
-Units with RAM macros leave DRC violations at the macros' pin edges, and the larger units are
-not split or set up yet, so `make pnr` does not pass on this revision (see the Known issues
-document). The tool steps are described in the Tools notes in `tools/`.
+Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
+stops at extraction, so their slacks are those after global routing. `axi_port` misses hold at
+the fast corner on its port paths. The larger units are not split or set up yet, so `make pnr`
+does not pass on this revision (see the Known issues document). The tool steps are described in the Tools notes in `tools/`.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
