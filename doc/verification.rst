@@ -507,8 +507,9 @@ slack, a DRC violation, an open net or a missing proof. Units are listed
 smallest first, and a unit over 40,000 cells is taken at reduced sizes or
 split.
 
-Units run on this revision, each with the script of ``make pnr`` and the
-router's iterations capped at 16 (8 for ``ack_gen``) to fit a shared machine:
+Units run on this revision, each with the script of ``make pnr``, and for
+``axi_port``, ``rx_psn`` and ``ack_gen`` with the router's iterations capped
+at 16, 16 and 8 to fit a shared machine:
 
 ====================  ============  =========================================
 Unit                  Sizes         Result
@@ -520,7 +521,9 @@ Unit                  Sizes         Result
 ``rx_psn``            full          timing met after global routing, 1,426
                                     DRC violations at the macro pins, routed
                                     netlist proved
-``ack_gen``           full          RESULT_ACK
+``ack_gen``           full          timing met after global routing, 4,472
+                                    DRC violations at the macro pins after 8
+                                    iterations, routed netlist proved
 ``path_sel``          1,024 QPs     not run
 ====================  ============  =========================================
 

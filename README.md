@@ -147,21 +147,24 @@ Other checks of this revision:
 `make pnr` synthesizes each unit and takes it through the stock OpenROAD flow on ASAP7 at the
 slow (WC) and fast (BC) corners, then proves the routed netlist equal to the unit's RTL. One
 configuration and one constraint file in `syn/pnr/` serve every unit, and the unit's sizes are
-set there. Each row below was measured by the script of `make pnr` run on that unit alone
-(`make pnr PNR_UNITS=<unit>`), with the router capped at 16 iterations. Cells are counted after
-layout, with the hold and port buffers, and without fill and tap cells. Slacks are in ps.
+set there. A unit is taken whole while synthesis gives it under 40,000 cells. Each row below was
+measured by the script of `make pnr` run on that unit alone (`make pnr PNR_UNITS=<unit>`),
+with the router's iterations capped at 16 for `axi_port` and `rx_psn` and at 8 for `ack_gen`.
+Cells are counted after layout, with the hold and port buffers, and without fill and tap cells.
+Slacks are in ps.
 
 | unit | sizes | cells | macros | setup WC | hold WC | setup BC | hold BC | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
 | `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
 | `axi_port` | full | 63,605 | 0 | 559.1 | 23.3 | 695.8 | -6.7 (missed) | 0 | proved |
 | `rx_psn` | full | 14,598 | 17 | 179.9 after global routing | not read | not read | 20.0 after global routing | 1,426 (missed) | proved |
-ROW_ACK
+| `ack_gen` | full | 31,139 | 57 | 684.5 after global routing | not read | not read | 20.1 after global routing | 4,472 after 8 iterations (missed) | proved |
 
 Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
 stops at extraction, so their slacks are those after global routing. `axi_port` misses hold at
 the fast corner on its port paths. The larger units are not split or set up yet, so `make pnr`
-does not pass on this revision (see the Known issues document). The tool steps are described in the Tools notes in `tools/`.
+does not pass on this revision (see the Known issues document). The tool steps are described
+in the Tools notes in `tools/`.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
