@@ -176,7 +176,10 @@ Verification not complete
   extraction refuses the layout (RCX-0577), so the final report has no
   figures and the summary fails these units for a missing report. The routed
   netlist of ``rx_psn``, written before the extraction, was proved equal to
-  its RTL. The units without macros route clean (see the Verification notes,
+  its RTL. ``ack_gen`` at full size (57 macros) met timing after global
+  routing (worst setup slack 684.5 ps at WC, worst hold slack 20.1 ps at BC),
+  kept 4,472 violations after 8 router iterations and has its routed netlist
+  proved. The units without macros route clean (see the Verification notes,
   Layout).
 - ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
   PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
