@@ -500,7 +500,8 @@ with a 2 um halo.
 The equivalence checker proves the routed netlist (``6_final.v``) of each
 unit against its RTL at the same sizes, with the macros compared at their
 pins. The final report writes that netlist before its extraction, so a
-layout with shorts, which extraction refuses, is still proved. Only a proof counts: a difference, a time-out or an error is a miss.
+layout with shorts, which extraction refuses, is still proved. Only a proof
+counts: a difference, a time-out or an error is a miss.
 ``syn/pnr_report.py`` then reads the flow's reports and prints one row per
 unit, and fails on a missing report, a line it cannot parse, a negative
 slack, a DRC violation, an open net or a missing proof. Units are listed
