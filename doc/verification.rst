@@ -528,7 +528,9 @@ Unit                  Sizes         Result
 ``path_sel``          1,024 QPs     not run
 ====================  ============  =========================================
 
-``csr``, ``rx_parse`` and ``tx_build`` are over 40,000 cells at full size
+``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
+the script run before it. ``csr``, ``rx_parse`` and ``tx_build`` are over
+40,000 cells at full size
 and have not been split, and ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and
 ``tx_sched`` are not set up, so ``make pnr`` with its default unit list does
 not pass. The figures are in the README.
