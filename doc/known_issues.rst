@@ -173,7 +173,7 @@ Verification not complete
   with vias kept in pins up to M3 came to the default's count after three
   iterations (1,593), and one with wires allowed off the tracks to about the
   same after two (1,931 against 1,918). With shorts left, the final report's
-  extraction refuses the layout (RCX-0577), so the final report has no
+  extraction refuses the layout, so the final report has no
   figures and the summary fails these units for a missing report. The routed
   netlist of ``rx_psn``, written before the extraction, was proved equal to
   its RTL. ``ack_gen`` at full size (57 macros) met timing after global
