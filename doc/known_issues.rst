@@ -179,8 +179,12 @@ Verification not complete
   its RTL. ``ack_gen`` at full size (57 macros) met timing after global
   routing (worst setup slack 684.5 ps at WC, worst hold slack 20.1 ps at BC),
   kept 4,472 violations after 8 router iterations and has its routed netlist
-  proved. The units without macros route clean (see the Verification notes,
-  Layout).
+  proved. ``path_sel`` at 1,024 QPs (108 macros) met timing after global
+  routing (worst setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC),
+  but the router left nets unrouted and 10,844 violations after 8 iterations,
+  so the flow stopped there with no netlist to prove. It was not tried at its
+  full size of 4,096 QPs (432 macros). The units without macros route clean
+  (see the Verification notes, Layout).
 - ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
   PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
   write register slice. Its wide data ports feed registers with no logic

@@ -509,8 +509,8 @@ smallest first, and a unit over 40,000 cells is taken at reduced sizes or
 split.
 
 Units run on this revision, each with the script of ``make pnr``, and for
-``axi_port``, ``rx_psn`` and ``ack_gen`` with the router's iterations capped
-at 16, 16 and 8 to fit a shared machine:
+``axi_port``, ``rx_psn``, ``ack_gen`` and ``path_sel`` with the router's
+iterations capped at 16, 16, 8 and 8 to fit a shared machine:
 
 ====================  ============  =========================================
 Unit                  Sizes         Result
@@ -525,7 +525,9 @@ Unit                  Sizes         Result
 ``ack_gen``           full          timing met after global routing, 4,472
                                     DRC violations at the macro pins after 8
                                     iterations, routed netlist proved
-``path_sel``          1,024 QPs     not run
+``path_sel``          1,024 QPs     timing met after global routing, nets
+                                    left unrouted and 10,844 DRC violations
+                                    after 8 iterations, no routed netlist
 ====================  ============  =========================================
 
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
