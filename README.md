@@ -160,7 +160,7 @@ Slacks are in ps.
 | `axi_port` | full | 63,605 | 0 | 559.1 | 23.3 | 695.8 | -6.7 (missed) | 0 | proved |
 | `rx_psn` | full | 14,598 | 17 | 179.9 after global routing | not read | not read | 20.0 after global routing | 1,426 (missed) | proved |
 | `ack_gen` | full | 31,139 | 57 | 684.5 after global routing | not read | not read | 20.1 after global routing | 4,472 after 8 iterations (missed) | proved |
-| `path_sel` | 1,024 QPs | 41,596 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
+| `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
 
 Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
 stops at extraction, so their slacks are those after global routing. `axi_port` misses hold at
