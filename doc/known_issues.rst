@@ -200,8 +200,50 @@ Verification not complete
   against 3,450 before. Both counts are computed from the elaborated design
   that ``make synth`` writes, not read from a netlist. The other tables are
   read and written in one cycle, and none of them was banked.
-- ``make pnr`` is not set up: no layout and no equivalence check of a
-  netlist. The netlist simulation runs on its own as ``make netlist``.
+- ``make pnr`` does not pass. Units with RAM macros leave router DRC
+  violations around the ``fakeregfile`` macros, every one of them within
+  2.5 um of a macro, on M4 and M5. The platform's views put a signal pin on every M4
+  track of the pin edge, and the macro's own M4 power stripes end 24 nm
+  beyond the pins of their rows, under M4's end-to-end spacing of 40 nm, so a
+  wire into such a pin cannot be clean. Of the 1,426 violations left in
+  ``rx_psn``, 828 lie at pins in power stripe rows, 123 at other pins and 475
+  elsewhere around the macros. ``rx_psn`` at full size (17 macros) met timing after
+  global routing (worst setup slack 179.9 ps at WC, worst hold slack 20.0 ps
+  at BC) and kept 1,426 violations after 16 router iterations. A first run had
+  reached 1,239 after 12 iterations. On the same global route, a router run
+  with vias kept in pins up to M3 came to the default's count after three
+  iterations (1,593), and one with wires allowed off the tracks to about the
+  same after two (1,931 against 1,918). With shorts left, the final report's
+  extraction refuses the layout, so the final report has no
+  figures and the summary fails these units for a missing report. The routed
+  netlist of ``rx_psn``, written before the extraction, was proved equal to
+  its RTL. ``ack_gen`` at full size (57 macros) met timing after global
+  routing (worst setup slack 684.5 ps at WC, worst hold slack 20.1 ps at BC),
+  kept 4,472 violations after 8 router iterations and has its routed netlist
+  proved. ``path_sel`` at 1,024 QPs (108 macros) met timing after global
+  routing (worst setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC),
+  but the router left nets unrouted and 10,844 violations after 8 iterations,
+  so the flow stopped there with no netlist to prove. It was not tried at its
+  full size of 4,096 QPs (432 macros). The units without macros route clean
+  (see the Verification notes, Layout).
+- ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
+  PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
+  write register slice. Its wide data ports feed registers with no logic
+  between, and with a minimum input delay of 20 ps, 50 ps of clock
+  uncertainty and the skew to the reference flop of the port delays, each
+  such path needs some 70 ps of delay. A second run with a hold margin of
+  50 ps instead of 20 ps found 13,545 endpoints short of that margin, stopped
+  at the hold repair's limit of 9,068 buffers and ended at -10.3 ps, so the
+  first figure stands. Setup is met at both corners, the route is clean and
+  the routed netlist is proved.
+- ``make pnr`` covers only some units. ``csr`` (97,779 cells), ``rx_parse``
+  (80,985) and ``tx_build`` (121,066) are over 40,000 cells in synthesis at
+  full size and were not laid out. ``csr`` at 256 QPs came to 137,475 cells,
+  because its tables fall under the macro threshold and become flops, so it
+  must be split. ``rx_parse`` and ``tx_build`` were not tried at reduced
+  sizes. ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and ``tx_sched`` have no
+  flat wrapper and no entry in the layout configuration yet, so ``make pnr``
+  fails on them.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).
