@@ -566,6 +566,7 @@ package jsl_tb_pkg;
     jsl_tb_fault faults[$];
     int unsigned wr_extra;  // added to the host latency of this port's write responses
     int unsigned rd_extra;
+    bit wr_stop;  // awready and wready held low
 
     function new(string name, int side, int port, jsl_tb_cfg cfg, jsl_tb_mem mem, jsl_tb_observer obs);
       this.name = name;
@@ -795,8 +796,8 @@ package jsl_tb_pkg;
       end
 
       // READY BACKPRESSURE
-      vif.awready <= chance(cfg.host_ready_pct);
-      vif.wready <= chance(cfg.host_ready_pct);
+      vif.awready <= chance(cfg.host_ready_pct) && !wr_stop;
+      vif.wready <= chance(cfg.host_ready_pct) && !wr_stop;
       vif.arready <= chance(cfg.host_ready_pct);
     endfunction
   endclass
@@ -823,6 +824,7 @@ package jsl_tb_pkg;
     longint unsigned rx_frames;
     bit live;  // software saw the init sweep done
     bit held;  // rx_tready seen high since then
+    bit tx_stop;  // tx_tready held low
 
     function new(int side, jsl_tb_cfg cfg);
       this.side = side;
@@ -897,7 +899,7 @@ package jsl_tb_pkg;
       // pays off the last beats. Without this the fabric queues whatever the block sends ahead of the line.
       tx_credit += longint'(cfg.line_millibytes);
       if (tx_credit > longint'(cfg.line_millibytes)) tx_credit = longint'(cfg.line_millibytes);
-      vif.tx_tready <= chance(cfg.tx_ready_pct) && (!cfg.tx_pace || tx_credit > 0);
+      vif.tx_tready <= chance(cfg.tx_ready_pct) && (!cfg.tx_pace || tx_credit > 0) && !tx_stop;
     endfunction
 
     function void step_rx();
