@@ -119,6 +119,14 @@ package jsl_tests_review_pkg;
       tb_fail(env.sw[s].who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, value[7:4]));
   endtask
 
+  // CQEs not written by now were discarded by a command, so any later one fails in the model at once.
+  function automatic void forget_sends(jsl_tb_env env, jsl_tb_qp q);
+    while (q.exp_send.size() > 0) begin
+      void'(q.exp_send.pop_front());
+      env.model.pending_cqes--;
+    end
+  endfunction
+
   task automatic wait_idle(jsl_tb_env env, int s, longint unsigned limit, string who);
     bit [31:0] value;
     longint unsigned deadline = tb_cycle + limit;
@@ -441,7 +449,74 @@ package jsl_tests_review_pkg;
     env.finish();
   endtask
 
-  // FLUSH COMPLETIONS OF AN OLD INCARNATION AFTER RESET
+  // FLUSH COMPLETIONS OF AN OLD INCARNATION
+  // Slow placement writes of the busy pair's Writes from B hold every payload write ID of A. The ports keep the
+  // added latency, so the caller decides when later writes are answered at the usual time again.
+  task automatic hold_write_ids(jsl_tb_env env, string who);
+    jsl_tb_msg m;
+    longint unsigned deadline;
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = FLUSH_WRITE_SLOW;
+    for (int n = 0; n < FLUSH_BUSY_MSGS; n++) env.post(m, 1, BUSY_QPN, OP_WRITE, FLUSH_BUSY_LEN, 0, 0);
+    deadline = tb_cycle + FLUSH_WRITE_SLOW / 2;
+    while (env.axi[0].wr_outstanding < AXI_WR_IDS - 8 || env.axi[1].wr_outstanding < AXI_WR_IDS - 8) begin
+      if (tb_cycle >= deadline)
+        tb_fail(who, $sformatf("only %0d and %0d placement writes outstanding at A", env.axi[0].wr_outstanding,
+                               env.axi[1].wr_outstanding));
+      env.cycles(4);
+    end
+  endtask
+
+  // The old CQEs posted are a prefix of the old WQEs in MSN order, all written before software saw the command
+  // done. Their status was checked by the model as they were written.
+  task automatic check_old_prefix(jsl_tb_msg old_list[$], longint unsigned t_done, string what, string who,
+                                  bit need_one);
+    int flushed = 0;
+    int after = 0;
+    int gaps = 0;
+    foreach (old_list[i]) begin
+      if (!old_list[i].send_cqe_seen) continue;
+      if (i != flushed) gaps++;
+      flushed++;
+      if (old_list[i].t_cqe[0] >= t_done) after++;
+    end
+    $display("%s: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the %s was done", who, flushed,
+             old_list.size(), gaps, after, what);
+    if (need_one && flushed == 0) tb_fail(who, "no FLUSH CQE of the old incarnation was posted");
+    if (gaps != 0) tb_fail(who, $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
+    if (after != 0)
+      tb_fail(who, $sformatf("%0d old FLUSH CQEs written after software saw the %s done", after, what));
+  endtask
+
+  // every new WQE done by its own ACK, after the hold
+  task automatic check_own_acks(jsl_tb_msg new_list[$], last_packets hook, string who);
+    jsl_tb_msg m;
+    int early = 0;
+    foreach (new_list[i]) begin
+      m = new_list[i];
+      if (!hook.t_last.exists(m.msn)) begin
+        $display("%s: %s never sent its last packet", who, m.describe());
+        early++;
+      end else if (m.t_cqe[0] < hook.t_last[m.msn] + ACK_HOLD) begin
+        $display("%s: %s completed at cycle %0d, its last packet left at %0d and every ACK waits %0d", who,
+                 m.describe(), m.t_cqe[0], hook.t_last[m.msn], ACK_HOLD);
+        early++;
+      end
+    end
+    if (early > 0) tb_fail(who, $sformatf("%0d WQEs of the new incarnation completed early", early));
+  endtask
+
+  // the same MSNs again on the QP of A, every ACK held back, and every CQE back
+  task automatic resend_msns(jsl_tb_env env, last_packets hook, output jsl_tb_msg new_list[$], input string who);
+    jsl_tb_msg m;
+    hook.from = tb_cycle;
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      new_list.push_back(m);
+    end
+    wait_sends(env, new_list, 200000, who);
+    drain(env, FLUSH_WRITE_SLOW);
+  endtask
+
   // A QP in ERROR is rung, so its WQEs are fetched and flushed, while slow placement writes of another QP hold
   // every payload write ID of A. Only eight FLUSH CQEs find a write ID, and the rest wait for the placement
   // responses. The QP is reset and brought back at once on CQs of the other host port, and sends the same MSNs
@@ -464,10 +539,6 @@ package jsl_tests_review_pkg;
     longint unsigned deadline;
     longint unsigned t_flush;
     longint unsigned t_up;
-    int flushed = 0;
-    int after = 0;
-    int gaps = 0;
-    int early = 0;
     start(env);
     hook.qpn = FLUSH_QPN;
     hook.ack_delay = ACK_HOLD;
@@ -478,15 +549,7 @@ package jsl_tests_review_pkg;
     env.sw[0].modify_error(a);
 
     // EVERY PAYLOAD WRITE ID OF A HELD
-    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = FLUSH_WRITE_SLOW;
-    for (int n = 0; n < FLUSH_BUSY_MSGS; n++) env.post(m, 1, BUSY_QPN, OP_WRITE, FLUSH_BUSY_LEN, 0, 0);
-    deadline = tb_cycle + FLUSH_WRITE_SLOW / 2;
-    while (env.axi[0].wr_outstanding < AXI_WR_IDS - 8 || env.axi[1].wr_outstanding < AXI_WR_IDS - 8) begin
-      if (tb_cycle >= deadline)
-        tb_fail("reset_stale_flush", $sformatf("only %0d and %0d placement writes outstanding at A",
-                                               env.axi[0].wr_outstanding, env.axi[1].wr_outstanding));
-      env.cycles(4);
-    end
+    hold_write_ids(env, "reset_stale_flush");
     for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
 
     // FIRST INCARNATION RUNG IN ERROR, its WQEs fetched and flushed
@@ -521,52 +584,93 @@ package jsl_tests_review_pkg;
     reset_pair(env, fresh);
     t_up = tb_cycle;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
-
-    // Old CQEs not written by now were discarded by the RESET, so any later one fails in the model at once.
-    while (a.exp_send.size() > 0) begin
-      void'(a.exp_send.pop_front());
-      env.model.pending_cqes--;
-    end
-
-    // the same MSNs again, every ACK held back
-    hook.from = tb_cycle;
-    for (int n = 0; n < FLUSH_MSGS; n++) begin
-      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
-      new_list.push_back(m);
-    end
-    wait_sends(env, new_list, 200000, "reset_stale_flush");
-    drain(env, FLUSH_WRITE_SLOW);
+    forget_sends(env, a);
+    resend_msns(env, hook, new_list, "reset_stale_flush");
 
     // old CQEs posted: FLUSH (checked by the model as written), a prefix in MSN order, all before the RESET was done
-    foreach (old_list[i]) begin
-      if (!old_list[i].send_cqe_seen) continue;
-      if (i != flushed) gaps++;
-      flushed++;
-      if (old_list[i].t_cqe[0] >= reset_done[0]) after++;
-    end
     $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, RESET seen done at %0d, new incarnation up at %0d",
              t_flush, reset_done[0], t_up);
-    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the RESET was done",
-             flushed, FLUSH_MSGS, gaps, after);
-    if (flushed == 0) tb_fail("reset_stale_flush", "no FLUSH CQE of the old incarnation was posted");
-    if (gaps != 0) tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
-    if (after != 0)
-      tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs written after software saw the RESET done", after));
+    check_old_prefix(old_list, reset_done[0], "RESET", "reset_stale_flush", 1);
     env.wait_done(200000);
+    check_own_acks(new_list, hook, "reset_stale_flush");
+    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
+    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
 
-    // every new WQE done by its own ACK, after the hold
-    foreach (new_list[i]) begin
-      m = new_list[i];
-      if (!hook.t_last.exists(m.msn)) begin
-        $display("reset_stale_flush: %s never sent its last packet", m.describe());
-        early++;
-      end else if (m.t_cqe[0] < hook.t_last[m.msn] + ACK_HOLD) begin
-        $display("reset_stale_flush: %s completed at cycle %0d, its last packet left at %0d and every ACK waits %0d",
-                 m.describe(), m.t_cqe[0], hook.t_last[m.msn], ACK_HOLD);
-        early++;
-      end
+  // A QP in RTS with sixteen Writes posted, the eight that its send records allow fetched and sent and none
+  // acknowledged, is destroyed while slow placement writes of another QP hold every payload write ID of A and its
+  // CQE writes are answered just as late, so its FLUSH CQEs wait for write IDs. The eight WQEs never requested
+  // get no CQE. The QP number is created again on both sides
+  // and sends the same MSNs with every ACK held back. The old CQEs that are posted are FLUSH CQEs of a prefix of
+  // the Writes in MSN order, none is written once software sees the destroy done, and none reaches the new
+  // incarnation, which completes each WQE only after its own ACK.
+  task automatic test_destroy_stale_flush(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp busy_a;
+    jsl_tb_qp busy_b;
+    jsl_tb_msg m;
+    jsl_tb_msg old_list[$];
+    jsl_tb_msg new_list[$];
+    last_packets hook = new();
+    longint unsigned deadline;
+    longint unsigned t_sent;
+    longint unsigned t_done;
+    int written;
+    jsl_tb_fault ring_reads;
+    start(env);
+    hook.qpn = FLUSH_QPN;
+    hook.ack_delay = ACK_HOLD;
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    env.connect_pair(FLUSH_QPN, 24'h00A000, 24'h00B000, a, b);
+    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+
+    // EVERY PAYLOAD WRITE ID OF A HELD, and CQE writes answered as late
+    hold_write_ids(env, "destroy_stale_flush");
+
+    // FIRST INCARNATION, as many Writes fetched and sent as its send records allow, none acknowledged
+    hook.from = tb_cycle;
+    ring_reads = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 1_000_000, 1);  // counts, never fails
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_OLD_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      old_list.push_back(m);
     end
-    if (early > 0) tb_fail("reset_stale_flush", $sformatf("%0d WQEs of the new incarnation completed early", early));
+    deadline = tb_cycle + 20000;
+    while (hook.t_last.size() < HOLD_MSGS || ring_reads_open(env.axi[0], a.sq_base)) begin
+      if (tb_cycle >= deadline)
+        tb_fail("destroy_stale_flush", $sformatf("%0d Writes sent their last packet", hook.t_last.size()));
+      env.cycles(4);
+    end
+    t_sent = tb_cycle;
+    written = 0;
+    foreach (old_list[i]) if (old_list[i].send_cqe_seen) written++;
+    if (written != 0)
+      tb_fail("destroy_stale_flush", $sformatf("%0d Writes completed before the destroy with every ACK held", written));
+
+    // DESTROYED WITH THE WRITES OPEN, so each completes with FLUSH or gets no CQE
+    env.model.fail_sends(0, FLUSH_QPN, old_list[0].msn, ST_FLUSH);
+    if (a.wire_gen < 0) a.wire_gen = a.gen;
+    a.gen = a.gen + 8'd1;
+    env.sw[0].destroy(FLUSH_QPN);
+    t_done = tb_cycle;
+    written = FLUSH_MSGS - a.exp_send.size();
+    forget_sends(env, a);
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
+    env.sw[1].destroy(FLUSH_QPN);
+    for (int s = 0; s < 2; s++) env.model.qps[s].delete(FLUSH_QPN);
+    $display("destroy_stale_flush: %0d WQEs posted, %0d fetched in %0d bursts and sent by cycle %0d, destroy seen done at %0d with %0d FLUSH CQEs written",
+             FLUSH_MSGS, HOLD_MSGS, ring_reads.matched, t_sent, t_done, written);
+
+    // SECOND INCARNATION UNDER THE SAME NUMBER, the same MSNs with every ACK held back
+    hook.t_last.delete();
+    env.connect_pair(FLUSH_QPN, 24'h00C000, 24'h00D000, a, b);
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+    resend_msns(env, hook, new_list, "destroy_stale_flush");
+    check_old_prefix(old_list, t_done, "destroy", "destroy_stale_flush", 0);
+    env.wait_done(200000);
+    check_own_acks(new_list, hook, "destroy_stale_flush");
     for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
     for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
     for (int s = 0; s < 2; s++) env.sw[s].check_counters();
@@ -747,6 +851,7 @@ package jsl_tests_review_pkg;
       "enable_hold": test_enable_hold(env);
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
+      "destroy_stale_flush": test_destroy_stale_flush(env);
       "read_jobs_reset": test_read_jobs_reset(env);
       "cq_full_count": test_cq_full_count(env);
       "bcast_fill": test_bcast_fill(env);
