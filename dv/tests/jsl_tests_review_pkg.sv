@@ -20,9 +20,12 @@ package jsl_tests_review_pkg;
   localparam int ECHOES_MIN = 21;
   localparam int STALE_QPN = 43;
   localparam int BUSY_QPN = 45;
-  localparam int BUSY_MR = 100;  // MR index written while the engine must stay busy
   localparam int OLD_READ_SLOW = 16000;
   localparam int NEW_FETCH_SLOW = 2000;
+  localparam int QUIET_QPN = 51;
+  localparam int QUIET_ACK_HOLD = 20000;  // cycles added to the ACKs of the quiet QP's new Writes
+  localparam int HELPER_LAG = 3000;  // helper fetch issued this long after the old payload read
+  localparam int HELPER_MARGIN = 1000;  // engine still busy this long after the old read errors
   localparam int FLUSH_QPN = 47;
   localparam int FLUSH_MSGS = 16;
   localparam int FLUSH_OLD_LEN = 1024;
@@ -317,76 +320,123 @@ package jsl_tests_review_pkg;
   endtask
 
   // HARDWARE ERROR OF AN OLD INCARNATION AGAINST THE LIVE ONE
-  // A payload read of a QP's first incarnation fails long after the QP was moved to ERROR and brought back. By
-  // then a failed WQE fetch of the live incarnation has raised its own scheduler event, which waits while a
-  // software MR_WRITE keeps the engine busy. The old event must not take its place, so the live QP reaches ERROR.
+  // The payload reads of the first incarnations of two QPs fail long after both QPs were moved to ERROR and
+  // brought back. Before the failures come back, a destroy of a helper QP starts to wait for the helper's slow
+  // WQE fetch, so the command engine stays busy past them, and the live incarnation of one QP raises its own
+  // error from a failed WQE fetch while the destroy waits. Both events come from the scheduler. The old event of
+  // that QP must not take the place of its waiting live event, so the QP reaches ERROR with its own status once
+  // the destroy is done. The other QP has Writes open, their ACKs held, when its old event arrives, and must stay
+  // in RTS with every Write completing OK.
   task automatic test_hwerr_generation(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
-    jsl_tb_qp busy_a;
-    jsl_tb_qp busy_b;
+    jsl_tb_qp quiet_a;
+    jsl_tb_qp quiet_b;
+    jsl_tb_qp helper_a;
+    jsl_tb_qp helper_b;
     jsl_tb_qp fresh[2];
-    jsl_tb_msg old_write;
+    jsl_tb_msg old_writes[$];
+    jsl_tb_msg quiet_list[$];
     jsl_tb_msg m;
     jsl_tb_msg first;
-    jsl_tb_msg big;
+    jsl_tb_msg helper_write;
     jsl_tb_fault old_read;
+    jsl_tb_fault quiet_read;
     jsl_tb_fault new_fetch;
+    jsl_tests_loss_pkg::delay_acks quiet_acks = new();
     longint unsigned deadline;
     longint unsigned t_old_error;
+    longint unsigned t_quiet_error;
+    longint unsigned t_last_old;
     longint unsigned t_new_error;
+    longint unsigned t_helper;
     longint unsigned t_busy;
     longint unsigned t_error = 0;
-    jsl_tb_msg old_only[$];
     done_flag busy = new();
+    int late = 0;
     start(env);
+    quiet_acks.qpn = -1;
+    quiet_acks.delay = QUIET_ACK_HOLD;
+    env.fabric[1].hooks.push_back(quiet_acks);
     env.connect_pair(STALE_QPN, 24'h001100, 24'h002200, a, b);
-    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+    env.connect_pair(QUIET_QPN, 24'h003100, 24'h003200, quiet_a, quiet_b);
+    helper_a = env.new_qp(0, BUSY_QPN, BUSY_QPN, 24'h003300, 24'h004400);
+    helper_b = env.new_qp(1, BUSY_QPN, BUSY_QPN, 24'h004400, 24'h003300);
+    helper_a.sq_base = helper_a.sq_base + 64'h1000;  // a page of host port 1
+    env.connect(helper_a, helper_b);
 
-    // FIRST INCARNATION, its payload read slow and failing
-    env.sw[0].align_port(1);
-    env.post(old_write, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
-    old_read = env.axi[1].add_fault(0, old_write.local_va, old_write.local_va + 1024, 0, 0);
+    // FIRST INCARNATIONS, their payload reads slow and failing
     env.axi[1].rd_extra = OLD_READ_SLOW;
+    for (int k = 0; k < 2; k++) begin
+      int qpn = (k == 0) ? STALE_QPN : QUIET_QPN;
+      env.sw[0].align_port(1);
+      env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, 0);
+      old_writes.push_back(m);
+    end
+    old_read = env.axi[1].add_fault(0, old_writes[0].local_va, old_writes[0].local_va + 1024, 0, 0);
+    quiet_read = env.axi[1].add_fault(0, old_writes[1].local_va, old_writes[1].local_va + 1024, 0, 0);
     env.ring(0, STALE_QPN);
+    env.ring(0, QUIET_QPN);
     deadline = tb_cycle + 20000;
-    while (old_read.hits == 0) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the payload read of the first incarnation never came");
+    while (old_read.hits == 0 || quiet_read.hits == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "a payload read of a first incarnation never came");
       env.cycles(4);
     end
     t_old_error = old_read.t_first + env.cfg.host_lat + OLD_READ_SLOW;
+    t_quiet_error = quiet_read.t_first + env.cfg.host_lat + OLD_READ_SLOW;
+    t_last_old = ((t_old_error > t_quiet_error) ? t_old_error : t_quiet_error) + env.cfg.host_jitter;
 
-    // moved to ERROR by software while the read is out, and brought back
-    env.model.fail_sends(0, STALE_QPN, old_write.msn, ST_FLUSH);
-    env.sw[0].modify_error(a);
-    env.sw[1].modify_error(b);
-    old_only.push_back(old_write);
-    wait_sends(env, old_only, 100000, "hwerr_generation");
-    for (int s = 0; s < 2; s++) begin
-      jsl_tb_qp old = env.model.qps[s][STALE_QPN];
-      fresh[s] = env.new_qp(s, STALE_QPN, STALE_QPN, 24'h005500 + 24'(s * 24'h1100), 24'h006600 - 24'(s * 24'h1100));
-      fresh[s].send_cq = old.send_cq;
-      fresh[s].recv_cq = old.recv_cq;
+    // both moved to ERROR by software while their reads are out, and brought back
+    foreach (old_writes[k]) begin
+      int qpn = old_writes[k].qpn;
+      env.model.fail_sends(0, qpn, old_writes[k].msn, ST_FLUSH);
+      env.sw[0].modify_error(env.model.qps[0][qpn]);
+      env.sw[1].modify_error(env.model.qps[1][qpn]);
     end
-    fresh[0].sq_log2 = 6;
-    fresh[0].sq_base = a.sq_base + 64'h4_0000;  // another page of host port 0
-    reset_pair(env, fresh);
+    wait_sends(env, old_writes, 100000, "hwerr_generation");
+    foreach (old_writes[k]) begin
+      int qpn = old_writes[k].qpn;
+      for (int s = 0; s < 2; s++) begin
+        jsl_tb_qp old = env.model.qps[s][qpn];
+        fresh[s] = env.new_qp(s, qpn, qpn, 24'h005500 + 24'(s * 24'h1100 + k * 24'h10000),
+                              24'h006600 - 24'(s * 24'h1100 - k * 24'h10000));
+        fresh[s].send_cq = old.send_cq;
+        fresh[s].recv_cq = old.recv_cq;
+      end
+      if (qpn == STALE_QPN) begin
+        fresh[0].sq_log2 = 6;
+        fresh[0].sq_base = a.sq_base + 64'h4_0000;  // another page of host port 0
+        a = fresh[0];
+      end else begin
+        quiet_a = fresh[0];
+      end
+      reset_pair(env, fresh);
+    end
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
     if (tb_cycle + NEW_FETCH_SLOW + 4000 >= t_old_error)
-      tb_fail("hwerr_generation", $sformatf("new incarnation up at cycle %0d, too close to the old read error at %0d",
+      tb_fail("hwerr_generation", $sformatf("new incarnations up at cycle %0d, too close to the old read error at %0d",
                                             tb_cycle, t_old_error));
 
-    // ENGINE KEPT BUSY by an MR_WRITE behind placement writes at A that are answered after the old read error
-    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = int'(t_old_error - tb_cycle) + 4000;
-    env.post(big, 1, BUSY_QPN, OP_WRITE, 65536, 0, 0);
-    deadline = tb_cycle + 20000;
-    while (env.axi[0].wr_outstanding + env.axi[1].wr_outstanding == 0) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "no placement write at A for the busy command");
-      env.cycles(4);
+    // QUIET QP: Writes open across its old read error, every ACK held
+    quiet_acks.qpn = QUIET_QPN;
+    for (int n = 0; n < HOLD_MSGS; n++) begin
+      env.sw[0].align_port(0);
+      env.post(m, 0, QUIET_QPN, OP_WRITE, 1024, 0, 0, n == HOLD_MSGS - 1);
+      quiet_list.push_back(m);
     end
 
-    // LIVE INCARNATION, its WQE fetch failing before the old read error
-    new_fetch = env.axi[0].add_fault(0, fresh[0].sq_base, fresh[0].sq_base + 4096, 0, 1);
+    // HELPER FETCH OUT ON PORT 1, back well after the old read errors
+    while (tb_cycle < old_read.t_first + HELPER_LAG) env.cycles(16);
+    env.post(helper_write, 0, BUSY_QPN, OP_WRITE, 256, 0, 0);
+    deadline = tb_cycle + 4000;
+    while (!ring_reads_open(env.axi[1], helper_a.sq_base)) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the helper QP never came");
+      env.cycles(1);
+    end
+    t_helper = tb_cycle;
+
+    // LIVE INCARNATION, its WQE fetch failing while the destroy of the helper waits for the helper's fetch
+    new_fetch = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1);
     env.axi[0].rd_extra = NEW_FETCH_SLOW;
     for (int n = 0; n < 3; n++) begin
       env.post(m, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
@@ -394,10 +444,13 @@ package jsl_tests_review_pkg;
       if (n == 0) first = m;
     end
     env.model.fail_sends(0, STALE_QPN, first.msn, ST_LOCAL_HOST);
+    env.model.fail_sends(0, BUSY_QPN, helper_write.msn, ST_FLUSH);
+    if (helper_a.wire_gen < 0) helper_a.wire_gen = helper_a.gen;
+    helper_a.gen = helper_a.gen + 8'd1;
     env.ring(0, STALE_QPN);
     fork
       begin
-        env.sw[0].mr_write(BUSY_MR, DATA_REGION, REGION_LEN, MR_PD, 3'b111, BUSY_MR);
+        env.sw[0].destroy(BUSY_QPN);
         busy.done = 1;
       end
     join_none
@@ -418,15 +471,16 @@ package jsl_tests_review_pkg;
       env.cycles(256);
     end
     t_busy = tb_cycle;
-    if (t_error != 0) $display("hwerr_generation: QP %0d in ERROR at cycle %0d, while the MR_WRITE ran", STALE_QPN, t_error);
-    for (int p = 0; p < 2; p++) begin
-      env.axi[p].wr_extra = 0;
-      env.axi[p].rd_extra = 0;
-    end
-    $display("hwerr_generation: live fetch error by cycle %0d, old read error at %0d, MR_WRITE done at %0d",
-             t_new_error, t_old_error, t_busy);
-    if (t_busy <= t_old_error + env.cfg.host_jitter)
-      $display("hwerr_generation: the engine was free before the old read error, so the two events did not meet");
+    forget_sends(env, helper_a);
+    for (int p = 0; p < 2; p++) env.axi[p].rd_extra = 0;
+    $display("hwerr_generation: helper fetch out at cycle %0d, live fetch error by %0d, old read errors at %0d and %0d, destroy done at %0d",
+             t_helper, t_new_error, t_old_error, t_quiet_error, t_busy);
+    if (t_error != 0)
+      tb_fail("hwerr_generation", $sformatf("QP %0d in ERROR at cycle %0d, while the destroy of QP %0d still ran",
+                                            STALE_QPN, t_error, BUSY_QPN));
+    if (t_busy <= t_last_old + HELPER_MARGIN)
+      tb_fail("hwerr_generation", $sformatf("the destroy was done at cycle %0d, too soon after the old read errors at %0d",
+                                            t_busy, t_last_old));
 
     // THE LIVE QP REACHES ERROR WITH ITS OWN STATUS
     wait_state(env, 0, STALE_QPN, QPS_ERROR, 20000, t_error);
@@ -441,11 +495,19 @@ package jsl_tests_review_pkg;
     env.sw[0].expect_qp_err(STALE_QPN, ST_LOCAL_HOST);
     env.sw[0].expect_irq_error(1);
     env.wait_done(200000);
-    env.sw[1].expect_state(STALE_QPN, QPS_RTS);
+
+    // THE QUIET QP UNTOUCHED, its Writes open when its old read error came
+    foreach (quiet_list[i]) if (quiet_list[i].t_cqe[0] <= t_quiet_error + env.cfg.host_jitter) late++;
+    if (late != 0)
+      tb_fail("hwerr_generation", $sformatf("%0d Writes of QP %0d completed before its old read error at %0d", late,
+                                            QUIET_QPN, t_quiet_error));
+    env.sw[0].expect_state(QUIET_QPN, QPS_RTS);
+    for (int k = 0; k < 2; k++) env.sw[1].expect_state(k == 0 ? STALE_QPN : QUIET_QPN, QPS_RTS);
     env.sw[0].want_counter(CNT_QP_ERRORS, 1);
     env.sw[1].want_counter(CNT_QP_ERRORS, 0);
     for (int s = 0; s < 2; s++) env.sw[s].check_counters();
-    if (old_read.hits == 0 || new_fetch.hits == 0) tb_fail("hwerr_generation", "an injected read error never came");
+    if (old_read.hits == 0 || quiet_read.hits == 0 || new_fetch.hits == 0)
+      tb_fail("hwerr_generation", "an injected read error never came");
     env.finish();
   endtask
 
