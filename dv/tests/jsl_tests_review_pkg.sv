@@ -46,6 +46,21 @@ package jsl_tests_review_pkg;
   localparam int SINK_QPS = 16;
   localparam int SINK_MSGS = 8;
   localparam int SINK_WRITE_SLOW = 3000;  // cycles added to B's write responses
+  localparam int SINK_LEN = 4096;  // sixteen packets at a 256-byte MTU
+  localparam int SINK_START = 2000;  // cycles of traffic before the hold
+  localparam int SINK_STOP = 30000;  // cycles a write channel or a transmit side is held
+  localparam int SINK_MANY_QPS = 256;
+  localparam int SINK_CQS = 32;  // send and receive CQs of each side, shared by the QPs
+  localparam int SINK_CQ_LOG2 = 10;
+  localparam int SINK_ECN_PPM = 300_000;
+  localparam int SINK_LOSS_PPM = 10_000;
+  localparam int SINK_PATH_LOST = 3;
+  // sinks in the order of sink_hold_name
+  localparam int SINK_PLACE = 0;
+  localparam int SINK_CMPL = 1;
+  localparam int SINK_ACK = 2;
+  localparam int SINK_RETX = 3;
+  localparam int SINK_PATH = 4;
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -130,6 +145,22 @@ package jsl_tests_review_pkg;
     end
   endfunction
 
+  // pairs on qpn_of(0) and up at a 256-byte MTU
+  task automatic small_mtu_pairs(jsl_tb_env env, int count, int timeout_us, ref jsl_tb_qp qps[$]);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h000500 + 24'(i * 24'h1000), 24'h800500 + 24'(i * 24'h1000));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      a.mtu_log2 = 8;
+      b.mtu_log2 = 8;
+      a.timeout_us = timeout_us;
+      b.timeout_us = timeout_us;
+      env.connect(a, b);
+      qps.push_back(a);
+    end
+  endtask
+
   task automatic wait_idle(jsl_tb_env env, int s, longint unsigned limit, string who);
     bit [31:0] value;
     longint unsigned deadline = tb_cycle + limit;
@@ -192,7 +223,6 @@ package jsl_tests_review_pkg;
   // their echoes and ACKs wait, and commands, RQ doorbells and receive retirements must not.
   task automatic test_enable_hold(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_path_fault marks[$];
@@ -211,16 +241,8 @@ package jsl_tests_review_pkg;
     int findings = 0;
     start(env);
     env.fabric[1].hooks.push_back(echoes);
-    for (int i = 0; i < HOLD_QPS; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h000500 + 24'(i * 24'h1000), 24'h800500 + 24'(i * 24'h1000));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
-      a.mtu_log2 = 8;
-      b.mtu_log2 = 8;
-      a.timeout_us = 100;
-      b.timeout_us = 100;
-      env.connect(a, b);
-      qps.push_back(a);
-    end
+    small_mtu_pairs(env, HOLD_QPS, 100, qps);
+    b = env.model.qps[1][qps[HOLD_QPS-1].rqpn];
     for (int p = 0; p < 16; p++) marks.push_back(jsl_tests_path_pkg::add_fault(env, 0, p, 0, BLACK_HOLE, 1));
 
     // RX BUFFER FILLED BEHIND SLOW PLACEMENT
@@ -879,9 +901,27 @@ package jsl_tests_review_pkg;
   endtask
 
   // VERDICT SINKS HELD WITH TRAFFIC BEHIND THEM
+  // Each test fills the verdict queue of one sink of one instance while the context pipeline still has verdicts
+  // to broadcast, and the traffic must end with every byte and CQE as predicted. The cycles every sink held are
+  // printed, and the sink the test is written for must have held.
+  task automatic sink_report(jsl_tb_env env, string who, int side, int sink);
+    sink_hold_live = 0;
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 7; k++)
+        $display("%s: %s %s held the broadcast for %0d cycles", who, side_name(s), sink_hold_name[k], sink_hold[s][k]);
+    if (sink_hold[side][sink] == 0)
+      tb_fail(who, $sformatf("the %s of %s never held the verdict broadcast", sink_hold_name[sink], side_name(side)));
+  endtask
+
+  // messages from A on every QP, SINK_MSGS each, rung once all are posted
+  task automatic sink_writes(jsl_tb_env env, jsl_tb_qp qps[$], opcode_e op, int len);
+    jsl_tb_msg m;
+    for (int n = 0; n < SINK_MSGS; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, op, len, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+  endtask
+
   // Slow write responses at B fill its placement queue while packets keep arriving, beside 1 % loss, CE marks and
-  // MAC backpressure on both sides. B's placement must hold the broadcast, and the traffic must end with every
-  // byte and CQE as predicted. The cycles every sink held are printed.
+  // MAC backpressure on both sides.
   task automatic test_bcast_fill(jsl_tb_env env);
     jsl_tb_qp qps[$];
     env.cfg.backpressure(40);
@@ -897,12 +937,96 @@ package jsl_tests_review_pkg;
     for (int p = 2; p < 4; p++) env.axi[p].wr_extra = 0;
     env.cfg.backpressure(100);
     env.wait_done();
-    sink_hold_live = 0;
+    sink_report(env, "bcast_fill", 1, SINK_PLACE);
+    env.finish();
+  endtask
+
+  // B's CQE writes wait while its write channel is held, and zero-length WRITE_IMMs, each done at acceptance with
+  // no placement write, keep coming on many QPs. The CQs are shared and large, so none of them is full.
+  task automatic test_bcast_fill_cmpl(jsl_tb_env env);
+    jsl_tests_loss_pkg::shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_cq cq;
+    start(env);
     for (int s = 0; s < 2; s++)
-      for (int k = 0; k < 7; k++)
-        $display("bcast_fill: %s %s held the broadcast for %0d cycles", side_name(s), sink_hold_name[k],
-                 sink_hold[s][k]);
-    if (sink_hold[1][0] == 0) tb_fail("bcast_fill", "the placement of B never held the verdict broadcast");
+      for (int i = 0; i < 2 * SINK_CQS; i++) begin
+        cq = jsl_tests_loss_pkg::make_cq(env, s, SINK_CQ_LOG2);
+        env.sw[s].cq_write(cq);
+        env.sw[s].cq_list.push_back(cq.index);
+        if (i % 2 == 0) cqs.send_cq[s].push_back(cq.index);
+        else cqs.recv_cq[s].push_back(cq.index);
+      end
+    jsl_tests_loss_pkg::connect_shared_many(env, cqs, SINK_MANY_QPS, qps);
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE_IMM, 0);
+    env.cycles(SINK_START);
+    env.axi[2].wr_stop = 1;
+    env.cycles(SINK_STOP);
+    env.axi[2].wr_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_cmpl", 1, SINK_CMPL);
+    env.finish();
+  endtask
+
+  // CE-marked Writes from A while B's transmit side is held, so its ECN echoes fill the ACK output queue
+  task automatic test_bcast_fill_ack(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    for (int p = 0; p < 16; p++) void'(jsl_tests_path_pkg::add_fault(env, 0, p, 0, SINK_ECN_PPM, 1));
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.mac[1].tx_stop = 1;
+    env.cycles(SINK_STOP);
+    env.mac[1].tx_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_ack", 1, SINK_ACK);
+    env.finish();
+  endtask
+
+  // B acknowledges every packet and NACKs the losses of A's Writes, while A's CQE writes wait on its held write
+  // channel, so the send retirements back up into the tracker's acknowledgments to the completion window.
+  task automatic test_bcast_fill_retx(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    env.sw[1].apb.write(R_ACK_COUNT, 1);
+    for (int p = 0; p < 16; p++) void'(jsl_tests_path_pkg::add_fault(env, 0, p, SINK_LOSS_PPM, 0, 1));
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.axi[0].wr_stop = 1;
+    env.cycles(SINK_STOP);
+    env.axi[0].wr_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_retx", 0, SINK_RETX);
+    env.finish();
+  endtask
+
+  // Data of A on one path is lost, so its GAP NACKs and LOSS events exclude the path on every QP, and the path's
+  // PROBE_REPLYs from B are lost too, so it stays excluded. A then probes at every scan while B's transmit side is
+  // held, so the PROBE_REPLYs fill B's probe queue behind A's Writes.
+  task automatic test_bcast_fill_path(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    jsl_tb_path_fault lost;
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    lost = jsl_tests_path_pkg::add_fault(env, 0, SINK_PATH_LOST, 1_000_000, 0, 1);
+    void'(jsl_tests_path_pkg::add_fault(env, 1, SINK_PATH_LOST, 1_000_000, 0, 0));
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.wait_done();
+    $display("bcast_fill_path: %0d data packets lost on path %0d, %0d LOSS events at A by cycle %0d", lost.dropped,
+             SINK_PATH_LOST, env.rate.count(0, 1), tb_cycle);
+    env.sw[0].apb.write(jsl_tests_path_pkg::R_PROBE_US, 1);
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.mac[1].tx_stop = 1;
+    env.cycles(SINK_STOP);
+    env.mac[1].tx_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_path", 1, SINK_PATH);
     env.finish();
   endtask
 
@@ -917,6 +1041,10 @@ package jsl_tests_review_pkg;
       "read_jobs_reset": test_read_jobs_reset(env);
       "cq_full_count": test_cq_full_count(env);
       "bcast_fill": test_bcast_fill(env);
+      "bcast_fill_cmpl": test_bcast_fill_cmpl(env);
+      "bcast_fill_ack": test_bcast_fill_ack(env);
+      "bcast_fill_retx": test_bcast_fill_retx(env);
+      "bcast_fill_path": test_bcast_fill_path(env);
       default: found = 0;
     endcase
   endtask
