@@ -305,6 +305,30 @@ package jsl_tests_loss_pkg;
     end
   endtask
 
+  // a pair on one QP number with the given timeout, and reorder time unless it is negative, not yet connected
+  function automatic jsl_tb_qp new_pair(jsl_tb_env env, int qpn, bit [23:0] psn_ab, bit [23:0] psn_ba, int timeout_us,
+                                        int reorder_us, output jsl_tb_qp b);
+    jsl_tb_qp a = env.new_qp(0, qpn, qpn, psn_ab, psn_ba);
+    b = env.new_qp(1, qpn, qpn, psn_ba, psn_ab);
+    a.timeout_us = timeout_us;
+    b.timeout_us = timeout_us;
+    if (reorder_us >= 0) begin
+      a.reorder_us = reorder_us;
+      b.reorder_us = reorder_us;
+    end
+    return a;
+  endfunction
+
+  function automatic void hook_both(jsl_tb_env env, jsl_tb_hook hook);
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+  endfunction
+
+  task automatic expect_no_errors(jsl_tb_env env, int side, string who);
+    bit [31:0] errors;
+    env.sw[side].read_counter(int'(CNT_QP_ERRORS), errors);
+    if (errors != 0) tb_fail(who, $sformatf("%s moved %0d QPs to ERROR", side_name(side), errors));
+  endtask
+
   // COUNTERS
   typedef struct {
     bit [31:0] retx_nack;
@@ -319,6 +343,20 @@ package jsl_tests_loss_pkg;
     env.sw[side].read_counter(int'(CNT_TIMEOUTS), c.timeouts);
     env.sw[side].read_counter(int'(CNT_ACK_REQ), c.ack_req);
   endtask
+
+  function automatic retx_counts_t retx_delta(retx_counts_t from, retx_counts_t to);
+    retx_counts_t d;
+    d.retx_nack = to.retx_nack - from.retx_nack;
+    d.retx_timeout = to.retx_timeout - from.retx_timeout;
+    d.timeouts = to.timeouts - from.timeouts;
+    d.ack_req = to.ack_req - from.ack_req;
+    return d;
+  endfunction
+
+  function automatic string retx_text(retx_counts_t d);
+    return $sformatf("RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d, ACK_REQ +%0d", d.retx_nack, d.retx_timeout,
+                     d.timeouts, d.ack_req);
+  endfunction
 
   // TESTS
   // reorder time, timeout and path mask of a live QP on both sides
@@ -518,15 +556,13 @@ package jsl_tests_loss_pkg;
   endtask
 
   task automatic expect_no_retry(jsl_tb_env env, retx_counts_t c0, retx_counts_t c1, int resends, string who);
+    retx_counts_t d = retx_delta(c0, c1);
     $display("%s: A queued %0d resends by loss decision and refusal, %0d after %0d timeouts, %0d ACK_REQ", who,
-             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
-             c1.ack_req - c0.ack_req);
-    if (c1.timeouts != c0.timeouts || c1.retx_timeout != c0.retx_timeout)
-      tb_fail(who, $sformatf("refusals counted %0d timeouts and %0d timeout resends", c1.timeouts - c0.timeouts,
-                             c1.retx_timeout - c0.retx_timeout));
-    if (resends >= 0 && c1.retx_nack - c0.retx_nack != resends)
-      tb_fail(who, $sformatf("RETX_NACK moved by %0d for %0d resent refused PSNs", c1.retx_nack - c0.retx_nack,
-                             resends));
+             d.retx_nack, d.retx_timeout, d.timeouts, d.ack_req);
+    if (d.timeouts != 0 || d.retx_timeout != 0)
+      tb_fail(who, $sformatf("refusals counted %0d timeouts and %0d timeout resends", d.timeouts, d.retx_timeout));
+    if (resends >= 0 && d.retx_nack != resends)
+      tb_fail(who, $sformatf("RETX_NACK moved by %0d for %0d resent refused PSNs", d.retx_nack, resends));
   endtask
 
   // data packets from A and the NACKs from B, of one QP or of every QP when qpn is negative
@@ -541,12 +577,10 @@ package jsl_tests_loss_pkg;
   task automatic check_refusal_round(jsl_tb_env env, psn_log data_log, psn_log nack_log, drop_e cause, int code,
                                      int timeout_us, retx_counts_t first, string who, output int refused);
     retx_counts_t second;
-    bit [31:0] errors;
     read_retx(env, 0, second);
     check_refusals(env, data_log, nack_log, cause, code, timeout_us, who, refused);
     expect_no_retry(env, first, second, nack_log.nacks(code), who);
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
-    if (errors != 0) tb_fail(who, $sformatf("A moved %0d QPs to ERROR", errors));
+    expect_no_errors(env, 0, who);
   endtask
 
   // SENDs to an empty receive ring, posted only after ten initial timeouts
@@ -562,10 +596,7 @@ package jsl_tests_loss_pkg;
     start(env);
     log_refusals(env, data_log, nack_log, 23);
     make_shared_cqs(env, cqs);
-    a = env.new_qp(0, 23, 23, 24'h001200, 24'h001300);
-    b = env.new_qp(1, 23, 23, 24'h001300, 24'h001200);
-    a.timeout_us = 20;
-    b.timeout_us = 20;
+    a = new_pair(env, 23, 24'h001200, 24'h001300, 20, -1, b);
     connect_shared(env, cqs, a, b, 256, 0);
     read_retx(env, 0, first);
     for (int n = 0; n < 4; n++) env.post(m, 0, 23, OP_SEND, 1000 + 500 * n, 0, 0, n == 3);
@@ -624,12 +655,9 @@ package jsl_tests_loss_pkg;
     nack_log.qpn = 25;
     env.fabric[0].hooks.push_back(hook);
     env.fabric[1].hooks.push_back(nack_log);
-    a = env.new_qp(0, 25, 25, 24'h004000, 24'h005000);
-    b = env.new_qp(1, 25, 25, 24'h005000, 24'h004000);
+    a = new_pair(env, 25, 24'h004000, 24'h005000, 50, -1, b);
     a.max_rd = 1;
     b.max_rd = 1;
-    a.timeout_us = 50;
-    b.timeout_us = 50;
     env.connect(a, b);
     for (int n = 0; n < 8; n++) env.post(m, 0, 25, OP_READ_REQ, 1 + rnd(4096), rnd(64), rnd(64), n == 7);
     env.wait_done(800000);
@@ -664,10 +692,7 @@ package jsl_tests_loss_pkg;
     drain(env);
     hook.open = 0;
     read_retx(env, 0, c1);
-    delta.retx_nack = c1.retx_nack - c0.retx_nack;
-    delta.retx_timeout = c1.retx_timeout - c0.retx_timeout;
-    delta.timeouts = c1.timeouts - c0.timeouts;
-    delta.ack_req = c1.ack_req - c0.ack_req;
+    delta = retx_delta(c0, c1);
   endtask
 
   function automatic string round_text(race_hook hook, retx_counts_t d, longint t_timeout);
@@ -686,14 +711,8 @@ package jsl_tests_loss_pkg;
     // GAP NACK well ahead of the 4 us timeout.
     for (int s = 0; s < 2; s++) env.sw[s].apb.write(R_ACK_DELAY, RACE_ACK_DELAY);
     hook.qpn = 27;
-    env.fabric[0].hooks.push_back(hook);
-    env.fabric[1].hooks.push_back(hook);
-    a = env.new_qp(0, 27, 27, 24'h006000, 24'h007000);
-    b = env.new_qp(1, 27, 27, 24'h007000, 24'h006000);
-    a.timeout_us = 4;
-    b.timeout_us = 4;
-    a.reorder_us = 1;
-    b.reorder_us = 1;
+    hook_both(env, hook);
+    a = new_pair(env, 27, 24'h006000, 24'h007000, 4, 1, b);
     env.connect(a, b);
   endtask
 
@@ -881,21 +900,11 @@ package jsl_tests_loss_pkg;
     env.fabric[0].hooks.push_back(hook);
     env.sw[0].apb.write(R_RX_RESERVE, 0);
     make_shared_cqs(env, cqs);
-    x = env.new_qp(0, qpn_of(0), qpn_of(0), 24'h008000, 24'h009000);
-    b = env.new_qp(1, qpn_of(0), qpn_of(0), 24'h009000, 24'h008000);
-    x.timeout_us = 20;
-    b.timeout_us = 20;
-    x.reorder_us = 1;
-    b.reorder_us = 1;
+    x = new_pair(env, qpn_of(0), 24'h008000, 24'h009000, 20, 1, b);
     connect_shared(env, cqs, x, b);
     for (int i = 1; i <= writers + 1; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h00A000 + 24'(i), 24'h00B000);
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), 24'h00B000, 24'h00A000 + 24'(i));
-      a.timeout_us = 1000;
-      b.timeout_us = 1000;
       // the longest reorder time keeps every gap un-NACKed while the pool fills
-      a.reorder_us = 255;
-      b.reorder_us = 255;
+      a = new_pair(env, qpn_of(i), 24'h00A000 + 24'(i), 24'h00B000, 1000, 255, b);
       connect_shared(env, cqs, a, b);
       if (i == 1) r = a;
       else qps.push_back(a);
@@ -1013,6 +1022,7 @@ package jsl_tests_loss_pkg;
     jsl_tb_msg m;
     retx_counts_t c0;
     retx_counts_t c1;
+    retx_counts_t d;
     int events0 = env.rate.count(0, 2, a.qpn);
     longint unsigned t0 = env.model.timeout_cycles(a.timeout_us, 1, US_CYCLES);
     longint unsigned t_ref;
@@ -1030,18 +1040,16 @@ package jsl_tests_loss_pkg;
     env.wait_done(20 * t0);
     drain(env);
     read_retx(env, 0, c1);
+    d = retx_delta(c0, c1);
     hook.msn = -1;
     text = $sformatf("QP %0d PSN 0x%06x lost on path %0d at %0d, resent %0d times on path %0d at %0d", a.qpn,
                      hook.psn, hook.path, hook.t_drop, hook.resent, hook.resend_path, hook.t_resend);
-    $display("tail_loss: %s, RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d, ACK_REQ +%0d", text,
-             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
-             c1.ack_req - c0.ack_req);
+    $display("tail_loss: %s, %s", text, retx_text(d));
     if (hook.psn < 0) tb_fail("tail_loss", "the last packet was never sent");
     if (hook.resent != 1 || hook.others != 0)
       tb_fail("tail_loss", $sformatf("%s, and %0d other PSNs resent; the lost PSN alone must leave once more", text,
                                      hook.others));
-    if (c1.timeouts - c0.timeouts != 1 || c1.retx_timeout - c0.retx_timeout != 1 || c1.retx_nack != c0.retx_nack ||
-        c1.ack_req != c0.ack_req)
+    if (d.timeouts != 1 || d.retx_timeout != 1 || d.retx_nack != 0 || d.ack_req != 0)
       tb_fail("tail_loss", $sformatf("%s, expected one timeout resending one PSN and nothing else", text));
     if (hook.resend_path != path_of(hook.psn, a.qpn, a.path_mask, 1))
       tb_fail("tail_loss", $sformatf("%s, a resend goes on path %0d", text, path_of(hook.psn, a.qpn, a.path_mask,
@@ -1071,18 +1079,13 @@ package jsl_tests_loss_pkg;
     tail_hook hook = new();
     jsl_tb_qp a;
     jsl_tb_qp b;
-    bit [31:0] errors;
     env.cfg.reorder_depth = 1;
     env.cfg.path_jitter = 0;
     env.cfg.host_jitter = 0;
     start(env);
     hook.qpn = 29;
-    env.fabric[0].hooks.push_back(hook);
-    env.fabric[1].hooks.push_back(hook);
-    a = env.new_qp(0, 29, 29, 24'h00D000, 24'h00E000);
-    b = env.new_qp(1, 29, 29, 24'h00E000, 24'h00D000);
-    a.timeout_us = 20;
-    b.timeout_us = 20;
+    hook_both(env, hook);
+    a = new_pair(env, 29, 24'h00D000, 24'h00E000, 20, -1, b);
     env.connect(a, b);
     tail_round(env, hook, a, '{OP_WRITE}, '{1024});
     tail_round(env, hook, a, '{OP_WRITE_IMM}, '{3 * 4096});
@@ -1091,8 +1094,7 @@ package jsl_tests_loss_pkg;
     tail_round(env, hook, a, '{OP_WRITE_IMM, OP_WRITE}, '{64, 0});
     env.sw[0].expect_state(29, QPS_RTS);
     env.sw[1].expect_state(29, QPS_RTS);
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
-    if (errors != 0) tb_fail("tail_loss", $sformatf("A moved %0d QPs to ERROR", errors));
+    expect_no_errors(env, 0, "tail_loss");
     env.finish();
   endtask
 
@@ -1210,7 +1212,6 @@ package jsl_tests_loss_pkg;
     jsl_tb_msg m;
     bit [31:0] waits0;
     bit [31:0] waits1;
-    bit [31:0] errors;
     int count = CHUNK_NUM - FETCH_RESERVE - 1;
     for (int i = 0; i < count; i++) begin
       a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'($urandom), 24'($urandom));
@@ -1234,41 +1235,32 @@ package jsl_tests_loss_pkg;
     hold.enable = 0;
     drain(env);
     env.sw[0].read_counter(CHUNK_WAITS, waits1);
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
     if (waits1 != waits0)
       tb_fail(name, $sformatf("%0d send windows open at once with a receive reserve of %0d, A counts %0d chunk waits",
                               count, FETCH_RESERVE, waits1 - waits0));
-    if (errors != 0) tb_fail(name, $sformatf("A moved %0d QPs to ERROR", errors));
+    expect_no_errors(env, 0, name);
   endtask
 
-  // flush rounds, then every chunk in use at once
+  // one flush round of each kind given on its own QP number, then every chunk in use at once
+  task automatic fetch_rounds(jsl_tb_env env, int kinds[4], string name);
+    shared_cqs cqs = new();
+    hold_acks hold = new();
+    start(env);
+    env.fabric[1].hooks.push_back(hold);
+    make_shared_cqs(env, cqs);
+    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
+    foreach (kinds[i]) flush_fetch_round(env, cqs, qpn_of(i), kinds[i], name);
+    every_chunk_round(env, cqs, hold, name);
+    env.finish();
+  endtask
+
   task automatic test_flush_fetching(jsl_tb_env env);
-    shared_cqs cqs = new();
-    hold_acks hold = new();
-    start(env);
-    env.fabric[1].hooks.push_back(hold);
-    make_shared_cqs(env, cqs);
-    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
-    flush_fetch_round(env, cqs, qpn_of(0), ROUND_ERROR, "flush_fetching");
-    flush_fetch_round(env, cqs, qpn_of(1), ROUND_DESTROY, "flush_fetching");
-    flush_fetch_round(env, cqs, qpn_of(2), ROUND_ERROR, "flush_fetching");
-    flush_fetch_round(env, cqs, qpn_of(3), ROUND_DESTROY, "flush_fetching");
-    every_chunk_round(env, cqs, hold, "flush_fetching");
-    env.finish();
+    fetch_rounds(env, '{ROUND_ERROR, ROUND_DESTROY, ROUND_ERROR, ROUND_DESTROY}, "flush_fetching");
   endtask
 
-  // RESET right behind ERROR while the fetch is out, so the burst returns after the RESET, then every chunk in use
-  // at once
+  // RESET right behind ERROR while the fetch is out, so the burst returns after the RESET
   task automatic test_reset_fetching(jsl_tb_env env);
-    shared_cqs cqs = new();
-    hold_acks hold = new();
-    start(env);
-    env.fabric[1].hooks.push_back(hold);
-    make_shared_cqs(env, cqs);
-    env.sw[0].apb.write(R_RX_RESERVE, FETCH_RESERVE);
-    for (int i = 0; i < 4; i++) flush_fetch_round(env, cqs, qpn_of(i), ROUND_RESET, "reset_fetching");
-    every_chunk_round(env, cqs, hold, "reset_fetching");
-    env.finish();
+    fetch_rounds(env, '{ROUND_RESET, ROUND_RESET, ROUND_RESET, ROUND_RESET}, "reset_fetching");
   endtask
 
   // READS RETIRED AT FULL RATE
@@ -1280,7 +1272,7 @@ package jsl_tests_loss_pkg;
     jsl_tb_msg m;
     retx_counts_t first[2];
     retx_counts_t second[2];
-    bit [31:0] errors;
+    retx_counts_t d;
     int count = 512;
     start(env);
     make_shared_cqs(env, cqs);
@@ -1294,14 +1286,12 @@ package jsl_tests_loss_pkg;
     env.cycles(3 * RETIRE_TIMEOUT_US * US_CYCLES);
     for (int s = 0; s < 2; s++) begin
       read_retx(env, s, second[s]);
-      $display("read_retire_many: %s resent %0d and %0d, %0d timeouts, %0d ACK_REQ", side_name(s),
-               second[s].retx_nack - first[s].retx_nack, second[s].retx_timeout - first[s].retx_timeout,
-               second[s].timeouts - first[s].timeouts, second[s].ack_req - first[s].ack_req);
-      if (second[s].retx_nack != first[s].retx_nack || second[s].retx_timeout != first[s].retx_timeout ||
-          second[s].timeouts != first[s].timeouts || second[s].ack_req != first[s].ack_req)
+      d = retx_delta(first[s], second[s]);
+      $display("read_retire_many: %s resent %0d and %0d, %0d timeouts, %0d ACK_REQ", side_name(s), d.retx_nack,
+               d.retx_timeout, d.timeouts, d.ack_req);
+      if (d.retx_nack != 0 || d.retx_timeout != 0 || d.timeouts != 0 || d.ack_req != 0)
         tb_fail("read_retire_many", $sformatf("%s counted a resend, timeout or ACK_REQ", side_name(s)));
-      env.sw[s].read_counter(int'(CNT_QP_ERRORS), errors);
-      if (errors != 0) tb_fail("read_retire_many", $sformatf("%s moved %0d QPs to ERROR", side_name(s), errors));
+      expect_no_errors(env, s, "read_retire_many");
     end
     env.finish();
   endtask
@@ -1336,12 +1326,11 @@ package jsl_tests_loss_pkg;
     jsl_tb_msg m;
     retx_counts_t first;
     retx_counts_t second;
-    bit [31:0] errors;
+    retx_counts_t d;
     int count = 1024;
     int twice = 0;
     start(env);
-    env.fabric[0].hooks.push_back(hole);
-    env.fabric[1].hooks.push_back(hole);
+    hook_both(env, hole);
     make_shared_cqs(env, cqs);
     connect_many(env, 8, 24'h000000, 0, busy);
     for (int i = 8; i < 8 + count; i++) begin
@@ -1365,6 +1354,7 @@ package jsl_tests_loss_pkg;
     env.wait_done();
     drain(env);
     read_retx(env, 0, second);
+    d = retx_delta(first, second);
     foreach (mass[i]) begin
       int n = hole.resent.exists(mass[i].qpn) ? hole.resent[mass[i].qpn] : 0;
       if (n != 1) begin
@@ -1373,17 +1363,13 @@ package jsl_tests_loss_pkg;
       end
     end
     $display("mass_timeout: %0d ACKs dropped, A resent %0d after %0d timeouts with %0d ACK_REQ, %0d by refusal",
-             hole.dropped, second.retx_timeout - first.retx_timeout, second.timeouts - first.timeouts,
-             second.ack_req - first.ack_req, second.retx_nack - first.retx_nack);
+             hole.dropped, d.retx_timeout, d.timeouts, d.ack_req, d.retx_nack);
     if (twice != 0) tb_fail("mass_timeout", $sformatf("%0d of %0d QPs did not resend their Write exactly once", twice,
                                                       count));
-    if (second.retx_timeout - first.retx_timeout != count ||
-        second.timeouts - first.timeouts != count + (second.ack_req - first.ack_req))
+    if (d.retx_timeout != count || d.timeouts != count + d.ack_req)
       tb_fail("mass_timeout", $sformatf("%0d timeouts with %0d ACK_REQ resent %0d PSNs, expected %0d timeout resends",
-                                        second.timeouts - first.timeouts, second.ack_req - first.ack_req,
-                                        second.retx_timeout - first.retx_timeout, count));
-    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors);
-    if (errors != 0) tb_fail("mass_timeout", $sformatf("A moved %0d QPs to ERROR", errors));
+                                        d.timeouts, d.ack_req, d.retx_timeout, count));
+    expect_no_errors(env, 0, "mass_timeout");
     env.finish();
   endtask
 
@@ -1450,25 +1436,21 @@ package jsl_tests_loss_pkg;
     endfunction
   endclass
 
-  // one QP on an ordered fabric with fixed path delays
-  task automatic gap_setup(jsl_tb_env env, gap_hook hook, int qpn, int reorder_us, int timeout_us, output jsl_tb_qp a);
+  // one QP on an ordered fabric with fixed path delays, and the resend counters and LOSS events of A before traffic
+  task automatic gap_setup(jsl_tb_env env, gap_hook hook, int qpn, int reorder_us, int timeout_us, output jsl_tb_qp a,
+                           output retx_counts_t c0, output int events0);
     jsl_tb_qp b;
     env.cfg.reorder_depth = 1;
     env.cfg.path_jitter = 0;
     env.cfg.host_jitter = 0;
     start(env);
-    for (int s = 0; s < 2; s++) begin
-      env.fabric[s].back = env.fabric[1-s];
-      env.fabric[s].hooks.push_back(hook);
-    end
+    for (int s = 0; s < 2; s++) env.fabric[s].back = env.fabric[1-s];
+    hook_both(env, hook);
     hook.qpn = qpn;
-    a = env.new_qp(0, qpn, qpn, 24'h00C000, 24'h00C800);
-    b = env.new_qp(1, qpn, qpn, 24'h00C800, 24'h00C000);
-    a.timeout_us = timeout_us;
-    b.timeout_us = timeout_us;
-    a.reorder_us = reorder_us;
-    b.reorder_us = reorder_us;
+    a = new_pair(env, qpn, 24'h00C000, 24'h00C800, timeout_us, reorder_us, b);
     env.connect(a, b);
+    read_retx(env, 0, c0);
+    events0 = env.rate.count(0, 1, a.qpn);
   endtask
 
   // The hole at psn opened when the next PSN arrived. Its GAP NACK is due after at least reorder_us and at most
@@ -1495,12 +1477,11 @@ package jsl_tests_loss_pkg;
   task automatic check_nack_repairs(jsl_tb_env env, gap_hook hook, jsl_tb_qp a, int psns[$], retx_counts_t c0,
                                     int events0, string who);
     retx_counts_t c1;
+    retx_counts_t d;
     read_retx(env, 0, c1);
-    $display("%s: RETX_NACK +%0d, RETX_TIMEOUT +%0d, TIMEOUTS +%0d, ACK_REQ +%0d, LOSS events +%0d", who,
-             c1.retx_nack - c0.retx_nack, c1.retx_timeout - c0.retx_timeout, c1.timeouts - c0.timeouts,
-             c1.ack_req - c0.ack_req, env.rate.count(0, 1, a.qpn) - events0);
-    if (c1.retx_nack - c0.retx_nack != psns.size() || c1.retx_timeout != c0.retx_timeout ||
-        c1.timeouts != c0.timeouts)
+    d = retx_delta(c0, c1);
+    $display("%s: %s, LOSS events +%0d", who, retx_text(d), env.rate.count(0, 1, a.qpn) - events0);
+    if (d.retx_nack != psns.size() || d.retx_timeout != 0 || d.timeouts != 0)
       tb_fail(who, $sformatf("expected %0d resends by GAP NACK and no timeout", psns.size()));
     if (env.rate.count(0, 1, a.qpn) - events0 != psns.size())
       tb_fail(who, $sformatf("%0d LOSS events, expected %0d", env.rate.count(0, 1, a.qpn) - events0, psns.size()));
@@ -1542,9 +1523,7 @@ package jsl_tests_loss_pkg;
     int lost[$];
     int reorder_us = 4;
     int events0;
-    gap_setup(env, hook, 31, reorder_us, 100, a);
-    read_retx(env, 0, c0);
-    events0 = env.rate.count(0, 1, a.qpn);
+    gap_setup(env, hook, 31, reorder_us, 100, a, c0, events0);
     for (int round = 0; round < 3; round++) begin
       int psn = (int'(a.send_psn) + 5 * round + 2) & 24'hFF_FFFF;
       hook.drop_first[psn] = 1;
@@ -1570,9 +1549,7 @@ package jsl_tests_loss_pkg;
     int reorder_us = 20;
     int events0;
     int count = 48;
-    gap_setup(env, hook, 33, reorder_us, 200, a);
-    read_retx(env, 0, c0);
-    events0 = env.rate.count(0, 1, a.qpn);
+    gap_setup(env, hook, 33, reorder_us, 200, a, c0, events0);
     for (int i = 5; i < count - 4; i += 9) begin
       int psn = (int'(a.send_psn) + i) & 24'hFF_FFFF;
       hook.drop_first[psn] = 1;
@@ -1598,11 +1575,9 @@ package jsl_tests_loss_pkg;
     int events0;
     bit [31:0] dup0;
     bit [31:0] dup1;
-    gap_setup(env, hook, 35, 1, 100, a);
     hook.retx_delay = 2000;
-    read_retx(env, 0, c0);
+    gap_setup(env, hook, 35, 1, 100, a, c0, events0);
     env.sw[1].read_counter(int'(DROP_DUPLICATE), dup0);
-    events0 = env.rate.count(0, 1, a.qpn);
     for (int round = 0; round < 3; round++) begin
       int psn = (int'(a.send_psn) + 4 * round + 1) & 24'hFF_FFFF;
       hook.hold_first[psn] = 1;
@@ -1651,10 +1626,7 @@ package jsl_tests_loss_pkg;
     hook.qpn = 5;
     hook.delay = 4000;
     env.fabric[0].hooks.push_back(hook);
-    a = env.new_qp(0, 5, 5, 24'h00F000, 24'h000F00);
-    b = env.new_qp(1, 5, 5, 24'h000F00, 24'h00F000);
-    a.timeout_us = 50;
-    b.timeout_us = 50;
+    a = new_pair(env, 5, 24'h00F000, 24'h000F00, 50, -1, b);
     env.connect(a, b);
     for (int n = 0; n < 4; n++) begin
       env.post(m, 0, 5, OP_WRITE_IMM, 16384, 7, 9);
@@ -1665,6 +1637,12 @@ package jsl_tests_loss_pkg;
     if (env.fabric[0].data_lost == 0) tb_fail("last_first_loss", "no data packet was lost");
     expect_loss(env, "last_first_loss");
     env.finish();
+  endtask
+
+  // drops at B of packets for an old incarnation
+  task automatic old_drops(jsl_tb_env env, output bit [31:0] gen_drops, output bit [31:0] state_drops);
+    env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
+    env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
   endtask
 
   // the copies of the old incarnation are kept by the test and sent only after the QP is created again
@@ -1680,10 +1658,7 @@ package jsl_tests_loss_pkg;
     start(env);
     hook.qpn = 19;
     env.fabric[0].hooks.push_back(hook);
-    a = env.new_qp(0, 19, 19, 24'h000B00, 24'h000C00);
-    b = env.new_qp(1, 19, 19, 24'h000C00, 24'h000B00);
-    a.timeout_us = 50;
-    b.timeout_us = 50;
+    a = new_pair(env, 19, 24'h000B00, 24'h000C00, 50, -1, b);
     env.connect(a, b);
     for (int n = 0; n < 16; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
     env.wait_done();
@@ -1696,8 +1671,7 @@ package jsl_tests_loss_pkg;
       env.sw[s].command_ok(CMD_QP_DESTROY, 19, 0, gen);
       env.model.qps[s].delete(19);
     end
-    env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
-    env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
+    old_drops(env, gen_drops, state_drops);
     if (gen_drops + state_drops != 0)
       tb_fail("recreate_loss", $sformatf("B counts %0d GEN and %0d QP_STATE drops before any old copy was sent",
                                          gen_drops, state_drops));
@@ -1706,8 +1680,7 @@ package jsl_tests_loss_pkg;
     for (int n = 0; n < 12; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
     env.wait_done();
     drain(env);
-    env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
-    env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
+    old_drops(env, gen_drops, state_drops);
     if (gen_drops + state_drops != hook.kept.size())
       tb_fail("recreate_loss", $sformatf("%0d old packets sent, B counts %0d GEN and %0d QP_STATE drops",
                                          hook.kept.size(), gen_drops, state_drops));
