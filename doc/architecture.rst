@@ -94,8 +94,10 @@ Verdict sinks
 A sink that raises ``hold`` stops every verdict, so the context pipeline stops
 with it. No sink may therefore wait, directly or through another queue, for an
 operation that still has to pass the context pipeline. The table lists what
-each sink waits for while it holds. We checked it by reading the RTL, and the
-test ``bcast_fill`` runs traffic to completion with the sinks held.
+each sink waits for while it holds. We checked it by reading the RTL. The test
+``bcast_fill`` runs traffic to completion while placement holds, and
+``bcast_fill_cmpl``, ``bcast_fill_ack``, ``bcast_fill_retx`` and
+``bcast_fill_path`` do the same for the other sinks that can hold.
 
 =================  ===========================  ==============================================================
 sink               holds when                   the queue drains on

@@ -279,7 +279,8 @@ says so.
      - Each error queue keeps a copy of the QP generations and discards an
        event of another generation as it arrives.
      - unit test ``csr`` (old-generation phase); top-level
-       ``hwerr_generation`` passes but does not reach the fault
+       ``hwerr_generation`` (the live event waits behind a destroy while
+       the old events arrive; not yet run without the filter)
    * - The context pipeline takes a receive chunk without comparing the
        pool's owner, which breaks grant order once receive windows wait.
      - note
@@ -510,13 +511,16 @@ the wrong incarnation.
      - No other sink waits so. What each sink waits for while it holds is
        listed in the Architecture notes (Verdict sinks). This was checked by
        reading the RTL.
-     - top-level ``bcast_fill`` (placement only)
+     - top-level ``bcast_fill``, ``bcast_fill_cmpl``, ``bcast_fill_ack``,
+       ``bcast_fill_retx`` and ``bcast_fill_path`` (each sink that can hold)
    * - ``hwerr_generation`` does not reach the generation filter of the
        hardware error queue: the engine takes the live event at once, so the
        scheduler halts the QP before the old read fails.
-     - Open. The test needs a command that keeps the engine busy while the
-       live event waits.
-     - unit test ``csr`` (old-generation event)
+     - A destroy of another QP that waits for its slow WQE fetch keeps the
+       engine busy while the live event waits and the old events arrive.
+       Whether the test fails without the filter has not been run.
+     - unit test ``csr`` (old-generation event); top-level
+       ``hwerr_generation``
    * - Every ``CQ_DB`` write replays the whole wait queue of the completion
        window, and replays take every other window slot from acknowledgments
        and byte counts. While a CQ is full, the doorbells of the other CQs

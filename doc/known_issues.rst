@@ -65,21 +65,28 @@ Open faults and limits
 - ``QP_DESTROY`` still writes the FLUSH CQEs of the WQEs open at the command
   before it reports done, where QP_MODIFY to RESET discards every completion
   not yet written. No CQE of the old incarnation is written after either
-  command is done.
+  command is done. ``destroy_stale_flush`` checks only what holds under both
+  rules (an MSN prefix of FLUSH CQEs, none written after the destroy is done,
+  none reaching the next incarnation), and it passes on this revision.
 - The ``cmpl`` unit test measured a receive CQE latency of 53 cycles in the
   simulator at seed 16 (19 of 20 seeds pass, seed 1 runs in the suite). The
   cause was not traced, so the 48-cycle bound outside a full CQ is not shown
   for every stream. Before the doorbell replay change, seed 15 measured 49
   cycles in the doorbell storm phase, and 55 cycles were once seen in the
   full-CQ phase.
-- ``hwerr_generation`` passes with and without the filter that discards an
-  old-generation hardware error event, so the top-level test does not reach
-  that fault. The ``csr`` unit test does. Traced runs showed that the command
-  engine is idle again before the live WQE fetch error arrives, so the old
-  event comes only after the live one is gone.
-- ``bcast_fill`` makes only B's placement hold the verdict broadcast. That the
-  completion tracker, ACK generator, retransmission tracker and path selector
-  never wait on the context pipeline is shown by reading alone.
+- ``hwerr_generation`` now keeps the command engine busy with a destroy that
+  waits for a slow WQE fetch, so the live QP's fetch error waits in the engine
+  from cycle 23,730 to 37,867 while the two old read errors come back at
+  cycles 34,672 and 34,676 (``make test-full ONLY=hwerr_generation``, seed 1,
+  in the simulator). It has not yet been run on a copy of the RTL without the
+  filter that discards an old-generation event. It can reach the filter only
+  if the scheduler raises an event for a payload read of an earlier
+  incarnation, which the ports do not show.
+- The completion tracker held the verdict broadcast for only 20 cycles in
+  ``bcast_fill_cmpl`` (``make test-full ONLY=bcast_fill_cmpl``, seed 1, in the
+  simulator), although B's CQE writes waited 30,000 cycles behind 2,048
+  zero-length WRITE_IMMs, so its queue filled only briefly. That it never
+  waits on the context pipeline still rests mostly on reading.
 - Holes of one QP are NACKed one after another. The tick of the next hole is
   taken only when the cumulative point reaches it, so a QP with several holes
   gets one GAP NACK per reorder time plus round trip.

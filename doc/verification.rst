@@ -442,16 +442,28 @@ build and run, and the processor minutes of the whole run.
   path rule, so the path of every data packet is checked.
 * The QP lifecycle tests restart QPs while a WQE fetch is held by the host
   port (``flush_fetching``, ``reset_fetching``), reset a QP in ERROR while its
-  FLUSH CQEs wait for write IDs (``reset_stale_flush``), reset QPs with
-  Reads waiting at the responder and then fill its read job pool
-  (``read_jobs_reset``), deliver an old
-  incarnation's host error beside a live one (``hwerr_generation``), and
-  issue commands and doorbells while ``CTRL.enable`` is clear and the ACK
-  output is full (``enable_hold``).
+  FLUSH CQEs wait for write IDs (``reset_stale_flush``), destroy a QP with
+  Writes open while its FLUSH CQEs wait for write IDs and create it again
+  (``destroy_stale_flush``), reset QPs with Reads waiting at the responder and
+  then fill its read job pool (``read_jobs_reset``), and issue commands and
+  doorbells while ``CTRL.enable`` is clear and the ACK output is full
+  (``enable_hold``).
+* ``hwerr_generation`` brings the old incarnation's host read errors of two
+  QPs back while a destroy of a third QP waits for its slow WQE fetch, so the
+  command engine stays busy. One of the two QPs has its own fetch error
+  waiting in the engine by then and must reach ERROR with its own status, and
+  the other has Writes open and must stay in RTS. Without the filter that
+  discards an event of another generation on arrival, the old event of the
+  first QP replaces its waiting event and is then dropped by the check at run
+  time, so the QP stays in RTS and the test fails when it waits for ERROR.
+  This has not been run on a copy of the RTL without the filter.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
-  checks ``CQ_FULL`` against the number of held retirements, and
-  ``bcast_fill`` runs traffic to completion while B's placement holds the
-  verdict broadcast and prints how long every sink held it.
+  checks ``CQ_FULL`` against the number of held retirements.
+* ``bcast_fill`` runs traffic to completion while B's placement holds the
+  verdict broadcast, and ``bcast_fill_cmpl``, ``bcast_fill_ack``,
+  ``bcast_fill_retx`` and ``bcast_fill_path`` do the same for the other sinks
+  that can hold (the scheduler and the counters never do). Each prints how
+  long every sink held and fails if its own sink never held.
 * ``corrupt_ingress`` corrupts about 11 % of the frames into both instances
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches

@@ -686,10 +686,10 @@ package jsl_tests_review_pkg;
   // A QP in RTS with sixteen Writes posted, the eight that its send records allow fetched and sent and none
   // acknowledged, is destroyed while slow placement writes of another QP hold every payload write ID of A and its
   // CQE writes are answered just as late, so its FLUSH CQEs wait for write IDs. The eight WQEs never requested
-  // get no CQE. The QP number is created again on both sides
-  // and sends the same MSNs with every ACK held back. The old CQEs that are posted are FLUSH CQEs of a prefix of
-  // the Writes in MSN order, none is written once software sees the destroy done, and none reaches the new
-  // incarnation, which completes each WQE only after its own ACK.
+  // get no CQE. The QP number is created again on both sides and sends the same MSNs with every ACK held back.
+  // The old CQEs that are posted are FLUSH CQEs of a prefix of the Writes in MSN order, none is written once
+  // software sees the destroy done, and none reaches the new incarnation, which completes each WQE only after
+  // its own ACK.
   task automatic test_destroy_stale_flush(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
