@@ -85,8 +85,10 @@ Open faults and limits
 - The completion tracker held the verdict broadcast for only 20 cycles in
   ``bcast_fill_cmpl`` (``make test-full ONLY=bcast_fill_cmpl``, seed 1, in the
   simulator), although B's CQE writes waited 30,000 cycles behind 2,048
-  zero-length WRITE_IMMs, so its queue filled only briefly. That it never
-  waits on the context pipeline still rests mostly on reading.
+  zero-length WRITE_IMMs. A run of the same test with B's write channel left
+  free, outside the suite, held for 815 cycles, so the queue is filled by the
+  rate of the zero-length messages and not by the held CQE writes. That the
+  tracker never waits on the context pipeline still rests mostly on reading.
 - Holes of one QP are NACKed one after another. The tick of the next hole is
   taken only when the cumulative point reaches it, so a QP with several holes
   gets one GAP NACK per reorder time plus round trip.
