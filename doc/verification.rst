@@ -465,18 +465,20 @@ build and run, and the processor minutes of the whole run.
   that can hold (the scheduler and the counters never do). Each prints how
   long every sink held and fails if its own sink never held.
 
-The holds measured by ``make test-full ONLY=bcast_fill`` in the simulator at
-seed 1 were these:
+The holds of the sink each test fills, measured at seed 1 by ``make test-full
+ONLY=bcast_fill`` (the simulator) and by a Verilator build of the same
+testbench, were these. The other sinks that held are named for the simulator.
 
-===================  ============================  ==============  ===========================================
-Test                 Sink filled                   Cycles held     Other sinks that held
-===================  ============================  ==============  ===========================================
-``bcast_fill``       placement of B                5,645           none
-``bcast_fill_cmpl``  completion tracker of B       20              retransmission of A 8,240
-``bcast_fill_ack``   ACK generator of B            28,441          retransmission of A 3,891, placement of B 428
-``bcast_fill_retx``  retransmission of A           26,646          none
-``bcast_fill_path``  path selector of B            23,185          retransmission of A 2,991, placement of B 405
-===================  ============================  ==============  ===========================================
+===================  ==========================  =========  =========  ===========================================
+Test                 Sink filled                 Simulator  Verilator  Other sinks that held
+===================  ==========================  =========  =========  ===========================================
+``bcast_fill``       placement of B              5,645      5,240      none
+``bcast_fill_cmpl``  completion tracker of B     20         40         retransmission of A 8,240
+``bcast_fill_ack``   ACK generator of B          28,441     28,831     retransmission of A 3,891, placement of B 428
+``bcast_fill_retx``  retransmission of A         26,646     24,299     none
+``bcast_fill_path``  path selector of B          23,185     23,197     retransmission of A 2,991, placement of B 405
+===================  ==========================  =========  =========  ===========================================
+
 * ``corrupt_ingress`` corrupts about 11 % of the frames into both instances
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches
