@@ -21,9 +21,12 @@ package jsl_tests_review_pkg;
   localparam int ECHOES_MIN = 21;
   localparam int STALE_QPN = 43;
   localparam int BUSY_QPN = 45;
-  localparam int BUSY_MR = 100;  // MR index written while the engine must stay busy
   localparam int OLD_READ_SLOW = 16000;
   localparam int NEW_FETCH_SLOW = 2000;
+  localparam int QUIET_QPN = 51;
+  localparam int QUIET_ACK_HOLD = 20000;  // cycles added to the ACKs of the quiet QP's new Writes
+  localparam int HELPER_LAG = 3000;  // helper fetch issued this long after the old payload read
+  localparam int HELPER_MARGIN = 1000;  // engine still busy this long after the old read errors
   localparam int FLUSH_QPN = 47;
   localparam int FLUSH_MSGS = 16;
   localparam int FLUSH_OLD_LEN = 1024;
@@ -44,6 +47,21 @@ package jsl_tests_review_pkg;
   localparam int SINK_QPS = 16;
   localparam int SINK_MSGS = 8;
   localparam int SINK_WRITE_SLOW = 3000;  // cycles added to B's write responses
+  localparam int SINK_LEN = 4096;  // sixteen packets at a 256-byte MTU
+  localparam int SINK_START = 2000;  // cycles of traffic before the hold
+  localparam int SINK_STOP = 30000;  // cycles a write channel or a transmit side is held
+  localparam int SINK_MANY_QPS = 256;
+  localparam int SINK_CQS = 32;  // send and receive CQs of each side, shared by the QPs
+  localparam int SINK_CQ_LOG2 = 10;
+  localparam int SINK_ECN_PPM = 300_000;
+  localparam int SINK_LOSS_PPM = 10_000;
+  localparam int SINK_PATH_LOST = 3;
+  // sinks in the order of sink_hold_name
+  localparam int SINK_PLACE = 0;
+  localparam int SINK_CMPL = 1;
+  localparam int SINK_ACK = 2;
+  localparam int SINK_RETX = 3;
+  localparam int SINK_PATH = 4;
 
   // HOOKS
   // ECN echoes that B sends from a given cycle on
@@ -120,6 +138,30 @@ package jsl_tests_review_pkg;
       tb_fail(env.sw[s].who(), $sformatf("command %s on %0d returned result %0d", op.name(), index, value[7:4]));
   endtask
 
+  // CQEs not written by now were discarded by a command, so any later one fails in the model at once.
+  function automatic void forget_sends(jsl_tb_env env, jsl_tb_qp q);
+    while (q.exp_send.size() > 0) begin
+      void'(q.exp_send.pop_front());
+      env.model.pending_cqes--;
+    end
+  endfunction
+
+  // pairs on qpn_of(0) and up at a 256-byte MTU
+  task automatic small_mtu_pairs(jsl_tb_env env, int count, int timeout_us, ref jsl_tb_qp qps[$]);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    for (int i = 0; i < count; i++) begin
+      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h000500 + 24'(i * 24'h1000), 24'h800500 + 24'(i * 24'h1000));
+      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
+      a.mtu_log2 = 8;
+      b.mtu_log2 = 8;
+      a.timeout_us = timeout_us;
+      b.timeout_us = timeout_us;
+      env.connect(a, b);
+      qps.push_back(a);
+    end
+  endtask
+
   task automatic wait_idle(jsl_tb_env env, int s, longint unsigned limit, string who);
     bit [31:0] value;
     longint unsigned deadline = tb_cycle + limit;
@@ -182,7 +224,6 @@ package jsl_tests_review_pkg;
   // their echoes and ACKs wait, and commands, RQ doorbells and receive retirements must not.
   task automatic test_enable_hold(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
     jsl_tb_path_fault marks[$];
@@ -201,16 +242,8 @@ package jsl_tests_review_pkg;
     int findings = 0;
     start(env);
     env.fabric[1].hooks.push_back(echoes);
-    for (int i = 0; i < HOLD_QPS; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), 24'h000500 + 24'(i * 24'h1000), 24'h800500 + 24'(i * 24'h1000));
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), a.recv_psn, a.send_psn);
-      a.mtu_log2 = 8;
-      b.mtu_log2 = 8;
-      a.timeout_us = 100;
-      b.timeout_us = 100;
-      env.connect(a, b);
-      qps.push_back(a);
-    end
+    small_mtu_pairs(env, HOLD_QPS, 100, qps);
+    b = env.model.qps[1][qps[HOLD_QPS-1].rqpn];
     for (int p = 0; p < 16; p++) marks.push_back(jsl_tests_path_pkg::add_fault(env, 0, p, 0, BLACK_HOLE, 1));
 
     // RX BUFFER FILLED BEHIND SLOW PLACEMENT
@@ -310,76 +343,123 @@ package jsl_tests_review_pkg;
   endtask
 
   // HARDWARE ERROR OF AN OLD INCARNATION AGAINST THE LIVE ONE
-  // A payload read of a QP's first incarnation fails long after the QP was moved to ERROR and brought back. By
-  // then a failed WQE fetch of the live incarnation has raised its own scheduler event, which waits while a
-  // software MR_WRITE keeps the engine busy. The old event must not take its place, so the live QP reaches ERROR.
+  // The payload reads of the first incarnations of two QPs fail long after both QPs were moved to ERROR and
+  // brought back. Before the failures come back, a destroy of a helper QP starts to wait for the helper's slow
+  // WQE fetch, so the command engine stays busy past them, and the live incarnation of one QP raises its own
+  // error from a failed WQE fetch while the destroy waits. Both events come from the scheduler. The old event of
+  // that QP must not take the place of its waiting live event, so the QP reaches ERROR with its own status once
+  // the destroy is done. The other QP has Writes open, their ACKs held, when its old event arrives, and must stay
+  // in RTS with every Write completing OK.
   task automatic test_hwerr_generation(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
-    jsl_tb_qp busy_a;
-    jsl_tb_qp busy_b;
+    jsl_tb_qp quiet_a;
+    jsl_tb_qp quiet_b;
+    jsl_tb_qp helper_a;
+    jsl_tb_qp helper_b;
     jsl_tb_qp fresh[2];
-    jsl_tb_msg old_write;
+    jsl_tb_msg old_writes[$];
+    jsl_tb_msg quiet_list[$];
     jsl_tb_msg m;
     jsl_tb_msg first;
-    jsl_tb_msg big;
+    jsl_tb_msg helper_write;
     jsl_tb_fault old_read;
+    jsl_tb_fault quiet_read;
     jsl_tb_fault new_fetch;
+    jsl_tests_loss_pkg::delay_acks quiet_acks = new();
     longint unsigned deadline;
     longint unsigned t_old_error;
+    longint unsigned t_quiet_error;
+    longint unsigned t_last_old;
     longint unsigned t_new_error;
+    longint unsigned t_helper;
     longint unsigned t_busy;
     longint unsigned t_error = 0;
-    jsl_tb_msg old_only[$];
     done_flag busy = new();
+    int late = 0;
     start(env);
+    quiet_acks.qpn = -1;
+    quiet_acks.delay = QUIET_ACK_HOLD;
+    env.fabric[1].hooks.push_back(quiet_acks);
     env.connect_pair(STALE_QPN, 24'h001100, 24'h002200, a, b);
-    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+    env.connect_pair(QUIET_QPN, 24'h003100, 24'h003200, quiet_a, quiet_b);
+    helper_a = env.new_qp(0, BUSY_QPN, BUSY_QPN, 24'h003300, 24'h004400);
+    helper_b = env.new_qp(1, BUSY_QPN, BUSY_QPN, 24'h004400, 24'h003300);
+    helper_a.sq_base = helper_a.sq_base + 64'h1000;  // a page of host port 1
+    env.connect(helper_a, helper_b);
 
-    // FIRST INCARNATION, its payload read slow and failing
-    env.sw[0].align_port(1);
-    env.post(old_write, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
-    old_read = env.axi[1].add_fault(0, old_write.local_va, old_write.local_va + 1024, 0, 0);
+    // FIRST INCARNATIONS, their payload reads slow and failing
     env.axi[1].rd_extra = OLD_READ_SLOW;
+    for (int k = 0; k < 2; k++) begin
+      int qpn = (k == 0) ? STALE_QPN : QUIET_QPN;
+      env.sw[0].align_port(1);
+      env.post(m, 0, qpn, OP_WRITE, 1024, 0, 0, 0);
+      old_writes.push_back(m);
+    end
+    old_read = env.axi[1].add_fault(0, old_writes[0].local_va, old_writes[0].local_va + 1024, 0, 0);
+    quiet_read = env.axi[1].add_fault(0, old_writes[1].local_va, old_writes[1].local_va + 1024, 0, 0);
     env.ring(0, STALE_QPN);
+    env.ring(0, QUIET_QPN);
     deadline = tb_cycle + 20000;
-    while (old_read.hits == 0) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the payload read of the first incarnation never came");
+    while (old_read.hits == 0 || quiet_read.hits == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "a payload read of a first incarnation never came");
       env.cycles(4);
     end
     t_old_error = old_read.t_first + env.cfg.host_lat + OLD_READ_SLOW;
+    t_quiet_error = quiet_read.t_first + env.cfg.host_lat + OLD_READ_SLOW;
+    t_last_old = ((t_old_error > t_quiet_error) ? t_old_error : t_quiet_error) + env.cfg.host_jitter;
 
-    // moved to ERROR by software while the read is out, and brought back
-    env.model.fail_sends(0, STALE_QPN, old_write.msn, ST_FLUSH);
-    env.sw[0].modify_error(a);
-    env.sw[1].modify_error(b);
-    old_only.push_back(old_write);
-    wait_sends(env, old_only, 100000, "hwerr_generation");
-    for (int s = 0; s < 2; s++) begin
-      jsl_tb_qp old = env.model.qps[s][STALE_QPN];
-      fresh[s] = env.new_qp(s, STALE_QPN, STALE_QPN, 24'h005500 + 24'(s * 24'h1100), 24'h006600 - 24'(s * 24'h1100));
-      fresh[s].send_cq = old.send_cq;
-      fresh[s].recv_cq = old.recv_cq;
+    // both moved to ERROR by software while their reads are out, and brought back
+    foreach (old_writes[k]) begin
+      int qpn = old_writes[k].qpn;
+      env.model.fail_sends(0, qpn, old_writes[k].msn, ST_FLUSH);
+      env.sw[0].modify_error(env.model.qps[0][qpn]);
+      env.sw[1].modify_error(env.model.qps[1][qpn]);
     end
-    fresh[0].sq_log2 = 6;
-    fresh[0].sq_base = a.sq_base + 64'h4_0000;  // another page of host port 0
-    reset_pair(env, fresh);
+    wait_sends(env, old_writes, 100000, "hwerr_generation");
+    foreach (old_writes[k]) begin
+      int qpn = old_writes[k].qpn;
+      for (int s = 0; s < 2; s++) begin
+        jsl_tb_qp old = env.model.qps[s][qpn];
+        fresh[s] = env.new_qp(s, qpn, qpn, 24'h005500 + 24'(s * 24'h1100 + k * 24'h10000),
+                              24'h006600 - 24'(s * 24'h1100 - k * 24'h10000));
+        fresh[s].send_cq = old.send_cq;
+        fresh[s].recv_cq = old.recv_cq;
+      end
+      if (qpn == STALE_QPN) begin
+        fresh[0].sq_log2 = 6;
+        fresh[0].sq_base = a.sq_base + 64'h4_0000;  // another page of host port 0
+        a = fresh[0];
+      end else begin
+        quiet_a = fresh[0];
+      end
+      reset_pair(env, fresh);
+    end
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
     if (tb_cycle + NEW_FETCH_SLOW + 4000 >= t_old_error)
-      tb_fail("hwerr_generation", $sformatf("new incarnation up at cycle %0d, too close to the old read error at %0d",
+      tb_fail("hwerr_generation", $sformatf("new incarnations up at cycle %0d, too close to the old read error at %0d",
                                             tb_cycle, t_old_error));
 
-    // ENGINE KEPT BUSY by an MR_WRITE behind placement writes at A that are answered after the old read error
-    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = int'(t_old_error - tb_cycle) + 4000;
-    env.post(big, 1, BUSY_QPN, OP_WRITE, 65536, 0, 0);
-    deadline = tb_cycle + 20000;
-    while (env.axi[0].wr_outstanding + env.axi[1].wr_outstanding == 0) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "no placement write at A for the busy command");
-      env.cycles(4);
+    // QUIET QP: Writes open across its old read error, every ACK held
+    quiet_acks.qpn = QUIET_QPN;
+    for (int n = 0; n < HOLD_MSGS; n++) begin
+      env.sw[0].align_port(0);
+      env.post(m, 0, QUIET_QPN, OP_WRITE, 1024, 0, 0, n == HOLD_MSGS - 1);
+      quiet_list.push_back(m);
     end
 
-    // LIVE INCARNATION, its WQE fetch failing before the old read error
-    new_fetch = env.axi[0].add_fault(0, fresh[0].sq_base, fresh[0].sq_base + 4096, 0, 1);
+    // HELPER FETCH OUT ON PORT 1, back well after the old read errors
+    while (tb_cycle < old_read.t_first + HELPER_LAG) env.cycles(16);
+    env.post(helper_write, 0, BUSY_QPN, OP_WRITE, 256, 0, 0);
+    deadline = tb_cycle + 4000;
+    while (!ring_reads_open(env.axi[1], helper_a.sq_base)) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the helper QP never came");
+      env.cycles(1);
+    end
+    t_helper = tb_cycle;
+
+    // LIVE INCARNATION, its WQE fetch failing while the destroy of the helper waits for the helper's fetch
+    new_fetch = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1);
     env.axi[0].rd_extra = NEW_FETCH_SLOW;
     for (int n = 0; n < 3; n++) begin
       env.post(m, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
@@ -387,10 +467,13 @@ package jsl_tests_review_pkg;
       if (n == 0) first = m;
     end
     env.model.fail_sends(0, STALE_QPN, first.msn, ST_LOCAL_HOST);
+    env.model.fail_sends(0, BUSY_QPN, helper_write.msn, ST_FLUSH);
+    if (helper_a.wire_gen < 0) helper_a.wire_gen = helper_a.gen;
+    helper_a.gen = helper_a.gen + 8'd1;
     env.ring(0, STALE_QPN);
     fork
       begin
-        env.sw[0].mr_write(BUSY_MR, DATA_REGION, REGION_LEN, MR_PD, 3'b111, BUSY_MR);
+        env.sw[0].destroy(BUSY_QPN);
         busy.done = 1;
       end
     join_none
@@ -411,15 +494,16 @@ package jsl_tests_review_pkg;
       env.cycles(256);
     end
     t_busy = tb_cycle;
-    if (t_error != 0) $display("hwerr_generation: QP %0d in ERROR at cycle %0d, while the MR_WRITE ran", STALE_QPN, t_error);
-    for (int p = 0; p < 2; p++) begin
-      env.axi[p].wr_extra = 0;
-      env.axi[p].rd_extra = 0;
-    end
-    $display("hwerr_generation: live fetch error by cycle %0d, old read error at %0d, MR_WRITE done at %0d",
-             t_new_error, t_old_error, t_busy);
-    if (t_busy <= t_old_error + env.cfg.host_jitter)
-      $display("hwerr_generation: the engine was free before the old read error, so the two events did not meet");
+    forget_sends(env, helper_a);
+    for (int p = 0; p < 2; p++) env.axi[p].rd_extra = 0;
+    $display("hwerr_generation: helper fetch out at cycle %0d, live fetch error by %0d, old read errors at %0d and %0d, destroy done at %0d",
+             t_helper, t_new_error, t_old_error, t_quiet_error, t_busy);
+    if (t_error != 0)
+      tb_fail("hwerr_generation", $sformatf("QP %0d in ERROR at cycle %0d, while the destroy of QP %0d still ran",
+                                            STALE_QPN, t_error, BUSY_QPN));
+    if (t_busy <= t_last_old + HELPER_MARGIN)
+      tb_fail("hwerr_generation", $sformatf("the destroy was done at cycle %0d, too soon after the old read errors at %0d",
+                                            t_busy, t_last_old));
 
     // THE LIVE QP REACHES ERROR WITH ITS OWN STATUS
     wait_state(env, 0, STALE_QPN, QPS_ERROR, 20000, t_error);
@@ -434,15 +518,90 @@ package jsl_tests_review_pkg;
     env.sw[0].expect_qp_err(STALE_QPN, ST_LOCAL_HOST);
     env.sw[0].expect_irq_error(1);
     env.wait_done(200000);
-    env.sw[1].expect_state(STALE_QPN, QPS_RTS);
+
+    // THE QUIET QP UNTOUCHED, its Writes open when its old read error came
+    foreach (quiet_list[i]) if (quiet_list[i].t_cqe[0] <= t_quiet_error + env.cfg.host_jitter) late++;
+    if (late != 0)
+      tb_fail("hwerr_generation", $sformatf("%0d Writes of QP %0d completed before its old read error at %0d", late,
+                                            QUIET_QPN, t_quiet_error));
+    env.sw[0].expect_state(QUIET_QPN, QPS_RTS);
+    for (int k = 0; k < 2; k++) env.sw[1].expect_state(k == 0 ? STALE_QPN : QUIET_QPN, QPS_RTS);
     env.sw[0].want_counter(CNT_QP_ERRORS, 1);
     env.sw[1].want_counter(CNT_QP_ERRORS, 0);
     for (int s = 0; s < 2; s++) env.sw[s].check_counters();
-    if (old_read.hits == 0 || new_fetch.hits == 0) tb_fail("hwerr_generation", "an injected read error never came");
+    if (old_read.hits == 0 || quiet_read.hits == 0 || new_fetch.hits == 0)
+      tb_fail("hwerr_generation", "an injected read error never came");
     env.finish();
   endtask
 
-  // FLUSH COMPLETIONS OF AN OLD INCARNATION AFTER RESET
+  // FLUSH COMPLETIONS OF AN OLD INCARNATION
+  // Slow placement writes of the busy pair's Writes from B hold every payload write ID of A. The ports keep the
+  // added latency, so the caller decides when later writes are answered at the usual time again.
+  task automatic hold_write_ids(jsl_tb_env env, string who);
+    jsl_tb_msg m;
+    longint unsigned deadline;
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = FLUSH_WRITE_SLOW;
+    for (int n = 0; n < FLUSH_BUSY_MSGS; n++) env.post(m, 1, BUSY_QPN, OP_WRITE, FLUSH_BUSY_LEN, 0, 0);
+    deadline = tb_cycle + FLUSH_WRITE_SLOW / 2;
+    while (env.axi[0].wr_outstanding < AXI_WR_IDS - 8 || env.axi[1].wr_outstanding < AXI_WR_IDS - 8) begin
+      if (tb_cycle >= deadline)
+        tb_fail(who, $sformatf("only %0d and %0d placement writes outstanding at A", env.axi[0].wr_outstanding,
+                               env.axi[1].wr_outstanding));
+      env.cycles(4);
+    end
+  endtask
+
+  // The old CQEs posted are a prefix of the old WQEs in MSN order, all written before software saw the command
+  // done. Their status was checked by the model as they were written.
+  task automatic check_old_prefix(jsl_tb_msg old_list[$], longint unsigned t_done, string what, string who,
+                                  bit need_one);
+    int flushed = 0;
+    int after = 0;
+    int gaps = 0;
+    foreach (old_list[i]) begin
+      if (!old_list[i].send_cqe_seen) continue;
+      if (i != flushed) gaps++;
+      flushed++;
+      if (old_list[i].t_cqe[0] >= t_done) after++;
+    end
+    $display("%s: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the %s was done", who, flushed,
+             old_list.size(), gaps, after, what);
+    if (need_one && flushed == 0) tb_fail(who, "no FLUSH CQE of the old incarnation was posted");
+    if (gaps != 0) tb_fail(who, $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
+    if (after != 0)
+      tb_fail(who, $sformatf("%0d old FLUSH CQEs written after software saw the %s done", after, what));
+  endtask
+
+  // every new WQE done by its own ACK, after the hold
+  task automatic check_own_acks(jsl_tb_msg new_list[$], last_packets hook, string who);
+    jsl_tb_msg m;
+    int early = 0;
+    foreach (new_list[i]) begin
+      m = new_list[i];
+      if (!hook.t_last.exists(m.msn)) begin
+        $display("%s: %s never sent its last packet", who, m.describe());
+        early++;
+      end else if (m.t_cqe[0] < hook.t_last[m.msn] + ACK_HOLD) begin
+        $display("%s: %s completed at cycle %0d, its last packet left at %0d and every ACK waits %0d", who,
+                 m.describe(), m.t_cqe[0], hook.t_last[m.msn], ACK_HOLD);
+        early++;
+      end
+    end
+    if (early > 0) tb_fail(who, $sformatf("%0d WQEs of the new incarnation completed early", early));
+  endtask
+
+  // the same MSNs again on the QP of A, every ACK held back, and every CQE back
+  task automatic resend_msns(jsl_tb_env env, last_packets hook, output jsl_tb_msg new_list[$], input string who);
+    jsl_tb_msg m;
+    hook.from = tb_cycle;
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      new_list.push_back(m);
+    end
+    wait_sends(env, new_list, 200000, who);
+    drain(env, FLUSH_WRITE_SLOW);
+  endtask
+
   // A QP in ERROR is rung, so its WQEs are fetched and flushed, while slow placement writes of another QP hold
   // every payload write ID of A. Only eight FLUSH CQEs find a write ID, and the rest wait for the placement
   // responses. The QP is reset and brought back at once on CQs of the other host port, and sends the same MSNs
@@ -465,10 +624,6 @@ package jsl_tests_review_pkg;
     longint unsigned deadline;
     longint unsigned t_flush;
     longint unsigned t_up;
-    int flushed = 0;
-    int after = 0;
-    int gaps = 0;
-    int early = 0;
     start(env);
     hook.qpn = FLUSH_QPN;
     hook.ack_delay = ACK_HOLD;
@@ -479,15 +634,7 @@ package jsl_tests_review_pkg;
     env.sw[0].modify_error(a);
 
     // EVERY PAYLOAD WRITE ID OF A HELD
-    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = FLUSH_WRITE_SLOW;
-    for (int n = 0; n < FLUSH_BUSY_MSGS; n++) env.post(m, 1, BUSY_QPN, OP_WRITE, FLUSH_BUSY_LEN, 0, 0);
-    deadline = tb_cycle + FLUSH_WRITE_SLOW / 2;
-    while (env.axi[0].wr_outstanding < AXI_WR_IDS - 8 || env.axi[1].wr_outstanding < AXI_WR_IDS - 8) begin
-      if (tb_cycle >= deadline)
-        tb_fail("reset_stale_flush", $sformatf("only %0d and %0d placement writes outstanding at A",
-                                               env.axi[0].wr_outstanding, env.axi[1].wr_outstanding));
-      env.cycles(4);
-    end
+    hold_write_ids(env, "reset_stale_flush");
     for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
 
     // FIRST INCARNATION RUNG IN ERROR, its WQEs fetched and flushed
@@ -522,52 +669,93 @@ package jsl_tests_review_pkg;
     reset_pair(env, fresh);
     t_up = tb_cycle;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
-
-    // Old CQEs not written by now were discarded by the RESET, so any later one fails in the model at once.
-    while (a.exp_send.size() > 0) begin
-      void'(a.exp_send.pop_front());
-      env.model.pending_cqes--;
-    end
-
-    // the same MSNs again, every ACK held back
-    hook.from = tb_cycle;
-    for (int n = 0; n < FLUSH_MSGS; n++) begin
-      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_LEN, 0, 0, n == FLUSH_MSGS - 1);
-      new_list.push_back(m);
-    end
-    wait_sends(env, new_list, 200000, "reset_stale_flush");
-    drain(env, FLUSH_WRITE_SLOW);
+    forget_sends(env, a);
+    resend_msns(env, hook, new_list, "reset_stale_flush");
 
     // old CQEs posted: FLUSH (checked by the model as written), a prefix in MSN order, all before the RESET was done
-    foreach (old_list[i]) begin
-      if (!old_list[i].send_cqe_seen) continue;
-      if (i != flushed) gaps++;
-      flushed++;
-      if (old_list[i].t_cqe[0] >= reset_done[0]) after++;
-    end
     $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, RESET seen done at %0d, new incarnation up at %0d",
              t_flush, reset_done[0], t_up);
-    $display("reset_stale_flush: %0d of %0d old WQEs flushed, %0d after a gap, %0d written after the RESET was done",
-             flushed, FLUSH_MSGS, gaps, after);
-    if (flushed == 0) tb_fail("reset_stale_flush", "no FLUSH CQE of the old incarnation was posted");
-    if (gaps != 0) tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs follow a gap in MSN order", gaps));
-    if (after != 0)
-      tb_fail("reset_stale_flush", $sformatf("%0d old FLUSH CQEs written after software saw the RESET done", after));
+    check_old_prefix(old_list, reset_done[0], "RESET", "reset_stale_flush", 1);
     env.wait_done(200000);
+    check_own_acks(new_list, hook, "reset_stale_flush");
+    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
+    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
 
-    // every new WQE done by its own ACK, after the hold
-    foreach (new_list[i]) begin
-      m = new_list[i];
-      if (!hook.t_last.exists(m.msn)) begin
-        $display("reset_stale_flush: %s never sent its last packet", m.describe());
-        early++;
-      end else if (m.t_cqe[0] < hook.t_last[m.msn] + ACK_HOLD) begin
-        $display("reset_stale_flush: %s completed at cycle %0d, its last packet left at %0d and every ACK waits %0d",
-                 m.describe(), m.t_cqe[0], hook.t_last[m.msn], ACK_HOLD);
-        early++;
-      end
+  // A QP in RTS with sixteen Writes posted, the eight that its send records allow fetched and sent and none
+  // acknowledged, is destroyed while slow placement writes of another QP hold every payload write ID of A and its
+  // CQE writes are answered just as late, so its FLUSH CQEs wait for write IDs. The eight WQEs never requested
+  // get no CQE. The QP number is created again on both sides and sends the same MSNs with every ACK held back.
+  // The old CQEs that are posted are FLUSH CQEs of a prefix of the Writes in MSN order, none is written once
+  // software sees the destroy done, and none reaches the new incarnation, which completes each WQE only after
+  // its own ACK.
+  task automatic test_destroy_stale_flush(jsl_tb_env env);
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp busy_a;
+    jsl_tb_qp busy_b;
+    jsl_tb_msg m;
+    jsl_tb_msg old_list[$];
+    jsl_tb_msg new_list[$];
+    last_packets hook = new();
+    longint unsigned deadline;
+    longint unsigned t_sent;
+    longint unsigned t_done;
+    int written;
+    jsl_tb_fault ring_reads;
+    start(env);
+    hook.qpn = FLUSH_QPN;
+    hook.ack_delay = ACK_HOLD;
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    env.connect_pair(FLUSH_QPN, 24'h00A000, 24'h00B000, a, b);
+    env.connect_pair(BUSY_QPN, 24'h003300, 24'h004400, busy_a, busy_b);
+
+    // EVERY PAYLOAD WRITE ID OF A HELD, and CQE writes answered as late
+    hold_write_ids(env, "destroy_stale_flush");
+
+    // FIRST INCARNATION, as many Writes fetched and sent as its send records allow, none acknowledged
+    hook.from = tb_cycle;
+    ring_reads = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 1_000_000, 1);  // counts, never fails
+    for (int n = 0; n < FLUSH_MSGS; n++) begin
+      env.post(m, 0, FLUSH_QPN, OP_WRITE, FLUSH_OLD_LEN, 0, 0, n == FLUSH_MSGS - 1);
+      old_list.push_back(m);
     end
-    if (early > 0) tb_fail("reset_stale_flush", $sformatf("%0d WQEs of the new incarnation completed early", early));
+    deadline = tb_cycle + 20000;
+    while (hook.t_last.size() < HOLD_MSGS || ring_reads_open(env.axi[0], a.sq_base)) begin
+      if (tb_cycle >= deadline)
+        tb_fail("destroy_stale_flush", $sformatf("%0d Writes sent their last packet", hook.t_last.size()));
+      env.cycles(4);
+    end
+    t_sent = tb_cycle;
+    written = 0;
+    foreach (old_list[i]) if (old_list[i].send_cqe_seen) written++;
+    if (written != 0)
+      tb_fail("destroy_stale_flush", $sformatf("%0d Writes completed before the destroy with every ACK held", written));
+
+    // DESTROYED WITH THE WRITES OPEN, so each completes with FLUSH or gets no CQE
+    env.model.fail_sends(0, FLUSH_QPN, old_list[0].msn, ST_FLUSH);
+    if (a.wire_gen < 0) a.wire_gen = a.gen;
+    a.gen = a.gen + 8'd1;
+    env.sw[0].destroy(FLUSH_QPN);
+    t_done = tb_cycle;
+    written = FLUSH_MSGS - a.exp_send.size();
+    forget_sends(env, a);
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
+    env.sw[1].destroy(FLUSH_QPN);
+    for (int s = 0; s < 2; s++) env.model.qps[s].delete(FLUSH_QPN);
+    $display("destroy_stale_flush: %0d WQEs posted, %0d fetched in %0d bursts and sent by cycle %0d, destroy seen done at %0d with %0d FLUSH CQEs written",
+             FLUSH_MSGS, HOLD_MSGS, ring_reads.matched, t_sent, t_done, written);
+
+    // SECOND INCARNATION UNDER THE SAME NUMBER, the same MSNs with every ACK held back
+    hook.t_last.delete();
+    env.connect_pair(FLUSH_QPN, 24'h00C000, 24'h00D000, a, b);
+    for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
+    resend_msns(env, hook, new_list, "destroy_stale_flush");
+    check_old_prefix(old_list, t_done, "destroy", "destroy_stale_flush", 0);
+    env.wait_done(200000);
+    check_own_acks(new_list, hook, "destroy_stale_flush");
     for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
     for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
     for (int s = 0; s < 2; s++) env.sw[s].check_counters();
@@ -714,9 +902,27 @@ package jsl_tests_review_pkg;
   endtask
 
   // VERDICT SINKS HELD WITH TRAFFIC BEHIND THEM
+  // Each test fills the verdict queue of one sink of one instance while the context pipeline still has verdicts
+  // to broadcast, and the traffic must end with every byte and CQE as predicted. The cycles every sink held are
+  // printed, and the sink the test is written for must have held.
+  task automatic sink_report(jsl_tb_env env, string who, int side, int sink);
+    sink_hold_live = 0;
+    for (int s = 0; s < 2; s++)
+      for (int k = 0; k < 7; k++)
+        $display("%s: %s %s held the broadcast for %0d cycles", who, side_name(s), sink_hold_name[k], sink_hold[s][k]);
+    if (sink_hold[side][sink] == 0)
+      tb_fail(who, $sformatf("the %s of %s never held the verdict broadcast", sink_hold_name[sink], side_name(side)));
+  endtask
+
+  // messages from A on every QP, SINK_MSGS each, rung once all are posted
+  task automatic sink_writes(jsl_tb_env env, jsl_tb_qp qps[$], opcode_e op, int len);
+    jsl_tb_msg m;
+    for (int n = 0; n < SINK_MSGS; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, op, len, 0, 0, 0);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+  endtask
+
   // Slow write responses at B fill its placement queue while packets keep arriving, beside 1 % loss, CE marks and
-  // MAC backpressure on both sides. B's placement must hold the broadcast, and the traffic must end with every
-  // byte and CQE as predicted. The cycles every sink held are printed.
+  // MAC backpressure on both sides.
   task automatic test_bcast_fill(jsl_tb_env env);
     jsl_tb_qp qps[$];
     env.cfg.backpressure(40);
@@ -732,12 +938,96 @@ package jsl_tests_review_pkg;
     for (int p = 2; p < 4; p++) env.axi[p].wr_extra = 0;
     env.cfg.backpressure(100);
     env.wait_done();
-    sink_hold_live = 0;
+    sink_report(env, "bcast_fill", 1, SINK_PLACE);
+    env.finish();
+  endtask
+
+  // B's CQE writes wait while its write channel is held, and zero-length WRITE_IMMs, each done at acceptance with
+  // no placement write, keep coming on many QPs. The CQs are shared and large, so none of them is full.
+  task automatic test_bcast_fill_cmpl(jsl_tb_env env);
+    jsl_tests_loss_pkg::shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_cq cq;
+    start(env);
     for (int s = 0; s < 2; s++)
-      for (int k = 0; k < 7; k++)
-        $display("bcast_fill: %s %s held the broadcast for %0d cycles", side_name(s), sink_hold_name[k],
-                 sink_hold[s][k]);
-    if (sink_hold[1][0] == 0) tb_fail("bcast_fill", "the placement of B never held the verdict broadcast");
+      for (int i = 0; i < 2 * SINK_CQS; i++) begin
+        cq = jsl_tests_loss_pkg::make_cq(env, s, SINK_CQ_LOG2);
+        env.sw[s].cq_write(cq);
+        env.sw[s].cq_list.push_back(cq.index);
+        if (i % 2 == 0) cqs.send_cq[s].push_back(cq.index);
+        else cqs.recv_cq[s].push_back(cq.index);
+      end
+    jsl_tests_loss_pkg::connect_shared_many(env, cqs, SINK_MANY_QPS, qps);
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE_IMM, 0);
+    env.cycles(SINK_START);
+    env.axi[2].wr_stop = 1;
+    env.cycles(SINK_STOP);
+    env.axi[2].wr_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_cmpl", 1, SINK_CMPL);
+    env.finish();
+  endtask
+
+  // CE-marked Writes from A while B's transmit side is held, so its ECN echoes fill the ACK output queue
+  task automatic test_bcast_fill_ack(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    for (int p = 0; p < 16; p++) void'(jsl_tests_path_pkg::add_fault(env, 0, p, 0, SINK_ECN_PPM, 1));
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.mac[1].tx_stop = 1;
+    env.cycles(SINK_STOP);
+    env.mac[1].tx_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_ack", 1, SINK_ACK);
+    env.finish();
+  endtask
+
+  // B acknowledges every packet and NACKs the losses of A's Writes, while A's CQE writes wait on its held write
+  // channel, so the send retirements back up into the tracker's acknowledgments to the completion window.
+  task automatic test_bcast_fill_retx(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    env.sw[1].apb.write(R_ACK_COUNT, 1);
+    for (int p = 0; p < 16; p++) void'(jsl_tests_path_pkg::add_fault(env, 0, p, SINK_LOSS_PPM, 0, 1));
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.axi[0].wr_stop = 1;
+    env.cycles(SINK_STOP);
+    env.axi[0].wr_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_retx", 0, SINK_RETX);
+    env.finish();
+  endtask
+
+  // Data of A on one path is lost, so its GAP NACKs and LOSS events exclude the path on every QP, and the path's
+  // PROBE_REPLYs from B are lost too, so it stays excluded. A then probes at every scan while B's transmit side is
+  // held, so the PROBE_REPLYs fill B's probe queue behind A's Writes.
+  task automatic test_bcast_fill_path(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    jsl_tb_path_fault lost;
+    start(env);
+    small_mtu_pairs(env, SINK_QPS, 200, qps);
+    lost = jsl_tests_path_pkg::add_fault(env, 0, SINK_PATH_LOST, 1_000_000, 0, 1);
+    void'(jsl_tests_path_pkg::add_fault(env, 1, SINK_PATH_LOST, 1_000_000, 0, 0));
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.wait_done();
+    $display("bcast_fill_path: %0d data packets lost on path %0d, %0d LOSS events at A by cycle %0d", lost.dropped,
+             SINK_PATH_LOST, env.rate.count(0, 1), tb_cycle);
+    env.sw[0].apb.write(jsl_tests_path_pkg::R_PROBE_US, 1);
+    sink_hold_live = 1;
+    sink_writes(env, qps, OP_WRITE, SINK_LEN);
+    env.cycles(SINK_START);
+    env.mac[1].tx_stop = 1;
+    env.cycles(SINK_STOP);
+    env.mac[1].tx_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_path", 1, SINK_PATH);
     env.finish();
   endtask
 
@@ -748,9 +1038,14 @@ package jsl_tests_review_pkg;
       "enable_hold": test_enable_hold(env);
       "hwerr_generation": test_hwerr_generation(env);
       "reset_stale_flush": test_reset_stale_flush(env);
+      "destroy_stale_flush": test_destroy_stale_flush(env);
       "read_jobs_reset": test_read_jobs_reset(env);
       "cq_full_count": test_cq_full_count(env);
       "bcast_fill": test_bcast_fill(env);
+      "bcast_fill_cmpl": test_bcast_fill_cmpl(env);
+      "bcast_fill_ack": test_bcast_fill_ack(env);
+      "bcast_fill_retx": test_bcast_fill_retx(env);
+      "bcast_fill_path": test_bcast_fill_path(env);
       default: found = 0;
     endcase
   endtask
