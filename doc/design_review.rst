@@ -521,7 +521,8 @@ the wrong incarnation.
      - minor
      - A destroy of another QP that waits for its slow WQE fetch keeps the
        engine busy while the live event waits and the old events arrive.
-       Whether the test fails without the filter has not been run.
+       On a copy without the filter the test still passes, so the fault is
+       reached by the unit test only (see the known issues).
      - unit test ``csr`` (old-generation event); top-level
        ``hwerr_generation``
    * - Every ``CQ_DB`` write replays the whole wait queue of the completion

@@ -99,10 +99,12 @@ Open faults and limits
   waits for a slow WQE fetch, so the live QP's fetch error waits in the engine
   from cycle 23,730 to 37,867 while the two old read errors come back at
   cycles 34,672 and 34,676 (``make test-full ONLY=hwerr_generation``, seed 1,
-  in the simulator). It has not yet been run on a copy of the RTL without the
-  filter that discards an old-generation event. It can reach the filter only
-  if the scheduler raises an event for a payload read of an earlier
-  incarnation, which the ports do not show.
+  in the simulator). On a copy of the RTL whose filter keeps every event, the
+  test still passes in the simulator, so it does not reach the filter, while
+  the ``csr`` unit test fails on that copy. The old read errors of the test
+  are most likely dropped with their packets in the scheduler before any
+  event is raised, so the filter may be unreachable from the ports. This was
+  not shown by a proof or a traced run.
 - The completion tracker held the verdict broadcast for only 20 cycles in
   ``bcast_fill_cmpl`` (``make test-full ONLY=bcast_fill_cmpl``, seed 1, in the
   simulator), although B's CQE writes waited 30,000 cycles behind 2,048
