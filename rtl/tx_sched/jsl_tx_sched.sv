@@ -46,6 +46,7 @@ module jsl_tx_sched
   logic                halt_set;
   logic       [QW-1:0] halt_qpn;
   logic                restarted;
+  logic                reclaim_busy;
   logic                fetch_err_valid;
   qp_err_t             fetch_err;
   logic                jobs_ready;
@@ -149,6 +150,7 @@ module jsl_tx_sched
       .halt_set      (halt_set),
       .halt_qpn      (halt_qpn),
       .restarted     (restarted),
+      .reclaim_busy  (reclaim_busy),
       .lane_wr_valid (wqe_wr_valid),
       .lane_wr_idx   (wqe_wr.cnt_idx),
       .lane_wr       (wqe_wr.lane)
@@ -238,6 +240,7 @@ module jsl_tx_sched
   job_rec_t                      rec_rdata;
 
   jsl_tx_sched_jobs #(
+      .QPS   (QPS),
       .RDJOBS(RDJOBS)
   ) u_jobs (
       .clk       (clk),
@@ -252,9 +255,12 @@ module jsl_tx_sched
       .free_valid(free_valid),
       .free      (free),
       .free_level(free_level),
-      .rec_re    (rec_re),
-      .rec_raddr (rec_raddr),
-      .rec_rdata (rec_rdata)
+      .rec_re      (rec_re),
+      .rec_raddr   (rec_raddr),
+      .rec_rdata   (rec_rdata),
+      .reclaim     (restarted),
+      .reclaim_qpn (halt_qpn),
+      .reclaim_busy(reclaim_busy)
   );
 
   // PACKETS

@@ -48,6 +48,10 @@ module jsl_tx_sched_chk
     input logic                      jobs_ready,
     input logic                      job_alloc,
     input logic     [   RDJOB_W-1:0] job_alloc_id,
+    input logic                      job_accept,
+    input logic                      job_retire,
+    input logic     [   RDJOB_W-1:0] job_verdict_id,
+    input logic     [     QPN_W-1:0] job_verdict_qpn,
     input logic                      job_return,
     input logic     [   RDJOB_W-1:0] job_return_id,
     input logic                      job_list_space,
@@ -242,6 +246,58 @@ module jsl_tx_sched_chk
   a_job_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
       jobs_ready |-> int'(job_list_count) + int'(held_count) == RDJOBS);
+
+  // A record accepted and neither retired nor returned is still owed by its QP.
+  // The pool count above includes it, so a record that a restart leaves behind
+  // is seen here: once a restart is done, the QP owes no record.
+  logic [RDJOBS-1:0]             job_owed;
+  logic [RDJOBS-1:0][QPN_W-1:0]  job_owner;
+  logic                          restart_open;
+  logic                          owed_by_restart;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_owed <= '0;
+    end else begin
+      if (job_retire) begin
+        job_owed[job_verdict_id] <= 1'b0;
+      end
+      if (job_return) begin
+        job_owed[job_return_id] <= 1'b0;
+      end
+      if (job_accept) begin
+        job_owed[job_verdict_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      job_owner[job_verdict_id] <= job_verdict_qpn;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_open <= 1'b0;
+    end else if (restart_now) begin
+      restart_open <= 1'b1;
+    end else if (cmd_done) begin
+      restart_open <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    owed_by_restart = 1'b0;
+    for (int record = 0; record < RDJOBS; record++) begin
+      if (job_owed[record] && job_owner[record] == restart_qpn) begin
+        owed_by_restart = 1'b1;
+      end
+    end
+  end
+
+  a_job_restart_owes :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_done && restart_open |-> !owed_by_restart);
 
   // The runnable queue is as deep as the pool and is pushed without a room check.
   a_run_bound :

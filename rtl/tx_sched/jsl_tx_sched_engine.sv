@@ -66,6 +66,7 @@ module jsl_tx_sched_engine
     output logic                             halt_set,
     output logic             [       QW-1:0] halt_qpn,
     output logic                             restarted,
+    input  logic                             reclaim_busy,    // read job records of a restart
     input  logic                             lane_wr_valid,
     input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
     input  smt_lane_t                        lane_wr
@@ -634,7 +635,7 @@ module jsl_tx_sched_engine
       if (ack_pend && !ackinfo.valid) begin
         ack_pend <= 1'b0;
       end
-      if (done_wait && !(ack_pend || (op_s2.kind == OP_CMD && need_ack_init))) begin
+      if (done_wait && !(ack_pend || (op_s2.kind == OP_CMD && need_ack_init)) && !reclaim_busy) begin
         done_wait <= 1'b0;
         cmd_busy  <= 1'b0;
         cmd.done  <= 1'b1;
