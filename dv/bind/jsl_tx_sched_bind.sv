@@ -40,7 +40,7 @@ bind jsl_tx_sched jsl_tx_sched_chk #(
     .job_verdict_id  (verdict.data.rdjob),
     .job_verdict_qpn (verdict.data.qpn),
     .job_return      (u_jobs.engine_return || u_jobs.reclaim_return),
-    .job_return_id   (u_jobs.engine_return ? free.job : RDJOB_W'(u_jobs.reclaim_job)),
+    .job_return_id   (u_jobs.engine_return ? free.job : u_jobs.reclaim_job),
     .job_list_space  (u_jobs.list_space),
     .job_list_count  (u_jobs.list_count),
     .run_push        (u_jobs.retire_q),

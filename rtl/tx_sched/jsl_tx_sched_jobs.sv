@@ -185,6 +185,7 @@ module jsl_tx_sched_jobs
   logic [ GEN_W-1:0] retire_gen;
   logic [RDJOB_W-1:0] retire_job;
   logic [   RLW-1:0] retire_lane;
+  owner_t            retire_owner;
   logic              accept_q;
   logic [    JW-1:0] accept_job;
 
@@ -222,8 +223,8 @@ module jsl_tx_sched_jobs
     accept_job  <= verdict.data.rdjob[JW-1:0];
   end
 
-  assign retire_live = retire_q && waiting[retire_job[JW-1:0]] &&
-      retire_info.owner == '{qpn: retire_qpn[QW-1:0], lane: retire_lane};
+  assign retire_owner = '{qpn: retire_qpn[QW-1:0], lane: retire_lane};
+  assign retire_live  = retire_q && waiting[retire_job[JW-1:0]] && retire_info.owner == retire_owner;
 
   // RECLAIM AT A RESTART
   // The completion tracker drops the receive messages of a QP that leaves RTS,
@@ -244,6 +245,7 @@ module jsl_tx_sched_jobs
   logic [    JW-1:0] lane_rdata;
   logic [    JW-1:0] rc_job;
   owner_t            owner_rdata;
+  owner_t            rc_owner;
   logic              rc_hit;
   logic              rc_step;
 
@@ -282,8 +284,8 @@ module jsl_tx_sched_jobs
   // A record accepted in the cycle of the owner read was read with its old
   // owner, and one retired now goes to the runnable queue, so neither is taken.
   assign reclaim_job = rc_job;
-  assign rc_hit = rc_state == RC_CHECK && waiting[rc_job] &&
-      owner_rdata == '{qpn: rc_qpn, lane: rc_lane} &&
+  assign rc_owner = '{qpn: rc_qpn, lane: rc_lane};
+  assign rc_hit = rc_state == RC_CHECK && waiting[rc_job] && owner_rdata == rc_owner &&
       !(accept_q && accept_job == rc_job) &&
       !(retire_q && retire_job[JW-1:0] == rc_job);
   assign reclaim_return = rc_hit && !engine_return && !sweeping;
