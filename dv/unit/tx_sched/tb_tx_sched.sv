@@ -882,6 +882,7 @@ module tb_tx_sched;
   // READ JOBS
   verdict_t verdict_q[$];
   int       job_q    [$];
+  bit       pool_drain = 1'b0;  // take every record the pool offers
 
   always @(posedge clk) begin
     verdict.valid <= 1'b0;
@@ -889,7 +890,7 @@ module tb_tx_sched;
       verdict.valid <= 1'b1;
       verdict.data  <= verdict_q.pop_front();
     end
-    rdjob.ready <= job_q.size() < 2;
+    rdjob.ready <= pool_drain || job_q.size() < 2;
     if (rst_n && rdjob.valid && rdjob.ready) begin
       job_q.push_back(int'(rdjob.data));
     end
@@ -1455,6 +1456,42 @@ module tb_tx_sched;
         fail($sformatf("%0d of %0d send chunks back after the grant", chunk_pool.size(), CHUNK_POOL));
       end
       $display("send chunk grant to a QP whose want was on its way taken after %0d cycles", guard);
+    end
+
+    // Two READ_REQs of QP 10 are accepted just before its move to ERROR, and
+    // their retirements never come, as the completion tracker drops them. The
+    // restart returns both records, so the whole pool can be taken afterwards.
+    begin
+      verdict_t v;
+      int lost[$];
+      for (int n = 0; n < 2; n++) begin
+        while (job_q.size() == 0) @(posedge clk);
+        lost.push_back(job_q.pop_front());
+        v = '0;
+        v.kind = CTX_PKT;
+        v.decision = VD_ACCEPT;
+        v.qpn = QPN_W'(10);
+        v.gen = GEN_W'(qp_gen[10]);
+        v.rdjob = RDJOB_W'(lost[n]);
+        v.desc.th.opcode = OP_READ_REQ;
+        v.desc.th.msn = MSN_W'(n);
+        v.desc.th.mlen = 512;
+        verdict_q.push_back(v);
+      end
+      while (verdict_q.size() != 0) @(posedge clk);
+      command(CMD_QP_MODIFY, 10, QPS_ERROR, 0, 8);
+      command(CMD_QP_MODIFY, 10, QPS_RESET, 'h400, 8);
+      command(CMD_QP_MODIFY, 10, QPS_RTR, 'h400, 8);
+      command(CMD_QP_MODIFY, 10, QPS_RTS, 'h400, 8);
+      clear_qp(10, 'h400, 8);
+      pool_drain = 1'b1;
+      repeat (4 * RDJOBS) @(posedge clk);
+      if (job_q.size() != RDJOBS) begin
+        fail($sformatf("%0d of %0d read job records back after a restart with two Reads unretired",
+                       job_q.size(), RDJOBS));
+      end
+      $display("restarts: %0d of %0d read job records back after a restart with two Reads unretired",
+               job_q.size(), RDJOBS);
     end
 
     foreach (violations[i]) begin
