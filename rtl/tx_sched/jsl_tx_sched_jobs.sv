@@ -10,9 +10,9 @@ module jsl_tx_sched_jobs
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
-           jsl_stream_if.src          rdjob,       // rdjob_t
-           jsl_bcast_if.dst           verdict,     // verdict_t
-           jsl_stream_if.src          op_job,      // ctx_op_t
+           jsl_stream_if.src          rdjob,        // rdjob_t
+           jsl_bcast_if.dst           verdict,      // verdict_t
+           jsl_stream_if.src          op_job,       // ctx_op_t
     output logic                      init_done,
     output logic                      run_valid,
     output job_run_t                  run,
@@ -31,11 +31,11 @@ module jsl_tx_sched_jobs
   localparam int OPQ = 8;
 
   // FREE LIST
-  logic          sweeping;
-  logic [JW-1:0] sweep_job;
-  logic          list_valid;
-  logic [JW-1:0] list_head;
-  logic          list_space;
+  logic                        sweeping;
+  logic [              JW-1:0] sweep_job;
+  logic                        list_valid;
+  logic [              JW-1:0] list_head;
+  logic                        list_space;
   // fill levels that only the checker reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RDJOBS+1)-1:0] list_count;
@@ -44,8 +44,8 @@ module jsl_tx_sched_jobs
 
   // The lanes of every QP are cleared beside the records, so a restart never
   // reads a lane that was not written.
-  logic          lane_sweeping;
-  logic [QW-1:0] sweep_qpn;
+  logic                        lane_sweeping;
+  logic [              QW-1:0] sweep_qpn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,19 +175,19 @@ module jsl_tx_sched_jobs
     logic [31:0] mlen;
   } retire_info_t;
 
-  logic [RDJOBS-1:0] waiting;
-  owner_t            accept_owner;
-  retire_info_t      accept_info;
-  retire_info_t      retire_info;
-  logic              retire_q;
-  logic              retire_live;
-  logic [ QPN_W-1:0] retire_qpn;
-  logic [ GEN_W-1:0] retire_gen;
-  logic [RDJOB_W-1:0] retire_job;
-  logic [   RLW-1:0] retire_lane;
-  owner_t            retire_owner;
-  logic              accept_q;
-  logic [    JW-1:0] accept_job;
+  logic         [ RDJOBS-1:0] waiting;
+  owner_t                     accept_owner;
+  retire_info_t               accept_info;
+  retire_info_t               retire_info;
+  logic                       retire_q;
+  logic                       retire_live;
+  logic         [  QPN_W-1:0] retire_qpn;
+  logic         [  GEN_W-1:0] retire_gen;
+  logic         [RDJOB_W-1:0] retire_job;
+  logic         [    RLW-1:0] retire_lane;
+  owner_t                     retire_owner;
+  logic                       accept_q;
+  logic         [     JW-1:0] accept_job;
 
   assign accept_owner = '{qpn: verdict.data.qpn[QW-1:0], lane: verdict.data.desc.th.msn[RLW-1:0]};
   assign accept_info  = '{owner: accept_owner, mlen: verdict.data.desc.th.mlen};
@@ -224,7 +224,7 @@ module jsl_tx_sched_jobs
   end
 
   assign retire_owner = '{qpn: retire_qpn[QW-1:0], lane: retire_lane};
-  assign retire_live  = retire_q && waiting[retire_job[JW-1:0]] && retire_info.owner == retire_owner;
+  assign retire_live = retire_q && waiting[retire_job[JW-1:0]] && retire_info.owner == retire_owner;
 
   // RECLAIM AT A RESTART
   // The completion tracker drops the receive messages of a QP that leaves RTS,
@@ -239,17 +239,17 @@ module jsl_tx_sched_jobs
     RC_CHECK
   } reclaim_e;
 
-  reclaim_e          rc_state;
-  logic [    QW-1:0] rc_qpn;
-  logic [   RLW-1:0] rc_lane;
-  logic [    JW-1:0] lane_rdata;
-  logic [    JW-1:0] rc_job;
-  owner_t            owner_rdata;
-  owner_t            rc_owner;
-  logic              rc_hit;
-  logic              rc_step;
+  reclaim_e                       rc_state;
+  logic     [     QW-1:0]         rc_qpn;
+  logic     [    RLW-1:0]         rc_lane;
+  logic     [     JW-1:0]         lane_rdata;
+  logic     [     JW-1:0]         rc_job;
+  owner_t                         owner_rdata;
+  owner_t                         rc_owner;
+  logic                           rc_hit;
+  logic                           rc_step;
 
-  logic [MSG_WIN-1:0][JW-1:0] lane_words;
+  logic     [MSG_WIN-1:0][JW-1:0] lane_words;
 
   for (genvar lane = 0; lane < MSG_WIN; lane++) begin : g_lane
     jsl_ram_1r1w #(
@@ -317,7 +317,7 @@ module jsl_tx_sched_jobs
             rc_lane  <= rc_lane + 1'b1;
           end
         end
-        default: rc_state <= RC_IDLE;
+        default:  rc_state <= RC_IDLE;
       endcase
     end
   end
