@@ -162,6 +162,12 @@ Transmit path
    message window. A READ_REQ takes a read job record (pool of 512, at most 4
    per QP) before commit. The job becomes runnable when the READ_REQ retires in
    MSN order, so a Read never overtakes an earlier Write's data.
+   The completion tracker drops the open receive messages of a QP that
+   leaves RTS, so a READ_REQ accepted just before such a command never
+   retires. The scheduler keeps the record of each receive MSN lane of every
+   QP, and a restart returns every record of the QP that still waits for its
+   retirement before the command is done. A retirement counts only for a
+   waiting record of the same QP and lane.
 
 Scheduler throughput
 --------------------

@@ -410,6 +410,24 @@ above were built and fixed, and each fix was run in the test named.
      - A RAM queue as deep as the record pool (512), one entry per record,
        with no hold after initialisation.
      - top-level ``read_retire_many``
+   * - A READ_REQ accepted in the cycles around a move of its QP to ERROR
+       never retires, because the completion tracker drops the QP's open
+       receive messages, so its read job record is lost to the pool. After
+       16 rounds of resets two records were missing and B refused two of 512
+       concurrent READ_REQs. The pool count assertion counted such a record
+       as held.
+     - major
+     - The scheduler writes each accepted record into a table by QP and
+       receive MSN lane and marks it waiting until its retirement. A restart
+       reads the eight lanes of the QP and returns every record still
+       waiting, and the command is done only after the last lane. A
+       retirement runs a job only for a waiting record of the same QP and
+       lane. The checker asserts that a QP owes no accepted and unretired
+       record when its restart is done.
+     - top-level ``read_jobs_reset`` (without the return, two records were
+       lost at seed 3 in the simulator); unit test ``tx_sched`` (restart with
+       two Reads unretired, 14 of 16 records back without the return);
+       assertion ``a_job_restart_owes``
 
 Review of the loss decision on time
 -----------------------------------
