@@ -8,7 +8,7 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
+- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
 - test ``read_jobs_reset`` in verilator: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record, so two records may not return to the pool at a restart. The test passed in the simulator on the scheduler changes before the last merge. Not traced.
 
 Targets
@@ -43,14 +43,22 @@ Targets
   did not finish on a machine loaded far past its cores. This is the third
   attempt at the clock, and -131.9 ps stays the best whole-design figure.
 - The scheduler's packet rate at the unit test's seed: ``make test
-  ONLY=tx_sched_rate`` measured 0.889 packets per cycle in Verilator and
-  0.876 in the simulator (seeds 1 to 6 gave 0.876 to 0.907 in the
-  simulator), against the specification's 0.9. The redesigned release alone
-  gave 0.905 in the simulator. The figure moved when the unit test was
-  rewritten to observe the scheduler at its ports and to model the pool's
-  waiters and grants, which changed its random stream. Each QP has eight
-  send records, each held about 75 cycles, so the rate over ten QPs follows
-  that stream.
+  ONLY=tx_sched_rate`` measured 0.898 packets per cycle in Verilator and
+  0.880 in the simulator, against the specification's 0.9. Before a restart
+  waited for the return of its read job records the figures were 0.889 and
+  0.876, and the change moved only the test's random stream, as the rate
+  phase has no Reads. Seeds 1 to 6 gave 0.876 to 0.907 in the simulator
+  before. In the simulator's run a decision was issued in every one of the
+  1,137 cycles, and 133 decisions sent no packet. Of these, 100 were QPs
+  polling for a send chunk, because the phase runs 14 QPs over 10 chunks and
+  the waiter queue holds 8. On a copy with a 16-entry waiter queue the polls
+  went away, but their decisions became fetches of QPs with nothing loaded
+  (52) and idle cycles (20), and the rate rose only to 0.901. A waiter queue
+  with one entry per QP gave 0.891. Neither was taken, as both stay inside
+  the spread of the seeds. The supply of loaded send records is the limit,
+  because a QP that has sent everything it holds spends a decision of its
+  own on each WQE fetch. Raising the rate needs the fetch decided beside the
+  pipeline.
 - CI time. ``.ci/run`` took 49 minutes on eight cores, against the half
   hour it aims at, and its 221.7 processor minutes of tests alone exceed the
   100 minutes allowed on a two-core machine. A run on two cores (``taskset -c
