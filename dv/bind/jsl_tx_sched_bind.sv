@@ -43,7 +43,7 @@ bind jsl_tx_sched jsl_tx_sched_chk #(
     .job_return_id   (u_jobs.engine_return ? free.job : u_jobs.reclaim_job),
     .job_list_space  (u_jobs.list_space),
     .job_list_count  (u_jobs.list_count),
-    .run_push        (u_jobs.retire_q),
+    .run_push        (u_jobs.retire_live),
     .run_pop         (run_valid && run_ready),
     .run_count       (u_jobs.run_count),
     .slots_cleared   (u_engine.pi_clear),
