@@ -9,7 +9,6 @@ Tests
 -----
 
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
-- test ``read_jobs_reset`` in verilator: not seen to pass on this revision, because its top-level build did not finish within the runner's limit on a loaded machine. The lost records were READ_REQs accepted just before a move to ERROR, whose receive messages the completion tracker drops, and a restart now returns them. The test passes in the simulator at seeds 1 and 3, and seed 3 lost two records in the simulator before the change.
 
 Targets
 -------
