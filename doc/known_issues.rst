@@ -8,8 +8,7 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.889 packets per cycle in Verilator and 0.876 in the simulator, against the specification's 0.9, see Targets.
-- test ``read_jobs_reset``: after 16 rounds of resets with Reads outstanding, B refused 2 of the 512 concurrent READ_REQs for want of a read job record. In the simulator at seed 1 the two records belong to READ_REQs of one QP (MSNs 1 and 2) that B accepted during the reset rounds and that never retired. The completion tracker drops the open receive messages of a QP at QP_MODIFY to RESET or ERROR, QP_ERROR and QP_DESTROY, and ignores receive opens of the old generation that reach it later, so a READ_REQ accepted but not yet retired then never sends the retirement through which the scheduler returns its record. The simulator passed the test until the completion window's recheck queues were split, which changed when such READ_REQs meet a restart.
+- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
 
 Targets
 -------
@@ -76,14 +75,22 @@ Targets
   1,044,000 um2 before the context pipeline's tables and the FIFOs moved.
   Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate at the unit test's seed: ``make test
-  ONLY=tx_sched_rate`` measured 0.889 packets per cycle in Verilator and
-  0.876 in the simulator (seeds 1 to 6 gave 0.876 to 0.907 in the
-  simulator), against the specification's 0.9. The redesigned release alone
-  gave 0.905 in the simulator. The figure moved when the unit test was
-  rewritten to observe the scheduler at its ports and to model the pool's
-  waiters and grants, which changed its random stream. Each QP has eight
-  send records, each held about 75 cycles, so the rate over ten QPs follows
-  that stream.
+  ONLY=tx_sched_rate`` measured 0.898 packets per cycle in Verilator and
+  0.880 in the simulator, against the specification's 0.9. Before a restart
+  waited for the return of its read job records the figures were 0.889 and
+  0.876, and the change moved only the test's random stream, as the rate
+  phase has no Reads. Seeds 1 to 6 gave 0.876 to 0.907 in the simulator
+  before. In the simulator's run a decision was issued in every one of the
+  1,137 cycles, and 133 decisions sent no packet. Of these, 100 were QPs
+  polling for a send chunk, because the phase runs 14 QPs over 10 chunks and
+  the waiter queue holds 8. On a copy with a 16-entry waiter queue the polls
+  went away, but their decisions became fetches of QPs with nothing loaded
+  (52) and idle cycles (20), and the rate rose only to 0.901. A waiter queue
+  with one entry per QP gave 0.891. Neither was taken, as both stay inside
+  the spread of the seeds. The supply of loaded send records is the limit,
+  because a QP that has sent everything it holds spends a decision of its
+  own on each WQE fetch. Raising the rate needs the fetch decided beside the
+  pipeline.
 - CI time. ``.ci/run`` took 49 minutes on eight cores, against the half
   hour it aims at, and its 221.7 processor minutes of tests alone exceed the
   100 minutes allowed on a two-core machine. A run on two cores (``taskset -c
