@@ -10,6 +10,9 @@ bmc: depth 38
 cover: mode cover
 cover: depth 38
 multiclock off
+# Yosys replays the cover witness into the trace, which is faster than the solver
+# writing it signal by signal.
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla

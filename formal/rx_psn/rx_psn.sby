@@ -10,6 +10,9 @@ bmc: depth 28
 cover: mode cover
 cover: depth 24
 multiclock off
+# Yosys replays the cover witness into the trace, which is faster than the solver
+# writing it signal by signal.
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
