@@ -18,6 +18,9 @@ cover: depth 12
 expiry_cover: mode cover
 expiry_cover: depth 5
 multiclock off
+# Yosys replays the cover witness into the trace, which is faster than the solver
+# writing it signal by signal.
+vcd_sim on
 
 [engines]
 queue: abc bmc3

@@ -10,6 +10,9 @@ prove: depth 6
 cover: mode cover
 cover: depth 20
 multiclock off
+# Yosys replays the cover witness into the trace, which is faster than the solver
+# writing it signal by signal.
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
