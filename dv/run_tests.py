@@ -116,6 +116,11 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=
     # and one such file takes 150 processor seconds instead of 26.
     if coverage:
         extra += "-MAKEFLAGS OPT_FAST=-O1 "
+    # Verilator concatenates its generated files into as many groups as compiler jobs, and at
+    # four the files of the testbench's initial processes share one compile of five minutes.
+    # At 16 groups every large file of the top level compiles in a process of its own.
+    if build in ("tb", "tb_macros"):
+        extra += "--output-groups 16 "
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
