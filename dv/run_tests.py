@@ -111,11 +111,12 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=
             out.write("\n".join([f"-f {build_paths(build)[0]}"] + list(added)) + "\n")
     # the control file goes ahead of the sources, so its file rules reach every one of them
     extra = "--coverage-line --coverage-user dv/coverage.vlt " if coverage else ""
-    # Instrumented builds compile their eval code at -O1. At the default -Os the compiler's
-    # value numbering walks every counter increment of a long eval function for every load,
-    # and one such file takes 150 processor seconds instead of 26.
+    # Instrumented builds compile their eval code at -O1, and at -O0 for the unit testbenches,
+    # whose runs take seconds. At the default -Os the compiler's value numbering walks every
+    # counter increment of a long eval function for every load, and one such file of the top
+    # level takes 150 processor seconds instead of 26.
     if coverage:
-        extra += "-MAKEFLAGS OPT_FAST=-O1 "
+        extra += f"-MAKEFLAGS OPT_FAST={'-O1' if build in ('tb', 'tb_macros') else '-O0'} "
     # Verilator concatenates its generated files into as many groups as compiler jobs, and at
     # four the files of the testbench's initial processes share one compile of five minutes.
     # At 16 groups every large file of the top level compiles in a process of its own.
