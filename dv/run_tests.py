@@ -12,6 +12,10 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_LINE = "TEST PASSED"
+# Memory held per compiler process of a build. The top-level files peak at 0.3 to 1.8 GB and
+# the four eval groups of a unit at up to 0.7 GB, with coverage at four compiler jobs.
+TOP_COMPILER_MEMORY = 3 << 29
+UNIT_COMPILER_MEMORY = 3 << 28
 
 
 def read_tests(path):
@@ -77,7 +81,8 @@ def verilator_hosts(builds):
 
 
 def run(cmd, log, timeout):
-    """Runs one command. Returns its exit code, wall-clock and processor seconds."""
+    """Runs one command. Returns its exit code, wall-clock and processor seconds, and the
+    peak resident memory in megabytes of its largest process."""
     start = time.time()
     with open(log, "w") as out:
         out.write("$ " + cmd + "\n")
@@ -98,7 +103,7 @@ def run(cmd, log, timeout):
                 code = -1
                 break
             time.sleep(0.2)
-    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1024
 
 
 def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=()):
@@ -125,8 +130,19 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
            f"--x-assign unique --x-initial unique -j {build_jobs} "
            f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
-    code, seconds, cpu = run(cmd, os.path.join(mdir, "build.log"), timeout)
-    return code, os.path.join(mdir, "sim"), seconds, cpu
+    code, seconds, cpu, memory = run(cmd, os.path.join(mdir, "build.log"), timeout)
+    return code, os.path.join(mdir, "sim"), seconds, cpu, memory
+
+
+def build_memory(build, build_jobs):
+    """Memory a Verilator build may hold at once, from the peaks of its compiler processes."""
+    return build_jobs * (TOP_COMPILER_MEMORY if build in ("tb", "tb_macros") else UNIT_COMPILER_MEMORY)
+
+
+def memory_budget():
+    """Three quarters of the machine's memory go to the Verilator builds. The rest is left to
+    the runs and to the formal jobs, which CI starts beside the tests."""
+    return os.sysconf("SC_PAGE_SIZE") * os.sysconf("SC_PHYS_PAGES") * 3 // 4
 
 
 def untriggered(text):
@@ -233,10 +249,10 @@ def main():
     def execute(item):
         test, sim, cmd, log, binary = item
         if cmd is None:
-            return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0, 0.0
-        code, seconds, cpu = run(cmd, log, args.timeout)
+            return item, "fail", f"build failed, see {os.path.dirname(binary)}/build.log", 0.0, 0.0, 0.0
+        code, seconds, cpu, memory = run(cmd, log, args.timeout)
         verdict, why = result_of(code, log, test["build"])
-        return item, verdict, why, seconds, cpu
+        return item, verdict, why, seconds, cpu, memory
 
     # BUILD AND RUN
     # The other simulator's runs start at once, and the Verilator runs of a build
@@ -248,11 +264,25 @@ def main():
     builds = builds if not args.no_verilator else []
     build_times = []
     results = [None] * len(runs)
+    # A build starts only while the builds running beside it leave room in the memory budget,
+    # or when it would run alone.
+    waiting = list(builds)
+    running = {}
+    budget = memory_budget()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         pending = {}
-        for b in builds:
-            pending[pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs,
-                                extra.get(b, ()))] = ("build", b)
+
+        def start_builds():
+            while waiting and len(running) < args.jobs:
+                need = build_memory(waiting[0], args.build_jobs)
+                if running and sum(running.values()) + need > budget:
+                    break
+                b = waiting.pop(0)
+                running[b] = need
+                pending[pool.submit(verilator_build, b, outdir, args.timeout, args.coverage, args.build_jobs,
+                                    extra.get(b, ()))] = ("build", b)
+
+        start_builds()
         for index, item in enumerate(runs):
             if item[1] != "verilator":
                 pending[pool.submit(execute, item)] = ("run", index)
@@ -263,8 +293,10 @@ def main():
                 if kind == "run":
                     results[key] = job.result()
                     continue
-                code, binary, seconds, cpu = job.result()
-                build_times.append((key, seconds, cpu))
+                code, binary, seconds, cpu, memory = job.result()
+                build_times.append((key, seconds, cpu, memory))
+                del running[key]
+                start_builds()
                 for index, item in enumerate(runs):
                     test, sim, plusargs, log, _ = item
                     if sim != "verilator" or hosts[test["build"]] != key:
@@ -273,12 +305,14 @@ def main():
                     runs[index] = (test, sim, cmd, log, binary)
                     pending[pool.submit(execute, runs[index])] = ("run", index)
 
+    print(f"Verilator builds held to {budget / (1 << 30):.1f} GB of compiler memory, "
+          f"{args.build_jobs} compiler processes each")
     total_cpu = 0.0
-    for build, seconds, cpu in sorted(build_times):
+    for build, seconds, cpu, memory in sorted(build_times):
         total_cpu += cpu
-        print(f"BUILD {build:<32} verilator  {seconds:7.1f} s {cpu:8.1f} s cpu")
+        print(f"BUILD {build:<32} verilator  {seconds:7.1f} s {cpu:8.1f} s cpu {memory:6.0f} MB")
     passed = failed = known_failed = 0
-    for (test, sim, cmd, log, binary), verdict, why, seconds, cpu in results:
+    for (test, sim, cmd, log, binary), verdict, why, seconds, cpu, memory in results:
         total_cpu += cpu
         reason = known.get((test["name"], sim)) or known.get((test["name"], None))
         figures = ""
@@ -287,7 +321,8 @@ def main():
         if verdict == "pass":
             passed += 1
             note = "  (listed as a known issue, now passes)" if reason else ""
-            print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {cpu:8.1f} s cpu {figures}{note}")
+            print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {cpu:8.1f} s cpu {memory:6.0f} MB "
+                  f"{figures}{note}")
         elif reason:
             known_failed += 1
             print(f"KNOWN {test['name']:<32} {sim:<10} {why}  [{reason}]")
