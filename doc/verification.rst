@@ -568,6 +568,101 @@ Engine                                  Progress
 
 Bitwuzla stays the fastest at the deep steps, so the engine is unchanged.
 
+The second round of changes was measured on the same loaded machine, with a
+load average of about 35 on the six cores left to us, so wall-clock times
+below are long and only the processor times compare.
+
+Verilator concatenates its generated files into as many compile groups as
+the build has compiler jobs. At four jobs the first group of ``tb`` holds
+``Vtb_top___024root__0.cpp`` to ``__6.cpp``, and ``__0`` to ``__4`` are the
+testbench's initial processes. The runner now passes ``--output-groups 16``
+to both top-level builds, so every large file of ``tb`` is compiled in a
+process of its own. The generated files are the same either way. We built
+``tb`` with coverage at 16 groups with ``-j 4``, and compiled the first group
+of the four-group build alone, from the generated files of an earlier build
+of the same sources. A wrapper timed each compiler process.
+
+=========================================  =============  ===========
+Compile                                    Processor s    Peak memory
+=========================================  =============  ===========
+first group of four, ``__0`` to ``__6``    305            1.7 GB
+the same files at 16 groups, summed        418
+longest of them, ``__2`` alone             169            1.3 GB
+``tb`` at 16 groups, every compile         928            1.8 GB
+=========================================  =============  ===========
+
+The compiler's own time is the same at 16 groups (295 user seconds against
+301). The kernel's time of the separate files rose to 124 seconds, against 4
+for the single group. They ran while the machine was short of memory, so we
+read that as load, but only a repeat on a quiet machine can settle it. The
+longest single compile drops from 305 to 169 processor seconds.
+The 16-group ``tb`` build took 1,048 processor seconds in all, with
+116 seconds of Verilator itself, and its ``write_single`` test passed. The
+four-group build was not repeated whole, and ``tb_macros`` and the builds
+without coverage were not measured at 16 groups.
+
+Unit builds compile their eval code at ``-O0`` instead of ``-O1``. We built
+and ran the unit tests and proof checkers of ``cmpl``, ``retx`` and
+``rx_psn`` with coverage both ways, one compiler process per build. Times are
+processor seconds.
+
+===========  ==================  ==================  ==================  ==================
+Unit         Build ``-O1``       Runs ``-O1``        Build ``-O0``       Runs ``-O0``
+===========  ==================  ==================  ==================  ==================
+``cmpl``     76.7 s              2.7 s               51.3 s              17.8 s
+``retx``     680.4 s             1.4 s               208.7 s             12.0 s
+``rx_psn``   45.3 s              3.1 s               47.1 s              13.6 s
+===========  ==================  ==================  ==================  ==================
+
+With one compiler job the whole eval code of a unit is one file, and the
+``retx`` file took 570 processor seconds and 2.5 GB at ``-O1`` (2 GB at
+``-O0``). At four compiler jobs, as in CI, each of the four ``retx`` groups
+still took 132 to 161 processor seconds at ``-O1`` and 31 to 36 at ``-O0``
+(0.9 and 0.7 GB), and the build with its runs took 663 processor seconds at
+``-O1`` against 222 at ``-O0``.
+In total ``-O0`` took 5.8 processor minutes against 13.5 at one compiler job.
+Without ``retx`` the two are even, because ``cmpl`` saves 10 seconds at
+``-O0`` and ``rx_psn`` loses 8. The ``-O0`` runs are four to nine times
+slower, but every unit run stays under ten seconds.
+
+Every formal job with a cover task was checked for the trace replay that the
+serial context job uses. We ran each cover task alone with and without
+``vcd_sim on``.
+
+====================  ==================  ===============================  ===============================
+Job                   Last cover          Without replay                   With replay (kept where shown)
+====================  ==================  ===============================  ===============================
+``cmpl``              step 37             trace unwritten after 13 min,    101 processor s, 392 s (kept)
+                                          stopped
+``place_prot``        step 9              82 processor s, 109 s            64 processor s, 173 s (kept)
+``rx_psn``            step 13             10.6 processor s, 10 s           4.8 processor s, 5 s (kept)
+``qp_ctx_arb``        step 4              1.6 processor s                  1.7 processor s
+``tx_build_beatq``    step 13             108 processor s, 116 s           80 processor s, 111 s (kept)
+``retx`` cover        step 9              60 processor s, 68 s             31 processor s, 41 s (kept)
+``retx`` expiry       step 3              17 processor s, 19 s             13 processor s, 15 s (kept)
+====================  ==================  ===============================  ===============================
+
+The arbiter's cover task is unchanged. The whole jobs of ``rx_psn``,
+``retx`` and ``tx_build_beatq`` then passed with the command of
+``make formal``, one job at a time. The ``place_prot`` job passed its cover
+task and was still in its bounded task (step 10 of depth 12, after seven minutes)
+when this was written. The bounded task of ``cmpl`` was not run, and neither
+was the serial context job again.
+
+Each Verilator build runs up to ``BUILD_JOBS`` compiler processes, and the
+runner used to start up to ``JOBS`` builds at once, so at eight cores up to
+32 compiler processes could run together. The compiler processes of ``tb``
+took 0.3 to 1.8 GB each, a unit's four eval groups up to 0.7 GB each, and a
+unit's eval code compiled as one file up to 2.5 GB. The formal cover tasks
+took up to 1.8 GB (``place_prot``), a top-level run about 50 MB. The runner
+now books 1.5 GB per compiler process of a top-level build and 0.75 GB per
+process of a unit build, and starts a build only when it fits beside the
+running builds in three quarters of the machine's memory, or when no other
+build runs. On the 24 GB machine that admits both top-level builds and one
+unit build at a time (15 GB). On a machine of 8 GB the builds run one after
+another. The runner prints the peak memory of the largest process of every
+build and run.
+
 Protocol models
 ---------------
 
