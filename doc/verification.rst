@@ -645,8 +645,8 @@ Job                   Last cover          Without replay                   With 
 The arbiter's cover task is unchanged. The whole jobs of ``rx_psn``,
 ``retx`` and ``tx_build_beatq`` then passed with the command of
 ``make formal``, one job at a time. The ``place_prot`` job passed its cover
-task and was still in its bounded task (step 10 of depth 12, after seven minutes)
-when this was written. The bounded task of ``cmpl`` was not run, and neither
+task, and its bounded task was stopped at the last step (11 of depth 12) after
+13 minutes. The bounded task of ``cmpl`` was not run, and neither
 was the serial context job again.
 
 Each Verilator build runs up to ``BUILD_JOBS`` compiler processes, and the
