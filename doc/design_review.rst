@@ -429,6 +429,17 @@ above were built and fixed, and each fix was run in the test named.
        lost at seed 3 in the simulator); unit test ``tx_sched`` (restart with
        two Reads unretired, 14 of 16 records back without the return);
        assertion ``a_job_restart_owes``
+   * - The completion tracker's counter stage raised its host error event
+       from the stage-1 event register, which has no reset, without the
+       stage's valid bit. The synthesized netlist started from x raised an
+       unknown event in the first cycle after reset, and the command
+       engine's state and both AR valids turned unknown. The RTL from x hid
+       it, because an if statement on an unknown condition takes its else
+       branch.
+     - major
+     - The event valid takes the stage's valid bit.
+     - ``make netlist`` (netlist from x, every control output checked); not
+       caught by a test in CI
 
 Review of the loss decision on time
 -----------------------------------

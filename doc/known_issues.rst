@@ -172,18 +172,6 @@ Open faults and limits
   cycle it waits as long. No test presents two MR writes under such a load.
 - The steering bit cannot be set below 12.
 
-- The synthesized netlist at reduced sizes does not leave reset with its
-  control outputs known. Started from x in the simulator (``make netlist``),
-  both instances keep every control output known for 72 cycles after reset,
-  then ``m0_arvalid`` and ``m1_arvalid`` turn unknown for the rest of the
-  run, and ``write_single`` fails when the create of QP 1 returns generation
-  0. From a drawn start state the same netlist passes, and so does the RTL
-  from x. The unknown starts at the completion tracker's error event valid
-  (``err_valid`` in ``jsl_cmpl_cnt``), which is decoded from the unreset
-  stage-1 event without ``s1_valid`` (see the Verification notes). Setting
-  it only with ``s1_valid`` made every run of ``make netlist`` pass on a copy
-  of the RTL. The RTL is not changed on this branch.
-
 Verification not complete
 -------------------------
 

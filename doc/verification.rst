@@ -544,16 +544,17 @@ Each instance of the netlist has 893,902 cells, of which 217,747 are flops and
 1,001 are macros. Synthesis took 17 minutes on a machine loaded to 50 to 80 on
 eight cores.
 
-The test runs three times. The times are those of the last ``make
-netlist``, with the compiled netlist kept in the simulator's cache from an
-earlier run. Compiling it the first time took about 5 minutes more.
+The test runs three times. The times are those of ``make netlist`` on the
+revision before the scheduler's read job return was merged, with the compiled
+netlist kept in the simulator's cache. Compiling it the first time took about
+5 minutes more. Synthesis took 1,030 s in that run.
 
 ================================  ===================================  ======  =========
 run                               start state                          result  wall time
 ================================  ===================================  ======  =========
 RTL at the reduced sizes          x (four states)                      pass    13 s
-netlist                           x (four states)                      fail    73 s
-netlist                           every cell flop drawn (seed 1)       pass    47 s
+netlist                           x (four states)                      pass    54 s
+netlist                           every cell flop drawn (seed 1)       pass    49 s
 ================================  ===================================  ======  =========
 
 The RTL run and the netlist run from x also check with ``+XCHECK`` that every
@@ -570,40 +571,22 @@ The outputs are sampled on the falling clock edge.
   and ``rate_kind``, and ``prdata`` on a completed read.
 * Not checked: the data buses (``tx_tdata``, ``mN_wdata``).
 
-From a drawn state the netlist completes the test in 3,199 cycles, as the RTL
-does. From x it does not. Both instances keep every control output known for
-the first 72 cycles after reset, and ``m0_arvalid`` and ``m1_arvalid`` are
-unknown from then on (268 of the 341 cycles checked before the test
-stopped). The driver then reads generation 0 back from the create of QP 1,
-where 1 is expected, and the test fails.
+From a drawn state and from x the netlist completes the test in 3,199
+cycles, as the RTL does, and from x every control output of both instances is
+known on all 3,192 cycles after reset.
 
-We followed the unknown through A's netlist by printing its flops by name
-from a probe module that is not part of the project. Counted from the first
-cycle after reset:
-
-* cycle 0: the error event valid of the completion tracker's counter stage
-  (``err_valid`` of ``jsl_cmpl_cnt``) is unknown, and the command engine's
-  error queue for that source registers it,
-* cycles 1 to 5: the queue's waiting set, its order FIFO and its output flag
-  turn unknown,
-* cycles 16 and 18: once the reset sweep is done, the command engine's state
-  and its command valids to the units turn unknown,
-* cycles 65 to 72: the send engine's pipeline, its WQE fetch request queue
-  and the AR valid of both host ports follow.
-
-The source is in the RTL. ``err_valid`` is decoded from the stage-1 event
-register ``s1_ev`` and the counter word without ``s1_valid``, whereas the
-window push, the refusal and the counter write all take ``s1_valid``.
-``s1_ev`` has no reset and keeps the last event, so the error valid depends
-on a stale or unset event whenever stage 1 is empty. The RTL run from x
-misses it because an if statement with an unknown condition takes the else
-branch.
-
-We checked the diagnosis on a copy of the RTL outside the repository, in which
-``err_valid`` is set only with ``s1_valid``. With that one change the whole
-``netlist`` target passed. The netlist from x completed ``write_single`` with
-every control output of both instances known on all 3,192 cycles after reset,
-and the RTL and drawn-state runs passed as before.
+The first run from x failed. ``m0_arvalid`` and ``m1_arvalid`` turned
+unknown 72 cycles after reset, and the driver read generation 0 back from the
+create of QP 1. Printing the netlist's flops by name from a probe module
+outside the project traced it to the completion tracker's counter stage.
+Its host error event valid was decoded from the stage-1 event register, which
+has no reset and keeps the last event, without the stage's valid bit, so an
+empty stage could raise an unknown event. The command engine's error queue
+took it in the first cycle after reset, and the unknown spread through the
+engine's state to the send engine and the AR valids. The RTL run from x
+missed it because an if statement with an unknown condition takes the else
+branch. The event valid now takes the stage's valid bit, and the runs above
+are from that RTL.
 
 Coverage
 --------
