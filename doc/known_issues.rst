@@ -8,6 +8,7 @@ does not fail CI on them.
 Tests
 -----
 
+- test ``bcast_fill_cmpl``: the completion tracker of B never held the verdict broadcast in the simulator at seed 1 on the merged revision, where it held for 20 cycles before the completion window's recheck queues were split. The 2,048 zero-length WRITE_IMMs behind held CQE writes no longer fill its queue, so the test does not reach its condition. A stimulus that fills the queue is not found yet.
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
 
 Targets

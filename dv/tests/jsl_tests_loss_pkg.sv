@@ -1604,9 +1604,11 @@ package jsl_tests_loss_pkg;
              env.fabric[0].data_lost, env.fabric[1].data_lost);
   endtask
 
+  // Five times the figure's loss rate, because at 1 % the 440 frames of this
+  // test can pass with none lost.
   task automatic test_psn_wrap_loss(jsl_tb_env env);
     jsl_tb_qp qps[$];
-    env.cfg.loss_ppm = LOSS_PPM;
+    env.cfg.loss_ppm = 5 * LOSS_PPM;
     start(env);
     wrap_pairs(env, qps, 50, 8);
     traffic_both_ways(env, qps, 12, 20000);
