@@ -16,39 +16,38 @@ Targets
 
 - Figure 2 is met. With the loss decided on time and the testbench's
   transmit MAC held to the line rate, ``make test ONLY=loss_figure`` at seed
-  1 measured 1.000 retransmitted data packets per lost one in Verilator (48
-  lost, 48 resent, 47 on GAP NACKs and one by a timeout) and in the simulator
-  (35 lost, 35 resent, every one on a GAP NACK, on the merge of the loss
-  decision before the other changes of this revision), against at most 1.2,
-  and goodput at 100.00 % of the loss-free round in both (at least 85 %).
-  The earlier figures (4.00 and 3.92) came from the count-based decision with
-  an unpaced transmit MAC, whose fabric queue spread one-way delays over
-  171 us, above the 100 us timeout.
+  1 measured 1.000 retransmitted data packets per lost one in Verilator in
+  ``.ci/run`` of this revision (45 lost, 45 resent, every one on a GAP NACK),
+  against at most 1.2, and goodput at 100.00 % of the loss-free round (at
+  least 85 %). The simulator measured the same ratio on an earlier
+  revision (35 lost, 35 resent). The earlier figures (4.00 and 3.92) came from
+  the count-based decision with an unpaced transmit MAC, whose fabric queue
+  spread one-way delays over 171 us, above the 100 us timeout.
 - With one of 16 paths black-holed, ``make test ONLY=goodput_black_hole``
-  measured 92.45 % of 400 Gb/s in Verilator, where the count-based decision
+  measured 92.99 % of 400 Gb/s in Verilator, where the count-based decision
   gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
-- Timing at 384 MHz is not measured on this revision. The last complete
-  ``make synth`` run, on the design before the scheduler's QP-order release
-  was redesigned, measured a worst slack of -131.9 ps with 128 failing
-  endpoints of 572,688, all in the release's tail and predecessor registers,
-  and synthesis's own estimate of the layout missed the clock by 249 ps.
-  That run reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of
-  cell area. The release now applies each pick to the slot list one cycle
-  later, from a register. Synthesized alone at full size, its packet unit
-  meets the clock in synthesis's estimate of the layout by 52 ps (125.8 ps
-  between registers), and the protection check with its single-port MR table
-  by 12 ps. On this revision ``make synth`` was started five times on a
-  machine at a load of 30 to 80 whose memory other jobs kept nearly full.
-  Three runs were stopped early, one because its script was edited while it
-  ran, one to take in the RAM mapping and one whose lint failed on an unused
-  parameter. The kernel killed the other two for want of memory in
-  synthesis's logic optimization, after 30 minutes at 3.2 GB and after 13
-  minutes at 3.7 GB. No run reached timing, so no path was fixed against it.
-  This is the fourth attempt at the clock, and -131.9 ps stays the best
-  whole-design figure.
-- Blocks were synthesized alone at full size instead (see the Tools notes):
+- Timing at 384 MHz is missed. ``make synth`` on this revision, with the
+  read job return merged, measured a worst slack of -267.4 ps before
+  placement with 16 failing endpoints of 553,966, every one in the
+  scheduler's packet unit: from the released slot register through the
+  QP-order release to ``out_failed``, ``turn`` and ``released_slot``
+  (48 cells of and-or logic), and 13 endpoints at the descriptor RAM's read
+  address (-74.7 ps). Synthesis's own estimate of the layout missed the
+  clock by 411 ps. Every other unit meets the clock before placement, the
+  closest being the retransmission window (+171.6 ps) and the top's APB read
+  path (+180.0 ps). The run reported 1,427,729 cells, 267,911 flops, 3,279
+  RAM macros and 1,350,975.6 um2 of cell area, of which 1,155,428.0 um2 in
+  macros. Synthesis took 5 minutes and timing 1 minute on a machine that ran
+  CI beside it. Before the release was redesigned, ``make synth`` measured
+  -131.9 ps with 128 failing endpoints in the release's tail and predecessor
+  registers and missed the layout estimate by 249 ps, which stays the best
+  whole-design figure. The registered pick moved the failing path from the
+  predecessor clear to the slot released a cycle later, so the redesign did
+  not close it. This is the fourth attempt at the clock.
+- Blocks were also synthesized alone at full size before the whole run
+  finished (see the Tools notes):
   those with plain ports, and the context pipeline and the builder's frame
   assembler through flat wrappers that are not kept in the project. A third
   of the period goes to the world at every port, so a path from port to port
@@ -72,8 +71,10 @@ Targets
   ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
   than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
   fill the 39-bit word of the 2048 x 39 shape poorly. By the wrappers'
-  tiling rules the macros of this revision take 1,139,926 um2, against
-  1,044,000 um2 before the context pipeline's tables and the FIFOs moved.
+  tiling rules the macros took 1,139,926 um2 before the scheduler's read job
+  lane tables were added, against 1,044,000 um2 before the context
+  pipeline's tables and the FIFOs moved. ``make synth`` of this revision
+  reports 1,155,428.0 um2 in 3,279 macros.
   Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate at the unit test's seed: ``make test
   ONLY=tx_sched_rate`` measured 0.898 packets per cycle in Verilator and
@@ -92,13 +93,19 @@ Targets
   because a QP that has sent everything it holds spends a decision of its
   own on each WQE fetch. Raising the rate needs the fetch decided beside the
   pipeline.
-- CI time. ``.ci/run`` took 49 minutes on eight cores, against the half
-  hour it aims at, and its 221.7 processor minutes of tests alone exceed the
-  100 minutes allowed on a two-core machine. A run on two cores (``taskset -c
-  0,1``) of the revision before the merged work was stopped when its two
-  instrumented top-level builds passed the runner's 3,600 s limit. One
-  generated file of testbench classes takes most of each top-level build in
-  a single compiler process (see the Verification notes, CI time).
+- CI time. ``.ci/run`` on a clean clone of this revision took 2,209 s (37
+  minutes) on six cores (``taskset -c 2-7``), while the two-core run below
+  used the other two and synthesis's timing ran for its first minute, against
+  the half hour it aims at. It was not run on eight idle cores. The longest
+  step was the protection check's bounded proof, which ended 9 minutes after
+  the tests. On two cores (``taskset -c 0,1``) ``.ci/run`` of an earlier
+  revision, with the first pass of the build changes (instrumented eval code
+  at ``-O1``, proof checkers in their unit builds), took 5,854 s (97.6
+  minutes), within the 100 minutes allowed but with little margin. The later
+  changes (unit builds at ``-O0``, 16 compile groups for the top-level
+  builds, replayed cover traces) and the tests added since were not measured
+  on two cores. Their test step counted 129.3 processor minutes against
+  133.5 (see the Verification notes, CI time).
 
 Open faults and limits
 ----------------------
@@ -198,13 +205,14 @@ Verification not complete
   machine loaded far past its cores, over ``make model``'s 300 s limit, and was
   not timed again on an idle machine.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
-  passed in the simulator on this revision and were not run in Verilator.
+  passed in Verilator in ``.ci/run`` of this revision, and in the simulator
+  on the revision before the scheduler's read job return.
   With the context pipeline's configuration, reorder and peer tables on
   single-port RAMs and the large RAM-backed FIFOs in two single-port banks
-  (see the Architecture notes), the wrappers' tiling gives 3,224 macros
-  against 3,450 before. Both counts are computed from the elaborated design
-  that ``make synth`` writes, not read from a netlist. The other tables are
-  read and written in one cycle, and none of them was banked.
+  (see the Architecture notes), ``make synth`` reports 3,279 macros, which
+  include the 65 of the scheduler's read job lane and owner tables. The
+  other tables are read and written in one cycle, and none of them was
+  banked.
 - ``make pnr`` does not pass. Units with RAM macros leave router DRC
   violations around the ``fakeregfile`` macros, every one of them within
   2.5 um of a macro, on M4 and M5. The platform's views put a signal pin on every M4

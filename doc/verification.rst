@@ -813,6 +813,25 @@ Without ``retx`` the two are even, because ``cmpl`` saves 10 seconds at
 ``-O0`` and ``rx_psn`` loses 8. The ``-O0`` runs are four to nine times
 slower, but every unit run stays under ten seconds.
 
+Both passes were measured whole with ``.ci/run`` on a clean clone and an
+empty HOME. The two-core run was of the revision with the first pass only.
+The six-core run was of this revision, and ran beside the two-core run, so
+neither machine share was idle.
+
+=======================  ==========  ============  =========  ==================
+Revision                 Cores       ``.ci/run``   Result     Test step
+=======================  ==========  ============  =========  ==================
+first pass               2 (0, 1)    5,854 s       pass       133.5 proc. min
+this revision            6 (2 to 7)  2,209 s       pass       129.3 proc. min
+=======================  ==========  ============  =========  ==================
+
+On six cores the tests and coverage were done after about 28 minutes, and
+the protection check's bounded proof, the longest formal task, ended 9
+minutes later. The instrumented top-level builds took 817 (``tb``) and 1,211
+(``tb_macros``) processor seconds and the largest unit build 227
+(``retx``). This revision was not run on two cores, and no run on eight idle
+cores was made.
+
 Every formal job with a cover task was checked for the trace replay that the
 serial context job uses. We ran each cover task alone with and without
 ``vcd_sim on``.

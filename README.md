@@ -68,12 +68,9 @@ header for software is `sw/include/jsl_regs.h`.
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
 
-Each feature above runs between two instances in the top-level tests. In the last CI run four
-top-level tests failed in Verilator. `ecn_echo`, `ecn_rate_hold` and `bitmap_reuse` had
-references older than the ECN rule and the loss decision on time; with their references brought
-up to date they pass in both simulators. `read_jobs_reset` still fails (two read job records
-not returned at a restart, not traced) and is listed, with the scheduler's packet rate and
-everything not built yet, in the Known issues document.
+Each feature above runs between two instances in the top-level tests. The tests that fail or
+do not reach their condition, the scheduler's packet rate and everything not built yet are
+listed in the Known issues document.
 
 ## Build and test
 
@@ -100,44 +97,63 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from the last CI run (Verilator, seed 1) unless the simulator is named.
+They come from the last `.ci/run` of this revision (Verilator, seed 1) unless the simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| CQE latency from the last write response | at most 48 cycles | 28 cycles, 29 in the simulator | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles, 25 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (48 lost, 48 resent, 47 on GAP NACKs) | `make test ONLY=loss_figure` |
+| CQE latency from the last write response | at most 48 cycles | 27 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 31 cycles, 28 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (45 lost, 45 resent, every one on a GAP NACK) | `make test ONLY=loss_figure` |
 | goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.94 % of frames (11.06 % in the simulator) over 31 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 92.45 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
-| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.889, 0.876 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 99.0 % lines, 97.6 % branches, 7 of 7 cover points, over 102 of 107 tests (the five that failed left no data) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | not measured on this revision (five runs did not reach timing, two of them killed for want of memory); -131.9 ps, 128 of 572,688 endpoints (missed) before the release redesign | `make synth` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.93 % of frames (11.11 % in the simulator) over 30 classes (33 in the simulator), no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 92.99 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.898, 0.880 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
+| line and branch coverage | at least 90 % each | 98.9 % lines, 97.8 % branches, every cover point, over 111 of 113 tests (the two listed as failing left no data) | `make coverage` after `make test COVERAGE=1` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -267.4 ps, 16 of 553,966 endpoints, all in the scheduler's packet release (missed; -131.9 ps before the release redesign); the layout estimate misses by 411 ps | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` reported 3,798 RAM macros, 251,402 flops and 1,214,260 um2 of cell area before the
-release redesign and the single-port RAM mapping. On this revision the wrappers' tiling gives
-3,224 macros of 1,139,926 um2, against 3,450 of 1,044,000 um2 before the context pipeline's
-tables and the large FIFOs moved to single-port RAMs, computed from the elaborated design of
-`make synth` and not read from a netlist. The RAM macro form (`goodput_macros`, `loss_macros`)
-passed in the simulator on this revision.
+`make synth` on this revision reported 1,427,729 cells, 267,911 flops, 3,279 RAM macros and
+1,350,975.6 um2 of cell area, 1,155,428.0 um2 of it in macros, and prints the macro count of
+every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
+builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
+array is read and written in one cycle and stays on register files. The RAM macro form
+(`goodput_macros`, `loss_macros`) runs in the tests.
+
+Longest path per unit before placement at the slow corner (`make synth`, slack in ps against
+2,604 ps):
+
+| unit | slack | start and end of the path |
+|---|---|---|
+| `tx_sched` | -267.4 (16 failing) | packet unit's released slot to `out_failed` |
+| `retx` | 171.6 | window stage 1 operation to stage 2 |
+| `top` | 180.0 | `paddr` to `prdata` |
+| `path_sel` | 189.0 | scheduler's job queue pointer to the QP table's address |
+| `qp_ctx` | 238.2 | read job count to the configuration table's address |
+| `csr` | 252.8 | context pipeline verdict to the error queue's count |
+| `cmpl` | 263.0 | return stage's pending item to its output queue |
+| `place` | 297.0 | read table row to the target address |
+| `rx_psn` | 367.9 | pipeline stage 7 to the duplicate flag |
+| `tx_build` | 550.2 | `tx_tready` to the beat queue's count |
+| `ack_gen` | 818.9 | scheduler's output pointer to the ACK queue's count |
+| `axi_port` | 887.6 | `m0_awready` to the write user table |
+| `rx_parse` | 1056.6 | header FIFO pointer to the descriptor FIFO's count |
+| `crc32c` | 1059.6 | input last flag to the partial CRC |
 
 Other checks of this revision:
 
-- `make test`: 107 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
-  checkers and ten top-level tests). In the last CI run every run passed except
-  `tx_sched_rate` and `read_jobs_reset`, which are listed in the Known issues document, and the
-  three tests whose references were then fixed. Those three passed afterwards in Verilator
-  without coverage. `make test-full`, every test in both simulators, was not run on
-  this revision.
-- `make netlist`: `write_single` passes on the netlist from a drawn start state and on the
-  reduced RTL from x, and fails on the netlist from x, where `m0_arvalid` and `m1_arvalid`
-  turn unknown 72 cycles after reset. The unknown starts at the completion tracker's error
-  event valid, and a one-line change to it made every run pass on a copy of the RTL (see the
-  Known issues document).
-- `make mutants`: 30 rows, run in the simulator. In the last CI run 29 were killed and row 32
+- `make test`: 113 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
+  checkers and ten top-level tests). In the last `.ci/run` of this revision 154 runs passed, and
+  `tx_sched_rate` (both simulators) and `bcast_fill_cmpl` failed as listed in the Known issues
+  document. `make test-full`, every test in both simulators, was not run on this revision. Every
+  top-level test ran in the simulator on the revision before the scheduler's read job return and
+  the CI changes were merged, where all passed but `bcast_fill_cmpl` and `psn_wrap_loss`,
+  whose loss rate was then raised because no frame had been lost.
+- `make netlist`: `write_single` passes on the netlist from x with every control output known,
+  on the netlist from a drawn start state and on the reduced RTL from x. It was run on the revision
+  before the scheduler's read job return was merged.
+- `make mutants`: 30 rows, run in the simulator. In the last `.ci/run` 29 were killed and row 32
   survived, which the beat queue proof shows to be equivalent (see the Verification notes).
 - `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
   (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
@@ -148,8 +164,9 @@ Other checks of this revision:
   time. On a heavily loaded machine the recreate configuration took 505 s, over the target's
   300 s limit, and the unchanged pipeline model was stopped by that limit, so `make model` was not
   seen to pass on this revision.
-- CI took 49 minutes on eight cores. It does not fit in 100 minutes on two cores (see the Known
-  issues document).
+- `.ci/run` took 37 minutes on six cores beside a two-core run, and 97.6 minutes on two cores
+  (`taskset -c 0,1`) for an earlier revision with the first part of the build changes (see the
+  Known issues document).
 
 ### Layout of the units
 
