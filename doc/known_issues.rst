@@ -127,6 +127,12 @@ Open faults and limits
   free, outside the suite, held for 815 cycles, so the queue is filled by the
   rate of the zero-length messages and not by the held CQE writes. That the
   tracker never waits on the context pipeline still rests mostly on reading.
+- In a scratch run outside the suite (64 QPs at MTU 256, each sending eight
+  WRITE_IMMs of 1,024 bytes from A, every payload on a page of B's host port
+  1, B's port 0 holding its write channel for 30,000 cycles, seed 1), B's
+  placement held the verdict broadcast for 8,391 cycles, although port 0
+  carried only CQE writes and the Architecture notes say that placement
+  waits only for host write IDs and write responses. Not traced.
 - Holes of one QP are NACKed one after another. The tick of the next hole is
   taken only when the cumulative point reaches it, so a QP with several holes
   gets one GAP NACK per reorder time plus round trip.
