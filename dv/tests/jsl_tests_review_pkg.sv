@@ -590,6 +590,16 @@ package jsl_tests_review_pkg;
     if (early > 0) tb_fail(who, $sformatf("%0d WQEs of the new incarnation completed early", early));
   endtask
 
+  // the new incarnation completes every WQE after its own ACK, stays in RTS and counts no QP error
+  task automatic finish_new_incarnation(jsl_tb_env env, jsl_tb_msg new_list[$], last_packets hook, string who);
+    env.wait_done(200000);
+    check_own_acks(new_list, hook, who);
+    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
+    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
+    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
+    env.finish();
+  endtask
+
   // the same MSNs again on the QP of A, every ACK held back, and every CQE back
   task automatic resend_msns(jsl_tb_env env, last_packets hook, output jsl_tb_msg new_list[$], input string who);
     jsl_tb_msg m;
@@ -676,12 +686,7 @@ package jsl_tests_review_pkg;
     $display("reset_stale_flush: WQEs fetched in ERROR and first FLUSH CQE by cycle %0d, RESET seen done at %0d, new incarnation up at %0d",
              t_flush, reset_done[0], t_up);
     check_old_prefix(old_list, reset_done[0], "RESET", "reset_stale_flush", 1);
-    env.wait_done(200000);
-    check_own_acks(new_list, hook, "reset_stale_flush");
-    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
-    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
-    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
-    env.finish();
+    finish_new_incarnation(env, new_list, hook, "reset_stale_flush");
   endtask
 
   // A QP in RTS with sixteen Writes posted, the eight that its send records allow fetched and sent and none
@@ -754,12 +759,7 @@ package jsl_tests_review_pkg;
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
     resend_msns(env, hook, new_list, "destroy_stale_flush");
     check_old_prefix(old_list, t_done, "destroy", "destroy_stale_flush", 0);
-    env.wait_done(200000);
-    check_own_acks(new_list, hook, "destroy_stale_flush");
-    for (int s = 0; s < 2; s++) env.sw[s].expect_state(FLUSH_QPN, QPS_RTS);
-    for (int s = 0; s < 2; s++) env.sw[s].want_counter(CNT_QP_ERRORS, 0);
-    for (int s = 0; s < 2; s++) env.sw[s].check_counters();
-    env.finish();
+    finish_new_incarnation(env, new_list, hook, "destroy_stale_flush");
   endtask
 
   // READ JOBS THROUGH RESETS
