@@ -352,8 +352,8 @@ module jsl_cmpl_win
   assign gen_ok = cur.gen == s1_ev.gen;
   // WQEs fetched before QP_MODIFY to ERROR or QP_DESTROY open with an earlier generation, once
   // the flush may already be over. They are taken, so they retire with FLUSH (without a CQE
-  // after a destroy) and the send head moves past them. The scheduler restarts a QP only after its fetches end, so an open from an
-  // earlier incarnation never meets a flushing window.
+  // after a destroy) and the send head moves past them. The scheduler restarts a QP only after
+  // its fetches end, so an open from an earlier incarnation never meets a flushing window.
   assign late_gap = cur.gen - s1_ev.gen;
   assign late_open = (cur.state == WS_FLUSH) && (late_gap != '0) && !late_gap[GEN_W-1];
 
