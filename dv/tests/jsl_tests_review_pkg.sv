@@ -53,9 +53,12 @@ package jsl_tests_review_pkg;
   localparam int SINK_MANY_QPS = 256;
   localparam int SINK_CQS = 32;  // send and receive CQs of each side, shared by the QPs
   localparam int SINK_CQ_LOG2 = 10;
+  localparam int SINK_B_MSGS = 24;  // B's messages, enough send retirements to fill the retirement queue
   localparam int SINK_ECN_PPM = 300_000;
   localparam int SINK_LOSS_PPM = 10_000;
   localparam int SINK_PATH_LOST = 3;
+  localparam int PORT_QPS = 64;
+  localparam int PORT_LEN = 1024;  // four packets at a 256-byte MTU
   // sinks in the order of sink_hold_name
   localparam int SINK_PLACE = 0;
   localparam int SINK_CMPL = 1;
@@ -905,13 +908,31 @@ package jsl_tests_review_pkg;
   // Each test fills the verdict queue of one sink of one instance while the context pipeline still has verdicts
   // to broadcast, and the traffic must end with every byte and CQE as predicted. The cycles every sink held are
   // printed, and the sink the test is written for must have held.
-  task automatic sink_report(jsl_tb_env env, string who, int side, int sink);
+  // A test that watched the hold also gives the frames taken meanwhile, and fails if there were none.
+  task automatic sink_report(jsl_tb_env env, string who, int side, int sink, longint frames = -1);
     sink_hold_live = 0;
     for (int s = 0; s < 2; s++)
       for (int k = 0; k < 7; k++)
         $display("%s: %s %s held the broadcast for %0d cycles", who, side_name(s), sink_hold_name[k], sink_hold[s][k]);
     if (sink_hold[side][sink] == 0)
       tb_fail(who, $sformatf("the %s of %s never held the verdict broadcast", sink_hold_name[sink], side_name(side)));
+    if (frames < 0) return;
+    $display("%s: %s took %0d frames while its %s held", who, side_name(side), frames, sink_hold_name[sink]);
+    if (frames == 0)
+      tb_fail(who, $sformatf("%s took no frame while its %s held", side_name(side), sink_hold_name[sink]));
+  endtask
+
+  // frames that the side's MAC takes in cycles in which the sink holds, so their verdicts are still to be broadcast
+  task automatic watch_hold(jsl_tb_env env, int side, int sink, int cycles, output longint frames);
+    longint unsigned held = sink_hold[side][sink];
+    longint unsigned taken = env.mac[side].rx_frames;
+    frames = 0;
+    repeat (cycles) begin
+      env.cycles(1);
+      if (sink_hold[side][sink] != held) frames += longint'(env.mac[side].rx_frames - taken);
+      held = sink_hold[side][sink];
+      taken = env.mac[side].rx_frames;
+    end
   endtask
 
   // messages from A on every QP, SINK_MSGS each, rung once all are posted
@@ -942,12 +963,18 @@ package jsl_tests_review_pkg;
     env.finish();
   endtask
 
-  // B's CQE writes wait while its write channel is held, and zero-length WRITE_IMMs, each done at acceptance with
-  // no placement write, keep coming on many QPs. The CQs are shared and large, so none of them is full.
+  // Both write channels of B are held. B first sends a few zero-length WRITE_IMMs, whose send retirements wait
+  // for their CQE writes and fill the completion window's retirement queue, so the window stops. Zero-length
+  // WRITE_IMMs from A on many QPs then fill the tracker's verdict queue with their opens. Receive retirements alone
+  // would never stop the window, because one without an event credit parks in the wait queue. B sends so few
+  // messages that A's ACKs left behind the stopped window do not fill B's retransmission tracker first. The CQs
+  // are shared and large, so none of them is full.
   task automatic test_bcast_fill_cmpl(jsl_tb_env env);
     jsl_tests_loss_pkg::shared_cqs cqs = new();
     jsl_tb_qp qps[$];
     jsl_tb_cq cq;
+    jsl_tb_msg m;
+    longint frames;
     start(env);
     for (int s = 0; s < 2; s++)
       for (int i = 0; i < 2 * SINK_CQS; i++) begin
@@ -958,14 +985,44 @@ package jsl_tests_review_pkg;
         else cqs.recv_cq[s].push_back(cq.index);
       end
     jsl_tests_loss_pkg::connect_shared_many(env, cqs, SINK_MANY_QPS, qps);
+    for (int i = 0; i < SINK_B_MSGS; i++) env.post(m, 1, qps[i].qpn, OP_WRITE_IMM, 0, 0, 0, 0);
+    for (int n = 0; n < SINK_MSGS; n++) foreach (qps[i]) env.post(m, 0, qps[i].qpn, OP_WRITE_IMM, 0, 0, 0, 0);
     sink_hold_live = 1;
-    sink_writes(env, qps, OP_WRITE_IMM, 0);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_stop = 1;
+    for (int i = 0; i < SINK_B_MSGS; i++) env.ring(1, qps[i].qpn);
+    env.cycles(SINK_START);
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    watch_hold(env, 1, SINK_CMPL, SINK_STOP, frames);
+    for (int p = 2; p < 4; p++) env.axi[p].wr_stop = 0;
+    env.wait_done();
+    sink_report(env, "bcast_fill_cmpl", 1, SINK_CMPL, frames);
+    env.finish();
+  endtask
+
+  // Writes with immediate from A whose payloads all go to pages of B's host port 1, while B's port 0, which carries
+  // only B's CQE writes, is held. Placement holds because the write IDs of port 1 alone do not carry the line rate
+  // in bursts of one packet, and it holds as long with port 0 free.
+  task automatic test_bcast_fill_place_port(jsl_tb_env env);
+    jsl_tb_qp qps[$];
+    jsl_tb_msg m;
+    longint frames;
+    start(env);
+    small_mtu_pairs(env, PORT_QPS, 200, qps);
+    for (int n = 0; n < SINK_MSGS; n++)
+      foreach (qps[i]) begin
+        env.sw[1].align_port(1);
+        env.post(m, 0, qps[i].qpn, OP_WRITE_IMM, PORT_LEN, 0, 0, 0);
+        if (m.dst_addr[env.cfg.steer_bit] != 1'b1)
+          tb_fail("bcast_fill_place_port", $sformatf("payload at 0x%0h is not on a page of port 1", m.dst_addr));
+      end
+    sink_hold_live = 1;
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
     env.cycles(SINK_START);
     env.axi[2].wr_stop = 1;
-    env.cycles(SINK_STOP);
+    watch_hold(env, 1, SINK_PLACE, SINK_STOP, frames);
     env.axi[2].wr_stop = 0;
     env.wait_done();
-    sink_report(env, "bcast_fill_cmpl", 1, SINK_CMPL);
+    sink_report(env, "bcast_fill_place_port", 1, SINK_PLACE, frames);
     env.finish();
   endtask
 
@@ -1046,6 +1103,7 @@ package jsl_tests_review_pkg;
       "bcast_fill_ack": test_bcast_fill_ack(env);
       "bcast_fill_retx": test_bcast_fill_retx(env);
       "bcast_fill_path": test_bcast_fill_path(env);
+      "bcast_fill_place_port": test_bcast_fill_place_port(env);
       default: found = 0;
     endcase
   endtask
