@@ -94,16 +94,23 @@ Verdict sinks
 A sink that raises ``hold`` stops every verdict, so the context pipeline stops
 with it. No sink may therefore wait, directly or through another queue, for an
 operation that still has to pass the context pipeline. The table lists what
-each sink waits for while it holds. We checked it by reading the RTL. The test
-``bcast_fill`` runs traffic to completion while placement holds, and
-``bcast_fill_cmpl``, ``bcast_fill_ack``, ``bcast_fill_retx`` and
-``bcast_fill_path`` do the same for the other sinks that can hold.
+each sink waits for while it holds. We checked it by reading the RTL. The tests
+``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion while
+placement holds, and ``bcast_fill_cmpl``, ``bcast_fill_ack``,
+``bcast_fill_retx`` and ``bcast_fill_path`` do the same for the other sinks
+that can hold.
 
 =================  ===========================  ==============================================================
 sink               holds when                   the queue drains on
 =================  ===========================  ==============================================================
-placement          job queue of 32 near full,   RX buffer reads (fixed latency) and host write bursts, which
-                   protection table sweep       wait only for host write IDs and write responses
+placement          job queue of 32 near full,   RX buffer reads (fixed latency) and host write bursts. A burst
+                   protection table sweep       waits for a write ID and for the write responses of the port
+                                                its page is on, never for the other port. A lane issues at
+                                                most 64 bursts whose byte counts the completion tracker has
+                                                not taken, so placement also waits for the tracker's counter
+                                                pipeline (next row). A burst holds its ID for the host
+                                                latency, so at a small MTU, where each packet is one burst,
+                                                the 56 payload IDs of a port bound placement.
 completion         verdict queue of 32 near     its counter and window pipelines. The window waits only for
                    full, until the pools are    room in its retirement queue, which drains to CQE writes (host
                    swept                        write IDs), send retirements (the scheduler's wake queue,
@@ -114,6 +121,9 @@ completion         verdict queue of 32 near     its counter and window pipelines
                                                 takes them, and a retirement without a credit waits in the
                                                 wait queue as one held by a full CQ, so the window never stops
                                                 for them. A full CQ holds only its own QP in the wait queue.
+                                                Because of these credits, held receive CQE writes fill at most
+                                                eight entries and never stop the window. Held CQE writes of
+                                                send retirements do fill the retirement queue.
 ACK generator      verdict queue of 32 near     the state pipeline. Only a NACK or an ECN echo at the head
                    full, QP table sweep         waits, for room in the output queue, which the egress builder
                                                 empties ahead of every other packet at the MAC's pace. While

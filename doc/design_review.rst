@@ -542,8 +542,9 @@ the wrong incarnation.
      - No other sink waits so. What each sink waits for while it holds is
        listed in the Architecture notes (Verdict sinks). This was checked by
        reading the RTL.
-     - top-level ``bcast_fill``, ``bcast_fill_cmpl``, ``bcast_fill_ack``,
-       ``bcast_fill_retx`` and ``bcast_fill_path`` (each sink that can hold)
+     - top-level ``bcast_fill``, ``bcast_fill_place_port``,
+       ``bcast_fill_cmpl``, ``bcast_fill_ack``, ``bcast_fill_retx`` and
+       ``bcast_fill_path`` (each sink that can hold)
    * - ``hwerr_generation`` does not reach the generation filter of the
        hardware error queue: the engine takes the live event at once, so the
        scheduler halts the QP before the old read fails.
@@ -587,3 +588,29 @@ the wrong incarnation.
      - unit test ``cmpl``, seeds 1 to 20 in both simulators and 1 to 100 in
        the simulator; top-level ``cqe_latency``, seeds 1 to 20 (figures in
        the Verification notes)
+   * - ``bcast_fill_cmpl`` held B's CQE writes behind zero-length
+       WRITE_IMMs from A, which cannot fill the completion tracker's verdict
+       queue. A receive retirement without one of the eight event credits
+       waits in the window's wait queue, so held receive CQEs never stop the
+       window, and the tracker held only while opens came faster than the
+       window took them (29 cycles at seed 1 in the simulator).
+     - minor
+     - None in the RTL. The test holds both write channels of B, sends 24
+       zero-length WRITE_IMMs from B, whose send retirements fill the
+       retirement queue behind their CQE writes, and then the WRITE_IMMs
+       from A. It fails unless B takes frames while the tracker holds. The
+       Architecture notes say which held CQE writes stop the window.
+     - top-level ``bcast_fill_cmpl``
+   * - With every payload on pages of B's host port 1 and B's port 0, which
+       carried only CQE writes, held for 30,000 cycles, B's placement held
+       the verdict broadcast for 8,391 cycles. Placement looked as if it
+       waited on port 0, which the Architecture notes do not list.
+     - minor
+     - None in the RTL. A traced run showed placement waiting for payload
+       write IDs of port 1 (none free in 7,063 of 8,012 waiting cycles), and
+       the same run with port 0 free held for 9,066 cycles against 8,988.
+       A burst waits only for its own port. Placement also waits for the
+       completion tracker to take its byte counts, at most 64 bursts per
+       lane, which the Architecture notes did not list and now do, with the
+       write ID bound at a small MTU.
+     - top-level ``bcast_fill_place_port``

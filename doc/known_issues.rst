@@ -8,7 +8,6 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``bcast_fill_cmpl``: the completion tracker of B never held the verdict broadcast in the simulator at seed 1 on the merged revision, where it held for 20 cycles before the completion window's recheck queues were split. The 2,048 zero-length WRITE_IMMs behind held CQE writes no longer fill its queue, so the test does not reach its condition. A stimulus that fills the queue is not found yet.
 - test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
 
 Targets
@@ -120,19 +119,16 @@ Open faults and limits
   are most likely dropped with their packets in the scheduler before any
   event is raised, so the filter may be unreachable from the ports. This was
   not shown by a proof or a traced run.
-- The completion tracker held the verdict broadcast for only 20 cycles in
-  ``bcast_fill_cmpl`` (``make test-full ONLY=bcast_fill_cmpl``, seed 1, in the
-  simulator), although B's CQE writes waited 30,000 cycles behind 2,048
-  zero-length WRITE_IMMs. A run of the same test with B's write channel left
-  free, outside the suite, held for 815 cycles, so the queue is filled by the
-  rate of the zero-length messages and not by the held CQE writes. That the
-  tracker never waits on the context pipeline still rests mostly on reading.
-- In a scratch run outside the suite (64 QPs at MTU 256, each sending eight
-  WRITE_IMMs of 1,024 bytes from A, every payload on a page of B's host port
-  1, B's port 0 holding its write channel for 30,000 cycles, seed 1), B's
-  placement held the verdict broadcast for 8,391 cycles, although port 0
-  carried only CQE writes and the Architecture notes say that placement
-  waits only for host write IDs and write responses. Not traced.
+- At a 256-byte MTU placement cannot take the line rate. Each packet is one
+  write burst, and a manager's 56 payload write IDs carry at most 56 bursts
+  per host latency (384 cycles in the testbench), about 37 bytes per cycle
+  against 130. In ``bcast_fill_place_port`` (``make test-full
+  ONLY=bcast_fill_place_port``, seed 1, in the simulator), with every
+  payload on port 1, B's placement held the verdict broadcast for 8,988
+  cycles, and port 1 had no free payload ID in 7,063 of the 8,012 cycles in
+  which placement waited for it. The same run with port 0 free, outside the
+  suite, held for 9,066 cycles, so the hold does not come from the CQE writes
+  held on port 0.
 - Holes of one QP are NACKed one after another. The tick of the next hole is
   taken only when the cumulative point reaches it, so a QP with several holes
   gets one GAP NACK per reorder time plus round trip.
