@@ -600,7 +600,8 @@ the wrong incarnation.
        retirement queue behind their CQE writes, and then the WRITE_IMMs
        from A. It fails unless B takes frames while the tracker holds. The
        Architecture notes say which held CQE writes stop the window.
-     - top-level ``bcast_fill_cmpl``
+     - top-level ``bcast_fill_cmpl`` (held for 30,157 cycles in the
+       simulator and 30,166 in Verilator at seed 1)
    * - With every payload on pages of B's host port 1 and B's port 0, which
        carried only CQE writes, held for 30,000 cycles, B's placement held
        the verdict broadcast for 8,391 cycles. Placement looked as if it
@@ -613,4 +614,5 @@ the wrong incarnation.
        completion tracker to take its byte counts, at most 64 bursts per
        lane, which the Architecture notes did not list and now do, with the
        write ID bound at a small MTU.
-     - top-level ``bcast_fill_place_port``
+     - top-level ``bcast_fill_place_port`` (held for 8,988 cycles in the
+       simulator and 7,170 in Verilator at seed 1)

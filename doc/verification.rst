@@ -465,25 +465,35 @@ build and run, and the processor minutes of the whole run.
   This has not been run on a copy of the RTL without the filter.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
   checks ``CQ_FULL`` against the number of held retirements.
-* ``bcast_fill`` runs traffic to completion while B's placement holds the
-  verdict broadcast, and ``bcast_fill_cmpl``, ``bcast_fill_ack``,
-  ``bcast_fill_retx`` and ``bcast_fill_path`` do the same for the other sinks
-  that can hold (the scheduler and the counters never do). Each prints how
-  long every sink held and fails if its own sink never held.
+* ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
+  while B's placement holds the verdict broadcast, and ``bcast_fill_cmpl``,
+  ``bcast_fill_ack``, ``bcast_fill_retx`` and ``bcast_fill_path`` do the same
+  for the other sinks that can hold (the scheduler and the counters never
+  do). Each prints how long every sink held and fails if its own sink never
+  held. ``bcast_fill_cmpl`` and ``bcast_fill_place_port`` also count the
+  frames that B takes while the sink holds, whose verdicts are still to be
+  broadcast, and fail if there are none.
 
 The holds of the sink each test fills, measured at seed 1 by ``make test-full
 ONLY=bcast_fill`` (the simulator) and by a Verilator build of the same
 testbench, were these. The other sinks that held are named for the simulator.
 
-===================  ==========================  =========  =========  ===========================================
-Test                 Sink filled                 Simulator  Verilator  Other sinks that held
-===================  ==========================  =========  =========  ===========================================
-``bcast_fill``       placement of B              5,645      5,240      none
-``bcast_fill_cmpl``  completion tracker of B     20         40         retransmission of A 8,240
-``bcast_fill_ack``   ACK generator of B          28,441     28,831     retransmission of A 3,891, placement of B 428
-``bcast_fill_retx``  retransmission of A         26,646     24,299     none
-``bcast_fill_path``  path selector of B          23,185     23,197     retransmission of A 2,991, placement of B 405
-===================  ==========================  =========  =========  ===========================================
+=========================  ==========================  =========  =========  =============================================
+Test                       Sink filled                 Simulator  Verilator  Other sinks that held
+=========================  ==========================  =========  =========  =============================================
+``bcast_fill``             placement of B              5,398      5,433      none
+``bcast_fill_place_port``  placement of B              8,988      7,170      retransmission of A 89
+``bcast_fill_cmpl``        completion tracker of B     30,157     30,166     retransmission of A 8,107
+``bcast_fill_ack``         ACK generator of B          28,774     28,774     retransmission of A 10,635, placement of B 430
+``bcast_fill_retx``        retransmission of A         26,944     24,826     none
+``bcast_fill_path``        path selector of B          23,205     23,188     retransmission of A 4,641, placement of B 395
+=========================  ==========================  =========  =========  =============================================
+
+B took 2,025 frames (the simulator) and 2,018 (Verilator) while its
+completion tracker held in ``bcast_fill_cmpl``, and 1,140 and 891 while its
+placement held in ``bcast_fill_place_port``. ``bcast_fill_cmpl`` also passed
+at seeds 2 and 3 in the simulator, run outside the suite, holding for 30,099
+and 30,147 cycles.
 
 * ``corrupt_ingress`` corrupts about 11 % of the frames into both instances
   over 30 or more defect classes, from scapy-made outer frames, damaged
