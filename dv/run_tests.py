@@ -2,12 +2,15 @@
 """Builds and runs the self-checking tests of dv/tests.txt in each simulator."""
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -80,11 +83,11 @@ def verilator_hosts(builds):
     return hosts, extra
 
 
-def run(cmd, log, timeout):
+def run(cmd, log, timeout, append=False):
     """Runs one command. Returns its exit code, wall-clock and processor seconds, and the
     peak resident memory in megabytes of its largest process."""
     start = time.time()
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         out.write("$ " + cmd + "\n")
         out.flush()
         proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
@@ -120,18 +123,69 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=
     # whose runs take seconds. At the default -Os the compiler's value numbering walks every
     # counter increment of a long eval function for every load, and one such file of the top
     # level takes 150 processor seconds instead of 26.
+    opt_fast = ""
     if coverage:
-        extra += f"-MAKEFLAGS OPT_FAST={'-O1' if build in ('tb', 'tb_macros') else '-O0'} "
+        opt_fast = "-O1" if build in ("tb", "tb_macros") else "-O0"
     # Verilator concatenates its generated files into as many groups as compiler jobs, and at
     # four the files of the testbench's initial processes share one compile of five minutes.
     # At 16 groups every large file of the top level compiles in a process of its own.
     if build in ("tb", "tb_macros"):
         extra += "--output-groups 16 "
-    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
-           f"--x-assign unique --x-initial unique -j {build_jobs} "
-           f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
-    code, seconds, cpu, memory = run(cmd, os.path.join(mdir, "build.log"), timeout)
+    # Verilation and the compile run as two commands, so the run-time library can be taken from
+    # an earlier build in between.
+    verilate = (f"verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 {extra}"
+                f"--x-assign unique --x-initial unique -j {build_jobs} "
+                f"--top-module {top} -f {filelist} --Mdir {mdir} -o sim")
+    log = os.path.join(mdir, "build.log")
+    code, seconds, cpu, memory = run(verilate, log, timeout)
+    if code == 0:
+        prefix = f"V{top}"
+        makeflags = f"OPT_FAST={opt_fast}" if opt_fast else ""
+        make = f"make -C {mdir} -f {prefix}.mk -j {build_jobs} {makeflags}"
+        shared = runtime_objects(mdir, prefix, makeflags, os.path.dirname(mdir))
+        code, more_seconds, more_cpu, more_memory = run(make, log, timeout - seconds, append=True)
+        seconds, cpu, memory = seconds + more_seconds, cpu + more_cpu, max(memory, more_memory)
+        if code == 0:
+            keep_runtime_objects(mdir, shared)
     return code, os.path.join(mdir, "sim"), seconds, cpu, memory
+
+
+def runtime_objects(mdir, prefix, makeflags, outdir):
+    """Copies the run-time library's objects into a build from the first build that compiled
+    them with the same commands, because every build of a run compiles the same five library
+    files, at about 20 processor seconds a build. Returns the folder of these commands and the
+    object names, for keep_runtime_objects."""
+    classes = open(os.path.join(mdir, f"{prefix}_classes.mk")).read()
+    names = []
+    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)", classes, re.M):
+        names += [f"{name}.o" for name in block.split() if name != "\\"]
+    if not names:
+        return None
+    plan = subprocess.run(f"make -n -f {prefix}.mk {makeflags} {' '.join(names)}", shell=True, cwd=mdir,
+                          capture_output=True, text=True)
+    if plan.returncode != 0:
+        return None
+    key = hashlib.sha256(plan.stdout.encode()).hexdigest()[:16]
+    shared = os.path.join(outdir, "runtime", key)
+    if all(os.path.exists(os.path.join(shared, name)) for name in names):
+        # copied, not linked, so each object is newer than the build's makefile
+        for name in names:
+            shutil.copyfile(os.path.join(shared, name), os.path.join(mdir, name))
+    return (shared, names)
+
+
+def keep_runtime_objects(mdir, shared):
+    if not shared:
+        return
+    folder, names = shared
+    if all(os.path.exists(os.path.join(folder, name)) for name in names):
+        return
+    os.makedirs(folder, exist_ok=True)
+    # a build beside this one may keep the same objects, so each is renamed into place whole
+    for name in names:
+        temporary = os.path.join(folder, f"{name}.{os.getpid()}.{threading.get_ident()}")
+        shutil.copyfile(os.path.join(mdir, name), temporary)
+        os.replace(temporary, os.path.join(folder, name))
 
 
 def build_memory(build, build_jobs):
