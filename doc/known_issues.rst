@@ -105,7 +105,13 @@ Targets
   changes (unit builds at ``-O0``, 16 compile groups for the top-level
   builds, replayed cover traces) and the tests added since were not measured
   on two cores. Their test step counted 129.3 processor minutes against
-  133.5 (see the Verification notes, CI time).
+  133.5 (see the Verification notes, CI time). The third round (formal jobs
+  started ahead of lint, the Verilator run-time library compiled once per
+  run, mutants ahead of the wait for formal) was measured piece by piece and
+  is expected to save about 4 minutes on two cores, short of the 15 minutes of
+  margin the two-core run needs. The protection check's bounded proof (about
+  35 minutes) and the two instrumented top-level builds are still
+  the largest items, and neither was cut.
 
 Open faults and limits
 ----------------------

@@ -870,6 +870,69 @@ unit build at a time (15 GB). On a machine of 8 GB the builds run one after
 another. The runner prints the peak memory of the largest process of every
 build and run.
 
+A third round looked at the two-core run again. We measured each change on
+its own piece, pinned with ``taskset -c`` to one core (core 3 for the builds
+and lint, cores 4 and 5 for the proofs) of the shared six-core machine, while
+other work kept its load average between 35 and 47. Only processor times
+compare across these runs, and the savings below are processor time, with the
+wall-clock time of a two-core run taken as half of it, because that run keeps
+both cores busy.
+
+Every Verilator build compiled the same five run-time library files
+(``verilated.cpp``, ``verilated_cov.cpp``, ``verilated_covergroup.cpp``,
+``verilated_timing.cpp``, ``verilated_threads.cpp``) at ``-Os``. Compiled
+alone from the commands of a unit build with coverage, they took 22.5
+processor seconds (10.9 of them ``verilated.cpp``), and 17.9 at ``-O0``. The
+runner now verilates and compiles in two commands and copies the library's
+objects in between from the first build whose commands for them were the
+same, keyed by a hash of those commands. The ``cmpl`` unit build with
+coverage took 67.5 processor seconds before and 44.1 with the objects taken
+from the ``rx_psn`` build. The two top-level builds start together and
+compile the library themselves, so 15 of the 17 builds of ``make test`` take
+it, which we expect to save about 6 processor minutes, or 3 minutes on two
+cores. The unit tests and proof checkers of ``cmpl`` and ``rx_psn`` passed
+through the runner from two-command builds with coverage, and the ``cmpl``
+test passed from the build with the copied objects.
+
+The lint steps ran before the formal jobs and used one core. On core 3,
+Verilator's lint took 73.7 processor seconds, slang 2.1 and the synthesis
+read 4.5. ``make ci`` now starts the formal jobs first, so on two cores the
+proofs fill the second core during those 80 seconds, which saves about 40
+seconds of the run. On more cores, where the protection check's bounded
+proof ended last (six-core run above), the proof starts about 80 seconds
+earlier and the run should end that much sooner. The mutants now run
+before the wait for the formal jobs. ``make mutants`` with one job on
+core 4 took 75.7 processor seconds (132 s of wall-clock time, 29 rows killed
+and row 32 surviving as before), and it now overlaps the proofs whenever
+they are the last step.
+
+The protection check's bounded task spends its time in the assertion
+queries of the last steps. With the kept engine on core 5 the task
+reached the assertion query of step 9 after 26 processor seconds, which took
+3.4 processor minutes, and the assumption check of step 10 took 7 seconds.
+The run was stopped in step 10. The other engines ran on cores 4 and 5,
+one process each, and were stopped early.
+
+===================================  ==============================================
+Engine                               Progress
+===================================  ==============================================
+``smtbmc bitwuzla`` (kept)           step 9 query at 26 processor s
+``smtbmc --nopresat bitwuzla``       step 10 at 4.5 processor minutes, as the kept
+                                     engine beside it
+``smtbmc --syn bitwuzla``            step 4 after 2 processor minutes
+``smtbmc --stbv bitwuzla``           engine error in step 1, after 1 processor minute
+``smtbmc boolector``                 step 1 after 2 processor minutes
+``smtbmc yices``                     3 minutes of wall-clock time on the
+                                     assumptions of step 9
+``abc bmc3``                         still converting to an and-inverter graph
+                                     after 7 minutes, at 5.4 GB
+===================================  ==============================================
+
+Leaving out the check of the assumptions gains only seconds, and every other
+engine is slower at the early steps already, so the engine is unchanged.
+``abc bmc3`` needs the memories mapped to flops, and the 4,096-entry read
+table makes that model too large.
+
 Protocol models
 ---------------
 
