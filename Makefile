@@ -20,15 +20,16 @@ all: ci
 
 # The tests run once, with the Verilator builds instrumented, and the coverage report
 # reads their data. The formal jobs start first and run beside every other step, because
-# the protection check's bounded proof is the longest single job. The mutants run before
-# the wait for formal, so they fill a core that the proofs leave idle. Any step that
-# fails fails the run after the later steps have reported.
+# the protection check's bounded proof is the longest single job. The test step runs at a
+# lower priority, so the proofs are not starved by the compiler processes and do not end
+# last. The mutants run before the wait for formal, so they fill a core that the proofs
+# leave idle. Any step that fails fails the run after the later steps have reported.
 ci:
 	@mkdir -p $(OUT); status=0; \
 	$(MAKE) --no-print-directory formal > $(OUT)/formal.log 2>&1 & formal_pid=$$!; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	nice -n 10 $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
 	wait $$formal_pid || status=1; \
