@@ -109,9 +109,10 @@ Targets
   started ahead of lint, the Verilator run-time library compiled once per
   run, mutants ahead of the wait for formal) was measured piece by piece and
   is expected to save about 4 minutes on two cores, short of the 15 minutes of
-  margin the two-core run needs. The protection check's bounded proof (about
-  35 minutes) and the two instrumented top-level builds are still
-  the largest items, and neither was cut.
+  margin the two-core run needs. The test step now runs at a lower priority
+  than the formal jobs, so the protection check's bounded proof (14 processor
+  minutes alone) should no longer end last. The two instrumented top-level
+  builds are still the largest items and were not cut.
 
 Open faults and limits
 ----------------------

@@ -909,14 +909,16 @@ they are the last step.
 The protection check's bounded task spends its time in the assertion
 queries of the last steps. With the kept engine on core 5 the task
 reached the assertion query of step 9 after 26 processor seconds, which took
-3.4 processor minutes, and the assumption check of step 10 took 7 seconds.
-The run was stopped in step 10. The other engines ran on cores 4 and 5,
-one process each, and were stopped early.
+3.4 processor minutes. Step 10 took 3.8 and step 11 5.6 processor minutes,
+and the assumption checks 7 to 10 seconds each. The task passed after 832
+processor seconds (13.9 minutes) and 30 minutes of wall-clock time on the
+shared core. The other engines ran on cores 4 and 5, one process each, and
+were stopped early.
 
 ===================================  ==============================================
 Engine                               Progress
 ===================================  ==============================================
-``smtbmc bitwuzla`` (kept)           step 9 query at 26 processor s
+``smtbmc bitwuzla`` (kept)           passed, 832 processor s
 ``smtbmc --nopresat bitwuzla``       step 10 at 4.5 processor minutes, as the kept
                                      engine beside it
 ``smtbmc --syn bitwuzla``            step 4 after 2 processor minutes
@@ -930,6 +932,15 @@ Engine                               Progress
 
 Leaving out the check of the assumptions gains only seconds, and every other
 engine is slower at the early steps already, so the engine is unchanged.
+
+The task needs 14 processor minutes, yet it ended 9 minutes after the tests
+in the six-core run, most likely because it got a small share of a core
+beside the compiler processes of the test step. ``make ci`` now runs the test step at
+``nice -n 10``, so the formal jobs take the cores they need first and the
+builds and runs fill the rest. The total work is the same, so the two-core
+run gains nothing from it unless the proof would have ended last, and on
+more cores the run should end with the tests. This was not measured in a
+whole run.
 ``abc bmc3`` needs the memories mapped to flops, and the 4,096-entry read
 table makes that model too large.
 
