@@ -4,6 +4,7 @@ dv/tb/jsl_tb_apb_if.sv
 dv/tb/jsl_tb_pkg.sv
 dv/tb/jsl_tb_hostile.sv
 dv/tb/jsl_tb_xcheck.sv
+dv/tb/jsl_tb_err_order.sv
 dv/tests/jsl_tests_pkg.sv
 dv/tests/jsl_tests_fail_pkg.sv
 dv/tests/jsl_tests_loss_pkg.sv
