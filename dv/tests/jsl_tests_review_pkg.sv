@@ -25,7 +25,9 @@ package jsl_tests_review_pkg;
   localparam int NEW_FETCH_SLOW = 2000;
   localparam int QUIET_QPN = 51;
   localparam int QUIET_ACK_HOLD = 20000;  // cycles added to the ACKs of the quiet QP's new Writes
-  localparam int HELPER_LAG = 3000;  // helper fetch issued this long after the old payload read
+  localparam int HELPER_LAG = 3000;  // helper Write posted this long after the old payload read
+  localparam int HELPER_DATA = 200;  // cycles for the helper's write data, all answered late
+  localparam int HELPER_SPAN = 1500;  // helper write answered this long after the margin
   localparam int HELPER_MARGIN = 1000;  // engine still busy this long after the old read errors
   localparam int FLUSH_QPN = 47;
   localparam int FLUSH_MSGS = 16;
@@ -344,12 +346,13 @@ package jsl_tests_review_pkg;
 
   // HARDWARE ERROR OF AN OLD INCARNATION AGAINST THE LIVE ONE
   // The payload reads of the first incarnations of two QPs fail long after both QPs were moved to ERROR and
-  // brought back. Before the failures come back, a destroy of a helper QP starts to wait for the helper's slow
-  // WQE fetch, so the command engine stays busy past them, and the live incarnation of one QP raises its own
-  // error from a failed WQE fetch while the destroy waits. Both events come from the scheduler. The old event of
-  // that QP must not take the place of its waiting live event, so the QP reaches ERROR with its own status once
-  // the destroy is done. The other QP has Writes open, their ACKs held, when its old event arrives, and must stay
-  // in RTS with every Write completing OK.
+  // brought back. Before the failures come back, an MR_WRITE starts to wait for a slow placement write of a
+  // helper QP, so the command engine stays busy past them, and the live incarnation of one QP raises its own
+  // error from a failed WQE fetch, which waits in the engine. The old event of that QP, if one is raised, must
+  // not take the place of its waiting live event, so the QP reaches ERROR with its own status once the engine
+  // is free. The other QP has Writes open, their ACKs held, when its old read error comes back, and must stay
+  // in RTS with every Write completing OK. The scheduler drops the failed packets of an old incarnation without
+  // an event, so the generation filter of the error queue is reached only when those marks fail.
   task automatic test_hwerr_generation(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
@@ -363,9 +366,11 @@ package jsl_tests_review_pkg;
     jsl_tb_msg m;
     jsl_tb_msg first;
     jsl_tb_msg helper_write;
+    jsl_tb_msg helper_fail;
     jsl_tb_fault old_read;
     jsl_tb_fault quiet_read;
     jsl_tb_fault new_fetch;
+    jsl_tb_fault helper_fetch;
     jsl_tests_loss_pkg::delay_acks quiet_acks = new();
     longint unsigned deadline;
     longint unsigned t_old_error;
@@ -375,6 +380,7 @@ package jsl_tests_review_pkg;
     longint unsigned t_helper;
     longint unsigned t_busy;
     longint unsigned t_error = 0;
+    longint unsigned writes_before;
     done_flag busy = new();
     int late = 0;
     start(env);
@@ -385,7 +391,6 @@ package jsl_tests_review_pkg;
     env.connect_pair(QUIET_QPN, 24'h003100, 24'h003200, quiet_a, quiet_b);
     helper_a = env.new_qp(0, BUSY_QPN, BUSY_QPN, 24'h003300, 24'h004400);
     helper_b = env.new_qp(1, BUSY_QPN, BUSY_QPN, 24'h004400, 24'h003300);
-    helper_a.sq_base = helper_a.sq_base + 64'h1000;  // a page of host port 1
     env.connect(helper_a, helper_b);
 
     // FIRST INCARNATIONS, their payload reads slow and failing
@@ -448,40 +453,54 @@ package jsl_tests_review_pkg;
       quiet_list.push_back(m);
     end
 
-    // HELPER FETCH OUT ON PORT 1, back well after the old read errors
+    // HELPER WRITE PLACED SLOWLY AT A, answered well after the old read errors
     while (tb_cycle < old_read.t_first + HELPER_LAG) env.cycles(16);
-    env.post(helper_write, 0, BUSY_QPN, OP_WRITE, 256, 0, 0);
+    if (tb_cycle + env.cfg.host_lat >= t_last_old + HELPER_MARGIN)
+      tb_fail("hwerr_generation", $sformatf("helper Write posted at cycle %0d, too late for the old read errors at %0d",
+                                            tb_cycle, t_last_old));
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = int'(t_last_old + HELPER_MARGIN + HELPER_SPAN - tb_cycle);
+    writes_before = env.axi[0].wr_bursts + env.axi[1].wr_bursts;
+    env.post(helper_write, 1, BUSY_QPN, OP_WRITE, 256, 0, 0);
     deadline = tb_cycle + 4000;
-    while (!ring_reads_open(env.axi[1], helper_a.sq_base)) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the helper QP never came");
+    while (env.axi[0].wr_bursts + env.axi[1].wr_bursts == writes_before) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the placement write of the helper QP never came");
       env.cycles(1);
     end
     t_helper = tb_cycle;
+    env.cycles(HELPER_DATA);
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
 
-    // LIVE INCARNATION, its WQE fetch failing while the destroy of the helper waits for the helper's fetch
+    // LIVE INCARNATION, its WQE fetch failing while an MR_WRITE waits for the helper's write
+    // The helper's own fetch fails first. Its event fills the output stage of the scheduler's error queue, so
+    // the live event of the other QP waits in the queue itself, where a late event could replace it.
+    helper_fetch = env.axi[0].add_fault(0, helper_a.sq_base, helper_a.sq_base + 4096, 0, 1);
     new_fetch = env.axi[0].add_fault(0, a.sq_base, a.sq_base + 4096, 0, 1);
     env.axi[0].rd_extra = NEW_FETCH_SLOW;
+    env.post(helper_fail, 0, BUSY_QPN, OP_WRITE, 256, 0, 0, 0);
+    helper_fail.unread = 1;
     for (int n = 0; n < 3; n++) begin
       env.post(m, 0, STALE_QPN, OP_WRITE, 1024, 0, 0, 0);
       m.unread = 1;
       if (n == 0) first = m;
     end
+    env.model.fail_sends(0, BUSY_QPN, helper_fail.msn, ST_LOCAL_HOST);
     env.model.fail_sends(0, STALE_QPN, first.msn, ST_LOCAL_HOST);
-    env.model.fail_sends(0, BUSY_QPN, helper_write.msn, ST_FLUSH);
-    if (helper_a.wire_gen < 0) helper_a.wire_gen = helper_a.gen;
-    helper_a.gen = helper_a.gen + 8'd1;
+    env.ring(0, BUSY_QPN);
     env.ring(0, STALE_QPN);
     fork
       begin
-        env.sw[0].destroy(BUSY_QPN);
+        env.sw[0].mr_write(MR_DATA, DATA_REGION, REGION_LEN, MR_PD, 3'b111, MR_DATA);
         busy.done = 1;
       end
     join_none
     deadline = tb_cycle + 20000;
-    while (new_fetch.hits == 0) begin
-      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the live incarnation never came");
+    while (new_fetch.hits == 0 || helper_fetch.hits == 0) begin
+      if (tb_cycle >= deadline) tb_fail("hwerr_generation", "the WQE fetch of the live incarnation or the helper never came");
       env.cycles(4);
     end
+    if (helper_fetch.t_first >= new_fetch.t_first)
+      tb_fail("hwerr_generation", $sformatf("the helper's WQE fetch at cycle %0d, not ahead of the live one at %0d",
+                                            helper_fetch.t_first, new_fetch.t_first));
     t_new_error = new_fetch.t_first + env.cfg.host_lat + NEW_FETCH_SLOW + env.cfg.host_jitter;
     if (t_new_error >= t_old_error)
       tb_fail("hwerr_generation", $sformatf("live fetch error at cycle %0d, not ahead of the old read error at %0d",
@@ -494,15 +513,14 @@ package jsl_tests_review_pkg;
       env.cycles(256);
     end
     t_busy = tb_cycle;
-    forget_sends(env, helper_a);
     for (int p = 0; p < 2; p++) env.axi[p].rd_extra = 0;
-    $display("hwerr_generation: helper fetch out at cycle %0d, live fetch error by %0d, old read errors at %0d and %0d, destroy done at %0d",
+    $display("hwerr_generation: helper write out at cycle %0d, live fetch error by %0d, old read errors at %0d and %0d, MR_WRITE done at %0d",
              t_helper, t_new_error, t_old_error, t_quiet_error, t_busy);
     if (t_error != 0)
-      tb_fail("hwerr_generation", $sformatf("QP %0d in ERROR at cycle %0d, while the destroy of QP %0d still ran",
-                                            STALE_QPN, t_error, BUSY_QPN));
+      tb_fail("hwerr_generation", $sformatf("QP %0d in ERROR at cycle %0d, while the MR_WRITE still ran",
+                                            STALE_QPN, t_error));
     if (t_busy <= t_last_old + HELPER_MARGIN)
-      tb_fail("hwerr_generation", $sformatf("the destroy was done at cycle %0d, too soon after the old read errors at %0d",
+      tb_fail("hwerr_generation", $sformatf("the MR_WRITE was done at cycle %0d, too soon after the old read errors at %0d",
                                             t_busy, t_last_old));
 
     // THE LIVE QP REACHES ERROR WITH ITS OWN STATUS
@@ -525,11 +543,13 @@ package jsl_tests_review_pkg;
       tb_fail("hwerr_generation", $sformatf("%0d Writes of QP %0d completed before its old read error at %0d", late,
                                             QUIET_QPN, t_quiet_error));
     env.sw[0].expect_state(QUIET_QPN, QPS_RTS);
+    env.sw[0].expect_state(BUSY_QPN, QPS_ERROR);
     for (int k = 0; k < 2; k++) env.sw[1].expect_state(k == 0 ? STALE_QPN : QUIET_QPN, QPS_RTS);
-    env.sw[0].want_counter(CNT_QP_ERRORS, 1);
+    env.sw[1].expect_state(BUSY_QPN, QPS_RTS);
+    env.sw[0].want_counter(CNT_QP_ERRORS, 2);
     env.sw[1].want_counter(CNT_QP_ERRORS, 0);
     for (int s = 0; s < 2; s++) env.sw[s].check_counters();
-    if (old_read.hits == 0 || quiet_read.hits == 0 || new_fetch.hits == 0)
+    if (old_read.hits == 0 || quiet_read.hits == 0 || new_fetch.hits == 0 || helper_fetch.hits == 0)
       tb_fail("hwerr_generation", "an injected read error never came");
     env.finish();
   endtask
