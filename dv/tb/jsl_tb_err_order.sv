@@ -6,13 +6,13 @@ module jsl_tb_err_order
     parameter  int QPS = QP_NUM,
     localparam int TW  = (QPS > 1) ? $clog2(QPS) : 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             in_valid,
-    input qp_err_t          in_data,
-    input logic             gen_we,
-    input logic [   TW-1:0] gen_qpn,
-    input logic [GEN_W-1:0] gen_value
+    input logic                clk,
+    input logic                rst_n,
+    input logic                in_valid,
+    input qp_err_t             in_data,
+    input logic                gen_we,
+    input logic    [   TW-1:0] gen_qpn,
+    input logic    [GEN_W-1:0] gen_value
 );
 
   bit [GEN_W-1:0] table_gen[QPS];  // copy of the engine's generations
@@ -45,7 +45,11 @@ module jsl_tb_err_order
           if (live)
             tb_fail("err_order", $sformatf(
                     "%m: QP %0d event of generation %0d (status %0d) after an event of its current generation %0d",
-                    qpn, in_data.gen, in_data.status, now_gen));
+                    qpn,
+                    in_data.gen,
+                    in_data.status,
+                    now_gen
+                    ));
         end
       end
 
@@ -58,7 +62,8 @@ module jsl_tb_err_order
   end
 
   final begin
-    if (events != 0) $display("%m: %0d hardware error events, %0d of an old generation", events, old_events);
+    if (events != 0)
+      $display("%m: %0d hardware error events, %0d of an old generation", events, old_events);
   end
 
 endmodule
