@@ -325,6 +325,39 @@ counters, window heads                                   completion             
 path masks, exclusions, strikes                          path selector           scheduler (lookup)
 =======================================================  ======================  ==========================================
 
+Hardware error order
+~~~~~~~~~~~~~~~~~~~~
+
+Each source raises the error events of one QP in generation order. An event
+of an old incarnation therefore never arrives behind a waiting event of the
+live one, and the error queue's generation comparison only discards events
+that the check at run time would drop anyway. We found this by reading every
+source, as follows.
+
+* The context pipeline and the retransmission tracker raise their events
+  from one pipeline stage, with the generation that their own QP table holds
+  at that stage. Commands pass the same pipeline as operations, so the
+  generation of their events never steps back.
+* The scheduler raises failed WQE fetches and failed payload reads. It takes
+  a restart only with no burst of the QP out, and the restart marks every
+  queued packet of the QP, so a failed packet of the old incarnation is
+  dropped without an event. A move to ERROR halts the QP within a few
+  cycles, and a failure in ERROR raises nothing.
+* The completion tracker raises a placement write error when the write's
+  byte count reaches an open counter of the same QP and generation.
+  Placement reports a flushing command done once every earlier write is
+  answered, but the byte counts may still wait in its two per-port queues,
+  which the counter stage serves after verdicts and send opens. An old count
+  can follow a count of the restarted QP only if the counter stage takes no
+  byte count from the end of the flush until a write of the restarted QP is
+  answered, a span that holds a RESET, an RTR, an RTS and a host write. This
+  rests on those rates and is not proved.
+
+An event of an old generation can still arrive between the engine's table
+write for a command and the source taking that command, before the source
+can raise an event of the new generation. The comparison stays in the error
+queue as a guard.
+
 Pools
 -----
 

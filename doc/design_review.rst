@@ -279,8 +279,8 @@ says so.
      - Each error queue keeps a copy of the QP generations and discards an
        event of another generation as it arrives.
      - unit test ``csr`` (old-generation phase); top-level
-       ``hwerr_generation`` (the live event waits behind a destroy while
-       the old events arrive; not yet run without the filter)
+       ``hwerr_generation`` only on a copy without the scheduler's restart
+       marks (see the last rows)
    * - The context pipeline takes a receive chunk without comparing the
        pool's owner, which breaks grant order once receive windows wait.
      - note
@@ -554,6 +554,24 @@ the wrong incarnation.
        reached by the unit test only (see the known issues).
      - unit test ``csr`` (old-generation event); top-level
        ``hwerr_generation``
+   * - ``hwerr_generation`` met neither its own premise nor the filter. The
+       scheduler hands fetched WQE bursts on in issue order, so the live
+       QP's failed fetch waited behind the helper's slow burst and reached
+       the engine only at cycle 37,849, when the destroy was nearly done. A
+       single waiting event also moves at once to the queue's output stage,
+       where no later event can replace it. The old read errors raised no
+       event at all.
+     - minor
+     - The test holds the engine with an MR_WRITE that waits for a slow
+       placement write, and a failed fetch of the helper QP fills the output
+       stage first, so the live event waits in the queue from cycle 25,225
+       while the old reads fail. No source raises an event of an old
+       generation behind one of the current generation (Architecture notes,
+       Hardware error order, from reading the sources), so the filter is
+       kept as a guard. On a copy without the filter and the scheduler's
+       restart marks the test fails, with the QP left in RTS.
+     - top-level ``hwerr_generation``; testbench checker
+       ``jsl_tb_err_order`` in every top-level test; unit test ``csr``
    * - Every ``CQ_DB`` write replays the whole wait queue of the completion
        window, and replays take every other window slot from acknowledgments
        and byte counts. While a CQ is full, the doorbells of the other CQs

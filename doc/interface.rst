@@ -691,6 +691,13 @@ and ``QP_ERRORS`` rises by exactly the number of QPs in RTR or RTS with that
 peer once their flushes are done. Events from different sources wait in
 separate queues served in turn, so their order across sources is free.
 
+Each source raises the events of a QP in generation order. An event of an
+old generation can arrive only before any event of the current generation
+from the same source, so it never meets a waiting event of the live QP, and
+the comparison on arrival changes no run of this block. It is kept as a
+guard. The Architecture notes (Hardware error order) give the reasons, one
+of which rests on rates.
+
 Doorbells
 ---------
 

@@ -455,14 +455,26 @@ build and run, and the processor minutes of the whole run.
   doorbells while ``CTRL.enable`` is clear and the ACK output is full
   (``enable_hold``).
 * ``hwerr_generation`` brings the old incarnation's host read errors of two
-  QPs back while a destroy of a third QP waits for its slow WQE fetch, so the
-  command engine stays busy. One of the two QPs has its own fetch error
-  waiting in the engine by then and must reach ERROR with its own status, and
-  the other has Writes open and must stay in RTS. Without the filter that
-  discards an event of another generation on arrival, the old event of the
-  first QP replaces its waiting event and is then dropped by the check at run
-  time, so the QP stays in RTS and the test fails when it waits for ERROR.
-  This has not been run on a copy of the RTL without the filter.
+  QPs back while an MR_WRITE waits for a slow placement write of a helper
+  QP, so the command engine stays busy. A failed WQE fetch of the helper
+  fills the output stage of the scheduler's error queue, and then one of the
+  two QPs has its own fetch error waiting in that queue and must reach ERROR
+  with its own status. The other has Writes open and must stay in RTS. The
+  scheduler drops the old failed packets by its restart marks and raises no
+  event, so the test passes on a copy of the RTL without the error queue's
+  generation filter. On a copy without the filter and without the restart
+  marks, the old event replaces the waiting one and the test fails with the
+  QP in RTS. With the marks removed and the filter kept, the test gets past
+  that check and fails later on the other QP, which the late failure halts.
+  Those copies ran without the checker below.
+* A checker bound to every hardware error queue of the top-level testbench
+  (``jsl_tb_err_order``) keeps its own copy of the engine's generations and
+  fails the test when an event of another generation arrives after an event
+  of the current one from the same source, for the same QP. The filter
+  changes a run only in that order. At the end it prints how many
+  events each queue took and how many were of an old generation. Bound to the
+  ``csr`` unit testbench in a scratch copy, it failed that test at its first
+  such event.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
   checks ``CQ_FULL`` against the number of held retirements.
 * ``bcast_fill`` runs traffic to completion while B's placement holds the
