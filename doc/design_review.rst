@@ -280,7 +280,7 @@ says so.
        event of another generation as it arrives.
      - unit test ``csr`` (old-generation phase); top-level
        ``hwerr_generation`` only on a copy without the scheduler's restart
-       marks (see the last rows)
+       marks (see the rows on that test below)
    * - The context pipeline takes a receive chunk without comparing the
        pool's owner, which breaks grant order once receive windows wait.
      - note

@@ -115,18 +115,19 @@ Open faults and limits
   the current generation (Architecture notes, Hardware error order). This was
   found by reading every source and by traced runs, not by a proof, and the
   completion tracker's case rests on rates. ``hwerr_generation`` holds the
-  engine with an MR_WRITE that waits for a slow placement write, and the live
-  QP's event waits in the engine's queue for the scheduler from cycle 25,225 behind
-  the helper QP's own, while the old read errors come back at cycles 34,790
-  and 34,791 (``make test-full ONLY=hwerr_generation``, seed 1, in the
-  simulator). The scheduler drops those failed packets by its restart marks
-  and raises no event, so on a copy of the RTL without the filter the test
-  still passes, while the ``csr`` unit test fails. On a copy without the
-  filter and without the restart marks, the old event of the live QP arrives
-  at cycle 34,834 while the live event waits, replaces it, and the test fails
-  because the QP stays in RTS. The filter is kept as a guard, and the
-  checker ``jsl_tb_err_order`` fails any top-level test in which an old event
-  follows a current one from the same source.
+  engine with an MR_WRITE that waits for a slow placement write. The live QP's
+  event waits in the engine's queue for the scheduler from cycle 25,225,
+  behind the helper QP's own, while the old read errors come back at cycles
+  34,790 and 34,791 (``make test-full ONLY=hwerr_generation``, seed 1, in the
+  simulator, with the arrivals printed from a scratch copy of the RTL). The
+  scheduler drops those failed packets by its restart marks and raises no
+  event, so on a copy of the RTL without the filter the test still passes,
+  while the ``csr`` unit test fails. On a copy without the filter and without
+  the restart marks, the old event of the live QP arrives at cycle 34,834
+  while the live event waits, replaces it, and the test fails because the QP
+  stays in RTS. The filter is kept as a guard, and the checker
+  ``jsl_tb_err_order`` fails any top-level test in which an old event follows
+  a current one from the same source.
 - The completion tracker held the verdict broadcast for only 20 cycles in
   ``bcast_fill_cmpl`` (``make test-full ONLY=bcast_fill_cmpl``, seed 1, in the
   simulator), although B's CQE writes waited 30,000 cycles behind 2,048
