@@ -341,8 +341,11 @@ source, as follows.
 * The scheduler raises failed WQE fetches and failed payload reads. It takes
   a restart only with no burst of the QP out, and the restart marks every
   queued packet of the QP, so a failed packet of the old incarnation is
-  dropped without an event. A move to ERROR halts the QP within a few
-  cycles, and a failure in ERROR raises nothing.
+  dropped without an event. A move to ERROR halts the QP's packets within a
+  few cycles. A burst fetched before the move can still fail after it, with
+  the old generation, but the restart that follows waits for that burst, so
+  its event comes before any event of the next incarnation. Bursts fetched
+  in ERROR raise nothing.
 * The completion tracker raises a placement write error when the write's
   byte count reaches an open counter of the same QP and generation.
   Placement reports a flushing command done once every earlier write is
