@@ -305,24 +305,6 @@ package jsl_tests_loss_pkg;
     end
   endtask
 
-  // a pair on one QP number with the given timeout, and reorder time unless it is negative, not yet connected
-  function automatic jsl_tb_qp new_pair(jsl_tb_env env, int qpn, bit [23:0] psn_ab, bit [23:0] psn_ba, int timeout_us,
-                                        int reorder_us, output jsl_tb_qp b);
-    jsl_tb_qp a = env.new_qp(0, qpn, qpn, psn_ab, psn_ba);
-    b = env.new_qp(1, qpn, qpn, psn_ba, psn_ab);
-    a.timeout_us = timeout_us;
-    b.timeout_us = timeout_us;
-    if (reorder_us >= 0) begin
-      a.reorder_us = reorder_us;
-      b.reorder_us = reorder_us;
-    end
-    return a;
-  endfunction
-
-  function automatic void hook_both(jsl_tb_env env, jsl_tb_hook hook);
-    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
-  endfunction
-
   task automatic expect_no_errors(jsl_tb_env env, int side, string who);
     bit [31:0] errors;
     env.sw[side].read_counter(int'(CNT_QP_ERRORS), errors);

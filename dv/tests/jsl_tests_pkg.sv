@@ -12,10 +12,12 @@ package jsl_tests_pkg;
   class hold_all_but_last extends jsl_tb_hook;
     int qpn;
     int unsigned delay;
+    int held;
 
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      if (f.dqpn != qpn || f.opcode > OP_READ_RESP) return;
-      if (!f.flags[FLAG_LAST]) f.extra_delay = delay;
+      if (f.dqpn != qpn || f.opcode > OP_READ_RESP || f.flags[FLAG_LAST]) return;
+      f.extra_delay = delay;
+      held++;
     endfunction
   endclass
 
@@ -48,31 +50,17 @@ package jsl_tests_pkg;
     endfunction
   endclass
 
-  // sends a second copy of every READ_RESP of one QP long after the first
-  class copy_read_resp extends jsl_tb_hook;
-    int qpn;
-    int unsigned delay;
-    bit enable = 1;
-    int copies;
-
-    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      jsl_tb_frame twin;
-      if (!enable || f.dqpn != qpn || f.opcode != OP_READ_RESP || f.flags[FLAG_RETX]) return;
-      twin = f.copy();
-      fabric.send(twin, delay);
-      copies++;
-    endfunction
-  endclass
-
   // sends a second copy of every data packet of one QP long after the first
   class copy_data extends jsl_tb_hook;
     int qpn;
+    int opcode = -1;  // when set, first sends of this opcode only
     int unsigned delay;
     bit enable = 1;
     int copies;
 
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
       if (!enable || f.dqpn != qpn || f.opcode > OP_READ_RESP) return;
+      if (opcode >= 0 && (f.opcode != opcode || f.flags[FLAG_RETX])) return;
       fabric.send(f.copy(), delay);
       copies++;
     endfunction
@@ -215,6 +203,32 @@ package jsl_tests_pkg;
     endcase
   endfunction
 
+  // a pair on one QP number with the given timeout, and reorder time unless it is negative, not yet connected
+  function automatic jsl_tb_qp new_pair(jsl_tb_env env, int qpn, bit [23:0] psn_ab, bit [23:0] psn_ba, int timeout_us,
+                                        int reorder_us, output jsl_tb_qp b);
+    jsl_tb_qp a = env.new_qp(0, qpn, qpn, psn_ab, psn_ba);
+    b = env.new_qp(1, qpn, qpn, psn_ba, psn_ab);
+    a.timeout_us = timeout_us;
+    b.timeout_us = timeout_us;
+    if (reorder_us >= 0) begin
+      a.reorder_us = reorder_us;
+      b.reorder_us = reorder_us;
+    end
+    return a;
+  endfunction
+
+  function automatic void hook_both(jsl_tb_env env, jsl_tb_hook hook);
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+  endfunction
+
+  // one pair behind a hook on the fabric out of one side
+  task automatic hooked_pair(jsl_tb_env env, int side, jsl_tb_hook hook, int qpn, bit [23:0] psn_ab, bit [23:0] psn_ba,
+                             output jsl_tb_qp a, output jsl_tb_qp b);
+    start(env);
+    env.fabric[side].hooks.push_back(hook);
+    env.connect_pair(qpn, psn_ab, psn_ba, a, b);
+  endtask
+
   task automatic connect_many(jsl_tb_env env, int count, bit [23:0] psn_base, bit same_psn, ref jsl_tb_qp qa[$],
                               input int timeout_us = 200, input int reorder_us = 16, input bit mixed_peers = 0);
     jsl_tb_qp a;
@@ -224,12 +238,7 @@ package jsl_tests_pkg;
     for (int i = 0; i < count; i++) begin
       psn_ab = same_psn ? psn_base : psn_base + 24'($urandom);
       psn_ba = same_psn ? psn_base : psn_base + 24'($urandom);
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), psn_ab, psn_ba);
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), psn_ba, psn_ab);
-      a.timeout_us = timeout_us;
-      b.timeout_us = timeout_us;
-      a.reorder_us = reorder_us;
-      b.reorder_us = reorder_us;
+      a = new_pair(env, qpn_of(i), psn_ab, psn_ba, timeout_us, reorder_us, b);
       a.peer = mixed_peers ? i % 2 : 0;
       b.peer = a.peer;
       env.connect(a, b);
@@ -261,20 +270,34 @@ package jsl_tests_pkg;
     jsl_tb_qp b;
     bit [23:0] near[4] = '{24'hFFFFFF, 24'hFFFFFD, 24'hFFFFF8, 24'hFFFF40};
     for (int i = 0; i < 4; i++) begin
-      a = env.new_qp(0, qpn_of(i), qpn_of(i), near[i], near[3-i]);
-      b = env.new_qp(1, qpn_of(i), qpn_of(i), near[3-i], near[i]);
-      a.timeout_us = timeout_us;
-      b.timeout_us = timeout_us;
-      a.reorder_us = reorder_us;
-      b.reorder_us = reorder_us;
+      a = new_pair(env, qpn_of(i), near[i], near[3-i], timeout_us, reorder_us, b);
       env.connect(a, b);
       qps.push_back(a);
     end
   endtask
 
+  // pairs with random traffic from both sides, up to 20,000 bytes a message
+  task automatic pairs_both_ways(jsl_tb_env env, int count, int per_qp, ref jsl_tb_qp qps[$], input int timeout_us = 200,
+                                 input int reorder_us = 16, input bit mixed_peers = 0);
+    connect_many(env, count, 24'h000000, 0, qps, timeout_us, reorder_us, mixed_peers);
+    traffic_both_ways(env, qps, per_qp, 20000);
+  endtask
+
   task automatic drain(jsl_tb_env env, int settle = 1000);
     while (env.fabric[0].in_flight() > 0 || env.fabric[1].in_flight() > 0) env.cycles(64);
     env.cycles(settle);
+  endtask
+
+  // frames of one fabric, and the settling time behind them
+  task automatic drain_fabric(jsl_tb_env env, int from_side, int settle);
+    while (env.fabric[from_side].in_flight() > 0) env.cycles(64);
+    env.cycles(settle);
+  endtask
+
+  // every frame to one side taken by its MAC
+  task automatic wait_delivered(jsl_tb_env env, int side);
+    while (env.fabric[1-side].in_flight() > 0 || env.mac[side].rx_q.size() > 0 || env.mac[side].rx_cur != null)
+      env.cycles(64);
   endtask
 
   task automatic wait_sends(jsl_tb_env env, jsl_tb_msg list[$], longint unsigned limit, string who);
@@ -389,15 +412,14 @@ package jsl_tests_pkg;
     jsl_tb_qp b;
     jsl_tb_msg m;
     hold_all_but_last hook = new();
-    start(env);
     hook.qpn = 5;
     hook.delay = 4000;
-    env.fabric[0].hooks.push_back(hook);
-    env.connect_pair(5, 24'h00F000, 24'h000F00, a, b);
+    hooked_pair(env, 0, hook, 5, 24'h00F000, 24'h000F00, a, b);
     env.post(m, 0, 5, OP_WRITE_IMM, 16384, 7, 9);
     env.post(m, 0, 5, OP_SEND, 12288 + 100, 0, 0);
     env.post(m, 0, 5, OP_WRITE, 3 * 4096, 5, 0);
     env.wait_done(400000);
+    if (hook.held == 0) tb_fail("last_first", "no packet was held behind the last of its message");
     env.finish();
   endtask
 
@@ -416,8 +438,7 @@ package jsl_tests_pkg;
     void'($value$plusargs("MSGS=%d", per_qp));
     env.cfg.backpressure(70);
     start(env);
-    connect_many(env, 16, 24'h000000, 0, qps, 200, 32, 1);
-    traffic_both_ways(env, qps, per_qp, 20000);
+    pairs_both_ways(env, 16, per_qp, qps, 200, 32, 1);
     env.wait_done();
     env.finish();
   endtask
@@ -498,12 +519,22 @@ package jsl_tests_pkg;
                                     cause.name(), least));
   endtask
 
+  // A Write behind a message that overran its region is flushed, and both sides end in ERROR.
+  task automatic flush_after_overrun(jsl_tb_env env, int qpn, int side, drop_e cause);
+    jsl_tb_msg later;
+    env.post(later, 0, qpn, OP_WRITE, 4096, 0, 0, 1, 0, PREDICT_ALLOW);
+    later.send_status = ST_FLUSH;
+    env.wait_done(400000);
+    env.sw[0].expect_state(qpn, QPS_ERROR);
+    env.sw[1].expect_state(qpn, QPS_ERROR);
+    expect_counter_at_least(env, side, cause, 1);
+  endtask
+
   // SEND bounded by the region, not by its receive slot
   task automatic test_send_overrun(jsl_tb_env env);
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg bad;
-    jsl_tb_msg later;
     start(env);
     a = env.new_qp(0, 9, 9, 24'h000010, 24'h000020);
     b = env.new_qp(1, 9, 9, 24'h000020, 24'h000010);
@@ -514,12 +545,7 @@ package jsl_tests_pkg;
     bad.recv_cqe = 0;
     void'(b.exp_recv.pop_back());
     env.model.pending_cqes--;
-    env.post(later, 0, 9, OP_WRITE, 4096, 0, 0, 1, 0, PREDICT_ALLOW);
-    later.send_status = ST_FLUSH;
-    env.wait_done(400000);
-    env.sw[0].expect_state(9, QPS_ERROR);
-    env.sw[1].expect_state(9, QPS_ERROR);
-    expect_counter_at_least(env, 1, DROP_RQ_OVERRUN, 1);
+    flush_after_overrun(env, 9, 1, DROP_RQ_OVERRUN);
     env.finish();
   endtask
 
@@ -528,23 +554,15 @@ package jsl_tests_pkg;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg bad;
-    jsl_tb_msg later;
     grow_read_req hook = new();
-    start(env);
     hook.qpn = 11;
     hook.grow = 4096;
-    env.fabric[0].hooks.push_back(hook);
-    env.connect_pair(11, 24'h000300, 24'h000400, a, b);
+    hooked_pair(env, 0, hook, 11, 24'h000300, 24'h000400, a, b);
     env.post(bad, 0, 11, OP_READ_REQ, 4096, 0, 0, 1, 0, PREDICT_NONE);
     bad.send_status = ST_LOCAL_PROT;
     bad.loose = 1;
-    env.post(later, 0, 11, OP_WRITE, 4096, 0, 0, 1, 0, PREDICT_ALLOW);
-    later.send_status = ST_FLUSH;
-    env.wait_done(400000);
+    flush_after_overrun(env, 11, 0, DROP_READ_LEN);
     if (hook.changed == 0) tb_fail("read_resp_overrun", "no READ_REQ crossed the fabric");
-    env.sw[0].expect_state(11, QPS_ERROR);
-    env.sw[1].expect_state(11, QPS_ERROR);
-    expect_counter_at_least(env, 0, DROP_READ_LEN, 1);
     env.finish();
   endtask
 
@@ -571,12 +589,10 @@ package jsl_tests_pkg;
     jsl_tb_msg write;
     jsl_tb_msg read;
     hold_last_of_first hook = new();
-    start(env);
     hook.qpn = 15;
     hook.opcode = OP_WRITE;
     hook.delay = 6000;
-    env.fabric[0].hooks.push_back(hook);
-    env.connect_pair(15, 24'h000700, 24'h000800, a, b);
+    hooked_pair(env, 0, hook, 15, 24'h000700, 24'h000800, a, b);
     env.post(write, 0, 15, OP_WRITE, 16384, 0, 32, 0);
     env.post(read, 0, 15, OP_READ_REQ, 16384, 64, 0, 1, write.dst_addr);
     env.wait_done(400000);
@@ -588,18 +604,21 @@ package jsl_tests_pkg;
     jsl_tb_qp qps[$];
     env.cfg.backpressure(80);
     start(env);
-    connect_many(env, 8, 24'h000000, 0, qps);
-    traffic_both_ways(env, qps, 6, 20000);
+    pairs_both_ways(env, 8, 6, qps);
     env.cycles(1500 + rnd(1500));
     env.reset_both(16);
     env.release_with_access();
     env.bring_up();
     qps.delete();
-    connect_many(env, 8, 24'h000000, 0, qps);
-    traffic_both_ways(env, qps, 6, 20000);
+    pairs_both_ways(env, 8, 6, qps);
     env.wait_done();
     env.finish();
   endtask
+
+  function automatic void stop_copies(copy_data hook, string who);
+    hook.enable = 0;
+    if (hook.copies == 0) tb_fail(who, "no packet was copied");
+  endfunction
 
   // late duplicate after completion of a Read is dropped as a duplicate
   task automatic test_late_duplicate(jsl_tb_env env);
@@ -608,24 +627,21 @@ package jsl_tests_pkg;
     jsl_tb_msg m;
     bit [31:0] dup_before;
     bit [31:0] dup_after;
-    copy_read_resp hook = new();
-    start(env);
+    copy_data hook = new();
     hook.qpn = 17;
+    hook.opcode = OP_READ_RESP;
     hook.delay = 20000;
-    env.fabric[1].hooks.push_back(hook);
-    env.connect_pair(17, 24'h000900, 24'h000A00, a, b);
+    hooked_pair(env, 1, hook, 17, 24'h000900, 24'h000A00, a, b);
     env.sw[0].read_counter(int'(DROP_DUPLICATE), dup_before);
     env.post(m, 0, 17, OP_READ_REQ, 8192, 0, 0);
     env.wait_done(100000);
-    hook.enable = 0;
-    if (hook.copies == 0) tb_fail("late duplicate", "no READ_RESP was copied");
+    stop_copies(hook, "late duplicate");
 
     // a new Read can take the same counter while the copies are still in the fabric
     env.post(m, 0, 17, OP_READ_REQ, 8192, 0, 0);
     env.post(m, 0, 17, OP_WRITE, 4096, 0, 0);
     env.wait_done(100000);
-    while (env.fabric[1].in_flight() > 0) env.cycles(64);
-    env.cycles(2000);
+    drain_fabric(env, 1, 2000);
     env.post(m, 0, 17, OP_WRITE, 1024, 0, 0);
     env.wait_done(100000);
     env.sw[0].expect_state(17, QPS_RTS);
@@ -642,8 +658,7 @@ package jsl_tests_pkg;
     if (corrupt) env.cfg.corrupt_ppm = 10000;
     else env.cfg.loss_ppm = 10000;
     start(env);
-    connect_many(env, 8, 24'h000000, 0, qps, 20, 16, 1);
-    traffic_both_ways(env, qps, 8, 20000);
+    pairs_both_ways(env, 8, 8, qps, 20, 16, 1);
     env.wait_done();
     $display("fabric: %0d and %0d frames, %0d and %0d lost, %0d and %0d corrupted", env.fabric[0].frames,
              env.fabric[1].frames, env.fabric[0].lost, env.fabric[1].lost, env.fabric[0].corrupted,
@@ -678,8 +693,7 @@ package jsl_tests_pkg;
       hook[s] = new();
       env.fabric[s].hooks.push_back(hook[s]);
     end
-    connect_many(env, 8, 24'h000000, 0, qps);
-    traffic_both_ways(env, qps, 8, 20000);
+    pairs_both_ways(env, 8, 8, qps);
     env.wait_done();
     drain(env);
     for (int s = 0; s < 2; s++) begin
@@ -708,15 +722,12 @@ package jsl_tests_pkg;
     bit [7:0] gen;
     bit [31:0] gen_drops;
     bit [31:0] state_drops;
-    start(env);
     hook.qpn = 19;
     hook.delay = 100000;
-    env.fabric[0].hooks.push_back(hook);
-    env.connect_pair(19, 24'h000B00, 24'h000C00, a, b);
+    hooked_pair(env, 0, hook, 19, 24'h000B00, 24'h000C00, a, b);
     for (int n = 0; n < 6; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
     env.wait_done(400000);
-    hook.enable = 0;
-    if (hook.copies == 0) tb_fail("recreate", "no packet was copied");
+    stop_copies(hook, "recreate");
 
     for (int s = 0; s < 2; s++) begin
       env.sw[s].command_ok(CMD_QP_DESTROY, 19, 0, gen);
@@ -725,8 +736,7 @@ package jsl_tests_pkg;
     env.connect_pair(19, 24'h000B00, 24'h000C00, a, b);
     for (int n = 0; n < 6; n++) env.post(m, 0, 19, pick_op(), pick_len(12000), rnd(256), rnd(256));
     env.wait_done(400000);
-    while (env.fabric[0].in_flight() > 0) env.cycles(64);
-    env.cycles(1000);
+    drain_fabric(env, 0, 1000);
     env.sw[1].read_counter(int'(DROP_GEN), gen_drops);
     env.sw[1].read_counter(int'(DROP_QP_STATE), state_drops);
     if (gen_drops + state_drops != hook.copies)
