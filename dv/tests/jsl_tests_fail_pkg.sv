@@ -54,23 +54,33 @@ package jsl_tests_fail_pkg;
 
   // COMMON STEPS
   // short host latency and no reorder hold, so that a 4 us timeout at FAST_US never fires on a live QP
+  task automatic fast_timers(jsl_tb_env env, int side);
+    env.sw[side].apb.write(R_US_CYCLES, FAST_US);
+    env.sw[side].apb.write(R_ACK_DELAY, 32);
+  endtask
+
   task automatic start_fast(jsl_tb_env env);
     env.cfg.host_lat = 64;
     env.cfg.host_jitter = 8;
     env.cfg.reorder_depth = 1;
     start(env);
-    for (int s = 0; s < 2; s++) begin
-      env.sw[s].apb.write(R_US_CYCLES, FAST_US);
-      env.sw[s].apb.write(R_ACK_DELAY, 32);
-    end
+    for (int s = 0; s < 2; s++) fast_timers(env, s);
   endtask
 
   task automatic pair(jsl_tb_env env, int qpn, int timeout_us, output jsl_tb_qp a, output jsl_tb_qp b);
-    a = env.new_qp(0, qpn, qpn, 24'(qpn * 24'h000101), 24'(qpn * 24'h010001));
-    b = env.new_qp(1, qpn, qpn, 24'(qpn * 24'h010001), 24'(qpn * 24'h000101));
-    a.timeout_us = timeout_us;
-    b.timeout_us = timeout_us;
+    a = new_pair(env, qpn, 24'(qpn * 24'h000101), 24'(qpn * 24'h010001), timeout_us, -1, b);
   endtask
+
+  // connected pair with the shortest timeout
+  task automatic fast_pair(jsl_tb_env env, int qpn, output jsl_tb_qp a, output jsl_tb_qp b);
+    pair(env, qpn, MIN_TIMEOUT_US, a, b);
+    env.connect(a, b);
+  endtask
+
+  function automatic void add_watch(jsl_tb_env env, int side, qp_watch watch, int qpn);
+    watch.qpn = qpn;
+    env.fabric[side].hooks.push_back(watch);
+  endfunction
 
   task automatic snapshot(jsl_tb_env env);
     for (int s = 0; s < 2; s++) env.sw[s].snapshot_counters();
@@ -123,6 +133,23 @@ package jsl_tests_fail_pkg;
     env.sw[side].expect_qp_err(qpn, status);
     env.sw[side].expect_irq_error(1);
   endtask
+
+  // A reaches the retry limit on ACK_REQs, which B answered until then
+  task automatic expect_ack_req_limit(jsl_tb_env env, qp_watch watch, longint unsigned t_error, string who);
+    expect_error(env, 0, watch.qpn, ST_RETRY);
+    check_retry_times(env, who, watch.t_ack_req, t_error, MIN_TIMEOUT_US);
+    want_retry_limit(env, 0, 0, ack_reqs_since(env, 0, watch), 0);
+  endtask
+
+  // The timer starts with the first PSN, so the first expiry resends it alone and the later ones every packet.
+  function automatic void want_resend_limit(jsl_tb_env env, int side, int packets);
+    want_retry_limit(env, side, 1 + (SPEC_RETRIES - 1) * packets, 0, SPEC_RETRIES);
+  endfunction
+
+  function automatic void expect_resend_bursts(qp_watch watch, string who);
+    if (watch.t_retx.size() != SPEC_RETRIES)
+      tb_fail(who, $sformatf("%0d resend bursts, expected %0d", watch.t_retx.size(), SPEC_RETRIES));
+  endfunction
 
   task automatic drain_host(jsl_tb_env env, int side);
     longint unsigned deadline = tb_cycle + 100000;
@@ -205,10 +232,8 @@ package jsl_tests_fail_pkg;
     jsl_tb_fault fault;
     qp_watch watch = new();
     start_fast(env);
-    watch.qpn = QPN;
-    env.fabric[0].hooks.push_back(watch);
-    pair(env, QPN, MIN_TIMEOUT_US, a, b);
-    env.connect(a, b);
+    add_watch(env, 0, watch, QPN);
+    fast_pair(env, QPN, a, b);
     env.post(first, 0, QPN, OP_WRITE, 2048);
     env.wait_done(100000);
 
@@ -230,10 +255,8 @@ package jsl_tests_fail_pkg;
 
     // B answers the ACK_REQs until its read fails, and each answer restarts the count
     if (fault.hits == 0) tb_fail("responder read", "no read of the Read's source was answered with an error");
-    expect_error(env, 0, QPN, ST_RETRY);
     expect_error(env, 1, QPN, ST_LOCAL_HOST);
-    check_retry_times(env, "responder read", watch.t_ack_req, read.t_cqe[0], MIN_TIMEOUT_US);
-    want_retry_limit(env, 0, 0, ack_reqs_since(env, 0, watch), 0);
+    expect_ack_req_limit(env, watch, read.t_cqe[0], "responder read");
     check_counters(env);
     env.finish();
   endtask
@@ -257,10 +280,8 @@ package jsl_tests_fail_pkg;
     jsl_tb_cq cq;
     qp_watch watch = new();
     start_fast(env);
-    watch.qpn = QPN;
-    env.fabric[0].hooks.push_back(watch);
-    pair(env, QPN, MIN_TIMEOUT_US, a, b);
-    env.connect(a, b);
+    add_watch(env, 0, watch, QPN);
+    fast_pair(env, QPN, a, b);
 
     // B's receive CQ holds two entries and is never returned, so B stops retiring and A runs out of credit
     cq = env.model.cqs[1][b.recv_cq];
@@ -288,9 +309,7 @@ package jsl_tests_fail_pkg;
     wait_sends(env, waiting, 400000, "peer gone");
     env.wait_done(10000);
 
-    expect_error(env, 0, QPN, ST_RETRY);
-    check_retry_times(env, "peer gone", watch.t_ack_req, waiting[0].t_cqe[0], MIN_TIMEOUT_US);
-    want_retry_limit(env, 0, 0, ack_reqs_since(env, 0, watch), 0);
+    expect_ack_req_limit(env, watch, waiting[0].t_cqe[0], "peer gone");
     env.sw[1].want_counter(CNT_QP_ERRORS, 0);
     check_counters(env);
     env.finish();
@@ -309,12 +328,10 @@ package jsl_tests_fail_pkg;
     start_fast(env);
     for (int s = 0; s < 2; s++) begin
       watch[s] = new();
-      watch[s].qpn = QPN;
       watch[s].drop_all = 1;
-      env.fabric[s].hooks.push_back(watch[s]);
+      add_watch(env, s, watch[s], QPN);
     end
-    pair(env, QPN, MIN_TIMEOUT_US, a, b);
-    env.connect(a, b);
+    fast_pair(env, QPN, a, b);
     for (int i = 0; i < 2; i++) begin
       jsl_tb_qp ha;
       jsl_tb_qp hb;
@@ -330,8 +347,7 @@ package jsl_tests_fail_pkg;
         lost[s].push_back(m);
       end
       env.model.fail_sends(s, QPN, lost[s][0].msn, ST_RETRY);
-      // the timer starts with the first PSN, so the first expiry resends it alone and the later ones all three
-      want_retry_limit(env, s, 1 + (SPEC_RETRIES - 1) * MSGS, 0, SPEC_RETRIES);
+      want_resend_limit(env, s, MSGS);
     end
     env.ring(0, QPN);
     env.ring(1, QPN);
@@ -342,8 +358,7 @@ package jsl_tests_fail_pkg;
       string who = $sformatf("black hole %s", side_name(s));
       expect_error(env, s, QPN, ST_RETRY);
       foreach (healthy[i]) env.sw[s].expect_state(healthy[i].qpn, QPS_RTS);
-      if (watch[s].t_retx.size() != SPEC_RETRIES)
-        tb_fail(who, $sformatf("%0d resend bursts, expected %0d", watch[s].t_retx.size(), SPEC_RETRIES));
+      expect_resend_bursts(watch[s], who);
       check_retry_times(env, who, watch[s].t_retx, lost[s][0].t_cqe[0], MIN_TIMEOUT_US);
     end
     check_counters(env);
@@ -363,29 +378,23 @@ package jsl_tests_fail_pkg;
     start_fast(env);
     for (int s = 0; s < 2; s++) begin
       watch[s] = new();
-      watch[s].qpn = QPN;
-      env.fabric[s].hooks.push_back(watch[s]);
+      add_watch(env, s, watch[s], QPN);
     end
     watch[1].drop_opcode = OP_READ_RESP;
-    pair(env, QPN, MIN_TIMEOUT_US, a, b);
-    env.connect(a, b);
+    fast_pair(env, QPN, a, b);
 
     snapshot(env);
     env.post(read, 0, QPN, OP_READ_REQ, READ_LEN, 0, 0, 0);
     env.post(m, 0, QPN, OP_WRITE, 1024, 0, 0, 0);
     env.ring(0, QPN);
     env.model.fail_sends(0, QPN, read.msn, ST_RETRY);
-    want_retry_limit(env, 1, 1 + (SPEC_RETRIES - 1) * read_pkts, 0, SPEC_RETRIES);
+    want_resend_limit(env, 1, read_pkts);
     env.wait_done(600000);
 
     // B reaches its own retry limit first, because A's ACK_REQs are answered until then
-    expect_error(env, 0, QPN, ST_RETRY);
     expect_error(env, 1, QPN, ST_RETRY);
-    if (watch[1].t_retx.size() != SPEC_RETRIES)
-      tb_fail("read unanswered", $sformatf("B sent %0d READ_RESP resend bursts, expected %0d", watch[1].t_retx.size(),
-                                           SPEC_RETRIES));
-    check_retry_times(env, "read unanswered", watch[0].t_ack_req, read.t_cqe[0], MIN_TIMEOUT_US);
-    want_retry_limit(env, 0, 0, ack_reqs_since(env, 0, watch[0]), 0);
+    expect_resend_bursts(watch[1], "read unanswered, READ_RESP from B");
+    expect_ack_req_limit(env, watch[0], read.t_cqe[0], "read unanswered");
     check_counters(env);
     env.finish();
   endtask
@@ -676,12 +685,10 @@ package jsl_tests_fail_pkg;
     for (int i = 0; i < 4; i++) begin
       jsl_tb_qp a;
       jsl_tb_qp b;
-      pair(env, 43 + 2 * i, MIN_TIMEOUT_US, a, b);
-      env.connect(a, b);
+      fast_pair(env, 43 + 2 * i, a, b);
       qps.push_back(a);
     end
-    watch.qpn = qps[0].qpn;
-    env.fabric[0].hooks.push_back(watch);
+    add_watch(env, 0, watch, qps[0].qpn);
     random_traffic(env, 0, qps, 8, 16384);
     env.cycles(600 + rnd(400));
 
@@ -705,7 +712,7 @@ package jsl_tests_fail_pkg;
     if (moves != failed) tb_fail("reset one", $sformatf("A counts %0d QP errors, %0d QPs failed", moves, failed));
 
     // every frame B took after its reset is dropped and counted once
-    while (env.fabric[0].in_flight() > 0 || env.mac[1].rx_q.size() > 0 || env.mac[1].rx_cur != null) env.cycles(64);
+    wait_delivered(env, 1);
     env.cycles(1000);
     drops = 0;
     for (int id = 1; id < DROP_CAUSES; id++) begin
@@ -724,8 +731,7 @@ package jsl_tests_fail_pkg;
       env.model.qps[0].delete(qps[i].qpn);
     end
     env.setup_host(1);
-    env.sw[1].apb.write(R_US_CYCLES, FAST_US);
-    env.sw[1].apb.write(R_ACK_DELAY, 32);
+    fast_timers(env, 1);
     env.epoch++;
     connect_many(env, 4, 24'h000400, 0, fresh, 100);
     traffic_both_ways(env, fresh, 4, 16384);
