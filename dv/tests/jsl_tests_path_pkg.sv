@@ -151,6 +151,32 @@ package jsl_tests_path_pkg;
     return fault;
   endfunction
 
+  function automatic void black_hole(jsl_tb_env env, int path, output jsl_tb_path_fault holes[2]);
+    for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, path, BLACK_HOLE, 0, 0);
+  endfunction
+
+  // one observer of both fabrics and every host port
+  function automatic jsl_tb_tap attach_tap(jsl_tb_env env);
+    jsl_tb_tap tap = new(env.model);
+    for (int s = 0; s < 2; s++) env.fabric[s].obs = tap;
+    for (int p = 0; p < 4; p++) env.axi[p].obs = tap;
+    return tap;
+  endfunction
+
+  // drop counters that moved, as " id xcount" for each
+  function automatic string drops_counted(bit [31:0] first[CNT_IDS], bit [31:0] last[CNT_IDS]);
+    string counted = "";
+    for (int id = 1; id < DROP_IDS; id++) begin
+      if (last[id] != first[id]) counted = {counted, $sformatf(" %0d x%0d", id, last[id] - first[id])};
+    end
+    return counted;
+  endfunction
+
+  task automatic finish_findings(jsl_tb_env env, string what, int findings);
+    if (findings > 0) tb_fail(what, $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
   task automatic write_both(jsl_tb_env env, bit [15:0] addr, bit [31:0] value);
     for (int s = 0; s < 2; s++) env.sw[s].apb.write(addr, value);
   endtask
@@ -158,14 +184,9 @@ package jsl_tests_path_pkg;
   task automatic connect_masked(jsl_tb_env env, int qpn, bit [31:0] mask, int timeout_us, int reorder_us,
                                 bit [23:0] psn, output jsl_tb_qp qa);
     jsl_tb_qp qb;
-    qa = env.new_qp(0, qpn, qpn, psn, psn + 24'h100);
-    qb = env.new_qp(1, qpn, qpn, psn + 24'h100, psn);
+    qa = new_pair(env, qpn, psn, psn + 24'h100, timeout_us, reorder_us, qb);
     qa.path_mask = mask;
     qb.path_mask = mask;
-    qa.timeout_us = timeout_us;
-    qb.timeout_us = timeout_us;
-    qa.reorder_us = reorder_us;
-    qb.reorder_us = reorder_us;
     env.connect(qa, qb);
   endtask
 
@@ -228,7 +249,7 @@ package jsl_tests_path_pkg;
     int reorder_us;
     int findings = 0;
     start(env);
-    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
+    hook_both(env, log);
     write_both(env, R_PROBE_US, EXCLUDE_PROBE_US);
     env.sw[0].apb.read(R_STRIKE_LIMIT, limit);
     span = int'(limit);
@@ -248,7 +269,7 @@ package jsl_tests_path_pkg;
       findings++;
     end
     jsl_tests_loss_pkg::set_reorder_time(env, qps, reorder_us);
-    for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, HOLE, BLACK_HOLE, 0, 0);
+    black_hole(env, HOLE, holes);
     t_start = tb_cycle;
 
     // PATH DOWN
@@ -417,8 +438,7 @@ package jsl_tests_path_pkg;
       $display("path_exclude: no PROBE_REPLY on path %0d after the PROBE at cycle %0d", HOLE, t_probe);
       findings++;
     end
-    if (findings > 0) tb_fail("path_exclude", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "path_exclude", findings);
   endtask
 
   // EVERY PATH OF A QP DOWN FOR A WHILE
@@ -467,8 +487,7 @@ package jsl_tests_path_pkg;
     foreach (cut[i]) for (int s = 0; s < 2; s++) env.sw[s].expect_state(cut[i].qpn, QPS_RTS);
     $display("path_all_down: %0d and %0d frames lost in the outage", holes[0].dropped + holes[1].dropped,
              holes[2].dropped + holes[3].dropped);
-    if (findings > 0) tb_fail("path_all_down", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "path_all_down", findings);
   endtask
 
   // ECN MARKS ECHOED AND REPORTED AT THE RATE HOOK
@@ -566,7 +585,7 @@ package jsl_tests_path_pkg;
     fork
       order.watch(env);
     join_none
-    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(log);
+    hook_both(env, log);
     // a high strike limit keeps the marked paths in use
     write_both(env, R_STRIKE_LIMIT, 15);
     connect_many(env, 4, 24'h000300, 0, qps, 100, 16);
@@ -628,8 +647,7 @@ package jsl_tests_path_pkg;
       env.cycles(4000);
       findings += check_echoes(env, log, order, marks, from_event, from, what);
     end
-    if (findings > 0) tb_fail(what, $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, what, findings);
   endtask
 
   task automatic test_ecn_echo(jsl_tb_env env);
@@ -647,7 +665,7 @@ package jsl_tests_path_pkg;
     int per_qp;
     real pct;
     figure_setup(env, 0, 100, FIGURE_REORDER_US, qps, per_qp);
-    for (int s = 0; s < 2; s++) holes[s] = add_fault(env, s, FIGURE_HOLE, BLACK_HOLE, 0, 0);
+    black_hole(env, FIGURE_HOLE, holes);
     write_round(env, qps, per_qp, pct);
     $display("goodput_black_hole: %0d and %0d frames lost on path %0d", holes[0].dropped, holes[1].dropped,
              FIGURE_HOLE);
@@ -724,6 +742,7 @@ package jsl_tests_path_pkg;
     longint unsigned from;
     int findings = 0;
     int off_path = 0;
+    bit [31:0] mask;
     string what;
     start(env);
     env.fabric[0].hooks.push_back(log);
@@ -745,11 +764,12 @@ package jsl_tests_path_pkg;
       // 32 usable paths, then 16 from the same next PSN
       for (int half = 0; half < 2; half++) begin
         what = $sformatf("path_stride %0d over %0d paths", STRIDES[g], half ? 16 : 32);
+        mask = half ? 32'h0000_FFFF : 32'hFFFF_FFFF;
         if (half) begin
           foreach (qps[i]) begin
             for (int s = 0; s < 2; s++) begin
               jsl_tb_qp q = env.model.qps[s][qps[i].qpn];
-              q.path_mask = 32'h0000_FFFF;
+              q.path_mask = mask;
               env.sw[s].qp_args(q, QPS_RTS);
               env.sw[s].command_ok(CMD_QP_ATTR, q.qpn, 13, gen);
             end
@@ -759,16 +779,16 @@ package jsl_tests_path_pkg;
         post_writes(env, 0, qps, 1, STRIDE_PACKETS * 4096);
         env.wait_done();
         if (half)
-          findings += check_paths(log, 0, from, tb_cycle, 32'h0000_FFFF, 2 * STRIDE_PACKETS, 5 * STRIDE_PACKETS, what);
+          findings += check_paths(log, 0, from, tb_cycle, mask, 2 * STRIDE_PACKETS, 5 * STRIDE_PACKETS, what);
         else
-          findings += check_paths(log, 0, from, tb_cycle, 32'hFFFF_FFFF, STRIDE_PACKETS, 3 * STRIDE_PACKETS, what);
+          findings += check_paths(log, 0, from, tb_cycle, mask, STRIDE_PACKETS, 3 * STRIDE_PACKETS, what);
         foreach (log.records[i]) begin
           path_record r = log.records[i];
           if (r.side != 0 || !log.is_data(r) || r.t < from) continue;
-          if (r.path != path_of(r.psn, r.qpn, half ? 32'h0000_FFFF : 32'hFFFF_FFFF, r.flags[FLAG_RETX])) begin
+          if (r.path != path_of(r.psn, r.qpn, mask, r.flags[FLAG_RETX])) begin
             if (off_path == 0)
               $display("%s: QP %0d PSN 0x%06x on path %0d, the selection rule gives %0d", what, r.qpn, r.psn, r.path,
-                       path_of(r.psn, r.qpn, half ? 32'h0000_FFFF : 32'hFFFF_FFFF, r.flags[FLAG_RETX]));
+                       path_of(r.psn, r.qpn, mask, r.flags[FLAG_RETX]));
             off_path++;
           end
         end
@@ -785,8 +805,7 @@ package jsl_tests_path_pkg;
       $display("path_stride: %0d data packets off the path of the selection rule", off_path);
       findings++;
     end
-    if (findings > 0) tb_fail("path_stride", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "path_stride", findings);
   endtask
 
   // TRAFFIC WHILE CTRL.ENABLE IS CLEAR
@@ -800,11 +819,10 @@ package jsl_tests_path_pkg;
     longint unsigned delivered;
     longint unsigned sent;
     longint unsigned beats;
+    string counted;
     int findings = 0;
     env.start();
-    tap = new(env.model);
-    for (int s = 0; s < 2; s++) env.fabric[s].obs = tap;
-    for (int p = 0; p < 4; p++) env.axi[p].obs = tap;
+    tap = attach_tap(env);
     env.bring_up();
     env.connect_pair(21, 24'h000600, 24'h000700, qa, qb);
 
@@ -817,18 +835,16 @@ package jsl_tests_path_pkg;
     beats = tap.beats[1];
     for (int n = 0; n < 4; n++) env.post(m, 0, 21, OP_WRITE, 8192, 0, 0, n == 3);
     env.cycles(20000);
-    while (env.fabric[0].in_flight() > 0 || env.mac[1].rx_q.size() > 0 || env.mac[1].rx_cur != null) env.cycles(64);
+    wait_delivered(env, 1);
     env.cycles(500);
     delivered = env.mac[1].rx_frames - delivered;
     read_counters(env, 1, count_after);
     if (delivered == 0) tb_fail("enable_off", "no frame reached the disabled receiver");
-    for (int id = 1; id < DROP_IDS; id++) begin
-      int want = (id == CNT_DISABLED) ? int'(delivered) : 0;
-      if (count_after[id] - count_before[id] != 32'(want)) begin
-        $display("enable_off: drop counter %0d of disabled B moved by %0d, expected %0d for %0d frames", id,
-                 count_after[id] - count_before[id], want, delivered);
-        findings++;
-      end
+    counted = drops_counted(count_before, count_after);
+    if (counted != $sformatf(" %0d x%0d", CNT_DISABLED, delivered)) begin
+      $display("enable_off: disabled B should count its %0d frames under cause %0d alone, counted%s", delivered,
+               CNT_DISABLED, (counted == "") ? " nothing" : counted);
+      findings++;
     end
     if (count_after[CNT_RX_PKTS] != count_before[CNT_RX_PKTS]) begin
       $display("enable_off: disabled B accepted %0d packets", count_after[CNT_RX_PKTS] - count_before[CNT_RX_PKTS]);
@@ -857,8 +873,7 @@ package jsl_tests_path_pkg;
     end
     env.sw[0].apb.write(R_CTRL, 1);
     env.wait_done(1000000);
-    if (findings > 0) tb_fail("enable_off", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "enable_off", findings);
   endtask
 
   // SHORT FRAMES OF FOREIGN ETHERTYPES AND TAGS
@@ -867,7 +882,7 @@ package jsl_tests_path_pkg;
     jsl_tb_frame f = new();
     bit [31:0] count_before[CNT_IDS];
     bit [31:0] count_after[CNT_IDS];
-    string counted = "";
+    string counted;
     f.data = new[length];
     for (int i = 0; i < length; i++) f.data[i] = 8'(i);
     for (int i = 0; i < 6 && i < length; i++) f.data[i] = env.sw[1].mac[47-8*i-:8];
@@ -887,10 +902,7 @@ package jsl_tests_path_pkg;
     while (env.mac[1].rx_q.size() > 0 || env.mac[1].rx_cur != null) env.cycles(1);
     env.cycles(FRAME_GAP);
     read_counters(env, 1, count_after);
-    for (int id = 1; id < DROP_IDS; id++) begin
-      if (count_after[id] != count_before[id])
-        counted = {counted, $sformatf(" %0d x%0d", id, count_after[id] - count_before[id])};
-    end
+    counted = drops_counted(count_before, count_after);
     if (counted != $sformatf(" %0d x1", want)) begin
       $display("short_ethertype: %0d-byte frame of EtherType 0x%04x then 0x%04x should count %s (%0d), counted%s",
                length, first, second, want.name(), want, (counted == "") ? " nothing" : counted);
@@ -915,8 +927,7 @@ package jsl_tests_path_pkg;
     short_frame(env, 1, 16'h0806, 16'h0000, DROP_RUNT, findings);
     short_frame(env, 20, 16'h0800, 16'h0000, DROP_RUNT, findings);
     short_frame(env, 30, 16'h86DD, 16'h0000, DROP_RUNT, findings);
-    if (findings > 0) tb_fail("short_ethertype", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "short_ethertype", findings);
   endtask
 
   // CORRUPTED INGRESS, 10 % OF THE FRAMES OF BOTH INSTANCES
@@ -1277,9 +1288,7 @@ package jsl_tests_path_pkg;
 
     // ENVIRONMENT
     env.start();
-    tap = new(env.model);
-    for (int s = 0; s < 2; s++) env.fabric[s].obs = tap;
-    for (int p = 0; p < 4; p++) env.axi[p].obs = tap;
+    tap = attach_tap(env);
     void'($system({"mkdir -p \"$(dirname '", pcap_path, "')\""}));
     pcap = new(pcap_path);
     fork
@@ -1314,7 +1323,7 @@ package jsl_tests_path_pkg;
     connect_many(env, 8, 24'h000000, 0, qps);
     foreach (qps[i]) hook.live[qps[i].qpn] = 1;
     for (int s = 0; s < 2; s++) read_counters(env, s, start_count[s]);
-    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    hook_both(env, hook);
     fork
       watch_delivery(env, hook);
     join_none
@@ -1378,8 +1387,7 @@ package jsl_tests_path_pkg;
     if (pct < 10.0) tb_fail("corrupt_ingress", $sformatf("%0.2f%% of the ingress corrupted, 10%% required", pct));
     if (hook.classes.size() < 10) tb_fail("corrupt_ingress", $sformatf("%0d defect classes", hook.classes.size()));
     findings += int'(stray);
-    if (findings > 0) tb_fail("corrupt_ingress", $sformatf("%0d findings, listed above", findings));
-    env.finish();
+    finish_findings(env, "corrupt_ingress", findings);
   endtask
 
   // DISPATCH
