@@ -73,6 +73,15 @@ bind jsl_tx_sched jsl_tx_sched_chk #(
     .pkt_build       (u_pkt.build),
     .build_slot      (u_pkt.build_slot),
     .build_qpn       (u_pkt.pj.qpn[$clog2(QPS)-1:0]),
-    .pkt_release     (u_pkt.out_read),
-    .release_slot    (u_pkt.order_head)
+    .pkt_release     (u_pkt.pick_valid),
+    .release_slot    (u_pkt.pick_slot),
+    .release_grant   (u_pkt.pick_grant),
+    .release_ahead   (u_pkt.ahead),
+    .slot_pend       (u_pkt.pend),
+    .slot_pred_valid (u_pkt.pred_valid),
+    .slot_pred       (u_pkt.pred),
+    .slot_qpn        (u_pkt.slot_qpn),
+    .build_tail_hits (u_pkt.same_tail),
+    .desc_valid      (u_pkt.desc_valid),
+    .out_space       (u_pkt.out_space)
 );

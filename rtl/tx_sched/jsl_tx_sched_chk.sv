@@ -91,7 +91,16 @@ module jsl_tx_sched_chk
     input logic     [        SW-1:0] build_slot,
     input logic     [        QW-1:0] build_qpn,
     input logic                      pkt_release,
-    input logic     [        SW-1:0] release_slot
+    input logic     [        SW-1:0] release_slot,
+    input logic     [     SLOTS-1:0] release_grant,
+    input logic     [     SLOTS-1:0] release_ahead,
+    input logic     [     SLOTS-1:0] slot_pend,
+    input logic     [     SLOTS-1:0] slot_pred_valid,
+    input logic     [SLOTS-1:0][SW-1:0] slot_pred,
+    input logic     [SLOTS-1:0][QW-1:0] slot_qpn,
+    input logic     [     SLOTS-1:0] build_tail_hits,
+    input logic                      desc_valid,
+    input logic                      out_space
 );
 
   // STREAM HOLD
@@ -468,5 +477,34 @@ module jsl_tx_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) pkt_release |-> held[release_slot]);
   a_release_qp_order :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_release |-> !older_held);
+
+  // The release's own state: a one-hot grant that matches its index, a round
+  // robin mask of the slots above the last pick, one tail per QP, and links
+  // only to a pending slot of the same QP.
+  logic [SLOTS-1:0] above_release;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      above_release[slot] = slot > int'(release_slot);
+    end
+  end
+
+  a_release_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_release |-> $onehot(release_grant) && release_grant[release_slot]);
+  a_release_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pkt_release |=> release_ahead == $past(above_release));
+  a_build_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_build |-> $onehot0(build_tail_hits));
+  a_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> out_space);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_link
+    a_pred_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_pend[slot] && slot_pred_valid[slot] |->
+        slot_pend[slot_pred[slot]] && slot_qpn[slot_pred[slot]] == slot_qpn[slot]);
+  end
 
 endmodule

@@ -544,14 +544,22 @@ module jsl_tx_sched_pkt
   // RELEASE IN QP ORDER
   // A packet leaves once its payload is in and the packet built before it on
   // the same QP has left, so a slow payload read holds back only its own QP.
+  // The pick is registered as a one-hot grant and its index, and applied to
+  // the slot list in the next cycle, which also reads the descriptor. The
+  // loop from one pick to the next is the index compare of the follower's
+  // link and one arbiter, with no search and no mux on the slot number.
+  logic                       pick_valid;
   logic                       order_valid;
-  logic  [            SW-1:0] order_head;
-  logic                       out_read;
-  logic                       out_read_q;
+  logic  [         SLOTS-1:0] pick_grant;
+  logic  [            SW-1:0] pick_slot;
+  logic  [         SLOTS-1:0] rel_grant;  // picked last cycle, zero when none
+  logic                       rel_valid;
+  logic  [            SW-1:0] rel_slot;
+  logic                       desc_valid;  // descriptor of the slot released last cycle
+  logic                       desc_failed;
   desc_t                      out_rdata;
   logic                       out_valid;
   logic                       out_space;
-  logic                       out_failed;
   logic  [$clog2(OUTQ+1)-1:0] out_count;
 
   typedef struct packed {
@@ -570,115 +578,124 @@ module jsl_tx_sched_pkt
   logic [SLOTS-1:0]         same_tail;
   logic                     build_pred_valid;
   logic [   SW-1:0]         build_pred;
-  logic [SLOTS-1:0]         slot_ready;
-  logic [SLOTS-1:0]         ahead;
-  logic [   SW-1:0]         turn;
-  logic [   SW-1:0]         released_slot;  // picked last cycle
   logic [SLOTS-1:0]         held;  // pending after last cycle's pick
-  logic [SLOTS-1:0]         pred_held;  // predecessor still pending
+  logic [SLOTS-1:0]         pred_held;  // predecessor not yet released
+  logic [SLOTS-1:0]         payload_in;
+  logic [SLOTS-1:0]         slot_ready;
+  logic [SLOTS-1:0]         ahead;  // slots above the last pick
+  logic [SLOTS-1:0]         upper;
+  logic [SLOTS-1:0]         upper_first;
+  logic [SLOTS-1:0]         any_first;
 
-  // The pick takes effect on the list one cycle late, from its register, to
-  // keep the pick and the tail search on separate paths. A packet built in
-  // the cycle of its predecessor's pick still links to it and is freed by the
-  // registered pick.
+  // bit s is set when a bit below s is set, in log2(SLOTS) levels
+  function automatic logic [SLOTS-1:0] below_any(logic [SLOTS-1:0] bits);
+    logic [SLOTS-1:0] span;
+    span = bits << 1;
+    for (int step = 1; step < SLOTS; step = step * 2) begin
+      span = span | (span << step);
+    end
+    return span;
+  endfunction
+
+  // index of a one-hot or empty vector, one OR tree per bit
+  function automatic logic [SW-1:0] slot_index(logic [SLOTS-1:0] onehot);
+    logic [SW-1:0]    index;
+    logic [SLOTS-1:0] with_bit;
+    for (int b = 0; b < SW; b++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        with_bit[slot] = onehot[slot] && ((slot >> b) & 1) == 1;
+      end
+      index[b] = |with_bit;
+    end
+    return index;
+  endfunction
+
+  // LAST PICK
+  // A packet built in the cycle of its predecessor's pick still links to it
+  // and is freed here, one cycle later.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      held[slot] = pend[slot] && !(out_read_q && released_slot == SW'(slot));
-      pred_held[slot] = pred_valid[slot] && !(out_read_q && pred[slot] == released_slot);
+      held[slot] = pend[slot] && !rel_grant[slot];
+      pred_held[slot] = pred_valid[slot] && !(rel_valid && pred[slot] == rel_slot);
+      payload_in[slot] = written0[slot] == expect0[slot] && written1[slot] == expect1[slot];
     end
+    slot_ready = held & ~pred_held & payload_in;
   end
 
-  // the new packet follows the QP's newest packet still held, if any
+  // TAIL SEARCH
+  // At most one held slot is the tail of a QP, so the hits are ORed into the
+  // index and the old tail is cleared from the hit vector itself.
   always_comb begin
-    build_pred = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       same_tail[slot] = held[slot] && tail[slot] && slot_qpn[slot] == pj.qpn[QW-1:0];
-      if (same_tail[slot]) begin
-        build_pred = SW'(slot);
-      end
     end
-    build_pred_valid = same_tail != '0;
+    build_pred = slot_index(same_tail);
+    build_pred_valid = |same_tail;
   end
 
   // PICK
+  // Round robin over the slots: the first ready slot above the last pick,
+  // else the first ready slot.
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_ready[slot] = held[slot] && !pred_held[slot] && written0[slot] == expect0[slot] &&
-          written1[slot] == expect1[slot];
-      ahead[slot] = SW'(slot) >= turn;
-    end
-    order_valid = slot_ready != '0;
-    order_head  = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_ready[slot]) begin
-        order_head = SW'(slot);
-      end
-    end
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (slot_ready[slot] && ahead[slot]) begin
-        order_head = SW'(slot);
-      end
-    end
+    upper = slot_ready & ahead;
+    upper_first = upper & ~below_any(upper);
+    any_first = slot_ready & ~below_any(slot_ready);
+    pick_grant = (|upper) ? upper_first : any_first;
+    pick_slot = slot_index(pick_grant);
+    order_valid = |slot_ready;
   end
+
+  assign pick_valid = order_valid &&
+      int'(out_count) + int'(rel_valid) + int'(desc_valid) < OUTQ;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend          <= '0;
-      tail          <= '0;
-      pred_valid    <= '0;
-      turn          <= '0;
-      released_slot <= '0;
+      pend       <= '0;
+      tail       <= '0;
+      pred_valid <= '0;
+      ahead      <= '0;
+      rel_grant  <= '0;
+      rel_valid  <= 1'b0;
+      desc_valid <= 1'b0;
     end else begin
-      if (out_read) begin
-        released_slot <= order_head;
-        turn          <= order_head + 1'b1;
+      rel_valid  <= pick_valid;
+      rel_grant  <= pick_valid ? pick_grant : '0;
+      desc_valid <= rel_valid;
+      if (pick_valid) begin
+        ahead <= below_any(pick_grant);
       end
       pend       <= held;
       pred_valid <= pred_held;
       if (build) begin
         pend[build_slot]       <= 1'b1;
         pred_valid[build_slot] <= build_pred_valid;
-        if (build_pred_valid) begin
-          tail[build_pred] <= 1'b0;
-        end
-        tail[build_slot] <= 1'b1;
+        tail                   <= (tail & ~same_tail) | (SLOTS'(1) << build_slot);
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    rel_slot    <= pick_slot;
+    desc_failed <= failed[rel_slot];
     if (build) begin
       slot_qpn[build_slot] <= pj.qpn[QW-1:0];
       pred[build_slot]     <= build_pred;
     end
   end
 
+  // DESCRIPTOR READ
   jsl_ram_1r1w #(
       .DEPTH(SLOTS),
       .WIDTH($bits(desc_t))
   ) u_desc (
       .clk  (clk),
-      .re   (out_read),
-      .raddr(order_head),
+      .re   (rel_valid),
+      .raddr(rel_slot),
       .rdata(out_rdata),
       .we   (build),
       .waddr(build_slot),
       .wdata(desc)
   );
-
-  assign out_read = order_valid && int'(out_count) + int'(out_read_q) < OUTQ;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_read_q <= 1'b0;
-    end else begin
-      out_read_q <= out_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    out_failed <= failed[order_head];
-  end
 
   jsl_fifo #(
       .T    (out_t),
@@ -686,9 +703,9 @@ module jsl_tx_sched_pkt
   ) u_out (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(out_read_q && out_space),
+      .push_valid(desc_valid && out_space),
       .push_ready(out_space),
-      .push_data ('{desc: out_rdata, failed: out_failed}),
+      .push_data ('{desc: out_rdata, failed: desc_failed}),
       .pop_valid (out_valid),
       .pop_ready (out_pop),
       .pop_data  (out_head),
