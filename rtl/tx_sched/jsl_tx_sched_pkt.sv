@@ -349,8 +349,6 @@ module jsl_tx_sched_pkt
   logic   [     SLOTS-1:0][         5:0] expect1;
   logic   [     SLOTS-1:0][         5:0] arrived0;
   logic   [     SLOTS-1:0][         5:0] arrived1;
-  logic   [     SLOTS-1:0][         5:0] written0;
-  logic   [     SLOTS-1:0][         5:0] written1;
   logic   [     SLOTS-1:0][         6:0] offset0;  // host byte offset of the first burst
   logic   [     SLOTS-1:0][PAYLEN_W-1:0] split;
   logic   [     SLOTS-1:0]               failed;
@@ -371,7 +369,6 @@ module jsl_tx_sched_pkt
   // BEAT ARRIVAL
   logic        [HOST_PORTS-1:0]             bt_valid;
   logic        [HOST_PORTS-1:0][    SW-1:0] bt_slot;
-  logic        [HOST_PORTS-1:0]             bt_burst;
   logic signed [HOST_PORTS-1:0][       7:0] bt_word;
   logic        [HOST_PORTS-1:0][       6:0] bt_rot;
   logic        [HOST_PORTS-1:0][AXI_DW-1:0] bt_data;
@@ -396,7 +393,6 @@ module jsl_tx_sched_pkt
 
     always_ff @(posedge clk) begin
       bt_slot[port]  <= rslot;
-      bt_burst[port] <= rburst;
       bt_data[port]  <= pay_rd[port].r.data;
       bt_err[port]   <= pay_rd[port].r.err;
       if (rburst) begin
@@ -418,15 +414,8 @@ module jsl_tx_sched_pkt
           arrived0[r_beat[port].user[SW:1]] <= arrived0[r_beat[port].user[SW:1]] + 1'b1;
         end
       end
-      if (bt_valid[port]) begin
-        if (bt_burst[port]) begin
-          written1[bt_slot[port]] <= written1[bt_slot[port]] + 1'b1;
-        end else begin
-          written0[bt_slot[port]] <= written0[bt_slot[port]] + 1'b1;
-        end
-        if (bt_err[port]) begin
-          failed[bt_slot[port]] <= 1'b1;
-        end
+      if (bt_valid[port] && bt_err[port]) begin
+        failed[bt_slot[port]] <= 1'b1;
       end
     end
     if (build) begin
@@ -434,8 +423,6 @@ module jsl_tx_sched_pkt
       expect1[build_slot]  <= pair.beats1;
       arrived0[build_slot] <= '0;
       arrived1[build_slot] <= '0;
-      written0[build_slot] <= '0;
-      written1[build_slot] <= '0;
       offset0[build_slot]  <= haddr[6:0];
       split[build_slot]    <= len0;
       failed[build_slot]   <= 1'b0;
@@ -612,12 +599,14 @@ module jsl_tx_sched_pkt
 
   // LAST PICK
   // A packet built in the cycle of its predecessor's pick still links to it
-  // and is freed here, one cycle later.
+  // and is freed here, one cycle later. The payload counts as in once its
+  // beats have arrived, a cycle before the last one is written, because the
+  // failed flag is read in the cycle after the pick and the TX buffer later.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       held[slot] = pend[slot] && !rel_grant[slot];
       pred_held[slot] = pred_valid[slot] && !(rel_valid && pred[slot] == rel_slot);
-      payload_in[slot] = written0[slot] == expect0[slot] && written1[slot] == expect1[slot];
+      payload_in[slot] = arrived0[slot] == expect0[slot] && arrived1[slot] == expect1[slot];
     end
     slot_ready = held & ~pred_held & payload_in;
   end
