@@ -198,11 +198,14 @@ the pipeline goes through it.
   outside the burst in the same cycle.
 * Packets leave the TX buffer in QP order, not build order. Each slot records
   the slot built before it on the same QP, found by comparing the 64 slot
-  owners in parallel. The pick of the next slot to leave is registered and
-  clears its slot and its follower's wait one cycle later, so the pick and the
-  search for a new packet's predecessor are separate paths. A packet built in
-  the cycle its predecessor is picked still links to it, and the registered
-  pick frees it.
+  owners in parallel. A round-robin arbiter of prefix ORs picks a slot whose
+  payload is in and whose predecessor has left. The pick is registered as a
+  one-hot grant and its index. In the next cycle it clears its slot, frees
+  its follower by an index compare, reads the failed flag and addresses the
+  descriptor RAM, and the descriptor enters the output queue a cycle later.
+  A follower can be picked in the cycle after its predecessor. A packet built
+  in the cycle its predecessor is picked still links to it, and the
+  registered pick frees it.
 
 Each QP is held to its eight send records, which stay in use from the WQE
 fetch until the message retires, so the rate with ten QPs depends on the
@@ -466,10 +469,11 @@ Paths that were cut for the clock:
   error queue (``jsl_csr_err``) has its latest path from the arrival register
   through the waiting set and the push to the bank address, 6.6 ps inside the
   clock before repair and 175 ps in synthesis's estimate of the layout.
-* The scheduler's QP-order release registers its pick and applies it to the
-  slot list one cycle later, so the pick no longer reaches the tail and
-  predecessor registers, which were the only failing endpoints of the last
-  complete ``make synth`` run. The figures are in the Known issues document.
+* The scheduler's QP-order release picks from registers through one index
+  compare and a log-depth arbiter, and the failed flag and the descriptor RAM
+  are read from the registered index a cycle later. Before, the pick was a
+  priority chain over the 64 slots and also drove the RAM address and a
+  64-way mux in its own cycle. The figures are in the Known issues document.
 
 Protocol models
 ---------------

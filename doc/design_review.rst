@@ -440,6 +440,30 @@ above were built and fixed, and each fix was run in the test named.
      - The event valid takes the stage's valid bit.
      - ``make netlist`` (netlist from x, every control output checked); not
        caught by a test in CI
+   * - ``make synth`` missed 384 MHz by 267 ps in the scheduler's QP-order
+       release, from the slot released in the last cycle through the pick to
+       the next pick, the failed flag of the picked slot and the descriptor
+       RAM's read address. The pick was a priority chain over the 64 slots,
+       and its index also selected the failed flag and addressed the RAM in
+       its own cycle.
+     - major
+     - The pick is a round-robin arbiter of prefix ORs whose inputs come from
+       registers through the follower's index compare. Its one-hot grant and
+       index are registered, and the next cycle clears the slot, frees the
+       follower, reads the failed flag and reads the descriptor, which enters
+       the output queue one cycle later. A slot's payload counts as in from
+       its arrival counts, a cycle before the last beat is written, so the
+       release takes no longer than before. The tail search ORs its single
+       hit into the index. The checker asserts a one-hot grant that matches its
+       index, the round-robin mask, one tail per QP, links only to a pending
+       slot of the same QP, and room in the output queue.
+     - unit tests ``tx_sched``, ``tx_sched_init`` and ``tx_sched_rate``
+       (on copies, a pick without the predecessor's wait fails
+       ``a_release_qp_order`` and one without the last pick's mask fails
+       ``a_release_held``); top-level ``read_jobs_reset``,
+       ``read_jobs_resend``, ``read_retire_many``, ``recreate``, ``goodput``
+       and ``loss_figure``; synthesis of the packet unit and the scheduler
+       alone (figures in the Known issues document)
 
 Review of the loss decision on time
 -----------------------------------

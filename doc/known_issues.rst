@@ -28,9 +28,10 @@ Targets
   gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
-- Timing at 384 MHz is missed. ``make synth`` on this revision, with the
-  read job return merged, measured a worst slack of -267.4 ps before
-  placement with 16 failing endpoints of 553,966, every one in the
+- Timing at 384 MHz was missed. ``make synth`` on the revision before the
+  release was rebuilt, with the read job return merged, measured a worst
+  slack of -267.4 ps before placement with 16 failing endpoints of
+  553,966, every one in the
   scheduler's packet unit: from the released slot register through the
   QP-order release to ``out_failed``, ``turn`` and ``released_slot``
   (48 cells of and-or logic), and 13 endpoints at the descriptor RAM's read
@@ -45,7 +46,44 @@ Targets
   registers and missed the layout estimate by 249 ps, which stays the best
   whole-design figure. The registered pick moved the failing path from the
   predecessor clear to the slot released a cycle later, so the redesign did
-  not close it. This is the fourth attempt at the clock.
+  not close it.
+- The release was then rebuilt around a registered one-hot pick (see the
+  Architecture notes), and ``make synth`` has not been run on it. The
+  packet unit (``jsl_tx_sched_pkt``) and the scheduler (``jsl_tx_sched``)
+  were synthesized alone at full size through flat wrappers that are not
+  kept in the project, as the Tools notes describe, and the router timed
+  each netlist before placement with the constraints of ``make synth``.
+  The table gives the worst slack in ps.
+
+  =================================  ===========  ===========
+  Figure                             before       after
+  =================================  ===========  ===========
+  packet unit, before placement      -175.5       +475.5
+  packet unit, between registers     -175.5       +502.7
+  packet unit, layout estimate       +0           +34
+  packet unit, estimate, registers   +15.0        +91.0
+  scheduler, before placement        -67.2        +48.1
+  scheduler, between registers       -67.2        +306.6
+  scheduler, layout estimate         -374         -260
+  scheduler, estimate, registers     -48.1        +3.6
+  =================================  ===========  ===========
+
+  Before the change both failing paths between registers were those of the
+  whole design: from ``released_slot`` to ``out_failed`` and
+  ``released_slot`` in the packet unit, and to ``turn`` in the scheduler.
+  After it the latest path between registers of the packet unit runs from
+  the released slot's index through the follower's compare and the arbiter
+  to the round-robin mask. Synthesis trades spare time for area, so this
+  slack moved between +65 ps and +503 ps over runs of small changes. The
+  scheduler's layout estimate still misses the clock on paths from port to
+  port (from ``cmd`` before and from ``ackinfo`` after, both to ``qp_err``),
+  which have 886 ps alone. Its latest path between registers in the
+  estimate runs from the engine's decision stage to the packet unit's job
+  queue, on logic that the change did not touch, and it met the clock by
+  3.6 ps here and missed it by 40.5 ps in a run before the arrival counts
+  were taken. Registering the job at the queue's input only moved that path
+  to the new register (-60.7 ps) and lowered the packet rate, so it was not
+  kept.
 - Blocks were also synthesized alone at full size before the whole run
   finished (see the Tools notes):
   those with plain ports, and the context pipeline and the builder's frame
@@ -65,8 +103,8 @@ Targets
   repair the context pipeline's worst path runs from a source's valid
   through the arbiter to a RAM address (-458 ps, and -602 ps before the
   single-port tables). The placement, path selector, ACK generator, host
-  ports, parser and the scheduler's engine, packet unit, fetch and jobs were
-  not synthesized alone.
+  ports, parser and the scheduler's engine, fetch and jobs were not
+  synthesized alone.
 - The single-port RAMs and banks cut the macro count but not the macro area.
   ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
   than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
@@ -78,7 +116,11 @@ Targets
   Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate at the unit test's seed: ``make test
   ONLY=tx_sched_rate`` measured 0.898 packets per cycle in Verilator and
-  0.880 in the simulator, against the specification's 0.9. Before a restart
+  0.880 in the simulator, against the specification's 0.9. The rebuilt
+  release gives the same figures, and seeds 1 to 6 gave the same six
+  figures in the simulator before and after it (0.880 to 0.909). A version
+  that read the descriptor a cycle later without taking the payload from
+  the arrival counts averaged 0.009 less over those seeds. Before a restart
   waited for the return of its read job records the figures were 0.889 and
   0.876, and the change moved only the test's random stream, as the rate
   phase has no Reads. Seeds 1 to 6 gave 0.876 to 0.907 in the simulator
