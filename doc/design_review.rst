@@ -462,8 +462,9 @@ above were built and fixed, and each fix was run in the test named.
        ``a_release_qp_order`` and one without the last pick's mask fails
        ``a_release_held``); top-level ``read_jobs_reset``,
        ``read_jobs_resend``, ``read_retire_many``, ``recreate``, ``goodput``
-       and ``loss_figure``; synthesis of the packet unit and the scheduler
-       alone (figures in the Known issues document)
+       and ``loss_figure``; ``make synth`` (+130.8 ps before placement) and
+       synthesis of the packet unit and the scheduler alone (figures in the
+       Known issues document)
 
 Review of the loss decision on time
 -----------------------------------

@@ -31,11 +31,10 @@ Targets
 - Timing at 384 MHz was missed. ``make synth`` on the revision before the
   release was rebuilt, with the read job return merged, measured a worst
   slack of -267.4 ps before placement with 16 failing endpoints of
-  553,966, every one in the
-  scheduler's packet unit: from the released slot register through the
-  QP-order release to ``out_failed``, ``turn`` and ``released_slot``
-  (48 cells of and-or logic), and 13 endpoints at the descriptor RAM's read
-  address (-74.7 ps). Synthesis's own estimate of the layout missed the
+  553,966, every one in the scheduler's packet unit: from the released slot
+  register through the QP-order release to ``out_failed``, ``turn`` and
+  ``released_slot`` (48 cells of and-or logic), and 13 endpoints at the
+  descriptor RAM's read address (-74.7 ps). Synthesis's own estimate of the layout missed the
   clock by 411 ps. Every other unit meets the clock before placement, the
   closest being the retransmission window (+171.6 ps) and the top's APB read
   path (+180.0 ps). The run reported 1,427,729 cells, 267,911 flops, 3,279
@@ -43,16 +42,25 @@ Targets
   macros. Synthesis took 5 minutes and timing 1 minute on a machine that ran
   CI beside it. Before the release was redesigned, ``make synth`` measured
   -131.9 ps with 128 failing endpoints in the release's tail and predecessor
-  registers and missed the layout estimate by 249 ps, which stays the best
-  whole-design figure. The registered pick moved the failing path from the
-  predecessor clear to the slot released a cycle later, so the redesign did
-  not close it.
+  registers and missed the layout estimate by 249 ps. The registered pick
+  moved the failing path from the predecessor clear to the slot released a
+  cycle later, so the redesign did not close it.
 - The release was then rebuilt around a registered one-hot pick (see the
-  Architecture notes), and ``make synth`` has not been run on it. The
-  packet unit (``jsl_tx_sched_pkt``) and the scheduler (``jsl_tx_sched``)
-  were synthesized alone at full size through flat wrappers that are not
-  kept in the project, as the Tools notes describe, and the router timed
-  each netlist before placement with the constraints of ``make synth``.
+  Architecture notes). ``make synth`` of the rebuilt release measured a
+  worst slack of +130.8 ps before placement with no failing endpoint of
+  553,318, in the retransmission window. The scheduler's latest path is
+  +206.7 ps, from the engine's WQE lane RAM to the packet unit's job
+  queue. Synthesis's own estimate of the layout still misses the clock, by
+  223 ps, and its latest path now runs in the completion window from the
+  stage-1 event to the wait queue's count. The run reported 1,430,061
+  cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of cell area.
+  Synthesis took 16 minutes with one thread and timing 1 minute, on a
+  machine with other jobs beside it.
+- The packet unit (``jsl_tx_sched_pkt``) and the scheduler
+  (``jsl_tx_sched``) were also synthesized alone at full size through flat
+  wrappers that are not kept in the project, as the Tools notes describe,
+  and the router timed each netlist before placement with the constraints
+  of ``make synth``.
   The table gives the worst slack in ps.
 
   =================================  ===========  ===========

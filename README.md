@@ -111,11 +111,11 @@ They come from the last `.ci/run` of this revision (Verilator, seed 1) unless th
 | goodput with one of 16 paths black-holed | none stated | 92.99 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.898, 0.880 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
 | line and branch coverage | at least 90 % each | 98.9 % lines, 97.8 % branches, every cover point, over 111 of 113 tests (the two listed as failing left no data) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -267.4 ps, 16 of 553,966 endpoints, all in the scheduler's packet release (missed; -131.9 ps before the release redesign); the layout estimate misses by 411 ps | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318 (met; -267.4 ps before the release was rebuilt); the layout estimate misses by 223 ps in the completion window | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` on this revision reported 1,427,729 cells, 267,911 flops, 3,279 RAM macros and
-1,350,975.6 um2 of cell area, 1,155,428.0 um2 of it in macros, and prints the macro count of
+`make synth` on this revision reported 1,430,061 cells, 267,263 flops, 3,279 RAM macros and
+1,350,536.9 um2 of cell area, 1,155,428.0 um2 of it in macros, and prints the macro count of
 every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
 builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
 array is read and written in one cycle and stays on register files. The RAM macro form
@@ -126,20 +126,20 @@ Longest path per unit before placement at the slow corner (`make synth`, slack i
 
 | unit | slack | start and end of the path |
 |---|---|---|
-| `tx_sched` | -267.4 (16 failing) | packet unit's released slot to `out_failed` |
-| `retx` | 171.6 | window stage 1 operation to stage 2 |
-| `top` | 180.0 | `paddr` to `prdata` |
-| `path_sel` | 189.0 | scheduler's job queue pointer to the QP table's address |
-| `qp_ctx` | 238.2 | read job count to the configuration table's address |
-| `csr` | 252.8 | context pipeline verdict to the error queue's count |
-| `cmpl` | 263.0 | return stage's pending item to its output queue |
-| `place` | 297.0 | read table row to the target address |
-| `rx_psn` | 367.9 | pipeline stage 7 to the duplicate flag |
-| `tx_build` | 550.2 | `tx_tready` to the beat queue's count |
-| `ack_gen` | 818.9 | scheduler's output pointer to the ACK queue's count |
-| `axi_port` | 887.6 | `m0_awready` to the write user table |
-| `rx_parse` | 1056.6 | header FIFO pointer to the descriptor FIFO's count |
-| `crc32c` | 1059.6 | input last flag to the partial CRC |
+| `retx` | 130.8 | window stage 1 operation to stage 2 |
+| `path_sel` | 192.7 | last path table's read row to the QP pipeline |
+| `tx_sched` | 206.7 | engine's WQE lane RAM to the packet unit's job queue |
+| `top` | 228.6 | `paddr` to `prdata` |
+| `csr` | 247.9 | error queue's input QP to its order count |
+| `cmpl` | 263.6 | window stage 1 event to the wait queue's count |
+| `qp_ctx` | 345.4 | completion return's receive event count to the configuration table's address |
+| `place` | 348.8 | read table row to the end address |
+| `rx_psn` | 521.9 | pipeline stage 7 to the bitmap request flag |
+| `tx_build` | 557.0 | `tx_tready` to the beat queue's count |
+| `ack_gen` | 743.3 | stage 1 event to the state table |
+| `axi_port` | 870.3 | `m1_wready` to the write order count |
+| `crc32c` | 1096.9 | input last flag to the partial CRC |
+| `rx_parse` | 1105.6 | header checksum pair to its sum |
 
 Other checks of this revision:
 
