@@ -49,8 +49,8 @@ module jsl_cmpl
 
   assign go = init_cnt && init_win && init_pool;
 
-  logic [1:0] pool_cancel;
-  logic       restart_fence;
+  logic [      1:0] pool_cancel;
+  logic             restart_fence;
   logic [QPN_W-1:0] hold_qpn;
 
   // CHUNK POOL

@@ -142,7 +142,7 @@ module jsl_cmpl_chk
 
   logic [CHUNKS-1:0]            chunk_known;
   logic [CHUNKS-1:0][QPN_W-1:0] chunk_holder;
-  logic [CIW-1:0]               read_chunk;
+  logic [   CIW-1:0]            read_chunk;
 
   assign read_chunk = info_read_idx[CIW+2:3];
 

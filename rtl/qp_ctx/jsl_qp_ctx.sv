@@ -601,8 +601,7 @@ module jsl_qp_ctx
     m1_flags.overrun = overrun_q[ST_M1];
     m1_flags.rq_empty = (pipe[ST_M1].desc.th.recv_idx[15:0] - m1_dyn.rq_ci) >= (m1_dyn.rq_pi - m1_dyn.rq_ci);
     m1_flags.len_bad = msg_e[ST_M1].mlen != pipe[ST_M1].desc.th.mlen;
-    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd ||
-        m1_dyn.rd_held >= 4'(RD_HELD);
+    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd || m1_dyn.rd_held >= 4'(RD_HELD);
     case (pipe[ST_M1].kind)
       CTX_RETIRE:
       m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state inside {QPS_RTR, QPS_RTS});

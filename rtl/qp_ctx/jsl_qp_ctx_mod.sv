@@ -199,9 +199,9 @@ module jsl_qp_ctx_mod
         cnt_idx = {dyn_new.chunk, slot};
       end
       if (opcode == OP_READ_REQ) begin
-        rdjob_pop        = 1'b1;
-        rdjob            = rdjob_data;
-        dyn_new.rd_held  = dyn.rd_held + 4'd1;
+        rdjob_pop       = 1'b1;
+        rdjob           = rdjob_data;
+        dyn_new.rd_held = dyn.rd_held + 4'd1;
         // a zero-length Read sends no READ_RESP, so it never counts against max_rd
         if (op.desc.th.mlen != '0) begin
           dyn_new.rd_count = dyn.rd_count + 3'd1;

@@ -133,10 +133,10 @@ module jsl_retx
 
   assign retire_push = tx_retire.valid && tx_retire.ready && retire_is_read;
   assign retire_push_data = '{
-      qpn: tx_retire.data.qpn,
-      gen: tx_retire.data.gen,
-      msn: tx_retire.data.msn
-  };
+          qpn: tx_retire.data.qpn,
+          gen: tx_retire.data.gen,
+          msn: tx_retire.data.msn
+      };
 
   jsl_fifo #(
       .T    (read_done_t),
@@ -559,11 +559,11 @@ module jsl_retx
         found = 1'b1;
       end
     end
-    cnt_id = '0;
+    cnt_id   = '0;
     cnt_next = cnt_after;
     for (int i = 0; i < CNT_KINDS; i++) begin
       if (pend_take[i]) begin
-        cnt_id = cnt_ids[i];
+        cnt_id   = cnt_ids[i];
         cnt_next = (i == CNT_KINDS - 1) ? '1 : ~((CNT_KINDS'(1) << (i + 1)) - CNT_KINDS'(1));
       end
     end

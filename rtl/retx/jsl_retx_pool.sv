@@ -6,22 +6,22 @@ module jsl_retx_pool
     parameter int BOARDS = BMP_NUM,
     localparam int BW = $clog2(BOARDS)
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 sweep,
-    input  logic [         15:0] sweep_index,
-    input  logic                 sweep_last,
-    input  logic                 rd_en,
-    input  logic [BMP_IDX_W-1:0] rd_handle,
-    output board_t               rd_board,
-    input  logic                 wr_en,
-    input  logic [BMP_IDX_W-1:0] wr_handle,
-    input  board_t               wr_board,
-    output logic                 alloc_avail,
-    output logic [BMP_IDX_W-1:0] alloc_handle,
-    input  logic                 alloc_take,
-    input  logic                 free_en,
-    input  logic [BMP_IDX_W-1:0] free_handle
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   sweep,
+    input  logic   [         15:0] sweep_index,
+    input  logic                   sweep_last,
+    input  logic                   rd_en,
+    input  logic   [BMP_IDX_W-1:0] rd_handle,
+    output board_t                 rd_board,
+    input  logic                   wr_en,
+    input  logic   [BMP_IDX_W-1:0] wr_handle,
+    input  board_t                 wr_board,
+    output logic                   alloc_avail,
+    output logic   [BMP_IDX_W-1:0] alloc_handle,
+    input  logic                   alloc_take,
+    input  logic                   free_en,
+    input  logic   [BMP_IDX_W-1:0] free_handle
 );
 
   localparam int PF_DEPTH = 4;

@@ -148,22 +148,22 @@ module jsl_retx_timer
   end
 
   // SEQUENCER
-  tstate_e                           state;
-  relink_t                           req;
-  logic                              walking;
-  link_t                             walk_ptr;
-  link_t                             walk_cur;
-  logic    [                 SW-1:0] walk_slot;
-  logic                              walk_rd_q;
-  logic                              walk_rd;
-  logic                              start_link;
-  logic                              start_head;
-  logic    [$clog2(EXP_DEPTH+1)-1:0] exp_count;
-  logic                              exp_push;
-  expiry_t                           exp_push_data;
-  logic                              exp_room;
+  tstate_e state;
+  relink_t req;
+  logic walking;
+  link_t walk_ptr;
+  link_t walk_cur;
+  logic [SW-1:0] walk_slot;
+  logic walk_rd_q;
+  logic walk_rd;
+  logic start_link;
+  logic start_head;
+  logic [$clog2(EXP_DEPTH+1)-1:0] exp_count;
+  logic exp_push;
+  expiry_t exp_push_data;
+  logic exp_room;
 
-  link_t                             new_head;  // head of the target slot, kept for waves 2 and 3
+  link_t new_head;  // head of the target slot, kept for waves 2 and 3
 
   // Relinks and the walk take turns. After a relink the walk gets the next
   // idle cycle if it has a step to make, so a steady stream of relinks

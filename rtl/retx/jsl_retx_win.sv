@@ -175,28 +175,28 @@ module jsl_retx_win
   endfunction
 
   // ADMISSION
-  logic s1_valid;
-  op_t  s1_op;
-  logic s2_valid;
-  op_t  s2_op;
+  logic  s1_valid;
+  op_t   s1_op;
+  logic  s2_valid;
+  op_t   s2_op;
   turn_e turn;  // kind served first among expiries, ACKs and sent packets
-  op_t  cand_cmd;
-  op_t  cand_ack;
-  op_t  cand_sent;
-  op_t  cand_exp;
-  op_t  cand_retire;
-  logic busy_cmd;
-  logic busy_ack;
-  logic busy_sent;
-  logic busy_exp;
-  logic busy_retire;
-  logic take_cmd;
-  logic take_ack;
-  logic take_sent;
-  logic take_exp;
-  logic take_retire;
-  logic take;
-  op_t  s0_op;
+  op_t   cand_cmd;
+  op_t   cand_ack;
+  op_t   cand_sent;
+  op_t   cand_exp;
+  op_t   cand_retire;
+  logic  busy_cmd;
+  logic  busy_ack;
+  logic  busy_sent;
+  logic  busy_exp;
+  logic  busy_retire;
+  logic  take_cmd;
+  logic  take_ack;
+  logic  take_sent;
+  logic  take_exp;
+  logic  take_retire;
+  logic  take;
+  op_t   s0_op;
 
   always_comb begin
     cand_cmd         = '0;
@@ -437,8 +437,7 @@ module jsl_retx_win
     pre.pend_off = OFFSET_W'(pend_dist);
     pre.nack_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (nack_dist < span_new);
     pre.nack_off = OFFSET_W'(nack_dist);
-    pre.late_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) &&
-        (late_dist < span_old);
+    pre.late_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (late_dist < span_old);
     pre.late_off = OFFSET_W'(late_dist);
     pre.gap_in = (a1.nack == NACK_GAP) && (nack_dist < span_new);
     pre.gap_next = a1.nack_psn + PSN_W'(1);
@@ -491,46 +490,46 @@ module jsl_retx_win
   end
 
   // STAGE 2
-  window_t                    w;
-  window_t                    nw;
-  msg_row_t                   nm;
-  pre_t                       p;
+  window_t                     w;
+  window_t                     nw;
+  msg_row_t                    nm;
+  pre_t                        p;
   // The QPN of an operation travels in its header, so the copies inside
   // the ACK and sent fields stay unread, as does the send counter index.
   /* verilator lint_off UNUSEDSIGNAL */
-  ack_item_t                  a;
-  sent_t                      snt;
-  cmd_fields_t                c;
+  ack_item_t                   a;
+  sent_t                       snt;
+  cmd_fields_t                 c;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       live;
-  board_t                     board_old;
-  logic        [     WIN-1:0] shifted;
-  logic        [     WIN-1:0] refused_shifted;
-  logic        [     WIN-1:0] sack_in;
-  logic        [     WIN-1:0] nack_bit;
-  logic        [     WIN-1:0] pend_bit;
-  logic        [     WIN-1:0] merged;
-  logic        [     WIN-1:0] refused;
-  logic        [     WIN-1:0] refused_due;  // resent at this expiry
-  logic        [     WIN-1:0] gap_bit;
-  logic                       gap_resend;  // the PSN named by a gap NACK is resent
-  logic                       keep_board;
-  logic                       board_want;  // the operation keeps a scoreboard
-  logic                       board_pend;  // a refused PSN waits if none is had
-  logic                       progress;
-  logic                       answered;
-  logic                       fatal;
-  status_e                    fatal_status;
-  logic                       want_timer;
-  logic                       restart_timer;
-  logic                       outstanding;  // nw.next != nw.una
+  logic                        live;
+  board_t                      board_old;
+  logic        [      WIN-1:0] shifted;
+  logic        [      WIN-1:0] refused_shifted;
+  logic        [      WIN-1:0] sack_in;
+  logic        [      WIN-1:0] nack_bit;
+  logic        [      WIN-1:0] pend_bit;
+  logic        [      WIN-1:0] merged;
+  logic        [      WIN-1:0] refused;
+  logic        [      WIN-1:0] refused_due;  // resent at this expiry
+  logic        [      WIN-1:0] gap_bit;
+  logic                        gap_resend;  // the PSN named by a gap NACK is resent
+  logic                        keep_board;
+  logic                        board_want;  // the operation keeps a scoreboard
+  logic                        board_pend;  // a refused PSN waits if none is had
+  logic                        progress;
+  logic                        answered;
+  logic                        fatal;
+  status_e                     fatal_status;
+  logic                        want_timer;
+  logic                        restart_timer;
+  logic                        outstanding;  // nw.next != nw.una
   logic        [   OFFSET_W:0] span_now;  // nw.next - nw.una
-  logic                       blocked;
-  logic                       to_error;
-  logic                       release_board;
-  logic        [ TIMEOUT_W:0] doubled;
+  logic                        blocked;
+  logic                        to_error;
+  logic                        release_board;
+  logic        [  TIMEOUT_W:0] doubled;
   logic        [TIMEOUT_W-1:0] backed_off;
-  logic        [         2:0] slot_index;
+  logic        [          2:0] slot_index;
 
   assign w = s2_win;
   assign p = s2_pre;
@@ -930,7 +929,7 @@ module jsl_retx_win
 
   assign want_timer = (nw.state == QPS_RTS) && (outstanding || blocked || nw.reads != '0);
   // A deadline wraps at the wheel's own size, which is below the slot field on a small wheel.
-  assign deadline = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
+  assign deadline   = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
 
   window_t final_win;
 

@@ -42,77 +42,77 @@ module jsl_tx_sched
   localparam int CHUNKS = CHUNK_NUM;
 
   // ENGINE
-  logic                halt_clr;
-  logic                halt_set;
-  logic       [QW-1:0] halt_qpn;
-  logic                restarted;
-  logic                reclaim_busy;
-  logic                fetch_err_valid;
-  qp_err_t             fetch_err;
-  logic                jobs_ready;
-  logic                pkt_ready;
-  logic                pop_valid;
-  logic       [QW-1:0] pop_qpn;
-  logic                pop_ready;
-  logic                requeue;
-  logic       [QW-1:0] requeue_qpn;
-  logic                ack_wake;
-  logic       [QW-1:0] ack_wake_qpn;
-  logic                retire_wake;
-  logic                retire_wake_ready;
-  logic       [QW-1:0] retire_wake_qpn;
-  logic                db_wake;
-  logic                db_wake_ready;
-  logic       [QW-1:0] db_wake_qpn;
-  logic                db_wake_fetching;
-  logic                park;
-  logic                chunk_wait;
-  logic                chunk_wait_space;
-  logic                chunk_wake;
-  logic                chunk_wake_ready;
-  logic       [QW-1:0] chunk_wake_qpn;
-  logic       [QW-1:0] park_qpn;
-  logic       [   2:1] stage_valid;
+  logic                        halt_clr;
+  logic                        halt_set;
+  logic       [QW-1:0]         halt_qpn;
+  logic                        restarted;
+  logic                        reclaim_busy;
+  logic                        fetch_err_valid;
+  qp_err_t                     fetch_err;
+  logic                        jobs_ready;
+  logic                        pkt_ready;
+  logic                        pop_valid;
+  logic       [QW-1:0]         pop_qpn;
+  logic                        pop_ready;
+  logic                        requeue;
+  logic       [QW-1:0]         requeue_qpn;
+  logic                        ack_wake;
+  logic       [QW-1:0]         ack_wake_qpn;
+  logic                        retire_wake;
+  logic                        retire_wake_ready;
+  logic       [QW-1:0]         retire_wake_qpn;
+  logic                        db_wake;
+  logic                        db_wake_ready;
+  logic       [QW-1:0]         db_wake_qpn;
+  logic                        db_wake_fetching;
+  logic                        park;
+  logic                        chunk_wait;
+  logic                        chunk_wait_space;
+  logic                        chunk_wake;
+  logic                        chunk_wake_ready;
+  logic       [QW-1:0]         chunk_wake_qpn;
+  logic       [QW-1:0]         park_qpn;
+  logic       [   2:1]         stage_valid;
   logic       [   2:1][QW-1:0] stage_qpn;
-  logic                run_valid;
-  job_run_t            run;
-  logic                run_ready;
-  logic                free_valid;
-  job_free_t           free;
-  logic       [   3:0] free_level;
-  logic                pkt_valid;
-  pkt_job_t            pkt;
-  logic       [   3:0] pkt_level;
-  logic                fetch_valid;
-  fetch_req_t          fetch;
-  logic       [   2:0] fetch_level;
-  logic                done_valid;
-  logic                done_ready;
-  logic       [QW-1:0] done_qpn;
-  logic                wqe_wr_valid;
-  wqe_wr_t             wqe_wr;
+  logic                        run_valid;
+  job_run_t                    run;
+  logic                        run_ready;
+  logic                        free_valid;
+  job_free_t                   free;
+  logic       [   3:0]         free_level;
+  logic                        pkt_valid;
+  pkt_job_t                    pkt;
+  logic       [   3:0]         pkt_level;
+  logic                        fetch_valid;
+  fetch_req_t                  fetch;
+  logic       [   2:0]         fetch_level;
+  logic                        done_valid;
+  logic                        done_ready;
+  logic       [QW-1:0]         done_qpn;
+  logic                        wqe_wr_valid;
+  wqe_wr_t                     wqe_wr;
 
   jsl_tx_sched_engine #(
       .QPS   (QPS),
       .CHUNKS(CHUNKS)
   ) u_engine (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cmd           (cmd),
-      .sq_db         (sq_db),
-      .tx_retire     (tx_retire),
-      .rtq           (rtq),
-      .ackinfo       (ackinfo),
-      .tx_chunk      (tx_chunk),
-      .tx_chunk_free (tx_chunk_free),
-      .units_ready   (jobs_ready && pkt_ready),
-      .pop_valid     (pop_valid),
-      .pop_qpn       (pop_qpn),
-      .pop_ready     (pop_ready),
-      .requeue       (requeue),
-      .requeue_qpn   (requeue_qpn),
-      .ack_wake      (ack_wake),
-      .ack_wake_qpn  (ack_wake_qpn),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd              (cmd),
+      .sq_db            (sq_db),
+      .tx_retire        (tx_retire),
+      .rtq              (rtq),
+      .ackinfo          (ackinfo),
+      .tx_chunk         (tx_chunk),
+      .tx_chunk_free    (tx_chunk_free),
+      .units_ready      (jobs_ready && pkt_ready),
+      .pop_valid        (pop_valid),
+      .pop_qpn          (pop_qpn),
+      .pop_ready        (pop_ready),
+      .requeue          (requeue),
+      .requeue_qpn      (requeue_qpn),
+      .ack_wake         (ack_wake),
+      .ack_wake_qpn     (ack_wake_qpn),
       .retire_wake      (retire_wake),
       .retire_wake_ready(retire_wake_ready),
       .retire_wake_qpn  (retire_wake_qpn),
@@ -131,61 +131,61 @@ module jsl_tx_sched
       .tx_want_qpn      (tx_want.data),
       .chunk_wait       (chunk_wait),
       .chunk_wait_space (chunk_wait_space),
-      .run_valid     (run_valid),
-      .run           (run),
-      .run_ready     (run_ready),
-      .free_valid    (free_valid),
-      .free          (free),
-      .free_level    (free_level),
-      .pkt_valid     (pkt_valid),
-      .pkt           (pkt),
-      .pkt_level     (pkt_level),
-      .fetch_valid   (fetch_valid),
-      .fetch         (fetch),
-      .fetch_level   (fetch_level),
-      .fetch_done    (done_valid && done_ready),
-      .fetch_done_qpn(done_qpn),
-      .fetch_done_err(fetch_err_valid),
-      .halt_clr      (halt_clr),
-      .halt_set      (halt_set),
-      .halt_qpn      (halt_qpn),
-      .restarted     (restarted),
-      .reclaim_busy  (reclaim_busy),
-      .lane_wr_valid (wqe_wr_valid),
-      .lane_wr_idx   (wqe_wr.cnt_idx),
-      .lane_wr       (wqe_wr.lane)
+      .run_valid        (run_valid),
+      .run              (run),
+      .run_ready        (run_ready),
+      .free_valid       (free_valid),
+      .free             (free),
+      .free_level       (free_level),
+      .pkt_valid        (pkt_valid),
+      .pkt              (pkt),
+      .pkt_level        (pkt_level),
+      .fetch_valid      (fetch_valid),
+      .fetch            (fetch),
+      .fetch_level      (fetch_level),
+      .fetch_done       (done_valid && done_ready),
+      .fetch_done_qpn   (done_qpn),
+      .fetch_done_err   (fetch_err_valid),
+      .halt_clr         (halt_clr),
+      .halt_set         (halt_set),
+      .halt_qpn         (halt_qpn),
+      .restarted        (restarted),
+      .reclaim_busy     (reclaim_busy),
+      .lane_wr_valid    (wqe_wr_valid),
+      .lane_wr_idx      (wqe_wr.cnt_idx),
+      .lane_wr          (wqe_wr.lane)
   );
 
   // READY QUEUE
   jsl_tx_sched_rdyq #(
       .QPS(QPS)
   ) u_rdyq (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .requeue         (requeue),
-      .requeue_qpn     (requeue_qpn),
-      .ack_wake        (ack_wake),
-      .ack_wake_qpn    (ack_wake_qpn),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .requeue          (requeue),
+      .requeue_qpn      (requeue_qpn),
+      .ack_wake         (ack_wake),
+      .ack_wake_qpn     (ack_wake_qpn),
       .retire_wake      (retire_wake),
       .retire_wake_ready(retire_wake_ready),
       .retire_wake_qpn  (retire_wake_qpn),
-      .fetch_wake      (done_valid),
-      .fetch_wake_ready(done_ready),
-      .fetch_wake_qpn  (done_qpn),
-      .db_wake         (db_wake),
-      .db_wake_ready   (db_wake_ready),
-      .db_wake_qpn     (db_wake_qpn),
-      .db_wake_fetching(db_wake_fetching),
-      .chunk_wake      (chunk_wake),
-      .chunk_wake_ready(chunk_wake_ready),
-      .chunk_wake_qpn  (chunk_wake_qpn),
-      .park            (park),
-      .park_qpn        (park_qpn),
-      .stage_valid     (stage_valid),
-      .stage_qpn       (stage_qpn),
-      .pop_valid       (pop_valid),
-      .pop_ready       (pop_ready),
-      .pop_qpn         (pop_qpn)
+      .fetch_wake       (done_valid),
+      .fetch_wake_ready (done_ready),
+      .fetch_wake_qpn   (done_qpn),
+      .db_wake          (db_wake),
+      .db_wake_ready    (db_wake_ready),
+      .db_wake_qpn      (db_wake_qpn),
+      .db_wake_fetching (db_wake_fetching),
+      .chunk_wake       (chunk_wake),
+      .chunk_wake_ready (chunk_wake_ready),
+      .chunk_wake_qpn   (chunk_wake_qpn),
+      .park             (park),
+      .park_qpn         (park_qpn),
+      .stage_valid      (stage_valid),
+      .stage_qpn        (stage_qpn),
+      .pop_valid        (pop_valid),
+      .pop_ready        (pop_ready),
+      .pop_qpn          (pop_qpn)
   );
 
   // SEND CHUNK WAITERS
@@ -243,18 +243,18 @@ module jsl_tx_sched
       .QPS   (QPS),
       .RDJOBS(RDJOBS)
   ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rdjob     (rdjob),
-      .verdict   (verdict),
-      .op_job    (op_job),
-      .init_done (jobs_ready),
-      .run_valid (run_valid),
-      .run       (run),
-      .run_ready (run_ready),
-      .free_valid(free_valid),
-      .free      (free),
-      .free_level(free_level),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rdjob       (rdjob),
+      .verdict     (verdict),
+      .op_job      (op_job),
+      .init_done   (jobs_ready),
+      .run_valid   (run_valid),
+      .run         (run),
+      .run_ready   (run_ready),
+      .free_valid  (free_valid),
+      .free        (free),
+      .free_level  (free_level),
       .rec_re      (rec_re),
       .rec_raddr   (rec_raddr),
       .rec_rdata   (rec_rdata),

@@ -11,96 +11,96 @@ module jsl_tx_sched_chk
     localparam int SW     = $clog2(SLOTS),
     localparam int TAG_W  = $clog2(TAGS)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic     [           5:0] steer_bit,
-    input logic                      cmd_valid,
-    input logic                      cmd_ready,
-    input logic                      cmd_done,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic     [                 5:0]                 steer_bit,
+    input logic                                            cmd_valid,
+    input logic                                            cmd_ready,
+    input logic                                            cmd_done,
     /* verilator lint_off UNUSEDSIGNAL */  // op, QP, generation and target state only
-    input cmd_t                      cmd,
+    input cmd_t                                            cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      pkt_valid,
-    input logic                      pkt_ready,
-    input tx_pkt_t                   pkt,
-    input logic                      sent_valid,
-    input logic                      sent_ready,
-    input sent_t                     sent,
-    input logic                      open_valid,
-    input logic                      open_ready,
-    input msgopen_t                  open,
-    input logic                      job_valid,
-    input logic                      job_ready,
-    input ctx_op_t                   job,
-    input logic                      txbuf_req,
-    input logic                      txbuf_rsp,
-    input logic     [HOST_PORTS-1:0] wqe_ar_valid,
-    input logic     [HOST_PORTS-1:0] wqe_ar_ready,
-    input axi_req_t [HOST_PORTS-1:0] wqe_ar,
-    input logic     [HOST_PORTS-1:0] pay_ar_valid,
-    input logic     [HOST_PORTS-1:0] pay_ar_ready,
-    input axi_req_t [HOST_PORTS-1:0] pay_ar,
-    input logic     [HOST_PORTS-1:0] wqe_r_valid,
+    input logic                                            pkt_valid,
+    input logic                                            pkt_ready,
+    input tx_pkt_t                                         pkt,
+    input logic                                            sent_valid,
+    input logic                                            sent_ready,
+    input sent_t                                           sent,
+    input logic                                            open_valid,
+    input logic                                            open_ready,
+    input msgopen_t                                        open,
+    input logic                                            job_valid,
+    input logic                                            job_ready,
+    input ctx_op_t                                         job,
+    input logic                                            txbuf_req,
+    input logic                                            txbuf_rsp,
+    input logic     [      HOST_PORTS-1:0]                 wqe_ar_valid,
+    input logic     [      HOST_PORTS-1:0]                 wqe_ar_ready,
+    input axi_req_t [      HOST_PORTS-1:0]                 wqe_ar,
+    input logic     [      HOST_PORTS-1:0]                 pay_ar_valid,
+    input logic     [      HOST_PORTS-1:0]                 pay_ar_ready,
+    input axi_req_t [      HOST_PORTS-1:0]                 pay_ar,
+    input logic     [      HOST_PORTS-1:0]                 wqe_r_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the tag bits only
-    input logic     [HOST_PORTS-1:0][AXI_USER_W-1:0] wqe_r_user,
+    input logic     [      HOST_PORTS-1:0][AXI_USER_W-1:0] wqe_r_user,
     /* verilator lint_on UNUSEDSIGNAL */
     // read job records
-    input logic                      jobs_ready,
-    input logic                      job_alloc,
-    input logic     [   RDJOB_W-1:0] job_alloc_id,
-    input logic                      job_accept,
-    input logic                      job_retire,
-    input logic     [   RDJOB_W-1:0] job_verdict_id,
-    input logic     [     QPN_W-1:0] job_verdict_qpn,
-    input logic                      job_return,
-    input logic     [   RDJOB_W-1:0] job_return_id,
-    input logic                      job_list_space,
-    input logic     [$clog2(RDJOBS+1)-1:0] job_list_count,
-    input logic                      run_push,
-    input logic                      run_pop,
-    input logic     [$clog2(RDJOBS+5)-1:0] run_count,
-    input logic                      slots_cleared,
-    input logic     [     JSLOT_W:0] slot_jobs,
+    input logic                                            jobs_ready,
+    input logic                                            job_alloc,
+    input logic     [         RDJOB_W-1:0]                 job_alloc_id,
+    input logic                                            job_accept,
+    input logic                                            job_retire,
+    input logic     [         RDJOB_W-1:0]                 job_verdict_id,
+    input logic     [           QPN_W-1:0]                 job_verdict_qpn,
+    input logic                                            job_return,
+    input logic     [         RDJOB_W-1:0]                 job_return_id,
+    input logic                                            job_list_space,
+    input logic     [$clog2(RDJOBS+1)-1:0]                 job_list_count,
+    input logic                                            run_push,
+    input logic                                            run_pop,
+    input logic     [$clog2(RDJOBS+5)-1:0]                 run_count,
+    input logic                                            slots_cleared,
+    input logic     [           JSLOT_W:0]                 slot_jobs,
     // wake queue
-    input logic                      rdy_push_own,
-    input logic     [        QW-1:0] rdy_own_qpn,
-    input logic                      rdy_push_wake,
-    input logic     [        QW-1:0] rdy_wake_qpn,
-    input logic                      rdy_pop,
-    input logic     [        QW-1:0] rdy_pop_qpn,
+    input logic                                            rdy_push_own,
+    input logic     [              QW-1:0]                 rdy_own_qpn,
+    input logic                                            rdy_push_wake,
+    input logic     [              QW-1:0]                 rdy_wake_qpn,
+    input logic                                            rdy_pop,
+    input logic     [              QW-1:0]                 rdy_pop_qpn,
     // chunk waiters
-    input logic                      chunk_wait,
-    input logic                      chunk_wait_space,
-    input logic                      chunk_wake,
-    input logic                      chunk_wake_ready,
-    input logic                      chunk_offer,
-    input logic                      chunk_taken,
-    input logic                      chunk_owned,
-    input logic                      decided,
-    input logic     [        QW-1:0] decided_qpn,
-    input logic     [        QW-1:0] chunk_wake_qpn,
-    input logic     [        QW-1:0] owner_qpn,
+    input logic                                            chunk_wait,
+    input logic                                            chunk_wait_space,
+    input logic                                            chunk_wake,
+    input logic                                            chunk_wake_ready,
+    input logic                                            chunk_offer,
+    input logic                                            chunk_taken,
+    input logic                                            chunk_owned,
+    input logic                                            decided,
+    input logic     [              QW-1:0]                 decided_qpn,
+    input logic     [              QW-1:0]                 chunk_wake_qpn,
+    input logic     [              QW-1:0]                 owner_qpn,
     // tag ring
-    input logic                      tag_take,
-    input logic                      tag_release,
-    input logic     [       TAG_W:0] tags_used,
-    input logic     [     TAG_W-1:0] alloc_tag,
-    input logic     [     TAG_W-1:0] open_tag,
+    input logic                                            tag_take,
+    input logic                                            tag_release,
+    input logic     [             TAG_W:0]                 tags_used,
+    input logic     [           TAG_W-1:0]                 alloc_tag,
+    input logic     [           TAG_W-1:0]                 open_tag,
     // QP-order release
-    input logic                      pkt_build,
-    input logic     [        SW-1:0] build_slot,
-    input logic     [        QW-1:0] build_qpn,
-    input logic                      pkt_release,
-    input logic     [        SW-1:0] release_slot,
-    input logic     [     SLOTS-1:0] release_grant,
-    input logic     [     SLOTS-1:0] release_ahead,
-    input logic     [     SLOTS-1:0] slot_pend,
-    input logic     [     SLOTS-1:0] slot_pred_valid,
-    input logic     [SLOTS-1:0][SW-1:0] slot_pred,
-    input logic     [SLOTS-1:0][QW-1:0] slot_qpn,
-    input logic     [     SLOTS-1:0] build_tail_hits,
-    input logic                      desc_valid,
-    input logic                      out_space
+    input logic                                            pkt_build,
+    input logic     [              SW-1:0]                 build_slot,
+    input logic     [              QW-1:0]                 build_qpn,
+    input logic                                            pkt_release,
+    input logic     [              SW-1:0]                 release_slot,
+    input logic     [           SLOTS-1:0]                 release_grant,
+    input logic     [           SLOTS-1:0]                 release_ahead,
+    input logic     [           SLOTS-1:0]                 slot_pend,
+    input logic     [           SLOTS-1:0]                 slot_pred_valid,
+    input logic     [           SLOTS-1:0][        SW-1:0] slot_pred,
+    input logic     [           SLOTS-1:0][        QW-1:0] slot_qpn,
+    input logic     [           SLOTS-1:0]                 build_tail_hits,
+    input logic                                            desc_valid,
+    input logic                                            out_space
 );
 
   // STREAM HOLD
@@ -228,7 +228,7 @@ module jsl_tx_sched_chk
   // READ JOB RECORDS
   // A record is held from its allocation to the engine's return, and the
   // free list and the held records always make up the pool.
-  logic [RDJOBS-1:0]           job_held;
+  logic [          RDJOBS-1:0] job_held;
   logic [$clog2(RDJOBS+1)-1:0] held_count;
 
   always_ff @(posedge clk) begin
@@ -242,7 +242,11 @@ module jsl_tx_sched_chk
       if (job_return) begin
         job_held[job_return_id] <= 1'b0;
       end
-      held_count <= held_count + ($clog2(RDJOBS + 1))'(job_alloc) - ($clog2(RDJOBS + 1))'(job_return);
+      held_count <= held_count + ($clog2(
+          RDJOBS + 1
+      ))'(job_alloc) - ($clog2(
+          RDJOBS + 1
+      ))'(job_return);
     end
   end
 
@@ -259,10 +263,10 @@ module jsl_tx_sched_chk
   // A record accepted and neither retired nor returned is still owed by its QP.
   // The pool count above includes it, so a record that a restart leaves behind
   // is seen here: once a restart is done, the QP owes no record.
-  logic [RDJOBS-1:0]             job_owed;
-  logic [RDJOBS-1:0][QPN_W-1:0]  job_owner;
-  logic                          restart_open;
-  logic                          owed_by_restart;
+  logic [RDJOBS-1:0]            job_owed;
+  logic [RDJOBS-1:0][QPN_W-1:0] job_owner;
+  logic                         restart_open;
+  logic                         owed_by_restart;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -378,8 +382,7 @@ module jsl_tx_sched_chk
   a_chunk_wake_cause :
   assert property (@(posedge clk) disable iff (!rst_n) chunk_wake |-> chunk_owned || chunk_offer);
   a_chunk_one_offer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chunk_wake && !chunk_owned |-> !offer_out);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_wake && !chunk_owned |-> !offer_out);
 
   // the first wake under a new grant names its owner
   logic          owner_seen;
@@ -435,8 +438,8 @@ module jsl_tx_sched_chk
   // older built slot of its QP.
   logic [SLOTS-1:0]         held;
   logic [SLOTS-1:0][QW-1:0] held_qpn;
-  logic [SLOTS-1:0][31:0]   held_order;
-  logic [31:0]              build_count;
+  logic [SLOTS-1:0][  31:0] held_order;
+  logic [     31:0]         build_count;
   logic                     older_held;
 
   always_ff @(posedge clk) begin
@@ -490,11 +493,13 @@ module jsl_tx_sched_chk
   end
 
   a_release_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pkt_release |-> $onehot(release_grant) && release_grant[release_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_release |-> $onehot(
+      release_grant
+  ) && release_grant[release_slot]);
   a_release_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pkt_release |=> release_ahead == $past(above_release));
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_release |=> release_ahead == $past(
+      above_release
+  ));
   a_build_one_tail :
   assert property (@(posedge clk) disable iff (!rst_n) pkt_build |-> $onehot0(build_tail_hits));
   a_out_room :

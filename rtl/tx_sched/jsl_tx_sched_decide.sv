@@ -9,62 +9,62 @@ module jsl_tx_sched_decide
     localparam int CW     = $clog2(CHUNKS)
 ) (
     // operation and state
-    input  op_e                        kind,
-    input  logic       [       QW-1:0] qpn,
-    input  logic       [    GEN_W-1:0] op_gen,
-    input  logic       [    PSN_W-1:0] op_psn,
-    input  logic       [  RDJOB_W-1:0] op_job,
-    input  logic       [         31:0] op_mlen,
-    input  qp_t                        qp_s2,
-    input  ack_t                       ack_s2,
-    input  logic       [    MSN_W-1:0] msn_retire,
-    input  logic       [         15:0] pi_s2,
+    input op_e kind,
+    input logic [QW-1:0] qpn,
+    input logic [GEN_W-1:0] op_gen,
+    input logic [PSN_W-1:0] op_psn,
+    input logic [RDJOB_W-1:0] op_job,
+    input logic [31:0] op_mlen,
+    input qp_t qp_s2,
+    input ack_t ack_s2,
+    input logic [MSN_W-1:0] msn_retire,
+    input logic [15:0] pi_s2,
     /* verilator lint_off UNUSEDSIGNAL */  // the QP number comes with the operation
-    input  cmd_latch_t                 cmd_q,
+    input cmd_latch_t cmd_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  smt_lane_t  [MSN_LANES-1:0] lane_wqe,
-    input  lane_psn_t  [MSN_LANES-1:0] lane_psn,
-    input  logic                       loaded_now,         // record of the message being segmented
-    input  logic                       loaded_next,        // record of the message after it
-    input  logic                       fetching_now,
-    input  logic                       fetching2_now,
-    input  logic                       halted_now,
-    input  logic                       wanting_now,        // a want of the QP is on its way or queued
-    input  logic                       stop_now,           // a restart of the QP waits
+    input smt_lane_t [MSN_LANES-1:0] lane_wqe,
+    input lane_psn_t [MSN_LANES-1:0] lane_psn,
+    input logic loaded_now,  // record of the message being segmented
+    input logic loaded_next,  // record of the message after it
+    input logic fetching_now,
+    input logic fetching2_now,
+    input logic halted_now,
+    input logic wanting_now,  // a want of the QP is on its way or queued
+    input logic stop_now,  // a restart of the QP waits
     // room and chunk pool
-    input  logic                       pkt_space,
-    input  logic                       free_space,
-    input  logic                       fetch_space,
-    input  logic                       pool_short,
-    input  logic                       chunk_offer_valid,
-    input  chunk_t                     chunk_offer,
-    input  logic                       tx_owner_valid,
-    input  logic       [    QPN_W-1:0] tx_owner_qpn,
-    input  logic                       chunk_wait_space,
+    input logic pkt_space,
+    input logic free_space,
+    input logic fetch_space,
+    input logic pool_short,
+    input logic chunk_offer_valid,
+    input chunk_t chunk_offer,
+    input logic tx_owner_valid,
+    input logic [QPN_W-1:0] tx_owner_qpn,
+    input logic chunk_wait_space,
     // results
-    output qp_t                        qp_new,
-    output logic                       emit,
-    output pkt_job_t                   pkt_new,
-    output logic                       fetch_valid,
-    output fetch_req_t                 fetch,
-    output logic                       fetch_set,
-    output logic                       free_valid,
-    output job_free_t                  free,
-    output logic                       lane_psn_we,
-    output logic       [   LANE_W-1:0] lane_psn_sel,
-    output lane_psn_t                  lane_psn_wdata,
-    output logic                       tx_want_valid,
-    output logic       [    QPN_W-1:0] tx_want_qpn,
-    output logic                       chunk_wait,
-    output logic                       chunk_take,
-    output logic                       chunk_release,
-    output logic                       want_requeue,
-    output logic                       need_ack_init,
-    output logic                       cmd_finish,
-    output logic                       cmd_again,
-    output logic                       ret_clear,
-    output logic                       pi_clear,
-    output logic                       fetch_after
+    output qp_t qp_new,
+    output logic emit,
+    output pkt_job_t pkt_new,
+    output logic fetch_valid,
+    output fetch_req_t fetch,
+    output logic fetch_set,
+    output logic free_valid,
+    output job_free_t free,
+    output logic lane_psn_we,
+    output logic [LANE_W-1:0] lane_psn_sel,
+    output lane_psn_t lane_psn_wdata,
+    output logic tx_want_valid,
+    output logic [QPN_W-1:0] tx_want_qpn,
+    output logic chunk_wait,
+    output logic chunk_take,
+    output logic chunk_release,
+    output logic want_requeue,
+    output logic need_ack_init,
+    output logic cmd_finish,
+    output logic cmd_again,
+    output logic ret_clear,
+    output logic pi_clear,
+    output logic fetch_after
 );
 
   logic [PSN_W-1:0] una;
@@ -197,8 +197,7 @@ module jsl_tx_sched_decide
     // A QP whose want may still join the pool's waiters takes only a grant of
     // its own, because a grant made after it took a free chunk would wait for
     // it until the grant timer ran out.
-    may_take = chunk_offer_valid &&
-        (tx_owner_valid ? tx_owner_qpn == QPN_W'(qpn) : !wanting_now);
+    may_take = chunk_offer_valid && (tx_owner_valid ? tx_owner_qpn == QPN_W'(qpn) : !wanting_now);
 
     job_pending = qp_s2.jcount > qp_s2.jdone;
     job_slot = qp_s2.jhead + qp_s2.jdone[JSLOT_W-1:0];

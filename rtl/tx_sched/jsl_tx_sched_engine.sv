@@ -8,77 +8,77 @@ module jsl_tx_sched_engine
     localparam int QW = $clog2(QPS),
     localparam int CW = $clog2(CHUNKS)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           jsl_cmd_if.unit                   cmd,
-           jsl_stream_if.dst                 sq_db,           // sq_db_t
-           jsl_stream_if.dst                 tx_retire,       // retire_t
-           jsl_stream_if.dst                 rtq,             // rtq_t
-           jsl_event_if.dst                  ackinfo,         // ackinfo_t
-           jsl_stream_if.dst                 tx_chunk,        // chunk_t
-           jsl_event_if.src                  tx_chunk_free,   // chunk_t
-    input  logic                             units_ready,
+    input logic clk,
+    input logic rst_n,
+    jsl_cmd_if.unit cmd,
+    jsl_stream_if.dst sq_db,  // sq_db_t
+    jsl_stream_if.dst tx_retire,  // retire_t
+    jsl_stream_if.dst rtq,  // rtq_t
+    jsl_event_if.dst ackinfo,  // ackinfo_t
+    jsl_stream_if.dst tx_chunk,  // chunk_t
+    jsl_event_if.src tx_chunk_free,  // chunk_t
+    input logic units_ready,
     // ready queue
-    input  logic                             pop_valid,
-    input  logic             [       QW-1:0] pop_qpn,
-    output logic                             pop_ready,
-    output logic                             requeue,
-    output logic             [       QW-1:0] requeue_qpn,
-    output logic                             ack_wake,
-    output logic             [       QW-1:0] ack_wake_qpn,
-    output logic                             retire_wake,
-    input  logic                             retire_wake_ready,
-    output logic             [       QW-1:0] retire_wake_qpn,
-    output logic                             db_wake,
-    input  logic                             db_wake_ready,
-    output logic             [       QW-1:0] db_wake_qpn,
-    output logic                             db_wake_fetching,
-    output logic                             park,
-    output logic             [       QW-1:0] park_qpn,
-    output logic             [          2:1] stage_valid,
-    output logic             [          2:1][QW-1:0] stage_qpn,
+    input logic pop_valid,
+    input logic [QW-1:0] pop_qpn,
+    output logic pop_ready,
+    output logic requeue,
+    output logic [QW-1:0] requeue_qpn,
+    output logic ack_wake,
+    output logic [QW-1:0] ack_wake_qpn,
+    output logic retire_wake,
+    input logic retire_wake_ready,
+    output logic [QW-1:0] retire_wake_qpn,
+    output logic db_wake,
+    input logic db_wake_ready,
+    output logic [QW-1:0] db_wake_qpn,
+    output logic db_wake_fetching,
+    output logic park,
+    output logic [QW-1:0] park_qpn,
+    output logic [2:1] stage_valid,
+    output logic [2:1][QW-1:0] stage_qpn,
     // chunk pool
-    input  logic                             pool_short,
-    input  logic                             tx_owner_valid,
-    input  logic             [    QPN_W-1:0] tx_owner_qpn,
-    output logic                             tx_want_valid,
-    output logic             [    QPN_W-1:0] tx_want_qpn,
-    output logic                             chunk_wait,
-    input  logic                             chunk_wait_space,
+    input logic pool_short,
+    input logic tx_owner_valid,
+    input logic [QPN_W-1:0] tx_owner_qpn,
+    output logic tx_want_valid,
+    output logic [QPN_W-1:0] tx_want_qpn,
+    output logic chunk_wait,
+    input logic chunk_wait_space,
     // read jobs
-    input  logic                             run_valid,
-    input  job_run_t                         run,
-    output logic                             run_ready,
-    output logic                             free_valid,
-    output job_free_t                        free,
-    input  logic             [          3:0] free_level,
+    input logic run_valid,
+    input job_run_t run,
+    output logic run_ready,
+    output logic free_valid,
+    output job_free_t free,
+    input logic [3:0] free_level,
     // packets and fetches
-    output logic                             pkt_valid,
-    output pkt_job_t                         pkt,
-    input  logic             [          3:0] pkt_level,
-    output logic                             fetch_valid,
-    output fetch_req_t                       fetch,
-    input  logic             [          2:0] fetch_level,
-    input  logic                             fetch_done,
-    input  logic             [       QW-1:0] fetch_done_qpn,
-    input  logic                             fetch_done_err,
-    output logic                             halt_clr,
-    output logic                             halt_set,
-    output logic             [       QW-1:0] halt_qpn,
-    output logic                             restarted,
-    input  logic                             reclaim_busy,    // read job records of a restart
-    input  logic                             lane_wr_valid,
-    input  logic             [CNT_IDX_W-1:0] lane_wr_idx,
-    input  smt_lane_t                        lane_wr
+    output logic pkt_valid,
+    output pkt_job_t pkt,
+    input logic [3:0] pkt_level,
+    output logic fetch_valid,
+    output fetch_req_t fetch,
+    input logic [2:0] fetch_level,
+    input logic fetch_done,
+    input logic [QW-1:0] fetch_done_qpn,
+    input logic fetch_done_err,
+    output logic halt_clr,
+    output logic halt_set,
+    output logic [QW-1:0] halt_qpn,
+    output logic restarted,
+    input logic reclaim_busy,  // read job records of a restart
+    input logic lane_wr_valid,
+    input logic [CNT_IDX_W-1:0] lane_wr_idx,
+    input smt_lane_t lane_wr
 );
 
   typedef struct packed {
-    op_e                  kind;
-    logic [QW-1:0]        qpn;
-    logic [GEN_W-1:0]     gen;
-    logic [PSN_W-1:0]     psn;
-    logic [RDJOB_W-1:0]   job;
-    logic [31:0]          mlen;
+    op_e                kind;
+    logic [QW-1:0]      qpn;
+    logic [GEN_W-1:0]   gen;
+    logic [PSN_W-1:0]   psn;
+    logic [RDJOB_W-1:0] job;
+    logic [31:0]        mlen;
   } op_t;
 
   // PIPELINE
@@ -219,11 +219,11 @@ module jsl_tx_sched_engine
 
   // ISSUE
   always_comb begin
-    op_s0           = '0;
-    cmd_issue       = 1'b0;
-    run_ready       = 1'b0;
-    pop_ready       = 1'b0;
-    rtq_take        = 1'b0;
+    op_s0     = '0;
+    cmd_issue = 1'b0;
+    run_ready = 1'b0;
+    pop_ready = 1'b0;
+    rtq_take  = 1'b0;
 
     if (sweeping) begin
       op_s0.kind = OP_SWEEP;
@@ -475,15 +475,15 @@ module jsl_tx_sched_engine
   end
 
   // DECISION
-  qp_t              qp_new;
-  logic             emit;
-  pkt_job_t         pkt_new;
-  logic             want_requeue;
-  logic             need_ack_init;
-  logic             cmd_finish;
-  logic             cmd_again;
-  logic             fetch_after;
-  logic [LANE_W-1:0] lane_now;
+  qp_t                   qp_new;
+  logic                  emit;
+  pkt_job_t              pkt_new;
+  logic                  want_requeue;
+  logic                  need_ack_init;
+  logic                  cmd_finish;
+  logic                  cmd_again;
+  logic                  fetch_after;
+  logic     [LANE_W-1:0] lane_now;
 
   assign lane_now = qp_s2.msn_send[LANE_W-1:0];
 
@@ -505,7 +505,7 @@ module jsl_tx_sched_engine
       .lane_wqe         (lane_wqe),
       .lane_psn         (lane_psn),
       .loaded_now       (loaded[{qp_s2.chunk[CW-1:0], lane_now}]),
-      .loaded_next      (loaded[{qp_s2.chunk[CW-1:0], LANE_W'(lane_now + 1'b1)}]),
+      .loaded_next      (loaded[{qp_s2.chunk[CW-1:0], LANE_W'(lane_now+1'b1)}]),
       .fetching_now     (fetching[op_s2.qpn]),
       .fetching2_now    (fetching2[op_s2.qpn]),
       .halted_now       (halted[op_s2.qpn]),
@@ -567,8 +567,7 @@ module jsl_tx_sched_engine
   // those behind a failed payload read, until the QP is reset or created.
   assign halt_clr = op_s2.kind == OP_CMD && (qp_new.state == QPS_RESET ||
       cmd_q.op == CMD_QP_CREATE);
-  assign halt_set = op_s2.kind == OP_CMD && (qp_new.state == QPS_ERROR ||
-      qp_new.state == QPS_NONE);
+  assign halt_set = op_s2.kind == OP_CMD && (qp_new.state == QPS_ERROR || qp_new.state == QPS_NONE);
   assign halt_qpn = op_s2.qpn;
   assign restarted = op_s2.kind == OP_CMD && restarts_qp(cmd_q.op, cmd_q.state);
 

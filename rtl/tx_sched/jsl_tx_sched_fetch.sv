@@ -22,7 +22,7 @@ module jsl_tx_sched_fetch
     input  logic                         done_ready,
     output logic                         err_valid,
     output qp_err_t                      err,
-    input  logic                         restart,      // the engine restarted a QP
+    input  logic                         restart,                   // the engine restarted a QP
     input  logic                [QW-1:0] restart_qpn
 );
 
@@ -33,11 +33,11 @@ module jsl_tx_sched_fetch
   localparam int BEATQ = 3;
 
   typedef struct packed {
-    fetch_req_t        req;
-    logic              half;      // first WQE sits in the upper half of beat 0
-    logic              port;
-    logic [BEAT_W:0]   beats;
-    logic [BEAT_W:0]   received;
+    fetch_req_t      req;
+    logic            half;      // first WQE sits in the upper half of beat 0
+    logic            port;
+    logic [BEAT_W:0] beats;
+    logic [BEAT_W:0] received;
   } tag_t;
 
   typedef struct packed {
@@ -75,20 +75,20 @@ module jsl_tx_sched_fetch
   // Tags are taken and released in request order, and the batches are
   // opened in that order whatever order their beats come back in, so a QP
   // may have more than one batch out.
-  tag_t [TAGS-1:0]      tags;
-  logic [TAG_W-1:0]     alloc_tag;
-  logic [TAG_W-1:0]     open_tag;
-  logic [TAG_W:0]       tags_used;
-  logic                 tag_release;
-  logic [BEAT_W:0]      head_beats;
-  logic                 head_port;
+  tag_t [ TAGS-1:0] tags;
+  logic [TAG_W-1:0] alloc_tag;
+  logic [TAG_W-1:0] open_tag;
+  logic [  TAG_W:0] tags_used;
+  logic             tag_release;
+  logic [ BEAT_W:0] head_beats;
+  logic             head_port;
 
   assign head_beats = (BEAT_W + 1)'((11'(head.addr[6:0]) + 11'({head.count, 6'd0}) + 11'd127) >> 7);
-  assign head_port  = head.addr[steer_bit];
+  assign head_port = head.addr[steer_bit];
 
   // PORT SIGNALS
-  logic   [HOST_PORTS-1:0] ar_load;
-  logic   [HOST_PORTS-1:0] ar_busy;
+  logic [HOST_PORTS-1:0] ar_load;
+  logic [HOST_PORTS-1:0] ar_busy;
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_port
     assign ar_busy[port] = wqe_rd[port].ar_valid && !wqe_rd[port].ar_ready;
@@ -142,21 +142,21 @@ module jsl_tx_sched_fetch
   // BEAT STORE
   // Each port writes its beats at {tag, beat}, and the arrival bits tell the
   // reader which beats are in.
-  logic [TAGS-1:0][TAG_BEATS-1:0] arrived;
-  logic [TAGS-1:0][TAG_BEATS-1:0] beat_err;
-  logic [HOST_PORTS-1:0]             r_valid;
-  logic [HOST_PORTS-1:0]             r_err;
-  logic [HOST_PORTS-1:0][TAG_W-1:0] r_tag;
-  logic [HOST_PORTS-1:0][BEAT_W-1:0] r_beat;
-  logic [HOST_PORTS-1:0][AXI_DW-1:0] store_rdata;
-  logic                              store_re;
-  logic [TAG_W+BEAT_W-1:0]           store_raddr;
+  logic [        TAGS-1:0][TAG_BEATS-1:0] arrived;
+  logic [        TAGS-1:0][TAG_BEATS-1:0] beat_err;
+  logic [  HOST_PORTS-1:0]                r_valid;
+  logic [  HOST_PORTS-1:0]                r_err;
+  logic [  HOST_PORTS-1:0][    TAG_W-1:0] r_tag;
+  logic [  HOST_PORTS-1:0][   BEAT_W-1:0] r_beat;
+  logic [  HOST_PORTS-1:0][   AXI_DW-1:0] store_rdata;
+  logic                                   store_re;
+  logic [TAG_W+BEAT_W-1:0]                store_raddr;
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_store
     assign r_valid[port] = wqe_rd[port].r_valid;
-    assign r_err[port]  = wqe_rd[port].r.err;
-    assign r_tag[port]  = wqe_rd[port].r.user[TAG_W-1:0];
-    assign r_beat[port] = tags[r_tag[port]].received[BEAT_W-1:0];
+    assign r_err[port]   = wqe_rd[port].r.err;
+    assign r_tag[port]   = wqe_rd[port].r.user[TAG_W-1:0];
+    assign r_beat[port]  = tags[r_tag[port]].received[BEAT_W-1:0];
 
     jsl_ram_1r1w #(
         .DEPTH(TAGS * TAG_BEATS),
@@ -190,7 +190,7 @@ module jsl_tx_sched_fetch
   always_ff @(posedge clk) begin
     for (int port = 0; port < HOST_PORTS; port++) begin
       if (r_valid[port]) begin
-        tags[r_tag[port]].received   <= tags[r_tag[port]].received + 1'b1;
+        tags[r_tag[port]].received <= tags[r_tag[port]].received + 1'b1;
         beat_err[r_tag[port]][r_beat[port]] <= r_err[port];
       end
     end
@@ -204,20 +204,20 @@ module jsl_tx_sched_fetch
   end
 
   // IN-ORDER READ
-  logic                read_valid;
-  logic [TAG_W-1:0]    read_tag;
-  logic [BEAT_W-1:0]   read_beat;
-  logic                read_q;
-  logic [TAG_W-1:0]    read_tag_q;
-  logic [BEAT_W-1:0]   read_beat_q;
-  logic                read_port_q;
-  logic                read_err_q;
-  logic                read_last;
-  logic [$clog2(BEATQ+1)-1:0] bq_count;
-  logic                bq_valid;
-  beat_t               bq_head;
-  logic                beat_pop;
-  logic [TAG_W:0]      read_ahead;  // tags from open_tag to read_tag
+  logic                        read_valid;
+  logic  [          TAG_W-1:0] read_tag;
+  logic  [         BEAT_W-1:0] read_beat;
+  logic                        read_q;
+  logic  [          TAG_W-1:0] read_tag_q;
+  logic  [         BEAT_W-1:0] read_beat_q;
+  logic                        read_port_q;
+  logic                        read_err_q;
+  logic                        read_last;
+  logic  [$clog2(BEATQ+1)-1:0] bq_count;
+  logic                        bq_valid;
+  beat_t                       bq_head;
+  logic                        beat_pop;
+  logic  [            TAG_W:0] read_ahead;  // tags from open_tag to read_tag
 
   assign read_ahead = {1'b0, read_tag - open_tag};
   assign read_valid = read_ahead < tags_used && arrived[read_tag][read_beat] &&
@@ -255,30 +255,27 @@ module jsl_tx_sched_fetch
       .T    (beat_t),
       .DEPTH(BEATQ)
   ) u_beats (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(read_q),
       /* verilator lint_off PINCONNECTEMPTY */  // reads are issued only with room
       .push_ready(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .push_data ('{
-          tag: read_tag_q,
-          beat: read_beat_q,
-          err: read_err_q,
-          data: store_rdata[read_port_q]
-      }),
-      .pop_valid (bq_valid),
-      .pop_ready (beat_pop),
-      .pop_data  (bq_head),
-      .count     (bq_count)
+      .push_data(
+      '{tag: read_tag_q, beat: read_beat_q, err: read_err_q, data: store_rdata[read_port_q]}
+      ),
+      .pop_valid(bq_valid),
+      .pop_ready(beat_pop),
+      .pop_data(bq_head),
+      .count(bq_count)
   );
 
   // A batch fails from the first WQE the serializer sees in a failed beat,
   // so the outcome does not depend on when later beats arrive. Later batches
   // of the QP already out are flushed without a second error.
-  logic [TAGS-1:0] tag_failed;
-  logic [TAGS-1:0] tag_flushed;
-  logic            fail_now;
+  logic        [     TAGS-1:0] tag_failed;
+  logic        [     TAGS-1:0] tag_flushed;
+  logic                        fail_now;
 
   // SERIALIZER
   logic                        half;
@@ -348,7 +345,7 @@ module jsl_tx_sched_fetch
   logic [ QPS-1:0] qp_failed;
   logic            inherit;
 
-  assign spread  = fail_now && !entry_err && !entry_flushed;
+  assign spread = fail_now && !entry_err && !entry_flushed;
   assign inherit = qp_failed[head.qpn[QW-1:0]] ||
       spread && entry.qpn == head.qpn && entry.gen == head.gen;
 

@@ -99,29 +99,29 @@ package jsl_tx_sched_pkg;
   } job_slot_t;
 
   typedef struct packed {
-    qp_state_e              state;
-    logic [GEN_W-1:0]       gen;
-    logic [PEER_W-1:0]      peer;
-    logic [WIRE_QPN_W-1:0]  rqpn;
-    logic [GEN_W-1:0]       rgen;
-    logic [3:0]             mtu_log2;
-    logic [63:0]            sq_base;
-    logic [3:0]             sq_log2;
-    logic [15:0]            ci;
-    logic [MSN_W-1:0]       msn_fetch;    // next MSN given to a fetched WQE
-    logic [MSN_W-1:0]       msn_send;     // message being segmented
-    logic [PSN_W-1:0]       pkt_idx;      // packets sent of msn_send
-    logic [PSN_W-1:0]       next_psn;
-    logic [PSN_W-1:0]       psn0;
-    logic [CHUNK_W-1:0]     chunk;
-    logic                   chunk_valid;
-    logic [23:0]            send_count;
-    logic [JSLOT_W-1:0]     jhead;
-    logic [JSLOT_W:0]       jcount;
-    logic [JSLOT_W:0]       jdone;        // jobs from the head fully sent
-    logic [PSN_W-1:0]       jpkt;         // packets sent of the current job
+    qp_state_e                 state;
+    logic [GEN_W-1:0]          gen;
+    logic [PEER_W-1:0]         peer;
+    logic [WIRE_QPN_W-1:0]     rqpn;
+    logic [GEN_W-1:0]          rgen;
+    logic [3:0]                mtu_log2;
+    logic [63:0]               sq_base;
+    logic [3:0]                sq_log2;
+    logic [15:0]               ci;
+    logic [MSN_W-1:0]          msn_fetch;    // next MSN given to a fetched WQE
+    logic [MSN_W-1:0]          msn_send;     // message being segmented
+    logic [PSN_W-1:0]          pkt_idx;      // packets sent of msn_send
+    logic [PSN_W-1:0]          next_psn;
+    logic [PSN_W-1:0]          psn0;
+    logic [CHUNK_W-1:0]        chunk;
+    logic                      chunk_valid;
+    logic [23:0]               send_count;
+    logic [JSLOT_W-1:0]        jhead;
+    logic [JSLOT_W:0]          jcount;
+    logic [JSLOT_W:0]          jdone;        // jobs from the head fully sent
+    logic [PSN_W-1:0]          jpkt;         // packets sent of the current job
     job_slot_t [JOB_SLOTS-1:0] jobs;
-    logic [2:0]             max_rd;
+    logic [2:0]                max_rd;
   } qp_t;
 
   typedef struct packed {

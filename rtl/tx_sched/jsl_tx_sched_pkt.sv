@@ -151,8 +151,8 @@ module jsl_tx_sched_pkt
 
   logic [JOBQ-1:0][QW-1:0] jq_qpn;
   logic [JOBQ-1:0]         jq_stale;
-  logic [JQW-1:0]          jq_wr;
-  logic [JQW-1:0]          jq_rd;
+  logic [ JQW-1:0]         jq_wr;
+  logic [ JQW-1:0]         jq_rd;
   logic                    jq_push;
 
   function automatic logic restart_hit(logic [QPN_W-1:0] qpn);
@@ -353,7 +353,7 @@ module jsl_tx_sched_pkt
   logic   [     SLOTS-1:0][PAYLEN_W-1:0] split;
   logic   [     SLOTS-1:0]               failed;
   logic   [     SLOTS-1:0]               stale;  // built before a restart of its QP
-  logic   [     SLOTS-1:0][        QW-1:0] owner;
+  logic   [     SLOTS-1:0][      QW-1:0] owner;
 
   // PORT SIGNALS
   logic   [HOST_PORTS-1:0]               ar_busy;
@@ -392,9 +392,9 @@ module jsl_tx_sched_pkt
     end
 
     always_ff @(posedge clk) begin
-      bt_slot[port]  <= rslot;
-      bt_data[port]  <= pay_rd[port].r.data;
-      bt_err[port]   <= pay_rd[port].r.err;
+      bt_slot[port] <= rslot;
+      bt_data[port] <= pay_rd[port].r.data;
+      bt_err[port]  <= pay_rd[port].r.err;
       if (rburst) begin
         bt_word[port] <= 8'(split[rslot] >> 7) + 8'(index);
         bt_rot[port]  <= split[rslot][6:0];
@@ -634,8 +634,7 @@ module jsl_tx_sched_pkt
     order_valid = |slot_ready;
   end
 
-  assign pick_valid = order_valid &&
-      int'(out_count) + int'(rel_valid) + int'(desc_valid) < OUTQ;
+  assign pick_valid = order_valid && int'(out_count) + int'(rel_valid) + int'(desc_valid) < OUTQ;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -712,9 +711,9 @@ module jsl_tx_sched_pkt
   // After a failed payload read the QP sends nothing more, so the peer
   // never sees a packet behind the one that failed.
   assign head_halted = halted[out_head.desc.info.qpn[QW-1:0]];
-  assign head_stale = stale[out_head.desc.pkt.slot[SW-1:0]];
-  assign head_drop = out_head.failed || head_halted || head_stale;
-  assign first_fail = out_head.failed && !head_halted && !head_stale;
+  assign head_stale  = stale[out_head.desc.pkt.slot[SW-1:0]];
+  assign head_drop   = out_head.failed || head_halted || head_stale;
+  assign first_fail  = out_head.failed && !head_halted && !head_stale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -5,31 +5,31 @@ module jsl_tx_sched_rdyq
     parameter  int QPS = QP_NUM,
     localparam int QW  = $clog2(QPS)
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          requeue,           // from the engine, always taken
-    input  logic [QW-1:0] requeue_qpn,
-    input  logic          ack_wake,          // from ackinfo, always taken
-    input  logic [QW-1:0] ack_wake_qpn,
-    input  logic          retire_wake,
-    output logic          retire_wake_ready,
-    input  logic [QW-1:0] retire_wake_qpn,
-    input  logic          fetch_wake,
-    output logic          fetch_wake_ready,
-    input  logic [QW-1:0] fetch_wake_qpn,
-    input  logic          db_wake,
-    output logic          db_wake_ready,
-    input  logic [QW-1:0] db_wake_qpn,
-    input  logic          db_wake_fetching,
-    input  logic          chunk_wake,
-    output logic          chunk_wake_ready,
-    input  logic [QW-1:0] chunk_wake_qpn,
-    input  logic          park,              // left the engine waiting for an ACK or retirement
-    input  logic [QW-1:0] park_qpn,
-    input  logic [   2:1] stage_valid,       // engine stages after the pop
-    input  logic [   2:1][QW-1:0] stage_qpn,
-    output logic          pop_valid,
-    input  logic          pop_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic requeue,  // from the engine, always taken
+    input logic [QW-1:0] requeue_qpn,
+    input logic ack_wake,  // from ackinfo, always taken
+    input logic [QW-1:0] ack_wake_qpn,
+    input logic retire_wake,
+    output logic retire_wake_ready,
+    input logic [QW-1:0] retire_wake_qpn,
+    input logic fetch_wake,
+    output logic fetch_wake_ready,
+    input logic [QW-1:0] fetch_wake_qpn,
+    input logic db_wake,
+    output logic db_wake_ready,
+    input logic [QW-1:0] db_wake_qpn,
+    input logic db_wake_fetching,
+    input logic chunk_wake,
+    output logic chunk_wake_ready,
+    input logic [QW-1:0] chunk_wake_qpn,
+    input logic park,  // left the engine waiting for an ACK or retirement
+    input logic [QW-1:0] park_qpn,
+    input logic [2:1] stage_valid,  // engine stages after the pop
+    input logic [2:1][QW-1:0] stage_qpn,
+    output logic pop_valid,
+    input logic pop_ready,
     output logic [QW-1:0] pop_qpn
 );
 
@@ -60,9 +60,9 @@ module jsl_tx_sched_rdyq
   logic           park_push;
 
   // wakes that name a QP in flight
-  logic hit_popped;
-  logic hit_stage1;
-  logic hit_stage2;
+  logic           hit_popped;
+  logic           hit_stage1;
+  logic           hit_stage2;
 
   assign hit_popped = (ack_wake && ack_wake_qpn == popped_qpn) || (retire_wake && retire_wake_qpn == popped_qpn);
   assign hit_stage1 = (ack_wake && ack_wake_qpn == stage_qpn[1]) || (retire_wake && retire_wake_qpn == stage_qpn[1]);
@@ -188,6 +188,6 @@ module jsl_tx_sched_rdyq
                                      (stage_valid[2] && stage_qpn[2] == wake_qpn));
   assign pick_wake = wake_free && (wake_turn || !own_free);
   assign pop_valid = own_free || wake_free;
-  assign pop_qpn   = pick_wake ? wake_qpn : own_qpn;
+  assign pop_qpn = pick_wake ? wake_qpn : own_qpn;
 
 endmodule
