@@ -47,6 +47,11 @@ lint: check-tools header
 	# Width casts that are no-ops at the full sizes are needed at reduced sizes, so
 	# the useless-cast warning is waived for parameterized code.
 	slang --top jsl_top -Wextra -Wno-useless-cast -Werror $(addprefix -f ,$(LINT_F))
+	@command -v verible-verilog-format >/dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
+	# Every RTL and bind file keeps the formatter's default layout.
+	@status=0; for file in $$(git ls-files 'rtl/*.sv' 'dv/bind/*.sv' 2>/dev/null || ls rtl/*/*.sv dv/bind/*.sv); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 header:
 	gcc -std=c11 -Wall -Wextra -Werror -fsyntax-only -x c sw/include/jsl_regs.h
