@@ -2,15 +2,19 @@
 
 OUT    ?= ../../build/model
 CFLAGS := -O2 -mcx16 -std=c11 -pthread
+# The verifier's thread count is fixed when rumur generates it, not when it runs.
 THREADS ?= $(shell nproc)
 
 # name  model  constant=value ...
+# pipe_loss keeps one QP and two stages before the first modify cycle, which
+# still give every forwarding distance, so that it ends within the limit.
 CONFIGS := \
   retry_base:jsl_retry \
   retry_credit:jsl_retry:MWIN=1 \
   retry_recreate:jsl_retry:MWIN=1:RECREATE=true \
   retry_fail:jsl_retry:FAIL=true \
-  pipe_base:jsl_pipe
+  pipe_base:jsl_pipe:WIN=2:TICKS=false:PROBES=false:REFUSALS=false \
+  pipe_loss:jsl_pipe:NQP=1:PRE=2:RETIRES=false
 
 .PHONY: all
 all: $(foreach c,$(CONFIGS),$(OUT)/$(word 1,$(subst :, ,$(c))).ok)
@@ -19,12 +23,13 @@ define config_rule
 $(OUT)/$(1).m: $(2).m Makefile
 	mkdir -p $(OUT)
 	cp $$< $$@
-	$(foreach set,$(3),sed -i 's/^  $(word 1,$(subst =, ,$(set))): [^;]*;/  $(word 1,$(subst =, ,$(set))): $(word 2,$(subst =, ,$(set)));/' $$@;)
+	$(foreach set,$(3),sed -i 's/^  $(word 1,$(subst =, ,$(set))): [^;]*;/  $(word 1,$(subst =, ,$(set))): $(word 2,$(subst =, ,$(set)));/' $$@ && \
+	  grep -q '^  $(word 1,$(subst =, ,$(set))): $(word 2,$(subst =, ,$(set)));' $$@ && ) true
 
 $(OUT)/$(1).ok: $(OUT)/$(1).m
-	rumur --deadlock-detection stuck --output $(OUT)/$(1).c $$<
+	rumur --deadlock-detection stuck --threads $(THREADS) --output $(OUT)/$(1).c $$<
 	$(CC) $(CFLAGS) -o $(OUT)/$(1) $(OUT)/$(1).c
-	timeout 300 $(OUT)/$(1) --threads $(THREADS) > $(OUT)/$(1).log 2>&1
+	timeout 300 $(OUT)/$(1) > $(OUT)/$(1).log 2>&1
 	grep -q "No error found" $(OUT)/$(1).log
 	grep -E "states, .* rules fired" $(OUT)/$(1).log | tee $$@
 endef
