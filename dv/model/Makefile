@@ -6,15 +6,15 @@ CFLAGS := -O2 -mcx16 -std=c11 -pthread
 THREADS ?= $(shell nproc)
 
 # name  model  constant=value ...
-# pipe_loss keeps one QP and two stages before the first modify cycle, which
-# still give every forwarding distance, so that it ends within the limit.
+# pipe_loss keeps one QP so that it ends within the limit. Forwarding between
+# QPs is checked by pipe_base, and the hole fields travel with the context.
 CONFIGS := \
   retry_base:jsl_retry \
   retry_credit:jsl_retry:MWIN=1 \
   retry_recreate:jsl_retry:MWIN=1:RECREATE=true \
   retry_fail:jsl_retry:FAIL=true \
   pipe_base:jsl_pipe:WIN=2:TICKS=false:PROBES=false:REFUSALS=false \
-  pipe_loss:jsl_pipe:NQP=1:PRE=2:RETIRES=false
+  pipe_loss:jsl_pipe:NQP=1:RETIRES=false
 
 .PHONY: all
 all: $(foreach c,$(CONFIGS),$(OUT)/$(word 1,$(subst :, ,$(c))).ok)
