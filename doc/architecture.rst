@@ -477,7 +477,8 @@ Protocol models
 Two Murphi models sit in ``dv/model`` and run with ``make model`` (rumur, C
 compiled with ``-O2 -mcx16``). Each configuration must finish within five
 minutes, so the models are kept at the smallest sizes at which requests
-collide.
+collide. The verifier's thread count is fixed when rumur generates it, from
+``THREADS`` (the number of cores unless given).
 
 ``jsl_retry.m`` has two endpoints over a channel that loses and reorders up to
 three packets, with a PSN space of 8 so that PSNs wrap. Endpoint 0 posts a
@@ -487,36 +488,94 @@ receiver may send its GAP NACK for the hole at ``c`` at any time while the
 hole is held and not yet NACKed, so premature timeouts, NACKs for packets
 that are only late, and late duplicates are covered. The model has no clock,
 so it checks that a NACK sent too early is harmless, not that the reorder
-time prevents it. It checks that no PSN is
+time prevents it (the pipeline model checks that). It checks that no PSN is
 accepted twice, that the PSN class from the wire matches the true packet, that
 a read job never runs ahead of an earlier Write, that no completion is posted
 for data the peer has not placed, and that no state is stuck (rumur's deadlock
 check, with an idle rule only when every message has completed or its QP is in
 ERROR).
 
-================  ===============================================  ==========
-Configuration     What it adds                                     States
-================  ===============================================  ==========
-retry_base        message window 2                                 835,708
-retry_credit      message window 1, so credit recovery is needed   439,987
-retry_recreate    both QPs destroyed and created with old          3,229,954
-                  packets in flight
-retry_fail        the responder fails after accepting a Read       859,153
-================  ===============================================  ==========
-
 ``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is
-built: the read, four stages before the modify stage, the two modify cycles
-and write-back, for two QPs, a window of 2 in a PSN space of 4, one bitmap in
-the pool and four operations (packets, retires and a generation command). The
-first modify cycle takes the write-back value of its QP and makes the checks.
-The second commits from that view and gets no forwarding, so the arbiter holds
-an operation of the QP that entered the pipeline in the previous cycle. A
-released bitmap is pushed to the free list in write-back and can be popped
-from the next cycle on. The model checks at the commit that the context and
-bitmap equal those of serial execution. It found 3,886,200 states in about
-90 seconds. With the one-cycle hold taken out (``HOLD`` false), it finds a
+built: the read, the stages before the modify stage, the two modify cycles
+and write-back, with one bitmap in the pool, a PSN space of 4 and four
+operations (packets, retires, ACK timer probes and a generation command).
+The first modify cycle takes the write-back value of its QP and makes the
+checks. The second commits from that view and gets no forwarding, so the
+arbiter holds an operation of the QP that entered the pipeline in the
+previous cycle. A released bitmap is pushed to the free list in write-back
+and can be popped from the next cycle on. At each commit the model checks
+that the context, the bitmap, the verdict and the GAP NACK equal those of
+serial execution.
+
+The context carries the hole tick and NACKed flag of the loss decision. The
+model keeps the tick as an age, which every microsecond tick moves on and
+which stops one past R + 1, because the design only compares the age with
+R + 1 (R is 1 in the model). A tick may come at any clock edge. As in the PSN
+tracker, the age is read in the first modify cycle, and a gap that opens or a
+``c`` that moves on to a further hole takes the tick of that cycle. A new PSN
+may also be refused by a later check, which gives its own NACK and leaves the
+hole to the next packet.
+
+Beside serial execution, the model keeps for each QP, in commit order, what
+the Jaslo-RDMA interface specification promises in its section Loss
+decision: whether the current hole has had its GAP NACK, and the age of the
+specification's tick, which is taken when the gap opens or ``c`` moves on to a
+further hole and is cleared with the bitmap and by a command. These are kept
+apart from the context's own fields. The model checks that
+
+* no hole is NACKed twice,
+* no hole is NACKed before R + 1 ticks have passed since its tick,
+* a hole that is old and not NACKed is NACKed by the next probe or by the
+  next packet of its QP that reaches the PSN check and carries no other NACK,
+* the NACKed flag is set only while the QP holds a bitmap.
+
+Each of these checks, and the serial comparison of the new fields, was seen
+to fail on a copy of the model with one fault planted, in the ``pipe_loss``
+configuration. The committed model has none of them.
+
+================================================================  ======================================
+Fault in the copy                                                 Check that fails
+================================================================  ======================================
+write-back forwards the context but not the hole's tick and flag  context differs from serial execution
+the pipeline takes a new hole's tick in the second modify cycle   context differs from serial execution
+a probe reads the age in the second modify cycle                  GAP NACK differs from serial execution
+a NACK leaves the flag clear                                      hole NACKed twice
+a hole is old after R ticks                                       hole NACKed before the reorder time
+the tick is not taken again when ``c`` moves on                   hole NACKed before the reorder time
+the flag is not cleared when ``c`` moves on                       old hole not NACKed at its check
+a duplicate does not look at the hole                             old hole not NACKed at its check
+a command leaves the flag set                                     NACKed flag only with a bitmap
+================================================================  ======================================
+
+With the one-cycle hold taken out (``HOLD`` false), ``pipe_base`` finds a
 context that differs from serial execution, because a follower in the first
 modify cycle misses the commit of the operation just ahead of it.
+
+The configurations below were timed with ``make model THREADS=2`` on this
+revision, one at a time, while other jobs kept the machine's load average
+between 10 and 15 on six cores. The time is the verifier's own, and each must
+stay under the limit of 300 s.
+
+================  ===============================================  ==========  ======
+Configuration     What it adds                                     States      Time
+================  ===============================================  ==========  ======
+retry_base        message window 2                                 835,708     38 s
+retry_credit      message window 1, so credit recovery is needed   439,987     22 s
+retry_recreate    both QPs destroyed and created with old          3,229,954   224 s
+                  packets in flight
+retry_fail        the responder fails after accepting a Read       859,153     39 s
+pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,112   144 s
+                  refused PSNs, so the hole fields stay clear
+pipe_loss         one QP, a window of 3 so that ``c`` can move on  1,952,899   64 s
+                  to a further hole, ticks, probes and refused
+                  PSNs, no retires
+================  ===============================================  ==========  ======
+
+``pipe_loss`` keeps one QP so that it ends within the limit. Forwarding
+between QPs is left to ``pipe_base``, because the hole fields travel with the
+rest of the context. With two QPs, an earlier form of this configuration with
+only two stages before the first modify cycle passed 2.8 million states with
+2 million still queued when it was stopped.
 
 Left out of the models:
 
@@ -525,7 +584,9 @@ Left out of the models:
   million without finishing.
 * Per-path behaviour. The channel reorders freely, which covers any path mix.
 * Counter chunks, CQ rings and the receive ring.
-* Real time. A timeout can fire whenever its timer is armed.
+* Real time in the retry model. A timeout can fire whenever its timer is
+  armed. The pipeline model counts ticks only as ages against R + 1, so a
+  16-bit tick that wraps is not modelled.
 
 Rules that the models settled:
 

@@ -120,7 +120,8 @@ Findings of the first review
      - unit tests ``rx_psn`` and ``qp_ctx`` (hole age, probe), ``ack_gen``
        (timer kept armed for a waiting hole) and ``retx`` (one resend per
        gap NACK); top-level ``gap_nack_tail``, ``gap_nack_single`` and
-       ``gap_nack_late``
+       ``gap_nack_late``; pipeline model ``pipe_loss`` (a hole NACKed once,
+       never before R + 1 ticks and at the first check after)
    * - The retransmission figure holds only if the first timeout comes after
        SACK-driven recovery.
      - note
@@ -468,7 +469,7 @@ the wrong incarnation.
        the QP commands, which is what the design does.
      - unit tests ``rx_psn`` and ``qp_ctx`` (second gap after a repaired
        one); top-level ``loss_figure`` (every loss repaired by a NACK, no
-       timeout)
+       timeout); pipeline model ``pipe_loss``
    * - The resend cursor had no stated modular order and was not said to
        follow ``una``, so a cursor far behind, or a window across zero, could
        make a NACK look stale.

@@ -203,13 +203,16 @@ Verification not complete
 - The retransmission tracker's resend bound is proved only with at most one
   resend request ahead and from the window's take of an expiry. Deeper resend
   queues are checked only by the bound checker in the unit testbench.
-- The pipeline Murphi model does not carry the hole tick and NACKed flag of
-  the loss decision on time. Their forwarding is covered by the serial
-  comparison in simulation, where the tick is replayed, and not by the model
-  or the proof, where the tick does not turn.
-- The retry model's recreate configuration took 505 s with four threads on a
-  machine loaded far past its cores, over ``make model``'s 300 s limit, and was
-  not timed again on an idle machine.
+- The pipeline Murphi model checks the hole tick and NACKed flag with one QP
+  (``pipe_loss``). Its two-QP configuration (``pipe_base``) runs without
+  ticks, probes or refused PSNs, so forwarding of these fields between QPs is
+  covered only by the serial comparison in simulation. The model keeps the
+  tick as an age, so the wrap of the 16-bit tick is not modelled.
+- The retry model's recreate configuration took 224 s of ``make model``'s
+  300 s limit with two threads at a load average of about 13. At a load
+  average of about 35 it was stopped by the limit at 2.98 million of its 3.23
+  million states. That run used eight threads, because the thread count given
+  to ``make`` did not reach the verifier before this revision.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
   passed in Verilator in ``.ci/run`` of this revision, and in the simulator
   on the revision before the scheduler's read job return.

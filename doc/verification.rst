@@ -900,6 +900,14 @@ taken out of a copy of the arbiter, the ``qp_ctx`` unit test fails in both
 simulators (the checker's forwarding assertion and 14,754 mismatches against
 its model).
 
+The pipeline model also carries the hole tick and NACKed flag of the loss
+decision. It compares them with serial execution and checks that a hole is
+NACKed at most once, never before its reorder time and at the first check
+after it, in the ``pipe_loss`` configuration. Each of these checks failed on a
+copy of the model with a fault planted (the faults are listed in the
+architecture notes), and the committed model passes, so the design's rules
+for the two fields gave no counterexample.
+
 Mutants
 -------
 
