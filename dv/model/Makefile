@@ -3,6 +3,7 @@
 OUT    ?= ../../build/model
 CFLAGS := -O2 -mcx16 -std=c11 -pthread
 # The verifier's thread count is fixed when rumur generates it, not when it runs.
+# Unpacked states cost memory but more than halved the time of retry_recreate.
 THREADS ?= $(shell nproc)
 
 # name  model  constant=value ...
@@ -27,7 +28,7 @@ $(OUT)/$(1).m: $(2).m Makefile
 	  grep -q '^  $(word 1,$(subst =, ,$(set))): $(word 2,$(subst =, ,$(set)));' $$@ && ) true
 
 $(OUT)/$(1).ok: $(OUT)/$(1).m
-	rumur --deadlock-detection stuck --threads $(THREADS) --output $(OUT)/$(1).c $$<
+	rumur --deadlock-detection stuck --pack-state off --threads $(THREADS) --output $(OUT)/$(1).c $$<
 	$(CC) $(CFLAGS) -o $(OUT)/$(1) $(OUT)/$(1).c
 	timeout 300 $(OUT)/$(1) > $(OUT)/$(1).log 2>&1
 	grep -q "No error found" $(OUT)/$(1).log

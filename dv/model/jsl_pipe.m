@@ -8,12 +8,12 @@ const
   OPS: 4;        -- operations issued in one run
   PRE: 4;        -- stages between the read and the first modify cycle
   HOLD: true;    -- an operation of the QP that entered last cycle waits one cycle
-  TICKS: true;   -- microsecond ticks come
-  PROBES: true;  -- ACK timer probes are issued
+  TICKS: true;     -- microsecond ticks come
+  PROBES: true;    -- ACK timer probes are issued
   REFUSALS: true;  -- new PSNs may be refused by a later check
   RETIRES: true;   -- message retires are issued
-  AGE: 2;        -- a hole is old after R + 1 ticks, here R = 1
-  SAT: AGE + 1;  -- ages stop here, so an age less one tick still compares exactly with AGE
+  AGE: 2;          -- a hole is old after R + 1 ticks, here R = 1
+  SAT: AGE + 1;    -- ages stop here, so an age less one tick still compares exactly with AGE
 
   M1: PRE + 1;   -- first modify cycle: checks on the forwarded context
   M2: PRE + 2;   -- second modify cycle: commit, no forwarding into it
@@ -27,8 +27,8 @@ type
   stage_t: 1..WB;
   kind_t: enum {OP_PKT, OP_RETIRE, OP_CMD, OP_PROBE};
   count_t: 0..OPS;
-  age_t: 0..SAT;          -- ticks since an event, saturated
-  since_t: 0..1;          -- ticks since the first modify cycle
+  age_t: 0..SAT;           -- ticks since an event, saturated
+  since_t: 0..1;           -- ticks since the first modify cycle
 
   ctx_t: record
     gen: 0..1;
@@ -65,8 +65,8 @@ var
   serial: array [qp_t] of ctx_t;
   sbits: array [qp_t] of bits_t;
   -- what the specification promises, kept apart from the context's own fields
-  named: array [qp_t] of boolean;                -- the current hole has had its GAP NACK
-  taken: array [qp_t] of age_t;    -- age of the specification's tick of the current hole
+  named: array [qp_t] of boolean;   -- the current hole has had its GAP NACK
+  taken: array [qp_t] of age_t;     -- age of the specification's tick of the current hole
 
 function no_bits(): bits_t;
 var b: bits_t;
@@ -187,7 +187,7 @@ begin
 end;
 
 -- PROMISES OF THE LOSS DECISION, checked at each commit in commit order
-procedure promise(m: op_t; x: ctx_t; b: bits_t; acc: boolean; gap: boolean);
+procedure promise(m: op_t; x: ctx_t; acc: boolean; gap: boolean);
 var q: qp_t;
 var d: psn_t;
 var step: psn_t;
@@ -337,7 +337,7 @@ begin
     assert acc = sacc "verdict differs from serial execution";
     assert gap = sgap "GAP NACK differs from serial execution";
     sx.bmp := x.bmp;
-    promise(m, x, b, acc, gap);
+    promise(m, x, acc, gap);
     serial[m.qp] := sx;
     sbits[m.qp] := sb;
     m.ctx := x;
