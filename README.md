@@ -162,8 +162,8 @@ Other checks of this revision:
   queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
 - `make model`: the six configurations, four of the retry model and two of the pipeline model
   (`pipe_loss` with the hole tick and NACKed flag of the loss decision), find no error. Timed one
-  at a time with `THREADS=2` at a load average of 10 to 15 on six cores, each ended within the
-  300 s limit, the longest being `retry_recreate` at 224 s (see the Architecture notes).
+  at a time with `THREADS=2` at a load average of 14 to 27 on six cores, each ended within the
+  300 s limit, the longest being `pipe_loss` at 125 s (see the Architecture notes).
 - `.ci/run` took 37 minutes on six cores beside a two-core run, and 97.6 minutes on two cores
   (`taskset -c 0,1`) for an earlier revision with the first part of the build changes (see the
   Known issues document).
