@@ -127,7 +127,7 @@ formal:
 
 # PROTOCOL MODELS, outside CI
 model:
-	$(MAKE) -C dv/model
+	$(MAKE) -C dv/model OUT=$(abspath $(OUT))/model
 
 clean:
 	rm -rf $(OUT)
