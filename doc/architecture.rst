@@ -479,7 +479,7 @@ compiled with ``-O2 -mcx16``). Each configuration must finish within five
 minutes, so the models are kept at the smallest sizes at which requests
 collide. The verifier's thread count is fixed when rumur generates it, from
 ``THREADS`` (the number of cores unless given). States are kept unpacked,
-which cut ``retry_recreate`` from 224 s to 80 s at a similar load.
+which cut ``retry_recreate`` from 224 s to 80 s at a load average of about 14.
 
 ``jsl_retry.m`` has two endpoints over a channel that loses and reorders up to
 three packets, with a PSN space of 8 so that PSNs wrap. Endpoint 0 posts a
@@ -552,22 +552,23 @@ With the one-cycle hold taken out (``HOLD`` false), ``pipe_base`` finds a
 context that differs from serial execution, because a follower in the first
 modify cycle misses the commit of the operation just ahead of it.
 
-The configurations below were timed with ``make model THREADS=2`` on this
-revision, one at a time, while other jobs kept the machine's load average
-between 14 and 27 on six cores. The time is the verifier's own, and each must
-stay under the limit of 300 s.
+The times below are from one run of ``make model THREADS=2`` on this
+revision, which passed in 662 s while other jobs kept the machine's load
+average between 22 and 25 on six cores. The time is the verifier's own, and
+each must stay under the limit of 300 s. The time of a configuration varies
+about twofold with the load.
 
 ================  ===============================================  ==========  ======
 Configuration     What it adds                                     States      Time
 ================  ===============================================  ==========  ======
-retry_base        message window 2                                 835,708     21 s
-retry_credit      message window 1, so credit recovery is needed   439,987     11 s
-retry_recreate    both QPs destroyed and created with old          3,229,954   80 s
+retry_base        message window 2                                 835,708     53 s
+retry_credit      message window 1, so credit recovery is needed   439,987     25 s
+retry_recreate    both QPs destroyed and created with old          3,229,954   228 s
                   packets in flight
-retry_fail        the responder fails after accepting a Read       859,153     53 s
-pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,112   119 s
+retry_fail        the responder fails after accepting a Read       859,153     58 s
+pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,112   108 s
                   refused PSNs, so the hole fields stay clear
-pipe_loss         one QP, a window of 3 so that ``c`` can move on  1,952,899   125 s
+pipe_loss         one QP, a window of 3 so that ``c`` can move on  1,952,899   114 s
                   to a further hole, ticks, probes and refused
                   PSNs, no retires
 ================  ===============================================  ==========  ======

@@ -208,11 +208,12 @@ Verification not complete
   ticks, probes or refused PSNs, so forwarding of these fields between QPs is
   covered only by the serial comparison in simulation. The model keeps the
   tick as an age, so the wrap of the 16-bit tick is not modelled.
-- ``make model`` was timed only at load averages of 14 to 27, where its
-  longest configuration took 125 s of the 300 s limit. At a load average of
-  about 35, with packed states and eight threads, ``retry_recreate`` was
-  stopped by the limit at 2.98 million of its 3.23 million states. It now
-  runs with unpacked states, and was not timed again at that load.
+- ``make model`` was timed only at load averages of 14 to 27. Its longest
+  configuration, ``retry_recreate``, took 228 s of the 300 s limit at a load
+  of 22 to 25 and 80 s at about 14. At a load average of about 35, with
+  packed states and eight threads, it was stopped by the limit at 2.98
+  million of its 3.23 million states. It now runs with unpacked states and
+  two threads, and was not timed again at that load.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
   passed in Verilator in ``.ci/run`` of this revision, and in the simulator
   on the revision before the scheduler's read job return.

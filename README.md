@@ -161,9 +161,10 @@ Other checks of this revision:
   cycles, three operations), the arbiter's wait bounds (unbounded, PDR) and the egress beat
   queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
 - `make model`: the six configurations, four of the retry model and two of the pipeline model
-  (`pipe_loss` with the hole tick and NACKed flag of the loss decision), find no error. Timed one
-  at a time with `THREADS=2` at a load average of 14 to 27 on six cores, each ended within the
-  300 s limit, the longest being `pipe_loss` at 125 s (see the Architecture notes).
+  (`pipe_loss` with the hole tick and NACKed flag of the loss decision), find no error.
+  `make model THREADS=2` passed in 662 s at a load average of 22 to 25 on six cores, each
+  configuration within the 300 s limit, the longest being `retry_recreate` at 228 s (see the
+  Architecture notes).
 - `.ci/run` took 37 minutes on six cores beside a two-core run, and 97.6 minutes on two cores
   (`taskset -c 0,1`) for an earlier revision with the first part of the build changes (see the
   Known issues document).
