@@ -39,6 +39,22 @@ UNIT_TOP_tx_build     = jsl_tx_build_flat
 UNIT_DIRS_tx_build    = tx_build
 UNIT_PARAMS_tx_build  =
 
+UNIT_TOP_cmpl         = jsl_cmpl_flat
+UNIT_DIRS_cmpl        = cmpl
+UNIT_PARAMS_cmpl      = CNTS=256 CQS=8 QPS=16
+
+UNIT_TOP_retx         = jsl_retx_flat
+UNIT_DIRS_retx        = retx
+UNIT_PARAMS_retx      = QPS=1024 BOARDS=128
+
+UNIT_TOP_place        = jsl_place_flat
+UNIT_DIRS_place       = place
+UNIT_PARAMS_place     =
+
+UNIT_TOP_qp_ctx       = jsl_qp_ctx_flat
+UNIT_DIRS_qp_ctx      = qp_ctx rx_psn
+UNIT_PARAMS_qp_ctx    = QPS=256 BITMAPS=64 PEERS=128
+
 ifeq ($(UNIT_TOP_$(UNIT)),)
   $(error unknown UNIT $(UNIT))
 endif
