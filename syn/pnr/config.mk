@@ -96,7 +96,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # Units with thousands of port bits take a pin on every track of the edge, because every
 # second track leaves too few places on a die sized by the cells.
-PIN_DENSE_UNITS = axi_port rx_parse tx_build
+PIN_DENSE_UNITS = axi_port rx_parse tx_build qp_ctx
 ifneq ($(filter $(UNIT),$(PIN_DENSE_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
