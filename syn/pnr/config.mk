@@ -105,6 +105,11 @@ export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO ?= 1
 
 # HOLD
+# The QP context's hold repair stops at its buffer limit at the common margin and leaves
+# misses behind. At 10 ps the repair after global routing ends within the limit.
+ifeq ($(UNIT),qp_ctx)
+  export HOLD_SLACK_MARGIN ?= 10
+endif
 export HOLD_SLACK_MARGIN ?= 20
 export TNS_END_PERCENT ?= 100
 
