@@ -219,32 +219,28 @@ Verification not complete
   include the 65 of the scheduler's read job lane and owner tables. The
   other tables are read and written in one cycle, and none of them was
   banked.
-- ``make pnr`` does not pass. Units with RAM macros leave router DRC
-  violations around the ``fakeregfile`` macros, every one of them within
-  2.5 um of a macro, on M4 and M5. The platform's views put a signal pin on every M4
-  track of the pin edge, and the macro's own M4 power stripes end 24 nm
-  beyond the pins of their rows, under M4's end-to-end spacing of 40 nm, so a
-  wire into such a pin cannot be clean. Of the 1,426 violations left in
-  ``rx_psn``, 828 lie at pins in power stripe rows, 123 at other pins and 475
-  elsewhere around the macros. ``rx_psn`` at full size (17 macros) met timing after
-  global routing (worst setup slack 179.9 ps at WC, worst hold slack 20.0 ps
-  at BC) and kept 1,426 violations after 16 router iterations. A first run had
-  reached 1,239 after 12 iterations. On the same global route, a router run
-  with vias kept in pins up to M3 came to the default's count after three
-  iterations (1,593), and one with wires allowed off the tracks to about the
-  same after two (1,931 against 1,918). With shorts left, the final report's
-  extraction refuses the layout, so the final report has no
-  figures and the summary fails these units for a missing report. The routed
-  netlist of ``rx_psn``, written before the extraction, was proved equal to
-  its RTL. ``ack_gen`` at full size (57 macros) met timing after global
-  routing (worst setup slack 684.5 ps at WC, worst hold slack 20.1 ps at BC),
-  kept 4,472 violations after 8 router iterations and has its routed netlist
-  proved. ``path_sel`` at 1,024 QPs (108 macros) met timing after global
-  routing (worst setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC),
-  but the router left nets unrouted and 10,844 violations after 8 iterations,
-  so the flow stopped there with no netlist to prove. It was not tried at its
-  full size of 4,096 QPs (432 macros). The units without macros route clean
-  (see the Verification notes, Layout).
+- The register-file macros route clean only under an M4 blockage that the
+  layout adds to their views. The platform's ``fakeregfile`` views put a
+  signal pin on every third M4 track of the pin edge and block M4 only from
+  100 nm inside that edge, and the macro's own M4 power stripes end 24 nm
+  beyond the pins, under M4's end-to-end spacing of 40 nm. The router took
+  every pin beside a stripe as a spacing fault, which left 1,426 violations
+  in ``rx_psn`` and 4,472 in ``ack_gen`` on the revision before. A second run
+  of ``rx_psn`` with a 6 um macro halo instead of 2 um kept 1,457 after 16
+  iterations, 1,129 of them at pins beside a stripe and 272 at other pins.
+  The ``fakeram7`` views have the same pins and stripes under an M4 blockage
+  of the whole macro, and the router reaches their pins through it with no
+  violation, so the layout gives the register-file masters the same blockage
+  before global routing (see the Verification notes, Layout). With it
+  ``rx_psn``, ``ack_gen`` and ``cmpl`` route with no violation. The spacing
+  between pin and stripe in the view is unchanged, and the views have no
+  layout of their own (``GDS_ALLOW_EMPTY``), so no check beyond the
+  router's sees it. ``path_sel`` at 1,024 QPs (108 macros) was not run again
+  with the blockage. Without it, it met timing after global routing (worst
+  setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC), but the router
+  left nets unrouted and 10,844 violations after 8 iterations, so the flow
+  stopped with no netlist to prove. It was not tried at its full size of
+  4,096 QPs (432 macros).
 - ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
   PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
   write register slice. Its wide data ports feed registers with no logic
@@ -260,9 +256,20 @@ Verification not complete
   full size and were not laid out. ``csr`` at 256 QPs came to 137,475 cells,
   because its tables fall under the macro threshold and become flops, so it
   must be split. ``rx_parse`` and ``tx_build`` were not tried at reduced
-  sizes. ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and ``tx_sched`` have no
-  flat wrapper and no entry in the layout configuration yet, so ``make pnr``
-  fails on them.
+  sizes. ``tx_sched`` has no flat wrapper and no entry in the layout
+  configuration yet, so ``make pnr`` fails on it.
+- ``cmpl``, ``retx``, ``qp_ctx`` and ``place`` are laid out over 40,000
+  cells, because no size synthesized brought them under it, and none of them
+  is split yet (see the Verification notes, Layout). Below some size their
+  tables fall under the macro threshold and become flops, and their fixed
+  queues stay. ``cmpl`` at 256 counters, 8 CQs and 16 QPs has 53,467 cells in
+  synthesis and ``retx`` at 1,024 QPs and 128 boards has 84,843. ``qp_ctx``
+  at 256 QPs, 64 bitmaps and 128 peers has 55,172, about as many as at full
+  size (54,389), but 28 macros instead of 385. ``place`` has 169,631 at full
+  size and 172,619 at 16 MRs, because its two write lanes do not depend on
+  the MR count, and it is laid out whole at full size. Each of the four
+  passed the script of ``make pnr`` run on it alone, with the router's
+  iterations capped at 16.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

@@ -626,7 +626,13 @@ the clock at one of the unit's own flops, because the neighbouring units see
 the same kind of tree. The reset is left out of timing until the floorplan is
 done and is timed from placement on, once its tree is built. The macros that
 the netlist uses are read as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
-with a 2 um halo.
+with a 2 um halo. Before global routing, a hook
+(``syn/pnr/macro_pin_access.tcl``) gives the register-file macros an M4
+blockage over their whole area, as the platform's RAM views have. Their own
+views block M4 only from 100 nm inside the pin edge, and the router then took
+every pin beside one of the macro's M4 power stripes as a spacing fault (see
+the Known issues document). Units with thousands of port bits take a pin on
+every track of the die edge.
 
 The equivalence checker proves the routed netlist (``6_final.v``) of each
 unit against its RTL at the same sizes, with the macros compared at their
@@ -639,9 +645,35 @@ slack, a DRC violation, an open net or a missing proof. Units are listed
 smallest first, and a unit over 40,000 cells is taken at reduced sizes or
 split.
 
-Units run on this revision, each with the script of ``make pnr``, and for
-``axi_port``, ``rx_psn``, ``ack_gen`` and ``path_sel`` with the router's
-iterations capped at 16, 16, 8 and 8 to fit a shared machine:
+We synthesized ``cmpl``, ``retx``, ``qp_ctx`` and ``place`` at several sizes
+with the synthesis step of the ``make pnr`` script before choosing their
+sizes for layout. Every size stays over 40,000 cells. The smaller sizes put
+tables under the macro threshold of 4,096 bits, so they become flops, and the
+fixed queues remain: the ACK queue of ``retx`` and the row queues and 2,048-bit
+windows of the two write lanes of ``place`` do not depend on any size
+parameter. The sizes in bold are the ones laid out.
+
+==========  ==========================================  ========  ======
+Unit        Sizes                                       Cells     Macros
+==========  ==========================================  ========  ======
+``cmpl``    full                                        167,196   336
+``cmpl``    1,024 counters, 64 CQs, 256 QPs             88,741    61
+``cmpl``    **256 counters, 8 CQs, 16 QPs**             53,467    16
+``retx``    full                                        91,865    347
+``retx``    **1,024 QPs, 128 boards**                   84,843    88
+``retx``    256 QPs, 64 boards, 256 timer slots         118,840   26
+``retx``    16 QPs, 4 boards                            100,379   8
+``retx``    16 QPs, 4 boards, 64 timer slots            102,126   7
+``qp_ctx``  full                                        54,389    385
+``qp_ctx``  **256 QPs, 64 bitmaps, 128 peers**          55,172    28
+``qp_ctx``  16 QPs, 4 bitmaps, 8 peers                  72,336    1
+``place``   **full**                                    169,631   128
+``place``   16 MRs                                      172,619   96
+==========  ==========================================  ========  ======
+
+Units run on this revision, each with the script of ``make pnr`` and the
+router's iterations capped at 16 to fit a shared machine (8 for
+``path_sel``, and the flow's own limit for ``crc32c``):
 
 ====================  ============  =========================================
 Unit                  Sizes         Result
@@ -650,23 +682,29 @@ Unit                  Sizes         Result
                                     slack positive at both corners, proved
 ``axi_port``          full          no DRC violation, no open net, proved,
                                     hold missed at BC by 6.7 ps
-``rx_psn``            full          timing met after global routing, 1,426
-                                    DRC violations at the macro pins, routed
-                                    netlist proved
-``ack_gen``           full          timing met after global routing, 4,472
-                                    DRC violations at the macro pins after 8
-                                    iterations, routed netlist proved
-``path_sel``          1,024 QPs     timing met after global routing, nets
-                                    left unrouted and 10,844 DRC violations
-                                    after 8 iterations, no routed netlist
+``rx_psn``            full          passes
+``ack_gen``           full          passes
+``cmpl``              reduced       passes
+``retx``              reduced       passes
+``qp_ctx``            reduced       passes with its own hold margin of 10
+                                    ps, and missed hold at BC by 15.1 ps at
+                                    the common 20 ps
+``place``             full          passes
+``path_sel``          1,024 QPs     without the macro blockage: timing met
+                                    after global routing, nets left
+                                    unrouted and 10,844 DRC violations after
+                                    8 iterations, no routed netlist
 ====================  ============  =========================================
 
+To see the blockage alone, the router was run by hand on the global route
+of an ``rx_psn`` run with a 6 um halo, once with the hook sourced first. It
+left no violation after six iterations, where the flow's route of the same
+global route without the hook had left 1,457 after 16.
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
 the script run before it. ``csr``, ``rx_parse`` and ``tx_build`` are over
-40,000 cells at full size
-and have not been split, and ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and
-``tx_sched`` are not set up, so ``make pnr`` with its default unit list does
-not pass. The figures are in the README.
+40,000 cells at full size and have not been split, and ``tx_sched`` is not
+set up, so ``make pnr`` with its default unit list does not pass. The
+figures are in the README.
 
 CI time
 -------

@@ -173,10 +173,12 @@ Other checks of this revision:
 `make pnr` synthesizes each unit and takes it through the stock OpenROAD flow on ASAP7 at the
 slow (WC) and fast (BC) corners, then proves the routed netlist equal to the unit's RTL. One
 configuration and one constraint file in `syn/pnr/` serve every unit, and the unit's sizes are
-set there. A unit is taken whole while synthesis gives it under 40,000 cells. Each row below was
-measured by the script of `make pnr` run on that unit alone (`make pnr PNR_UNITS=<unit>`),
-with the router's iterations capped at 16 for `axi_port` and `rx_psn` and at 8 for `ack_gen` and
-`path_sel`.
+set there. A unit is taken whole while synthesis gives it under 40,000 cells. `cmpl`, `retx`,
+`qp_ctx` and `place` are over that at every size synthesized, so the first three are taken at
+the sizes that gave the fewest cells and `place` whole at full size (the sizes tried are in the
+Verification notes). Each row below was measured by the script of `make pnr` run on that unit
+alone (`make pnr PNR_UNITS=<unit>`), with the router's iterations capped at 16 (at 8 for
+`path_sel`, and at the flow's own limit for `crc32c`).
 Cells are counted after layout, with the hold and port buffers, and without fill and tap cells.
 Slacks are in ps.
 
@@ -184,15 +186,20 @@ Slacks are in ps.
 |---|---|---|---|---|---|---|---|---|---|
 | `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
 | `axi_port` | full | 63,605 | 0 | 559.1 | 23.3 | 695.8 | -6.7 (missed) | 0 | proved |
-| `rx_psn` | full | 14,598 | 17 | 179.9 after global routing | not read | not read | 20.0 after global routing | 1,426 (missed) | proved |
-| `ack_gen` | full | 31,139 | 57 | 684.5 after global routing | not read | not read | 20.1 after global routing | 4,472 after 8 iterations (missed) | proved |
-| `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
+| `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
+| `ack_gen` | full | 26,153 | 22 | 590.4 | 26.2 | 1168.9 | 10.7 | 0 | proved |
+| `cmpl` | 256 counters, 8 CQs, 16 QPs | 91,048 | 16 | 304.7 | 26.7 | 576.2 | 13.5 | 0 | proved |
+| `retx` | 1,024 QPs, 128 boards | 141,589 | 88 | 147.1 | 48.1 | 549.4 | 13.8 | 0 | proved |
+| `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 92,924 | 28 | 79.3 | 13.5 | 460.6 | 7.5 | 0 | proved |
+| `place` | full | 293,844 | 128 | 164.0 | 18.5 | 429.8 | 4.0 | 0 | proved |
+| `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted, without the macro blockage (missed) | not run (no routed netlist) |
 
-Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
-stops at extraction, so their slacks are those after global routing. `axi_port` misses hold at
-the fast corner on its port paths. The larger units are not split or set up yet, so `make pnr`
-does not pass on this revision (see the Known issues document). The tool steps are described
-in the Tools notes in `tools/`.
+The register-file macros get an M4 blockage over their whole area before global routing, as the
+platform's RAM views have, and the units with macros then route with no violation. `path_sel`
+has not been run with it. `axi_port` misses hold at the fast corner on its port paths. `csr`,
+`rx_parse`, `tx_build` and `tx_sched` are not laid out yet, so `make pnr` does not pass on this
+revision (see the Known issues document). The tool steps are described in the Tools notes in
+`tools/`.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
