@@ -39,6 +39,22 @@ UNIT_TOP_tx_build     = jsl_tx_build_flat
 UNIT_DIRS_tx_build    = tx_build
 UNIT_PARAMS_tx_build  =
 
+UNIT_TOP_cmpl         = jsl_cmpl_flat
+UNIT_DIRS_cmpl        = cmpl
+UNIT_PARAMS_cmpl      = CNTS=256 CQS=8 QPS=16
+
+UNIT_TOP_retx         = jsl_retx_flat
+UNIT_DIRS_retx        = retx
+UNIT_PARAMS_retx      = QPS=1024 BOARDS=128
+
+UNIT_TOP_place        = jsl_place_flat
+UNIT_DIRS_place       = place
+UNIT_PARAMS_place     =
+
+UNIT_TOP_qp_ctx       = jsl_qp_ctx_flat
+UNIT_DIRS_qp_ctx      = qp_ctx rx_psn
+UNIT_PARAMS_qp_ctx    = QPS=256 BITMAPS=64 PEERS=128
+
 ifeq ($(UNIT_TOP_$(UNIT)),)
   $(error unknown UNIT $(UNIT))
 endif
@@ -80,7 +96,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # Units with thousands of port bits take a pin on every track of the edge, because every
 # second track leaves too few places on a die sized by the cells.
-PIN_DENSE_UNITS = axi_port rx_parse tx_build
+PIN_DENSE_UNITS = axi_port rx_parse tx_build qp_ctx
 ifneq ($(filter $(UNIT),$(PIN_DENSE_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
@@ -89,9 +105,15 @@ export PLACE_DENSITY ?= 0.60
 export CORE_ASPECT_RATIO ?= 1
 
 # HOLD
+# The QP context's hold repair stops at its buffer limit at the common margin and leaves
+# misses behind. At 10 ps the repair after global routing ends within the limit.
+ifeq ($(UNIT),qp_ctx)
+  export HOLD_SLACK_MARGIN ?= 10
+endif
 export HOLD_SLACK_MARGIN ?= 20
 export TNS_END_PERCENT ?= 100
 
 # HOOKS
 export POST_FLOORPLAN_TCL = $(REPO_ROOT)/syn/pnr/time_resets.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/pnr/macro_pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr/unit_report.tcl
