@@ -23,9 +23,19 @@ UNIT_TOP_ack_gen      = jsl_ack_gen_flat
 UNIT_DIRS_ack_gen     = ack_gen
 UNIT_PARAMS_ack_gen   =
 
+# The register file is taken whole at 32 QPs, where its tables are flops, and its command
+# engine and one error queue are taken alone at sizes that keep the tables in macros.
 UNIT_TOP_csr          = jsl_csr_flat
 UNIT_DIRS_csr         = csr
-UNIT_PARAMS_csr       =
+UNIT_PARAMS_csr       = QPS=32
+
+UNIT_TOP_csr_cmd      = jsl_csr_cmd_flat
+UNIT_DIRS_csr_cmd     = csr
+UNIT_PARAMS_csr_cmd   = QPS=1024
+
+UNIT_TOP_csr_err      = jsl_csr_err
+UNIT_DIRS_csr_err     = csr
+UNIT_PARAMS_csr_err   =
 
 UNIT_TOP_axi_port     = jsl_axi_port_flat
 UNIT_DIRS_axi_port    = axi_port
@@ -80,7 +90,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # Units with thousands of port bits take a pin on every track of the edge, because every
 # second track leaves too few places on a die sized by the cells.
-PIN_DENSE_UNITS = axi_port rx_parse tx_build
+PIN_DENSE_UNITS = axi_port rx_parse tx_build csr csr_cmd tx_sched
 ifneq ($(filter $(UNIT),$(PIN_DENSE_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
