@@ -17,7 +17,7 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel  = QPS=1024
+UNIT_PARAMS_path_sel  = QPS=256
 
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
 UNIT_DIRS_ack_gen     = ack_gen
@@ -41,13 +41,35 @@ UNIT_TOP_axi_port     = jsl_axi_port_flat
 UNIT_DIRS_axi_port    = axi_port
 UNIT_PARAMS_axi_port  =
 
+# The parser and the builder carry a 2,048-bit beat through a CRC over 256 bytes at every
+# size, so each is taken whole only on a larger machine. Their header stages are taken alone,
+# and the CRC is the crc32c unit.
 UNIT_TOP_rx_parse     = jsl_rx_parse_flat
 UNIT_DIRS_rx_parse    = rx_parse
 UNIT_PARAMS_rx_parse  =
 
+UNIT_TOP_rx_parse_hdr    = jsl_rx_parse_hdr
+UNIT_DIRS_rx_parse_hdr   = rx_parse
+UNIT_PARAMS_rx_parse_hdr =
+
 UNIT_TOP_tx_build     = jsl_tx_build_flat
 UNIT_DIRS_tx_build    = tx_build
 UNIT_PARAMS_tx_build  =
+
+UNIT_TOP_tx_build_hdr    = jsl_tx_build_hdr
+UNIT_DIRS_tx_build_hdr   = tx_build
+UNIT_PARAMS_tx_build_hdr =
+
+# The scheduler's payload buffer is 512 byte lanes, each a macro or, at 32 slots and fewer,
+# a bank of flops, so the scheduler is over 40,000 cells at every size. Its engine is taken
+# alone at 256 QPs.
+UNIT_TOP_tx_sched         = jsl_tx_sched_flat
+UNIT_DIRS_tx_sched        = tx_sched
+UNIT_PARAMS_tx_sched      = QPS=16 RDJOBS=16
+
+UNIT_TOP_tx_sched_engine    = jsl_tx_sched_engine_flat
+UNIT_DIRS_tx_sched_engine   = tx_sched
+UNIT_PARAMS_tx_sched_engine = QPS=256
 
 ifeq ($(UNIT_TOP_$(UNIT)),)
   $(error unknown UNIT $(UNIT))
