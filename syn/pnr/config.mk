@@ -19,6 +19,11 @@ UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
 UNIT_PARAMS_path_sel  = QPS=256
 
+# The path selector's tables leave more nets than tracks between the macros at 40 %.
+ifeq ($(UNIT),path_sel)
+  export CORE_UTILIZATION ?= 20
+endif
+
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
 UNIT_DIRS_ack_gen     = ack_gen
 UNIT_PARAMS_ack_gen   =
