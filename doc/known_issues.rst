@@ -242,7 +242,14 @@ Verification not complete
   proved. ``path_sel`` at 1,024 QPs (108 macros) met timing after global
   routing (worst setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC),
   but the router left nets unrouted and 10,844 violations after 8 iterations,
-  so the flow stopped there with no netlist to prove. It was not tried at its
+  so the flow stopped there with no netlist to prove. At 256 QPs (27 macros)
+  with the same floorplan it met timing after global routing (22.8 ps at WC,
+  20.0 ps at BC) and again left nets unrouted, with 3,453 violations after 8
+  iterations and more nets than tracks between the macros. With the core at
+  20 % utilization instead of 40 % every net was routed, timing after global
+  routing was 54.9 ps at WC and 20.0 ps at BC, 5,151 violations were left
+  after 8 iterations, most on M4 and at least 5,138 of them within 2.5 um
+  of a macro, and the routed netlist was proved. It was not tried at its
   full size of 4,096 QPs (432 macros). The units without macros route clean
   (see the Verification notes, Layout).
 - ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
@@ -255,14 +262,38 @@ Verification not complete
   at the hold repair's limit of 9,068 buffers and ended at -10.3 ps, so the
   first figure stands. Setup is met at both corners, the route is clean and
   the routed netlist is proved.
-- ``make pnr`` covers only some units. ``csr`` (97,779 cells), ``rx_parse``
-  (80,985) and ``tx_build`` (121,066) are over 40,000 cells in synthesis at
-  full size and were not laid out. ``csr`` at 256 QPs came to 137,475 cells,
-  because its tables fall under the macro threshold and become flops, so it
-  must be split. ``rx_parse`` and ``tx_build`` were not tried at reduced
-  sizes. ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and ``tx_sched`` have no
-  flat wrapper and no entry in the layout configuration yet, so ``make pnr``
-  fails on them.
+- The header stages of the receive parser and the frame builder miss hold
+  at the fast corner, ``rx_parse_hdr`` by 8.0 ps and ``tx_build_hdr`` by
+  3.1 ps (``make pnr PNR_UNITS=rx_parse_hdr`` and ``tx_build_hdr``). The
+  worst path of ``rx_parse_hdr`` runs between two header pipeline stages
+  through one inverter and one AO32 gate. Hold was repaired to 20 ps on the
+  global route and was lost in detailed routing. A second run of each with
+  a hold margin of 50 ps found 3,500 to 4,600 endpoints short of that margin,
+  stopped at the hold repair's buffer limit and ended at -11.4 ps and
+  -14.9 ps, so the first figures stand. Setup is met at both corners, the
+  routes are clean and the routed netlists are proved.
+- The register file command engine (``csr_cmd`` at 1,024 QPs, 22 macros)
+  and one hardware error queue (``csr_err`` at full size, 14 macros) meet
+  timing after global routing (worst setup slack 364.4 ps and 917.2 ps at
+  WC, worst hold slack 20.0 ps and 20.1 ps at BC) and leave the macro pin
+  violations described above, 713 after 8 router iterations and 1,319 after
+  12, almost all on M4. Every one of the 713 and at least 1,307 of the 1,319
+  lie within 2.5 um of a macro. Both routed netlists are proved. The
+  register file whole at 32 QPs (``csr``) passes.
+- ``make pnr`` does not lay out the whole receive parser, frame builder or
+  send scheduler. ``rx_parse`` (80,985 cells) and ``tx_build`` (121,066)
+  carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes and, in the
+  builder, a 256-byte rotator. The beat width is a package constant, so no
+  size brings them under 40,000 cells, and only their header stages and the
+  ``crc32c`` unit are laid out. ``tx_sched`` came to 241,877 cells and 934
+  macros at 1,024 QPs, and its engine alone to 71,097 cells at 256 QPs and
+  126,597 at 16 QPs and 32 chunks. Synthesis's estimate of the layout of
+  that engine at 256 QPs misses the clock by 218 ps, on the path from the
+  read row register of a lane PSN table (``g_lane[0].u_psn``) to the packet
+  output (``pkt``). ``tx_sched_engine`` stays in the default list of
+  ``make pnr`` and was not run. ``cmpl``, ``retx``, ``place`` and ``qp_ctx``
+  have no flat wrapper and no entry in the layout configuration yet, so
+  ``make pnr`` fails on them.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

@@ -659,14 +659,41 @@ Unit                  Sizes         Result
 ``path_sel``          1,024 QPs     timing met after global routing, nets
                                     left unrouted and 10,844 DRC violations
                                     after 8 iterations, no routed netlist
+``path_sel``          256 QPs       timing met after global routing, nets
+                                    left unrouted and 3,453 DRC violations
+                                    after 8 iterations, no routed netlist
+``path_sel``          256 QPs,      timing met after global routing, every
+                      core at 20 %  net routed, 5,151 DRC violations at the
+                                    macro pins after 8 iterations, routed
+                                    netlist proved
+``csr``               32 QPs        passes: no DRC violation, no open net,
+                                    slack positive at both corners, proved
+``csr_cmd``           1,024 QPs     timing met after global routing, 713 DRC
+                                    violations at the macro pins after 8
+                                    iterations, routed netlist proved
+``csr_err``           full          timing met after global routing, 1,319
+                                    DRC violations at the macro pins after
+                                    12 iterations, routed netlist proved
+``rx_parse_hdr``      full          no DRC violation, no open net, proved,
+                                    hold missed at BC by 8.0 ps
+``tx_build_hdr``      full          no DRC violation, no open net, proved,
+                                    hold missed at BC by 3.1 ps
 ====================  ============  =========================================
 
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
-the script run before it. ``csr``, ``rx_parse`` and ``tx_build`` are over
-40,000 cells at full size
-and have not been split, and ``cmpl``, ``retx``, ``place``, ``qp_ctx`` and
-``tx_sched`` are not set up, so ``make pnr`` with its default unit list does
-not pass. The figures are in the README.
+the script run before it. The register file is taken in three parts: whole
+at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs
+(``csr_cmd``) and one error queue at full size (``csr_err``). The receive
+parser and the frame builder are over 80,000 cells at every size, because
+the MAC beat is 2,048 bits wide, so only their header stages are laid out,
+and their CRC is the ``crc32c`` unit. The header stages were run a second
+time with a hold margin of 50 ps, where the hold repair stopped at its
+buffer limit and they ended further from hold (-11.4 ps and -14.9 ps), so
+the first figures stand. The send scheduler is over 240,000 cells at 1,024
+QPs and its engine over 70,000 cells at every size tried, and neither was
+laid out. ``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and
+``make pnr`` with its default unit list does not pass.
+The figures are in the README.
 
 CI time
 -------

@@ -187,12 +187,39 @@ Slacks are in ps.
 | `rx_psn` | full | 14,598 | 17 | 179.9 after global routing | not read | not read | 20.0 after global routing | 1,426 (missed) | proved |
 | `ack_gen` | full | 31,139 | 57 | 684.5 after global routing | not read | not read | 20.1 after global routing | 4,472 after 8 iterations (missed) | proved |
 | `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
+| `path_sel` | 256 QPs | 36,378 after global routing | 27 | 22.8 after global routing | not read | not read | 20.0 after global routing | 3,453 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
+| `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed) | proved |
+| `csr` | 32 QPs | 57,544 | 0 | 214.1 | 77.3 | 519.3 | 15.9 | 0 | proved |
+| `csr_cmd` | 1,024 QPs | 41,089 | 22 | 364.4 after global routing | not read | not read | 20.0 after global routing | 713 after 8 iterations (missed) | proved |
+| `csr_err` | full | 26,471 | 14 | 917.2 after global routing | not read | not read | 20.1 after global routing | 1,319 after 12 iterations (missed) | proved |
+| `rx_parse_hdr` | full | 22,603 | 0 | 1184.9 | 39.6 | 1462.4 | -8.0 (missed) | 0 | proved |
+| `tx_build_hdr` | full | 19,643 | 0 | 724.0 | 47.6 | 1225.3 | -3.1 (missed) | 0 | proved |
 
 Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
-stops at extraction, so their slacks are those after global routing. `axi_port` misses hold at
-the fast corner on its port paths. The larger units are not split or set up yet, so `make pnr`
-does not pass on this revision (see the Known issues document). The tool steps are described
-in the Tools notes in `tools/`.
+stops at extraction, so their slacks are those after global routing. `axi_port` and the two
+header stages miss hold at the fast corner.
+
+Three units are over 40,000 cells at full size and are taken in parts:
+
+- The register file (`csr`, 97,779 cells at full size) is taken whole at 32 QPs, where its
+  tables are flops (39,555 cells in synthesis). At 64 QPs it is 55,522 cells and at 1,024 QPs
+  49,784. Its command engine with the four error queues (`csr_cmd`, 26,279 cells at 1,024 QPs)
+  and one error queue at full size (`csr_err`, 20,306 cells) are taken alone, with their
+  tables in macros.
+- The receive parser (`rx_parse`, 80,985 cells) and the frame builder (`tx_build`, 121,066)
+  carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes, and the builder also through a
+  256-byte rotator. The beat width is a package constant, so only their header stages
+  (`rx_parse_hdr`, 12,884 cells, and `tx_build_hdr`, 10,771) are laid out, beside the
+  `crc32c` unit. The buffer write and frame decision of the parser and the assembly of the
+  builder are not laid out.
+- The send scheduler (`tx_sched`) came to 241,877 cells and 934 macros at 1,024 QPs. Its
+  payload buffer is 512 byte-wide RAMs, which are macros at 64 slots and banks of flops at 32
+  slots and fewer. Its engine alone (`tx_sched_engine`) came to 71,097 cells and 102 macros at
+  256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
+  are flops. Neither the scheduler nor its engine was laid out.
+
+`make pnr` therefore does not pass on this revision (see the Known issues document). The
+tool steps are described in the Tools notes in `tools/`.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
