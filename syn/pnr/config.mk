@@ -47,8 +47,8 @@ UNIT_DIRS_axi_port    = axi_port
 UNIT_PARAMS_axi_port  =
 
 # The parser and the builder carry a 2,048-bit beat through a CRC over 256 bytes at every
-# size, so each is taken whole only on a larger machine. Their header stages are taken alone,
-# and the CRC is the crc32c unit.
+# size, so neither comes under 40,000 cells. Their header stages are taken alone, and the CRC
+# is the crc32c unit.
 UNIT_TOP_rx_parse     = jsl_rx_parse_flat
 UNIT_DIRS_rx_parse    = rx_parse
 UNIT_PARAMS_rx_parse  =

@@ -10,7 +10,7 @@ module jsl_csr_cmd_flat
     input  logic                                 cmd_write,
     input  cmd_op_e                              cmd_op,
     input  logic      [   MR_IDX_W-1:0]          cmd_index,
-    input  logic      [         32-1:0][   31:0] args,
+    input  logic      [           31:0][   31:0] args,
     input  logic                                 db_old_pending,
     output logic                                 sweep_done,
     output logic                                 busy,
