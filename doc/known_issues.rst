@@ -290,8 +290,12 @@ Verification not complete
   126,597 at 16 QPs and 32 chunks. Synthesis's estimate of the layout of
   that engine at 256 QPs misses the clock by 218 ps, on the path from the
   read row register of a lane PSN table (``g_lane[0].u_psn``) to the packet
-  output (``pkt``). ``tx_sched_engine`` stays in the default list of
-  ``make pnr`` and was not run. ``cmpl``, ``retx``, ``place`` and ``qp_ctx``
+  output (``pkt``). ``make pnr PNR_UNITS=tx_sched_engine`` at 256 QPs (102
+  macros, 105,007 cells after global routing) missed setup on that path by
+  18.7 ps at WC after global routing, behind a clock tree of 628 ps to the
+  register, held hold at BC (20.0 ps) and left nets unrouted and 14,999
+  violations after 8 router iterations, so there is no routed netlist to
+  prove. A second attempt was not made. ``cmpl``, ``retx``, ``place`` and ``qp_ctx``
   have no flat wrapper and no entry in the layout configuration yet, so
   ``make pnr`` fails on them.
 - The review of the architecture changes before this revision was made by

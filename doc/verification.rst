@@ -678,6 +678,10 @@ Unit                  Sizes         Result
                                     hold missed at BC by 8.0 ps
 ``tx_build_hdr``      full          no DRC violation, no open net, proved,
                                     hold missed at BC by 3.1 ps
+``tx_sched_engine``   256 QPs       setup missed by 18.7 ps at WC after
+                                    global routing, nets left unrouted and
+                                    14,999 DRC violations after 8
+                                    iterations, no routed netlist
 ====================  ============  =========================================
 
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
@@ -690,8 +694,8 @@ and their CRC is the ``crc32c`` unit. The header stages were run a second
 time with a hold margin of 50 ps, where the hold repair stopped at its
 buffer limit and they ended further from hold (-11.4 ps and -14.9 ps), so
 the first figures stand. The send scheduler is over 240,000 cells at 1,024
-QPs and its engine over 70,000 cells at every size tried, and neither was
-laid out. ``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and
+QPs and was not laid out. Its engine is over 70,000 cells at every size
+tried and was laid out once, at 256 QPs. ``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and
 ``make pnr`` with its default unit list does not pass.
 The figures are in the README.
 

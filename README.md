@@ -194,6 +194,7 @@ Slacks are in ps.
 | `csr_err` | full | 26,471 | 14 | 917.2 after global routing | not read | not read | 20.1 after global routing | 1,319 after 12 iterations (missed) | proved |
 | `rx_parse_hdr` | full | 22,603 | 0 | 1184.9 | 39.6 | 1462.4 | -8.0 (missed) | 0 | proved |
 | `tx_build_hdr` | full | 19,643 | 0 | 724.0 | 47.6 | 1225.3 | -3.1 (missed) | 0 | proved |
+| `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed) | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed) | not run (no routed netlist) |
 
 Units with RAM macros leave DRC violations at the macros' pin edges, and their final report
 stops at extraction, so their slacks are those after global routing. `axi_port` and the two
@@ -216,7 +217,8 @@ Three units are over 40,000 cells at full size and are taken in parts:
   payload buffer is 512 byte-wide RAMs, which are macros at 64 slots and banks of flops at 32
   slots and fewer. Its engine alone (`tx_sched_engine`) came to 71,097 cells and 102 macros at
   256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
-  are flops. Neither the scheduler nor its engine was laid out.
+  are flops. The engine was laid out once at 256 QPs, over the 40,000 cells, and the whole
+  scheduler was not laid out.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
 tool steps are described in the Tools notes in `tools/`.
