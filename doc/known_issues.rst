@@ -270,8 +270,9 @@ Verification not complete
   global route and was lost in detailed routing. A second run of each with
   a hold margin of 50 ps found 3,500 to 4,600 endpoints short of that margin,
   stopped at the hold repair's buffer limit and ended at -11.4 ps and
-  -14.9 ps, so the first figures stand. Setup is met at both corners, the
-  routes are clean and the routed netlists are proved.
+  -14.9 ps. A third run with 30 ps stopped at the same limit and ended at
+  -10.6 ps and -10.0 ps, so the first figures stand. Setup is met at both
+  corners, the routes are clean and the routed netlists are proved.
 - The register file command engine (``csr_cmd`` at 1,024 QPs, 22 macros)
   and one hardware error queue (``csr_err`` at full size, 14 macros) meet
   timing after global routing (worst setup slack 364.4 ps and 917.2 ps at

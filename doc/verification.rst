@@ -690,14 +690,15 @@ at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs
 (``csr_cmd``) and one error queue at full size (``csr_err``). The receive
 parser and the frame builder are over 80,000 cells at every size, because
 the MAC beat is 2,048 bits wide, so only their header stages are laid out,
-and their CRC is the ``crc32c`` unit. The header stages were run a second
-time with a hold margin of 50 ps, where the hold repair stopped at its
-buffer limit and they ended further from hold (-11.4 ps and -14.9 ps), so
-the first figures stand. The send scheduler is over 240,000 cells at 1,024
-QPs and was not laid out. Its engine is over 70,000 cells at every size
-tried and was laid out once, at 256 QPs. ``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and
-``make pnr`` with its default unit list does not pass.
-The figures are in the README.
+and their CRC is the ``crc32c`` unit. The header stages were run again
+with hold margins of 50 ps and 30 ps, where the hold repair stopped at its
+buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
+-10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
+over 240,000 cells at 1,024 QPs and was not laid out. Its engine is over
+70,000 cells at every size tried and was laid out once, at 256 QPs.
+``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and ``make
+pnr`` with its default unit list does not pass. The figures are in the
+README.
 
 CI time
 -------

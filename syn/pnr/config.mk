@@ -19,7 +19,7 @@ UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
 UNIT_PARAMS_path_sel  = QPS=256
 
-# The path selector's tables leave more nets than tracks between the macros at 40 %.
+# At 40 % utilization the path selector left more nets than tracks between its table macros.
 ifeq ($(UNIT),path_sel)
   export CORE_UTILIZATION ?= 20
 endif
