@@ -696,9 +696,9 @@ buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
 -10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
 over 240,000 cells at 1,024 QPs and was not laid out. Its engine is over
 70,000 cells at every size tried and was laid out once, at 256 QPs.
-``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and ``make
-pnr`` with its default unit list does not pass. The figures are in the
-README.
+``cmpl``, ``retx``, ``place`` and ``qp_ctx`` are not set up, and
+``make pnr`` with its default unit list does not pass. The figures are in
+the README.
 
 CI time
 -------
