@@ -17,23 +17,45 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel  = QPS=1024
+UNIT_PARAMS_path_sel  = QPS=256
+
+# At 40 % utilization the path selector left more nets than tracks between its table macros.
+ifeq ($(UNIT),path_sel)
+  export CORE_UTILIZATION ?= 20
+endif
 
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
 UNIT_DIRS_ack_gen     = ack_gen
 UNIT_PARAMS_ack_gen   =
 
+# The register file is taken whole at 32 QPs, where its tables are flops, and its command
+# engine and one error queue are taken alone at sizes that keep the tables in macros.
 UNIT_TOP_csr          = jsl_csr_flat
 UNIT_DIRS_csr         = csr
-UNIT_PARAMS_csr       =
+UNIT_PARAMS_csr       = QPS=32
+
+UNIT_TOP_csr_cmd      = jsl_csr_cmd_flat
+UNIT_DIRS_csr_cmd     = csr
+UNIT_PARAMS_csr_cmd   = QPS=1024
+
+UNIT_TOP_csr_err      = jsl_csr_err
+UNIT_DIRS_csr_err     = csr
+UNIT_PARAMS_csr_err   =
 
 UNIT_TOP_axi_port     = jsl_axi_port_flat
 UNIT_DIRS_axi_port    = axi_port
 UNIT_PARAMS_axi_port  =
 
+# The parser and the builder carry a 2,048-bit beat through a CRC over 256 bytes at every
+# size, so neither comes under 40,000 cells. Their header stages are taken alone, and the CRC
+# is the crc32c unit.
 UNIT_TOP_rx_parse     = jsl_rx_parse_flat
 UNIT_DIRS_rx_parse    = rx_parse
 UNIT_PARAMS_rx_parse  =
+
+UNIT_TOP_rx_parse_hdr    = jsl_rx_parse_hdr
+UNIT_DIRS_rx_parse_hdr   = rx_parse
+UNIT_PARAMS_rx_parse_hdr =
 
 UNIT_TOP_tx_build     = jsl_tx_build_flat
 UNIT_DIRS_tx_build    = tx_build
@@ -54,6 +76,21 @@ UNIT_PARAMS_place     =
 UNIT_TOP_qp_ctx       = jsl_qp_ctx_flat
 UNIT_DIRS_qp_ctx      = qp_ctx rx_psn
 UNIT_PARAMS_qp_ctx    = QPS=256 BITMAPS=64 PEERS=128
+
+UNIT_TOP_tx_build_hdr    = jsl_tx_build_hdr
+UNIT_DIRS_tx_build_hdr   = tx_build
+UNIT_PARAMS_tx_build_hdr =
+
+# The scheduler's payload buffer is 512 byte lanes, each a macro or, at 32 slots and fewer,
+# a bank of flops, so the scheduler is over 40,000 cells at every size. Its engine is taken
+# alone at 256 QPs.
+UNIT_TOP_tx_sched         = jsl_tx_sched_flat
+UNIT_DIRS_tx_sched        = tx_sched
+UNIT_PARAMS_tx_sched      = QPS=16 RDJOBS=16
+
+UNIT_TOP_tx_sched_engine    = jsl_tx_sched_engine_flat
+UNIT_DIRS_tx_sched_engine   = tx_sched
+UNIT_PARAMS_tx_sched_engine = QPS=256
 
 ifeq ($(UNIT_TOP_$(UNIT)),)
   $(error unknown UNIT $(UNIT))
@@ -96,7 +133,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # FLOORPLAN AND PLACEMENT
 # Units with thousands of port bits take a pin on every track of the edge, because every
 # second track leaves too few places on a die sized by the cells.
-PIN_DENSE_UNITS = axi_port rx_parse tx_build qp_ctx
+PIN_DENSE_UNITS = axi_port rx_parse tx_build qp_ctx csr csr_cmd tx_sched
 ifneq ($(filter $(UNIT),$(PIN_DENSE_UNITS)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
