@@ -300,17 +300,14 @@ Verification not complete
   ``rx_psn``, ``ack_gen`` and ``cmpl`` route with no violation. The spacing
   between pin and stripe in the view is unchanged, and the views have no
   layout of their own (``GDS_ALLOW_EMPTY``), so no check beyond the
-  router's sees it. ``path_sel`` at 1,024 QPs (108 macros) was not run again
-  with the blockage. Without it, it met timing after global routing (worst
-  setup slack 32.1 ps at WC, worst hold slack 20.0 ps at BC), but the router
-  left nets unrouted and 10,844 violations after 8 iterations, so the flow
-  stopped with no netlist to prove. At 256 QPs (27 macros), also without
-  the blockage, it left nets unrouted with the core at 40 % utilization, and
-  at 20 % every net was routed, timing after global routing was 54.9 ps at
-  WC and 20.0 ps at BC, 5,151 violations were left after 8 iterations, at
-  least 5,138 of them within 2.5 um of a macro, and the routed netlist was
-  proved. It was not run again with the blockage, and was not tried at its
-  full size of 4,096 QPs (432 macros).
+  router's sees it. ``path_sel`` at 256 QPs with the core at 20 %
+  utilization, the register file's command engine (``csr_cmd``, 1,024 QPs)
+  and one hardware error queue (``csr_err``, full size) were run again with
+  the blockage, after runs without it had left 5,151, 713 and 1,319
+  violations, and now pass (``make pnr PNR_UNITS=path_sel``, and likewise).
+  ``path_sel`` was not run at 1,024 QPs or at its full size of 4,096 QPs (432
+  macros) with the blockage. Without it, at 1,024 QPs, the router left nets
+  unrouted.
 - ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
   PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
   write register slice. Its wide data ports feed registers with no logic
@@ -344,14 +341,6 @@ Verification not complete
   -14.9 ps. A third run with 30 ps stopped at the same limit and ended at
   -10.6 ps and -10.0 ps, so the first figures stand. Setup is met at both
   corners, the routes are clean and the routed netlists are proved.
-- The register file command engine (``csr_cmd`` at 1,024 QPs, 22 macros)
-  and one hardware error queue (``csr_err`` at full size, 14 macros) meet
-  timing after global routing (worst setup slack 364.4 ps and 917.2 ps at
-  WC, worst hold slack 20.0 ps and 20.1 ps at BC) and leave the macro pin
-  violations described above, 713 after 8 router iterations and 1,319 after
-  12, almost all on M4. Every one of the 713 and at least 1,307 of the 1,319
-  lie within 2.5 um of a macro. Both routed netlists are proved. The
-  register file whole at 32 QPs (``csr``) passes.
 - ``make pnr`` does not lay out the whole receive parser, frame builder or
   send scheduler. ``rx_parse`` (80,985 cells) and ``tx_build`` (121,066)
   carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes and, in the

@@ -744,7 +744,11 @@ Unit                  Sizes         Result
 To see the blockage alone, the router was run by hand on the global route
 of an ``rx_psn`` run with a 6 um halo, once with the hook sourced first. It
 left no violation after six iterations, where the flow's route of the same
-global route without the hook had left 1,457 after 16.
+global route without the hook had left 1,457 after 16. ``path_sel`` at 256
+QPs with the core at 20 %, ``csr_cmd`` and ``csr_err`` were then run again
+with the blockage, each with the script of ``make pnr`` on that unit alone,
+and each passed with no violation, every net routed, slack positive at both
+corners and its routed netlist proved (figures in the README).
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
 the script run before it. The register file is taken in three parts: whole
 at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs

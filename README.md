@@ -196,9 +196,10 @@ Slacks are in ps.
 | `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted, without the macro blockage (missed) | not run (no routed netlist) |
 | `path_sel` | 256 QPs | 36,378 after global routing | 27 | 22.8 after global routing | not read | not read | 20.0 after global routing | 3,453 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
 | `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed), without the macro blockage | proved |
+| `path_sel` | 256 QPs, core at 20 %, with the macro blockage | 35,792 | 27 | 89.6 | 43.9 | 533.9 | 16.9 | 0 | proved |
 | `csr` | 32 QPs | 57,544 | 0 | 214.1 | 77.3 | 519.3 | 15.9 | 0 | proved |
-| `csr_cmd` | 1,024 QPs | 41,089 | 22 | 364.4 after global routing | not read | not read | 20.0 after global routing | 713 after 8 iterations (missed), without the macro blockage | proved |
-| `csr_err` | full | 26,471 | 14 | 917.2 after global routing | not read | not read | 20.1 after global routing | 1,319 after 12 iterations (missed), without the macro blockage | proved |
+| `csr_cmd` | 1,024 QPs | 41,068 | 22 | 375.6 | 58.8 | 692.8 | 12.4 | 0 | proved |
+| `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
 | `rx_parse_hdr` | full | 22,603 | 0 | 1184.9 | 39.6 | 1462.4 | -8.0 (missed) | 0 | proved |
 | `tx_build_hdr` | full | 19,643 | 0 | 724.0 | 47.6 | 1225.3 | -3.1 (missed) | 0 | proved |
 | `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed), without the macro blockage | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
@@ -225,9 +226,10 @@ Three units are over 40,000 cells at full size and are taken in parts:
 
 The register-file macros get an M4 blockage over their whole area before global routing, as the
 platform's RAM views have. With it `rx_psn`, `ack_gen`, `cmpl`, `retx`, `qp_ctx` and `place`
-route with no violation. `path_sel`, `csr_cmd`, `csr_err` and `tx_sched_engine` were run before
-the blockage was added and keep the violations at the macros' pin edges, so their final report
-stops at extraction and their slacks are those after global routing. `axi_port` and the two
+route with no violation, and so do `path_sel` at 256 QPs, `csr_cmd` and `csr_err`, which were
+run again with it. The other `path_sel` rows and `tx_sched_engine` were run before the blockage
+was added and keep the violations at the macros' pin edges, so their final report stops at
+extraction and their slacks are those after global routing. `axi_port` and the two
 header stages miss hold at the fast corner on short paths.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
