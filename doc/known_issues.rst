@@ -16,7 +16,7 @@ Targets
 - Figure 2 is met. With the loss decided on time and the testbench's
   transmit MAC held to the line rate, ``make test ONLY=loss_figure`` at seed
   1 measured 1.000 retransmitted data packets per lost one in Verilator in
-  ``.ci/run`` of this revision (45 lost, 45 resent, every one on a GAP NACK),
+  ``.ci/run`` of this revision (38 lost, 38 resent, every one on a GAP NACK),
   against at most 1.2, and goodput at 100.00 % of the loss-free round (at
   least 85 %). The simulator measured the same ratio on an earlier
   revision (35 lost, 35 resent). The earlier figures (4.00 and 3.92) came from
@@ -142,26 +142,16 @@ Targets
   because a QP that has sent everything it holds spends a decision of its
   own on each WQE fetch. Raising the rate needs the fetch decided beside the
   pipeline.
-- CI time. ``.ci/run`` on a clean clone of this revision took 2,209 s (37
-  minutes) on six cores (``taskset -c 2-7``), while the two-core run below
-  used the other two and synthesis's timing ran for its first minute, against
-  the half hour it aims at. It was not run on eight idle cores. The longest
-  step was the protection check's bounded proof, which ended 9 minutes after
-  the tests. On two cores (``taskset -c 0,1``) ``.ci/run`` of an earlier
-  revision, with the first pass of the build changes (instrumented eval code
-  at ``-O1``, proof checkers in their unit builds), took 5,854 s (97.6
-  minutes), within the 100 minutes allowed but with little margin. The later
-  changes (unit builds at ``-O0``, 16 compile groups for the top-level
-  builds, replayed cover traces) and the tests added since were not measured
-  on two cores. Their test step counted 129.3 processor minutes against
-  133.5 (see the Verification notes, CI time). The third round (formal jobs
-  started ahead of lint, the Verilator run-time library compiled once per
-  run, mutants ahead of the wait for formal) was measured piece by piece and
-  is expected to save about 4 minutes on two cores, short of the 15 minutes of
-  margin the two-core run needs. The test step now runs at a lower priority
-  than the formal jobs, so the protection check's bounded proof (14 processor
-  minutes alone) should no longer end last. The two instrumented top-level
-  builds are still the largest items and were not cut.
+- CI time. ``.ci/run`` on a clean clone of this revision's tests took
+  2,858 s (47.6 minutes) on four cores (``taskset -c 2-5``), beside layout
+  runs on the other two, against the half hour it aims at on eight cores. It
+  was not run on eight cores, as the machine has six. The test step counted
+  126.2 processor minutes. On two cores (``taskset -c 0,1``) ``.ci/run`` of
+  an earlier revision (85fc82d, with the third round of CI changes and
+  ``bcast_fill_place_port``, but before the scheduler's release was rebuilt
+  and the tests were factored) took 4,784 s (79.7 minutes), within the 100
+  minutes allowed, with a test step of 123.0 processor minutes. The revision
+  itself was not run on two cores.
 
 Open faults and limits
 ----------------------
@@ -277,7 +267,7 @@ Verification not complete
   two threads, and was not timed again at that load.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
   passed in Verilator in ``.ci/run`` of this revision, and in the simulator
-  on the revision before the scheduler's read job return.
+  on this revision's RTL.
   With the context pipeline's configuration, reorder and peer tables on
   single-port RAMs and the large RAM-backed FIFOs in two single-port banks
   (see the Architecture notes), ``make synth`` reports 3,279 macros, which

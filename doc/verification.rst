@@ -1040,6 +1040,16 @@ whole run.
 ``abc bmc3`` needs the memories mapped to flops, and the 4,096-entry read
 table makes that model too large.
 
+With the third round merged, ``.ci/run`` on a clean clone under ``taskset -c
+0,1`` passed in 4,784 s (79.7 minutes), with a test step of 123.0 processor
+minutes, against 5,854 s for the first round. The unit and checker builds
+then took 17 to 175 processor seconds each and the two instrumented
+top-level builds 774 (``tb``) and 1,049 (``tb_macros``). The revision that
+lands after it, with the rebuilt scheduler release, the factored tests and
+the error order checker, passed ``.ci/run`` on four cores (``taskset -c
+2-5``) in 2,858 s with a test step of 126.2 processor minutes, beside layout
+runs, and was not run on two cores.
+
 Protocol models
 ---------------
 

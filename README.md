@@ -105,12 +105,12 @@ They come from the last `.ci/run` of this revision (Verilator, seed 1) unless th
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
 | CQE latency from the last write response | at most 48 cycles | 27 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
 | CQE latency beside a storm of one-beat Writes | at most 48 cycles | 31 cycles, 28 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (45 lost, 45 resent, every one on a GAP NACK) | `make test ONLY=loss_figure` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (38 lost, 38 resent, every one on a GAP NACK) | `make test ONLY=loss_figure` |
 | goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.93 % of frames (11.11 % in the simulator) over 30 classes (33 in the simulator), no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.02 % of frames (10.96 % in the simulator) over 30 classes (29 in the simulator), no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
 | goodput with one of 16 paths black-holed | none stated | 92.99 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.898, 0.880 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 98.9 % lines, 97.8 % branches, every cover point, over 111 of 113 tests (the two listed as failing left no data) | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage | at least 90 % each | 98.8 % lines, 97.8 % branches, every cover point, over 113 of 114 tests (`tx_sched_rate`, listed as failing, left no data) | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318 (met; -267.4 ps before the release was rebuilt); the layout estimate misses by 223 ps in the completion window | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
@@ -143,16 +143,15 @@ Longest path per unit before placement at the slow corner (`make synth`, slack i
 
 Other checks of this revision:
 
-- `make test`: 113 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
-  checkers and ten top-level tests). In the last `.ci/run` of this revision 154 runs passed, and
-  `tx_sched_rate` (both simulators) and `bcast_fill_cmpl` failed as listed in the Known issues
-  document. `make test-full`, every test in both simulators, was not run on this revision. Every
-  top-level test ran in the simulator on the revision before the scheduler's read job return and
-  the CI changes were merged, where all passed but `bcast_fill_cmpl` and `psn_wrap_loss`,
-  whose loss rate was then raised because no frame had been lost.
+- `make test`: 114 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
+  checkers and ten top-level tests). In the last `.ci/run` of this revision 156 runs passed, and
+  `tx_sched_rate` failed in both simulators as listed in the Known issues document. Every test
+  ran in the simulator alone (the runner with `--second all --no-verilator`) on the revision
+  before the last test change, with this revision's RTL. All passed but `tx_sched_rate` and `last_first_loss`, which
+  lost no data packet at its seed and now drops one held packet besides its random loss, and
+  then passed in the simulator.
 - `make netlist`: `write_single` passes on the netlist from x with every control output known,
-  on the netlist from a drawn start state and on the reduced RTL from x. It was run on the revision
-  before the scheduler's read job return was merged.
+  on the netlist from a drawn start state and on the reduced RTL from x, on this revision's RTL.
 - `make mutants`: 30 rows, run in the simulator. In the last `.ci/run` 29 were killed and row 32
   survived, which the beat queue proof shows to be equivalent (see the Verification notes).
 - `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
@@ -165,9 +164,10 @@ Other checks of this revision:
   `make model THREADS=2` passed in 662 s at a load average of 22 to 25 on six cores, each
   configuration within the 300 s limit, the longest being `retry_recreate` at 228 s (see the
   Architecture notes).
-- `.ci/run` took 37 minutes on six cores beside a two-core run, and 97.6 minutes on two cores
-  (`taskset -c 0,1`) for an earlier revision with the first part of the build changes (see the
-  Known issues document).
+- `.ci/run` on a clean clone of this revision's tests took 47.6 minutes on four cores
+  (`taskset -c 2-5`, beside layout runs), and that of an earlier revision (85fc82d), before the
+  scheduler's release was rebuilt, took 79.7 minutes on two cores (`taskset -c 0,1`). Neither
+  was run on eight cores (see the Known issues document).
 
 ### Layout of the units
 
