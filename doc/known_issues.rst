@@ -27,34 +27,21 @@ Targets
   gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
-- Timing at 384 MHz was missed. ``make synth`` on the revision before the
-  release was rebuilt, with the read job return merged, measured a worst
-  slack of -267.4 ps before placement with 16 failing endpoints of
-  553,966, every one in the scheduler's packet unit: from the released slot
-  register through the QP-order release to ``out_failed``, ``turn`` and
-  ``released_slot`` (48 cells of and-or logic), and 13 endpoints at the
-  descriptor RAM's read address (-74.7 ps). Synthesis's own estimate of the layout missed the
-  clock by 411 ps. Every other unit meets the clock before placement, the
-  closest being the retransmission window (+171.6 ps) and the top's APB read
-  path (+180.0 ps). The run reported 1,427,729 cells, 267,911 flops, 3,279
-  RAM macros and 1,350,975.6 um2 of cell area, of which 1,155,428.0 um2 in
-  macros. Synthesis took 5 minutes and timing 1 minute on a machine that ran
-  CI beside it. Before the release was redesigned, ``make synth`` measured
-  -131.9 ps with 128 failing endpoints in the release's tail and predecessor
-  registers and missed the layout estimate by 249 ps. The registered pick
-  moved the failing path from the predecessor clear to the slot released a
-  cycle later, so the redesign did not close it.
-- The release was then rebuilt around a registered one-hot pick (see the
-  Architecture notes). ``make synth`` of the rebuilt release measured a
-  worst slack of +130.8 ps before placement with no failing endpoint of
-  553,318, in the retransmission window. The scheduler's latest path is
-  +206.7 ps, from the engine's WQE lane RAM to the packet unit's job
-  queue. Synthesis's own estimate of the layout still misses the clock, by
-  223 ps, and its latest path now runs in the completion window from the
-  stage-1 event to the wait queue's count. The run reported 1,430,061
-  cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of cell area.
-  Synthesis took 16 minutes with one thread and timing 1 minute, on a
-  machine with other jobs beside it.
+- Timing at 384 MHz is met before placement and missed in synthesis's own
+  estimate of the layout. ``make synth`` of the rebuilt QP-order release
+  (see the Architecture notes), whose RTL differs from this revision's only
+  in the formatter's layout, measured a worst slack of +130.8 ps before
+  placement with no failing endpoint of 553,318, in the retransmission
+  window. The scheduler's latest path is +206.7 ps, from the engine's WQE
+  lane RAM to the packet unit's job queue. The layout estimate misses the
+  clock by 223 ps, on the path in the completion window from the stage-1
+  event to the wait queue's count, which was not worked on. The run reported
+  1,430,061 cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of
+  cell area. Synthesis took 16 minutes with one thread and timing 1 minute,
+  beside other jobs. This was the fifth attempt at the clock. The earlier
+  figures were -131.9 ps before placement (layout estimate -249 ps) with
+  the first release, and -267.4 ps (estimate -411 ps) after the pick was
+  first registered, both with every failing endpoint in the packet release.
 - The packet unit (``jsl_tx_sched_pkt``) and the scheduler
   (``jsl_tx_sched``) were also synthesized alone at full size through flat
   wrappers that are not kept in the project, as the Tools notes describe,
@@ -91,9 +78,9 @@ Targets
   were taken. Registering the job at the queue's input only moved that path
   to the new register (-60.7 ps) and lowered the packet rate, so it was not
   kept.
-- Blocks were also synthesized alone at full size before the whole run
-  finished (see the Tools notes):
-  those with plain ports, and the context pipeline and the builder's frame
+- On an earlier revision, before the rebuilt release, blocks were also
+  synthesized alone at full size (see the Tools notes): those with plain
+  ports, and the context pipeline and the builder's frame
   assembler through flat wrappers that are not kept in the project. A third
   of the period goes to the world at every port, so a path from port to port
   has 886 ps. In synthesis's estimate of the layout these miss the clock,
