@@ -307,17 +307,6 @@ Verification not complete
   the MR count, and it is laid out whole at full size. Each of the four
   passed the script of ``make pnr`` run on it alone, with the router's
   iterations capped at 16.
-- The header stages of the receive parser and the frame builder miss hold
-  at the fast corner, ``rx_parse_hdr`` by 8.0 ps and ``tx_build_hdr`` by
-  3.1 ps (``make pnr PNR_UNITS=rx_parse_hdr`` and ``tx_build_hdr``). The
-  worst path of ``rx_parse_hdr`` runs between two header pipeline stages
-  through one inverter and one AO32 gate. Hold was repaired to 20 ps on the
-  global route and was lost in detailed routing. A second run of each with
-  a hold margin of 50 ps found 3,500 to 4,600 endpoints short of that margin,
-  stopped at the hold repair's buffer limit and ended at -11.4 ps and
-  -14.9 ps. A third run with 30 ps stopped at the same limit and ended at
-  -10.6 ps and -10.0 ps, so the first figures stand. Setup is met at both
-  corners, the routes are clean and the routed netlists are proved.
 - ``make pnr`` does not lay out the whole receive parser, frame builder or
   send scheduler. ``rx_parse`` (80,985 cells) and ``tx_build`` (121,066)
   carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes and, in the

@@ -716,37 +716,44 @@ Unit                  Sizes         Result
                                     after global routing, nets left
                                     unrouted and 10,844 DRC violations after
                                     8 iterations, no routed netlist
-``path_sel``          256 QPs       without the macro blockage: timing met after global routing, nets
-                                    left unrouted and 3,453 DRC violations
-                                    after 8 iterations, no routed netlist
-``path_sel``          256 QPs,      timing met after global routing, every
-                      core at 20 %  net routed, 5,151 DRC violations at the
-                                    macro pins after 8 iterations, routed
-                                    netlist proved
-``csr``               32 QPs        passes: no DRC violation, no open net,
-                                    slack positive at both corners, proved
-``csr_cmd``           1,024 QPs     without the macro blockage: timing met after global routing, 713 DRC
-                                    violations at the macro pins after 8
-                                    iterations, routed netlist proved
-``csr_err``           full          without the macro blockage: timing met after global routing, 1,319
-                                    DRC violations at the macro pins after
-                                    12 iterations, routed netlist proved
+``path_sel``          256 QPs       without the macro blockage: timing met
+                                    after global routing, nets left unrouted
+                                    and 3,453 DRC violations after 8
+                                    iterations, no routed netlist
+``path_sel``          256 QPs,      without the macro blockage: timing met
+                      core at 20 %  after global routing, every net routed,
+                                    5,151 DRC violations at the macro pins
+                                    after 8 iterations, routed netlist
+                                    proved; with it: passes
+``csr``               32 QPs        passes
+``csr_cmd``           1,024 QPs     without the macro blockage: timing met
+                                    after global routing, 713 DRC violations
+                                    at the macro pins after 8 iterations,
+                                    routed netlist proved; with it: passes
+``csr_err``           full          without the macro blockage: timing met
+                                    after global routing, 1,319 DRC
+                                    violations at the macro pins after 12
+                                    iterations, routed netlist proved; with
+                                    it: passes
 ``rx_parse_hdr``      full          no DRC violation, no open net, proved,
                                     hold missed at BC by 8.0 ps
 ``tx_build_hdr``      full          no DRC violation, no open net, proved,
                                     hold missed at BC by 3.1 ps
-``tx_sched_engine``   256 QPs       without the macro blockage: setup missed by 18.7 ps at WC after
-                                    global routing, nets left unrouted and
-                                    14,999 DRC violations after 8
-                                    iterations, no routed netlist
+``rx_parse``          full          passes
+``tx_build``          full          passes
+``tx_sched_engine``   256 QPs       without the macro blockage: setup missed
+                                    by 18.7 ps at WC after global routing,
+                                    nets left unrouted and 14,999 DRC
+                                    violations after 8 iterations, no routed
+                                    netlist; with it: passes
 ====================  ============  =========================================
 
 To see the blockage alone, the router was run by hand on the global route
 of an ``rx_psn`` run with a 6 um halo, once with the hook sourced first. It
 left no violation after six iterations, where the flow's route of the same
 global route without the hook had left 1,457 after 16. ``path_sel`` at 256
-QPs with the core at 20 %, ``csr_cmd`` and ``csr_err`` were then run again
-with the blockage, each with the script of ``make pnr`` on that unit alone,
+QPs with the core at 20 %, ``csr_cmd``, ``csr_err`` and ``tx_sched_engine``
+were then run again with the blockage, each with the script of ``make pnr`` on that unit alone,
 and each passed with no violation, every net routed, slack positive at both
 corners and its routed netlist proved (figures in the README).
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
@@ -754,13 +761,13 @@ the script run before it. The register file is taken in three parts: whole
 at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs
 (``csr_cmd``) and one error queue at full size (``csr_err``). The receive
 parser and the frame builder are over 80,000 cells at every size, because
-the MAC beat is 2,048 bits wide, so only their header stages are laid out,
-and their CRC is the ``crc32c`` unit. The header stages were run again
-with hold margins of 50 ps and 30 ps, where the hold repair stopped at its
+the MAC beat is 2,048 bits wide, so their header stages were laid out alone
+first, and then both units whole at full size, where they pass. The header
+stages alone were run again with hold margins of 50 ps and 30 ps, where the hold repair stopped at its
 buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
 -10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
-over 240,000 cells at 1,024 QPs and was not laid out. Its engine is over
-70,000 cells at every size tried and was laid out once, at 256 QPs.
+over 240,000 cells at 1,024 QPs. Its engine is over 70,000 cells at every
+size tried and passes at 256 QPs with the blockage.
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 

@@ -200,37 +200,42 @@ Slacks are in ps.
 | `csr` | 32 QPs | 57,544 | 0 | 214.1 | 77.3 | 519.3 | 15.9 | 0 | proved |
 | `csr_cmd` | 1,024 QPs | 41,068 | 22 | 375.6 | 58.8 | 692.8 | 12.4 | 0 | proved |
 | `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
+| `rx_parse` | full | 162,692 | 72 | 909.2 | 66.1 | 1299.5 | 4.8 | 0 | proved |
 | `rx_parse_hdr` | full | 22,603 | 0 | 1184.9 | 39.6 | 1462.4 | -8.0 (missed) | 0 | proved |
 | `tx_build_hdr` | full | 19,643 | 0 | 724.0 | 47.6 | 1225.3 | -3.1 (missed) | 0 | proved |
+| `tx_build` | full | 226,069 | 49 | 453.0 | 7.4 | 636.6 | 1.7 | 0 | proved |
 | `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed), without the macro blockage | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
+| `tx_sched_engine` | 256 QPs, with the macro blockage | 105,115 | 102 | 10.4 | 37.7 | 441.9 | 9.5 | 0 | proved |
 
-Three units are over 40,000 cells at full size and are taken in parts:
+Three units are over 40,000 cells at full size and were taken in parts first:
 
 - The register file (`csr`, 97,779 cells at full size) is taken whole at 32 QPs, where its
   tables are flops (39,555 cells in synthesis). At 64 QPs it is 55,522 cells and at 1,024 QPs
   49,784. Its command engine with the four error queues (`csr_cmd`, 26,279 cells at 1,024 QPs)
   and one error queue at full size (`csr_err`, 20,306 cells) are taken alone, with their
   tables in macros.
-- The receive parser (`rx_parse`, 80,985 cells) and the frame builder (`tx_build`, 121,066)
-  carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes, and the builder also through a
-  256-byte rotator. The beat width is a package constant, so only their header stages
-  (`rx_parse_hdr`, 12,884 cells, and `tx_build_hdr`, 10,771) are laid out, beside the
-  `crc32c` unit. The buffer write and frame decision of the parser and the assembly of the
-  builder are not laid out.
+- The receive parser (`rx_parse`, 80,985 cells in synthesis) and the frame builder (`tx_build`,
+  121,066) carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes, and the builder also
+  through a 256-byte rotator. The beat width is a package constant, so no size brings them
+  under 40,000 cells. Their header stages (`rx_parse_hdr`, 12,884 cells, and `tx_build_hdr`,
+  10,771) were laid out alone first, beside the `crc32c` unit. Both units were then laid out
+  whole at full size, where they pass, although each header stage alone misses hold at the fast
+  corner by a few ps.
 - The send scheduler (`tx_sched`) came to 241,877 cells and 934 macros at 1,024 QPs. Its
   payload buffer is 512 byte-wide RAMs, which are macros at 64 slots and banks of flops at 32
   slots and fewer. Its engine alone (`tx_sched_engine`) came to 71,097 cells and 102 macros at
   256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
-  are flops. The engine was laid out once at 256 QPs, over the 40,000 cells, and the whole
-  scheduler was not laid out.
+  are flops. The engine was laid out at 256 QPs, over the 40,000 cells, and passes with the
+  macro blockage.
 
 The register-file macros get an M4 blockage over their whole area before global routing, as the
 platform's RAM views have. With it `rx_psn`, `ack_gen`, `cmpl`, `retx`, `qp_ctx` and `place`
-route with no violation, and so do `path_sel` at 256 QPs, `csr_cmd` and `csr_err`, which were
-run again with it. The other `path_sel` rows and `tx_sched_engine` were run before the blockage
-was added and keep the violations at the macros' pin edges, so their final report stops at
-extraction and their slacks are those after global routing. `axi_port` and the two
-header stages miss hold at the fast corner on short paths.
+route with no violation, and so do `path_sel` at 256 QPs, `csr_cmd`, `csr_err` and
+`tx_sched_engine`, which were run again with it. The other `path_sel` rows and the first
+`tx_sched_engine` row were run before the blockage was added and keep the violations at the
+macros' pin edges, so their final report stops at extraction and their slacks are those after
+global routing. `axi_port` and the two header stages miss hold at the fast corner on short
+paths.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
 tool steps are described in the Tools notes in `tools/`.
