@@ -92,7 +92,7 @@ netlist: check-tools
 # and fast corners, and its routed netlist is proved equal to its RTL. The sizes of each unit
 # are set in syn/pnr/config.mk. The summary fails on a unit that misses or left no figures.
 # The netlist simulation of the reduced top runs after the units.
-PNR_UNITS ?= rx_psn crc32c path_sel ack_gen csr csr_cmd csr_err axi_port rx_parse tx_build cmpl retx place qp_ctx tx_sched_engine
+PNR_UNITS ?= rx_psn crc32c path_sel ack_gen csr csr_cmd csr_err axi_port rx_parse tx_build cmpl retx place qp_ctx tx_sched_engine tx_sched
 pnr: check-tools
 	@mkdir -p $(OUT)/pnr; status=0; \
 	$(PNR_RUN) $(PNR_UNITS) || status=1; \

@@ -307,23 +307,17 @@ Verification not complete
   the MR count, and it is laid out whole at full size. Each of the four
   passed the script of ``make pnr`` run on it alone, with the router's
   iterations capped at 16.
-- ``make pnr`` does not lay out the whole receive parser, frame builder or
-  send scheduler. ``rx_parse`` (80,985 cells) and ``tx_build`` (121,066)
-  carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes and, in the
-  builder, a 256-byte rotator. The beat width is a package constant, so no
-  size brings them under 40,000 cells, and only their header stages and the
-  ``crc32c`` unit are laid out. ``tx_sched`` came to 241,877 cells and 934
-  macros at 1,024 QPs, and its engine alone to 71,097 cells at 256 QPs and
-  126,597 at 16 QPs and 32 chunks. Synthesis's estimate of the layout of
-  that engine at 256 QPs misses the clock by 218 ps, on the path from the
-  read row register of a lane PSN table (``g_lane[0].u_psn``) to the packet
-  output (``pkt``). ``make pnr PNR_UNITS=tx_sched_engine`` at 256 QPs (102
-  macros, 105,007 cells after global routing) missed setup on that path by
-  18.7 ps at WC after global routing, behind a clock tree of 628 ps to the
-  register, held hold at BC (20.0 ps) and left nets unrouted and 14,999
-  violations after 8 router iterations, so there is no routed netlist to
-  prove. It was run before the macro blockage was added, and a second
-  attempt was not made.
+- The send scheduler is not proved equal to its RTL after layout. ``make
+  pnr PNR_UNITS=tx_sched`` at 16 QPs and 16 read jobs (345,879 cells and 764
+  macros after layout, 182,830 cells in synthesis) routed with no violation
+  and no open net, with a worst setup slack of 32.0 ps at WC and a worst
+  hold slack of 11.9 ps at BC, but the equivalence checker ended without an
+  answer (exit 2), with register-file macro instances of the WQE fetch's
+  store (``u_fetch.g_store``) left unmatched. This is the first attempt at
+  the whole unit. Its engine alone at 256 QPs passes. The whole scheduler is
+  over 240,000 cells at 1,024 QPs and was not laid out at larger sizes.
+- ``path_sel`` passes at 256 QPs only. It was not laid out at 1,024 QPs or at
+  its full 4,096 QPs with the macro blockage.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

@@ -746,6 +746,10 @@ Unit                  Sizes         Result
                                     nets left unrouted and 14,999 DRC
                                     violations after 8 iterations, no routed
                                     netlist; with it: passes
+``tx_sched``          16 QPs,       no DRC violation, no open net, slack
+                      16 read jobs  positive at both corners, equivalence
+                                    undecided (register-file macros of the
+                                    fetch's store unmatched)
 ====================  ============  =========================================
 
 To see the blockage alone, the router was run by hand on the global route
@@ -767,7 +771,9 @@ stages alone were run again with hold margins of 50 ps and 30 ps, where the hold
 buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
 -10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
 over 240,000 cells at 1,024 QPs. Its engine is over 70,000 cells at every
-size tried and passes at 256 QPs with the blockage.
+size tried and passes at 256 QPs with the blockage. The whole scheduler at
+16 QPs and 16 read jobs routes clean and meets timing, but its equivalence
+proof is undecided.
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 

@@ -206,6 +206,7 @@ Slacks are in ps.
 | `tx_build` | full | 226,069 | 49 | 453.0 | 7.4 | 636.6 | 1.7 | 0 | proved |
 | `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed), without the macro blockage | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
 | `tx_sched_engine` | 256 QPs, with the macro blockage | 105,115 | 102 | 10.4 | 37.7 | 441.9 | 9.5 | 0 | proved |
+| `tx_sched` | 16 QPs, 16 read jobs | 345,879 | 764 | 32.0 | 24.4 | 402.2 | 11.9 | 0 | undecided (missed) |
 
 Three units are over 40,000 cells at full size and were taken in parts first:
 
@@ -226,7 +227,9 @@ Three units are over 40,000 cells at full size and were taken in parts first:
   slots and fewer. Its engine alone (`tx_sched_engine`) came to 71,097 cells and 102 macros at
   256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
   are flops. The engine was laid out at 256 QPs, over the 40,000 cells, and passes with the
-  macro blockage.
+  macro blockage. The whole scheduler at 16 QPs and 16 read jobs routes clean and meets timing
+  at both corners, but the equivalence checker gave no answer, because it left register-file
+  macros of the WQE fetch's store unmatched, so the unit misses.
 
 The register-file macros get an M4 blockage over their whole area before global routing, as the
 platform's RAM views have. With it `rx_psn`, `ack_gen`, `cmpl`, `retx`, `qp_ctx` and `place`
