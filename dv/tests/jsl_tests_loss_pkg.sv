@@ -1599,16 +1599,14 @@ package jsl_tests_loss_pkg;
     env.finish();
   endtask
 
-  // drops the n-th held data frame of one QP, so a loss happens at every seed
-  class drop_held extends jsl_tb_hook;
-    int qpn;
+  // holds as hold_all_but_last does and drops the n-th held frame, so a loss happens at every seed
+  class drop_held extends hold_all_but_last;
     int nth;
-    int seen;
 
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
-      if (f.dqpn != qpn || f.opcode > OP_READ_RESP || f.flags[FLAG_LAST]) return;
-      seen++;
-      if (seen == nth) f.drop = 1'b1;
+      int previous = held;
+      super.on_frame(fabric, f);
+      if (held != previous && held == nth) f.drop = 1'b1;
     endfunction
   endclass
 
@@ -1617,16 +1615,13 @@ package jsl_tests_loss_pkg;
     jsl_tb_qp a;
     jsl_tb_qp b;
     jsl_tb_msg m;
-    hold_all_but_last hook = new();
-    drop_held drop = new();
+    drop_held hook = new();
     env.cfg.loss_ppm = 50000;
     start(env);
     hook.qpn = 5;
     hook.delay = 4000;
+    hook.nth = 3;
     env.fabric[0].hooks.push_back(hook);
-    drop.qpn = 5;
-    drop.nth = 3;
-    env.fabric[0].hooks.push_back(drop);
     a = new_pair(env, 5, 24'h00F000, 24'h000F00, 50, -1, b);
     env.connect(a, b);
     for (int n = 0; n < 4; n++) begin
