@@ -121,7 +121,7 @@ needs about 27 steps from reset. Its bitmaps keep 256 bits at every size,
 because the window width is in the package types it shares with the verdict.
 
 The expiry harness (``jsl_retx_expiry_formal``) runs the window pipeline
-``jsl_retx_win`` and the scoreboard pool with two QPs and without the init
+``jsl_retx_win`` with its two stages and the scoreboard pool with two QPs and without the init
 sweep, so the window and scoreboard RAMs start from any contents. It offers
 commands, ACK verdicts, sent packets and expiries of any QP and slot. Two
 cycles after the window takes an expiry of the watched QP, the harness reads

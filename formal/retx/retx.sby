@@ -30,7 +30,7 @@ expiry_files: smtbmc bitwuzla
 [script]
 queue_files: read_slang --top jsl_retx_formal jsl_pkg.sv jsl_fifo.sv jsl_retx_pkg.sv jsl_retx_rtq.sv jsl_retx_formal.sv
 queue_files: prep -top jsl_retx_formal
-expiry_files: read_slang --top jsl_retx_expiry_formal jsl_pkg.sv jsl_ram_1r1w.sv jsl_fifo.sv jsl_retx_pkg.sv jsl_retx_pool.sv jsl_retx_win.sv jsl_retx_expiry_formal.sv
+expiry_files: read_slang --top jsl_retx_expiry_formal jsl_pkg.sv jsl_ram_1r1w.sv jsl_fifo.sv jsl_retx_pkg.sv jsl_retx_pool.sv jsl_retx_win_stage1.sv jsl_retx_win_stage2.sv jsl_retx_win.sv jsl_retx_expiry_formal.sv
 expiry_files: prep -top jsl_retx_expiry_formal
 
 [files]
@@ -40,6 +40,8 @@ expiry_files: prep -top jsl_retx_expiry_formal
 ../../rtl/retx/jsl_retx_pkg.sv
 ../../rtl/retx/jsl_retx_pool.sv
 ../../rtl/retx/jsl_retx_rtq.sv
+../../rtl/retx/jsl_retx_win_stage1.sv
+../../rtl/retx/jsl_retx_win_stage2.sv
 ../../rtl/retx/jsl_retx_win.sv
 jsl_retx_formal.sv
 jsl_retx_expiry_formal.sv

@@ -126,4 +126,66 @@ package jsl_retx_pkg;
 
   typedef msg_last_t [MSG_WIN-1:0] msg_row_t;
 
+  // operation kinds of the send window
+  typedef enum logic [2:0] {
+    OK_CMD,
+    OK_ACK,
+    OK_SENT,
+    OK_EXPIRY,
+    OK_RETIRE
+  } win_kind_e;
+
+  // operation as it moves through the send window
+  typedef struct packed {
+    win_kind_e             kind;
+    logic [QPN_W-1:0]      qpn;
+    logic [GEN_W-1:0]      gen;   // of a Read retirement
+    logic [MSN_W-1:0]      msn;   // of a Read retirement
+    cmd_fields_t           cmd;
+    ack_item_t             ack;
+    sent_t                 sent;
+    logic [SLOT_IDX_W-1:0] slot;
+  } win_op_t;
+
+  // sequence arithmetic done in stage 1, one stage ahead of its use
+  typedef struct packed {
+    logic                span_zero;      // next == una
+    logic [OFFSET_W-1:0] span_last;      // next - una - 1
+    logic [OFFSET_W:0]   span_full;      // next - una
+    logic [OFFSET_W:0]   span_ack;       // next - ack_psn
+    logic [OFFSET_W:0]   span_sent;      // next - una after the sent packet
+    logic [OFFSET_W:0]   mark_low;       // mark, at least una + 1
+    logic                mark_ahead;     // mark beyond the cursor
+    logic [PSN_W-1:0]    mark_psn;
+    logic [MSN_W-1:0]    open_old;       // top - head
+    logic [OFFSET_W:0]   ack_adv;        // ack_psn - una
+    logic                ack_in_window;
+    logic                ack_all;        // ack_psn == next
+    logic                sack_ok;
+    logic                credit_newer;
+    logic                blocked_old;
+    logic                blocked_ack;
+    logic [OFFSET_W:0]   cursor_off;
+    logic                cursor_behind;
+    logic                pend_acked;
+    logic                pend_in;
+    logic [OFFSET_W-1:0] pend_off;
+    logic                nack_refused;
+    logic [OFFSET_W-1:0] nack_off;
+    logic                late_refused;   // refusal in a NACK overtaken by a later ACK
+    logic [OFFSET_W-1:0] late_off;       // its PSN from una
+    logic                gap_in;         // gap NACK naming a PSN in [ack_psn, next)
+    logic [PSN_W-1:0]    gap_next;       // PSN after the one named
+    logic [3:0]          done_count;
+    logic [READS_W-1:0]  done_reads;
+    logic                hold_found;
+    logic [2:0]          hold_index;
+    logic [3:0]          read_back;      // head - oldest unretired Read below it
+    logic                retire_near;    // retired MSN still has its row slot
+    logic                sent_extends;
+    logic                sent_opens;
+    logic                sent_marks;
+    logic                blocked_sent;
+  } win_pre_t;
+
 endpackage

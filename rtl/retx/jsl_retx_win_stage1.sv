@@ -1,0 +1,149 @@
+// Stage 1 of the send window: sequence arithmetic on the RAM outputs.
+module jsl_retx_win_stage1
+  import jsl_pkg::*;
+  import jsl_retx_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  win_op_t  s1_op,
+    input  window_t  win_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  msg_row_t msg_rdata,
+    output win_pre_t pre
+);
+
+  localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
+
+  // earlier before later in sequence space
+  function automatic logic precedes(logic [PSN_W-1:0] earlier, logic [PSN_W-1:0] later);
+    logic [PSN_W-1:0] distance;
+    distance = later - earlier;
+    return (distance != '0) && (distance < HALF);
+  endfunction
+
+  function automatic logic over_credit(logic [MSN_W-1:0] lead);
+    return (lead >= MSN_W'(MSG_WIN)) && (lead < HALF);
+  endfunction
+
+  function automatic logic [OFFSET_W-1:0] highest(logic [WIN-1:0] vec);
+    logic [OFFSET_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < WIN; i++) begin
+      if (vec[i]) begin
+        idx = OFFSET_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // SEQUENCE ARITHMETIC
+  // Every PSN and MSN subtraction is done here from the RAM outputs, so
+  // stage 2 is left with the shift, the merge and short compares.
+  // Stage 1 reads only the sequence fields of the window, ACK and packet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  window_t   w1;
+  ack_item_t a1;
+  sent_t     t1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign w1 = win_rdata;
+  assign a1 = s1_op.ack;
+  assign t1 = s1_op.sent;
+
+  always_comb begin
+    logic [PSN_W-1:0] span_old;
+    logic [PSN_W-1:0] span_new;
+    logic [PSN_W-1:0] ack_adv;
+    logic [PSN_W-1:0] nack_dist;
+    logic [PSN_W-1:0] late_dist;
+    logic [PSN_W-1:0] pend_dist;
+    logic [PSN_W-1:0] sent_dist;
+    logic [OFFSET_W-1:0] sack_top;
+    logic [MSN_W-1:0] top_new;
+    logic [MSG_WIN-1:0] msg_done;
+    logic [MSG_WIN-1:0] msg_hold;
+
+    span_old = w1.next - w1.una;
+    span_new = w1.next - a1.ack_psn;
+    ack_adv = a1.ack_psn - w1.una;
+    nack_dist = a1.nack_psn - a1.ack_psn;
+    late_dist = a1.nack_psn - w1.una;
+    pend_dist = w1.pend_psn - ((s1_op.kind == OK_ACK) ? a1.ack_psn : w1.una);
+    sent_dist = t1.psn - w1.una;
+
+    pre = '0;
+    pre.span_zero = (span_old == '0);
+    pre.span_last = OFFSET_W'(span_old - PSN_W'(1));
+    pre.span_full = (OFFSET_W + 1)'(span_old);
+    pre.span_ack = (OFFSET_W + 1)'(span_new);
+    pre.mark_low = (w1.mark == '0) ? (OFFSET_W + 1)'(1) : w1.mark;
+    pre.mark_ahead = PSN_W'(pre.mark_low) > (w1.cursor - w1.una);
+    pre.mark_psn = w1.una + PSN_W'(pre.mark_low);
+    pre.open_old = w1.top - w1.head;
+    pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
+    pre.ack_in_window = (ack_adv <= span_old);
+    pre.ack_all = (span_new == '0);
+    sack_top = highest(a1.sack);
+    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(sack_top) < span_new);
+    pre.credit_newer = precedes(w1.credit, a1.credit);
+    pre.blocked_old = over_credit(w1.top - w1.credit);
+    pre.blocked_ack = over_credit(w1.top - a1.credit);
+    pre.cursor_behind = precedes(w1.cursor, a1.ack_psn);
+    pre.cursor_off = pre.cursor_behind ? '0 : (OFFSET_W + 1)'(w1.cursor - a1.ack_psn);
+    pre.pend_acked = precedes(w1.pend_psn, a1.ack_psn);
+    pre.pend_in = w1.pend && (pend_dist < ((s1_op.kind == OK_ACK) ? span_new : span_old));
+    pre.pend_off = OFFSET_W'(pend_dist);
+    pre.nack_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (nack_dist < span_new);
+    pre.nack_off = OFFSET_W'(nack_dist);
+    pre.late_refused = (a1.nack == NACK_RESOURCE || a1.nack == NACK_RNR) && (late_dist < span_old);
+    pre.late_off = OFFSET_W'(late_dist);
+    pre.gap_in = (a1.nack == NACK_GAP) && (nack_dist < span_new);
+    pre.gap_next = a1.nack_psn + PSN_W'(1);
+
+    // messages acknowledged by the new una, counted from the head
+    msg_done = '0;
+    msg_hold = '0;
+    for (int i = 0; i < MSG_WIN; i++) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) + 3'(i);
+      if (MSN_W'(i) < pre.open_old) begin
+        msg_done[i] = msg_rdata[idx].known && precedes(msg_rdata[idx].last, a1.ack_psn);
+        msg_hold[i] = !msg_rdata[idx].known || !precedes(msg_rdata[idx].last, a1.nack_psn);
+      end
+    end
+    for (int i = MSG_WIN - 1; i >= 0; i--) begin
+      if (msg_hold[i] && !msg_done[i]) begin
+        pre.hold_found = 1'b1;
+        pre.hold_index = 3'(i);
+      end
+    end
+    for (int i = 0; i < MSG_WIN; i++) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) + 3'(i);
+      if (msg_done[i] && (pre.done_count == 4'(i))) begin
+        pre.done_count = pre.done_count + 4'd1;
+        pre.done_reads = pre.done_reads + READS_W'(msg_rdata[idx].read);
+      end
+    end
+
+    // acknowledged Reads not yet retired, from the oldest slot that still holds its message
+    for (int k = MSG_WIN; k >= 1; k--) begin
+      logic [2:0] idx;
+      idx = 3'(w1.head) - 3'(k);
+      if ((w1.reads != '0) && (pre.read_back == '0) && msg_rdata[idx].read &&
+          (MSN_W'(k) <= MSN_W'(MSG_WIN) - pre.open_old)) begin
+        pre.read_back = 4'(k);
+      end
+    end
+    pre.retire_near = (w1.top - s1_op.msn - MSN_W'(1)) < MSN_W'(MSG_WIN);
+
+    // sent packet
+    pre.sent_extends = (sent_dist >= span_old) && (sent_dist < PSN_W'(WIN));
+    pre.span_sent = pre.sent_extends ? (OFFSET_W + 1)'(sent_dist + PSN_W'(1)) : pre.span_full;
+    pre.sent_opens = (t1.msn == w1.top) && (pre.open_old < MSN_W'(MSG_WIN));
+    top_new = pre.sent_opens ? t1.msn + MSN_W'(1) : w1.top;
+    pre.sent_marks = (t1.msn - w1.head < top_new - w1.head) &&
+        (t1.last || t1.opcode == OP_READ_REQ);
+    pre.blocked_sent = over_credit(top_new - w1.credit);
+  end
+
+endmodule
