@@ -271,6 +271,15 @@ two changes is reported on the rate hook but strikes nothing, which stops one
 wrong strike from spreading to further paths. The scan drops the older set
 once 256 PSNs have been sent since the change.
 
+Both units are split along their pipeline stages in the RTL. The send window
+``jsl_retx_win`` keeps the admission, the pipeline registers and the window
+and message RAMs, and its two stages are modules of their own:
+``jsl_retx_win_stage1`` does the sequence arithmetic on the RAM outputs, and
+``jsl_retx_win_stage2`` applies the operation and decides the timer. The path
+selector keeps its QP pipeline and lookup, and places the probe timer, the
+queue of probe verdicts and the probe packet queue in ``jsl_path_sel_probe``
+and the rate hook queue with its drop count in ``jsl_path_sel_rate``.
+
 Message completion
 ------------------
 

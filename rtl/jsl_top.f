@@ -55,6 +55,8 @@ rtl/retx/jsl_retx_win_stage1.sv
 rtl/retx/jsl_retx_win_stage2.sv
 rtl/retx/jsl_retx_win.sv
 rtl/retx/jsl_retx.sv
+rtl/path_sel/jsl_path_sel_probe.sv
+rtl/path_sel/jsl_path_sel_rate.sv
 rtl/path_sel/jsl_path_sel.sv
 rtl/tx_build/jsl_tx_build_pkg.sv
 rtl/tx_build/jsl_tx_build_hdr.sv

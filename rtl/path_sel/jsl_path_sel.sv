@@ -19,9 +19,6 @@ module jsl_path_sel
 );
 
   localparam int QW = $clog2(QPS);
-  localparam int VQ_DEPTH = 32;
-  localparam int PROBE_DEPTH = 8;
-  localparam int RATE_DEPTH = 16;
   localparam int PATH_KEY_W = 10;  // PSN bits in the path key
   localparam logic [11:0] HASH_MULT = 12'd1673;
 
@@ -74,16 +71,6 @@ module jsl_path_sel
     logic [QW-1:0] qpn;
     rate_kind_e    rate_kind;
   } late_op_t;
-
-  typedef struct packed {
-    opcode_e               opcode;
-    logic [QPN_W-1:0]      qpn;
-    logic [GEN_W-1:0]      gen;
-    logic [PATH_W-1:0]     path;
-    logic [PEER_W-1:0]     peer;
-    logic [WIRE_QPN_W-1:0] rqpn;
-    logic [GEN_W-1:0]      rgen;
-  } vd_t;
 
   // PATH FUNCTION
   // The multiplier was picked by a search over odd constants. At one PSN it
@@ -148,126 +135,49 @@ module jsl_path_sel
     end
   end
 
-  // VERDICT QUEUE
-  logic                          vq_push;
-  logic                          vq_pop;
-  logic                          vq_valid;
-  logic                          vq_room;
-  vd_t                           vq_in;
-  vd_t                           vq_head;
-  logic [$clog2(VQ_DEPTH+1)-1:0] vq_count;
-
-  assign vq_push = verdict.valid && verdict.data.kind == CTX_PKT &&
-      verdict.data.decision == VD_ACCEPT &&
-      (verdict.data.desc.th.opcode == OP_PROBE || verdict.data.desc.th.opcode == OP_PROBE_REPLY);
-  assign vq_in = '{
-          opcode: verdict.data.desc.th.opcode,
-          qpn: verdict.data.qpn,
-          gen: verdict.data.gen,
-          path: verdict.data.desc.th.path,
-          peer: verdict.data.peer,
-          rqpn: verdict.data.rqpn,
-          rgen: verdict.data.rgen
-      };
-
-  jsl_fifo #(
-      .T    (vd_t),
-      .DEPTH(VQ_DEPTH)
-  ) u_vq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(vq_push && vq_room),
-      .push_ready(vq_room),
-      .push_data (vq_in),
-      .pop_valid (vq_valid),
-      .pop_ready (vq_pop),
-      .pop_data  (vq_head),
-      .count     (vq_count)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      verdict.hold <= 1'b1;
-    end else begin
-      verdict.hold <= sweeping || (VQ_DEPTH - int'(vq_count) < VERDICT_SLACK + 2);
-    end
-  end
-
-  // PROBE TIMER
-  logic [   9:0] us_count;
-  logic [  15:0] probe_count;
-  logic          scan_active;
-  logic [QW-1:0] scan_qpn;
-  logic          scan_issue;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      us_count    <= '0;
-      probe_count <= '0;
-      scan_active <= 1'b0;
-      scan_qpn    <= '0;
-    end else begin
-      if (us_count + 1'b1 >= cfg.us_cycles) begin
-        us_count <= '0;
-        if (probe_count + 1'b1 >= cfg.probe_us) begin
-          probe_count <= '0;
-          if (!sweeping && cfg.enable) begin
-            scan_active <= 1'b1;
-          end
-        end else begin
-          probe_count <= probe_count + 1'b1;
-        end
-      end else begin
-        us_count <= us_count + 1'b1;
-      end
-      if (scan_issue) begin
-        scan_qpn <= scan_qpn + 1'b1;
-        if (scan_qpn == QW'(QPS - 1)) begin
-          scan_active <= 1'b0;
-          scan_qpn    <= '0;
-        end
-      end
-    end
-  end
-
   // PIPELINE REGISTERS
-  op_t                                             op_m;
-  late_op_t                                        op_p;
-  late_op_t                                        op_w;
-  qp_t                                             qp_p;
-  qp_t                                             qp_w;
-  logic      [             PATH_NUM-1:0][PATH_W:0] prefix_w;
-  logic      [             PATH_NUM-1:0]           usable_w;
-  logic                                            probe_p;
-  logic                                            probe_w;
-  logic      [               PATH_W-1:0]           probe_path_p;
-  logic      [               PATH_W-1:0]           probe_path_w;
-  logic                                            rate_p;
-  logic                                            rate_w;
-  logic      [               PATH_W-1:0]           rate_path_p;
-  logic      [               PATH_W-1:0]           rate_path_w;
-  logic                                            cmd_busy;
-  cmd_op_e                                         cmd_op_q;
-  logic      [                GEN_W-1:0]           cmd_gen_q;
-  qp_state_e                                       cmd_state_q;
-  logic      [               PEER_W-1:0]           cmd_peer_q;
-  logic      [           WIRE_QPN_W-1:0]           cmd_rqpn_q;
-  logic      [                GEN_W-1:0]           cmd_rgen_q;
-  logic      [             PATH_NUM-1:0]           cmd_mask_q;
+  op_t                                  op_m;
+  late_op_t                             op_p;
+  late_op_t                             op_w;
+  qp_t                                  qp_p;
+  qp_t                                  qp_w;
+  logic      [  PATH_NUM-1:0][PATH_W:0] prefix_w;
+  logic      [  PATH_NUM-1:0]           usable_w;
+  logic                                 probe_p;
+  logic                                 probe_w;
+  logic      [    PATH_W-1:0]           probe_path_p;
+  logic      [    PATH_W-1:0]           probe_path_w;
+  logic                                 rate_p;
+  logic                                 rate_w;
+  logic      [    PATH_W-1:0]           rate_path_p;
+  logic      [    PATH_W-1:0]           rate_path_w;
+  logic                                 cmd_busy;
+  cmd_op_e                              cmd_op_q;
+  logic      [     GEN_W-1:0]           cmd_gen_q;
+  qp_state_e                            cmd_state_q;
+  logic      [    PEER_W-1:0]           cmd_peer_q;
+  logic      [WIRE_QPN_W-1:0]           cmd_rqpn_q;
+  logic      [     GEN_W-1:0]           cmd_rgen_q;
+  logic      [  PATH_NUM-1:0]           cmd_mask_q;
 
   // ISSUE
-  logic                                            busy_qpn;
-  logic      [$clog2(PROBE_DEPTH+1)-1:0]           probe_count_q;
-  logic                                            probe_room;
-  logic                                            reply_now;
-  op_t                                             op_next;
-  logic                                            cmd_take;
-  logic                                            loss_take;
-  logic                                            vq_op_take;
+  logic                                 busy_qpn;
+  logic                                 probe_room;
+  logic                                 scan_active;
+  logic      [        QW-1:0]           scan_qpn;
+  logic                                 scan_issue;
+  logic                                 reinstate_valid;
+  logic      [        QW-1:0]           reinstate_qpn;
+  logic      [     GEN_W-1:0]           reinstate_gen;
+  logic      [    PATH_W-1:0]           reinstate_path;
+  op_t                                  op_next;
+  logic                                 cmd_take;
+  logic                                 loss_take;
+  logic                                 reinstate_take;
 
-  logic                                            in_flight_m;
-  logic                                            in_flight_p;
-  logic                                            in_flight_w;
+  logic                                 in_flight_m;
+  logic                                 in_flight_p;
+  logic                                 in_flight_w;
 
   function automatic logic in_flight(logic [QW-1:0] qpn);
     return (in_flight_m && op_m.qpn == qpn) || (in_flight_p && op_p.qpn == qpn) ||
@@ -278,14 +188,11 @@ module jsl_path_sel
   assign in_flight_p = op_p.kind != OP_NONE;
   assign in_flight_w = op_w.kind != OP_NONE;
 
-  assign probe_room  = int'(probe_count_q) + 5 <= PROBE_DEPTH;
-
   always_comb begin
     op_next    = '0;
     cmd_take   = 1'b0;
     loss_take  = 1'b0;
-    vq_op_take = 1'b0;
-    reply_now  = 1'b0;
+    reinstate_take = 1'b0;
     scan_issue = 1'b0;
     busy_qpn   = 1'b0;
 
@@ -310,14 +217,14 @@ module jsl_path_sel
         op_next.rate_kind = loss.data.kind;
         loss_take         = 1'b1;
       end
-    end else if (vq_valid && vq_head.opcode == OP_PROBE_REPLY) begin
-      busy_qpn = in_flight(vq_head.qpn[QW-1:0]);
+    end else if (reinstate_valid) begin
+      busy_qpn = in_flight(reinstate_qpn);
       if (!busy_qpn) begin
         op_next.kind = OP_REINSTATE;
-        op_next.qpn  = vq_head.qpn[QW-1:0];
-        op_next.gen  = vq_head.gen;
-        op_next.path = vq_head.path;
-        vq_op_take   = 1'b1;
+        op_next.qpn = reinstate_qpn;
+        op_next.gen = reinstate_gen;
+        op_next.path = reinstate_path;
+        reinstate_take = 1'b1;
       end
     end else if (scan_active && probe_room) begin
       busy_qpn = in_flight(scan_qpn);
@@ -327,17 +234,10 @@ module jsl_path_sel
         scan_issue   = 1'b1;
       end
     end
-
-    // Replies need no state, so they take the probe queue whenever the
-    // write stage leaves it free.
-    if (vq_valid && vq_head.opcode == OP_PROBE && !probe_w && probe_room) begin
-      reply_now = 1'b1;
-    end
   end
 
-  assign cmd.ready = cmd_take;
+  assign cmd.ready  = cmd_take;
   assign loss.ready = loss_take;
-  assign vq_pop = vq_op_take || reply_now;
 
   // STATE RAMS
   qp_t     qp_rdata;
@@ -660,84 +560,44 @@ module jsl_path_sel
   assign cmd.done = op_w.kind == OP_CMD;
 
   // PROBES
-  tx_pkt_t probe_in;
-  logic    probe_push;
-  logic    probe_space;
-
-  always_comb begin
-    probe_in   = '0;
-    probe_push = 1'b0;
-    if (probe_w) begin
-      probe_push         = 1'b1;
-      probe_in.th.opcode = OP_PROBE;
-      probe_in.th.path   = probe_path_w;
-      probe_in.th.dqpn   = qp_w.rqpn;
-      probe_in.th.dgen   = qp_w.rgen;
-      probe_in.peer      = qp_w.peer;
-      probe_in.udp_sport = sport_of(probe_path_w, QPN_W'(op_w.qpn));
-    end else if (reply_now) begin
-      probe_push         = 1'b1;
-      probe_in.th.opcode = OP_PROBE_REPLY;
-      probe_in.th.path   = vq_head.path;
-      probe_in.th.dqpn   = vq_head.rqpn;
-      probe_in.th.dgen   = vq_head.rgen;
-      probe_in.peer      = vq_head.peer;
-      probe_in.udp_sport = sport_of(vq_head.path, vq_head.qpn);
-    end
-  end
-
-  jsl_fifo #(
-      .T    (tx_pkt_t),
-      .DEPTH(PROBE_DEPTH)
-  ) u_probe_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(probe_push && probe_space),
-      .push_ready(probe_space),
-      .push_data (probe_in),
-      .pop_valid (probe_pkt.valid),
-      .pop_ready (probe_pkt.ready),
-      .pop_data  (probe_pkt.data),
-      .count     (probe_count_q)
+  jsl_path_sel_probe #(
+      .QPS(QPS)
+  ) u_probe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .sweeping       (sweeping),
+      .verdict        (verdict),
+      .probe_pkt      (probe_pkt),
+      .scan_active    (scan_active),
+      .scan_qpn       (scan_qpn),
+      .scan_issue     (scan_issue),
+      .probe_room     (probe_room),
+      .reinstate_valid(reinstate_valid),
+      .reinstate_qpn  (reinstate_qpn),
+      .reinstate_gen  (reinstate_gen),
+      .reinstate_path (reinstate_path),
+      .reinstate_take (reinstate_take),
+      .probe_valid    (probe_w),
+      .probe_path     (probe_path_w),
+      .probe_qpn      (op_w.qpn),
+      .probe_peer     (qp_w.peer),
+      .probe_rqpn     (qp_w.rqpn),
+      .probe_rgen     (qp_w.rgen)
   );
 
   // RATE HOOK
-  // An event that finds the queue full is counted and dropped, so a slow rate
-  // hook never stalls the loss stream.
-  rate_t                            rate_in;
-  logic                             rate_space;
-  logic                             drop_valid;
-  // The queue reports room through its push_ready.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [$clog2(RATE_DEPTH+1)-1:0] rate_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rate_t rate_in;
 
   assign rate_in = '{qpn: QPN_W'(op_w.qpn), path: rate_path_w, kind: op_w.rate_kind};
 
-  jsl_fifo #(
-      .T    (rate_t),
-      .DEPTH(RATE_DEPTH)
-  ) u_rate_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rate_w && rate_space),
-      .push_ready(rate_space),
-      .push_data (rate_in),
-      .pop_valid (rate.valid),
-      .pop_ready (rate.ready),
-      .pop_data  (rate.data),
-      .count     (rate_count)
+  jsl_path_sel_rate u_rate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_valid(rate_w),
+      .event_data (rate_in),
+      .rate       (rate),
+      .cnt        (cnt)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drop_valid <= 1'b0;
-    end else begin
-      drop_valid <= rate_w && !rate_space;
-    end
-  end
-
-  assign cnt.valid = drop_valid;
-  assign cnt.data  = cnt_id_t'(CNT_RATE_DROP);
 
 endmodule

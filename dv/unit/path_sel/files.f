@@ -6,6 +6,8 @@ rtl/common/jsl_lookup_if.sv
 rtl/common/jsl_cmd_if.sv
 rtl/common/jsl_ram_1r1w.sv
 rtl/common/jsl_fifo.sv
+rtl/path_sel/jsl_path_sel_probe.sv
+rtl/path_sel/jsl_path_sel_rate.sv
 rtl/path_sel/jsl_path_sel.sv
 rtl/path_sel/jsl_path_sel_chk.sv
 dv/bind/jsl_path_sel_bind.sv

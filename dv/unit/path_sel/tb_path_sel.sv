@@ -301,9 +301,9 @@ module tb_path_sel;
   // right after a scan with an interval longer than the test.
   task automatic after_scan(int probe_us);
     cfg.probe_us = 16'd50;
-    while (dut.scan_active) @(posedge clk);
-    while (!dut.scan_active) @(posedge clk);
-    while (dut.scan_active) @(posedge clk);
+    while (dut.u_probe.scan_active) @(posedge clk);
+    while (!dut.u_probe.scan_active) @(posedge clk);
+    while (dut.u_probe.scan_active) @(posedge clk);
     @(negedge clk);
     cfg.probe_us = 16'(probe_us);
   endtask
