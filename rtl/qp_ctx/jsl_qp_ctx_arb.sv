@@ -18,6 +18,7 @@ module jsl_qp_ctx_arb #(
 );
 
   localparam int SW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam int PADDED = 1 << SW;  // sources padded to every index value
 
   logic [SW-1:0] pointer;
   logic desc_turn;  // a descriptor waited and goes next
@@ -32,6 +33,9 @@ module jsl_qp_ctx_arb #(
   logic head_reserve;
   logic desc_reserve;
   logic meet;
+  logic [AW-1:0] addr_padded[PADDED];
+  logic [PADDED-1:0] free_padded;
+  logic [PADDED-1:0] grant_padded;
 
   // Index of the first set bit at or above from, else of the first set bit below it.
   function automatic logic [SW-1:0] first_from(logic [SOURCES-1:0] bits, logic [SW-1:0] from);
@@ -53,6 +57,19 @@ module jsl_qp_ctx_arb #(
     return found_above ? above : any;
   endfunction
 
+  // PADDED SOURCES
+  // Reads by a source index go to copies padded to 2^SW entries, so that no
+  // index can pass the end of an array. The padding entries are never picked.
+  always_comb begin
+    addr_padded = '{default: '0};
+    for (int i = 0; i < SOURCES; i++) begin
+      addr_padded[i] = op_addr[i];
+    end
+  end
+
+  assign free_padded = PADDED'(op_free);
+  assign grant_padded = PADDED'(op_grant);
+
   // HEAD OF THE ROUND
   // The pointer rests on the first valid source at or above it. That source
   // keeps the pointer until it is granted, so a source held by its QP for a
@@ -60,14 +77,14 @@ module jsl_qp_ctx_arb #(
   assign head_valid = |op_valid;
   assign head = first_from(op_valid, pointer);
 
-  assign head_addr = op_addr[head];
+  assign head_addr = addr_padded[head];
 
   // QP RESERVATIONS
   // No other operation enters the QP of the head source or of a waiting
   // descriptor. Without this, grants to that QP every other cycle would hold
   // the waiter on every cycle it could go. Where the head source and the
   // descriptor wait on one QP they take turns.
-  assign head_reserve = enable && head_valid && !op_free[head];
+  assign head_reserve = enable && head_valid && !free_padded[head];
   assign desc_reserve = enable && desc_valid && desc_turn;
   assign meet = head_reserve && desc_valid && (head_addr == desc_addr);
 
@@ -114,7 +131,7 @@ module jsl_qp_ctx_arb #(
       desc_turn  <= 1'b0;
       head_first <= 1'b1;
     end else begin
-      if (op_grant[head] && head_valid) begin
+      if (grant_padded[head] && head_valid) begin
         pointer <= (head == SW'(SOURCES - 1)) ? '0 : head + SW'(1);
       end else if (head_valid) begin
         pointer <= head;
@@ -126,7 +143,7 @@ module jsl_qp_ctx_arb #(
       end
       if (meet && desc_grant) begin
         head_first <= 1'b1;
-      end else if (meet && op_grant[head]) begin
+      end else if (meet && grant_padded[head]) begin
         head_first <= 1'b0;
       end
     end
