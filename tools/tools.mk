@@ -6,7 +6,7 @@ SIM2_INIT := --two-state=random:{seed} --two-state-module {module}
 SIM2_ELAB := poppy sim -f {filelist} --top {top} --lint-only
 
 ELAB_TOP  ?= jsl_top
-ELAB_RUN   = gatesyn lint --top $(ELAB_TOP) --rules chip --no-latches -f rtl/jsl_top.f
+ELAB_RUN   = tools/elab.sh $(ELAB_TOP) rtl/jsl_top.f
 
 SYNTH_RUN  = tools/synth.sh $(OUT)/synth
 PNR_RUN    = tools/pnr.sh $(OUT)/pnr
