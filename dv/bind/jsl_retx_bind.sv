@@ -30,7 +30,7 @@ bind jsl_retx jsl_retx_chk #(
     .ack_push_ready   (ack_push_ready),
     .resend_push      (resend_push),
     .resend_push_ready(resend_push_ready),
-    .batch_push       (batch_push),
+    .batch_push       (batch_q_push),
     .batch_push_ready (batch_push_ready),
     .ctl_push         (ctl_push),
     .ctl_push_ready   (ctl_push_ready),

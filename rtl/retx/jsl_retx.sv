@@ -367,33 +367,63 @@ module jsl_retx
   );
 
   // MESSAGE ACKNOWLEDGMENTS
-  logic                                   batch_valid;
-  logic                                   batch_pop;
-  ack_batch_t                             batch_head;
-  logic       [$clog2(BATCH_DEPTH+1)-1:0] batch_count;
-  logic       [                      3:0] batch_sent;
-  logic                                   batch_in_run;
-  logic                                   batch_last;
+  // A QP's error event rides in the queue behind the acknowledgments of the same operation
+  // and is raised only when the last of them is taken. Otherwise the command engine's flush
+  // could reach the completion tracker ahead of them, and the WQE named by a fatal NACK or
+  // the RETRY run would complete with FLUSH.
+  typedef struct packed {
+    ack_batch_t batch;
+    logic       acks;        // count or extra nonzero
+    logic       err;
+    status_e    err_status;
+  } batch_entry_t;
+
+  logic                                     batch_q_push;
+  batch_entry_t                             batch_q_data;
+  logic                                     batch_valid;
+  logic                                     batch_pop;
+  batch_entry_t                             batch_entry;
+  ack_batch_t                               batch_head;
+  logic         [$clog2(BATCH_DEPTH+1)-1:0] batch_count;
+  logic         [                      3:0] batch_sent;
+  logic                                     batch_in_run;
+  logic                                     batch_last;
+
+  assign batch_q_push = batch_push || qp_err_valid;
+
+  always_comb begin
+    batch_q_data            = '0;
+    batch_q_data.batch      = batch_data;
+    batch_q_data.acks       = batch_push;
+    batch_q_data.err        = qp_err_valid;
+    batch_q_data.err_status = qp_err_data.status;
+    if (!batch_push) begin
+      batch_q_data.batch     = '0;
+      batch_q_data.batch.qpn = qp_err_data.qpn;
+      batch_q_data.batch.gen = qp_err_data.gen;
+    end
+  end
 
   jsl_fifo #(
-      .T    (ack_batch_t),
+      .T    (batch_entry_t),
       .DEPTH(BATCH_DEPTH)
   ) u_batch_q (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(batch_push),
+      .push_valid(batch_q_push),
       .push_ready(batch_push_ready),
-      .push_data (batch_data),
+      .push_data (batch_q_data),
       .pop_valid (batch_valid),
       .pop_ready (batch_pop),
-      .pop_data  (batch_head),
+      .pop_data  (batch_entry),
       .count     (batch_count)
   );
 
+  assign batch_head = batch_entry.batch;
   assign batch_in_run = batch_sent < batch_head.count;
   assign batch_last = batch_in_run ? ((batch_sent + 4'd1 == batch_head.count) && !batch_head.extra) :
       1'b1;
-  assign msgack.valid = batch_valid;
+  assign msgack.valid = batch_valid && batch_entry.acks;
   assign msgack.data = batch_in_run ?
       '{
           qpn: batch_head.qpn,
@@ -407,12 +437,12 @@ module jsl_retx
           msn: batch_head.extra_msn,
           status: batch_head.extra_status
       };
-  assign batch_pop = batch_valid && msgack.ready && batch_last;
+  assign batch_pop = batch_valid && (!batch_entry.acks || (msgack.ready && batch_last));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       batch_sent <= '0;
-    end else if (batch_valid && msgack.ready) begin
+    end else if (msgack.valid && msgack.ready) begin
       batch_sent <= batch_last ? '0 : batch_sent + 4'd1;
     end
   end
@@ -502,13 +532,13 @@ module jsl_retx
       qp_err.valid  <= 1'b0;
     end else begin
       ackinfo.valid <= ackinfo_valid;
-      qp_err.valid  <= qp_err_valid;
+      qp_err.valid  <= batch_pop && batch_entry.err;
     end
   end
 
   always_ff @(posedge clk) begin
     ackinfo.data <= ackinfo_data;
-    qp_err.data  <= qp_err_data;
+    qp_err.data  <= '{qpn: batch_head.qpn, gen: batch_head.gen, status: batch_entry.err_status};
   end
 
   // COUNTER EVENTS
