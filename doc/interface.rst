@@ -661,6 +661,16 @@ reported, and only then does ``busy`` clear.
 * MR_WRITE passes through the receive pipeline as an operation, so packets
   ahead of it are checked against the old entry and packets behind it
   against the new one.
+* Placement writes the entry of an MR_WRITE into its MR table at most 16
+  cycles after it takes the command, whatever the receive load. Until then
+  the protection check takes the new entry from the command, so the wait does
+  not change which packets see which entry. If the check has read the table
+  in each of the 12 cycles after the command was taken, placement holds the
+  receive pipeline for one cycle, and the entry is written in the cycle that
+  gap reaches the table. The receive pipeline then takes one operation fewer,
+  as it does whenever a unit holds it. Placement takes the next MR_WRITE only
+  once the entry of the last one is written, so under a check in every cycle
+  each MR_WRITE of a run waits at most 16 cycles for the one before it.
 * PEER_WRITE and CQ_WRITE replace the entry. A CQ_WRITE resets the CQ's
   producer and consumer indices and disarms it.
 
@@ -1640,7 +1650,8 @@ Where requests meet on one address or resource, the outcome is as follows.
   accepted depends only on arrival order, and the other is a duplicate.
 * A command against traffic: a command passes through the receive pipeline
   as an operation. Packets ahead of it see the old entry and packets behind
-  it the new one. This holds for QP commands and for MR_WRITE.
+  it the new one. This holds for QP commands and for MR_WRITE, including an
+  MR_WRITE whose entry waits for the MR table (Execution).
 * Internal operations against packets: the receive pipeline takes packets,
   commands, message retirements, read job returns, receive ring posts and
   ACK probes one per cycle. A packet waits at most 4 cycles and any other
