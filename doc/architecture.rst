@@ -104,8 +104,8 @@ that can hold.
 sink               holds when                   the queue drains on
 =================  ===========================  ==============================================================
 placement          job queue of 32 near full,   RX buffer reads (fixed latency) and host write bursts. A burst
-                   protection table sweep       waits for a write ID and for the write responses of the port
-                                                its page is on, never for the other port. A lane issues at
+                   protection table sweep, and  waits for a write ID and for the write responses of the port
+                   one cycle for an MR write    its page is on, never for the other port. A lane issues at
                                                 most 64 bursts whose byte counts the completion tracker has
                                                 not taken, so placement also waits for the tracker's counter
                                                 pipeline (next row). A burst holds its ID for the host
@@ -433,7 +433,13 @@ An array goes on one port where its reads and writes can be kept apart:
   cycle without a read, and reads take the entry from that register until
   then, so the write counts from the cycle it was taken, as before. A second
   ``MR_WRITE`` waits while one is held, and the sweep after reset pauses for
-  a read.
+  a read. If the check has read the table in each of the 12 cycles after the
+  write was taken, placement raises its verdict ``hold`` for one cycle. The
+  context pipeline's arbiter then grants nothing in the next cycle, and that
+  gap reaches the table four cycles after the hold, so the write lands at
+  most 16 cycles after it was taken. The bound rests on the pipeline
+  answering a hold in the next cycle, which ``a_mr_wait_bound`` watches in
+  every test that binds the placement checker.
 * The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
   The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
   presented, and none during the sweep.

@@ -23,6 +23,7 @@ module jsl_place_prot_formal
   // UNIT
   logic ready;
   logic mr_busy;
+  logic mr_hold;
 
   jsl_lookup_if #(
       .REQ_T(chk_req_t),
@@ -45,6 +46,7 @@ module jsl_place_prot_formal
       .rst_n    (rst_n),
       .ready    (ready),
       .mr_busy  (mr_busy),
+      .mr_hold  (mr_hold),
       .mr_we    (mr_we),
       .mr_index (mr_index),
       .mr_data  (mr_data),

@@ -49,6 +49,7 @@ module jsl_place
   // PROTECTION CHECK
   logic prot_ready;
   logic mr_busy;
+  logic mr_hold;
   logic mr_we;
 
   jsl_place_prot #(
@@ -58,6 +59,7 @@ module jsl_place
       .rst_n    (rst_n),
       .ready    (prot_ready),
       .mr_busy  (mr_busy),
+      .mr_hold  (mr_hold),
       .mr_we    (mr_we),
       .mr_index (cmd.cmd.index),
       .mr_data  (cmd.cmd.mr),
@@ -230,7 +232,10 @@ module jsl_place
       .count     (job_count)
   );
 
-  assign verdict.hold = !rst_n || !prot_ready || (job_count > JOB_CW'(JOB_DEPTH - VERDICT_SLACK));
+  // The MR hold stops the context pipeline's arbiter for one cycle to give a waiting MR write a
+  // cycle without a check.
+  assign verdict.hold = !rst_n || !prot_ready || mr_hold ||
+      (job_count > JOB_CW'(JOB_DEPTH - VERDICT_SLACK));
 
   // JOB SPLIT
   // The first segment runs to the end of the page and the second, if any, starts the next page.

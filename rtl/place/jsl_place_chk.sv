@@ -13,8 +13,14 @@ module jsl_place_chk
     input logic                job_ready,
     input logic                cmd_wait,
     input logic                mr_read,
-    input logic                mr_write
+    input logic                mr_write,
+    input logic                mr_take,                // MR write taken into the wait register
+    input logic                mr_store,               // waiting MR write written to the table
+    input logic                mr_hold
 );
+
+  localparam int MR_WAIT_MAX = 16;
+  localparam int MR_HOLD_AT = 12;
 
   // CHECK PORT LATENCY
   a_chk_latency :
@@ -28,6 +34,37 @@ module jsl_place_chk
   // ONE PORT OF THE MR TABLE
   a_mr_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(mr_read && mr_write));
+
+  // MR WRITE WAIT
+  logic mr_waiting;
+  logic [4:0] mr_age;  // cycles since the write was taken
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mr_waiting <= 1'b0;
+      mr_age <= '0;
+    end else if (mr_take) begin
+      mr_waiting <= 1'b1;
+      mr_age <= 5'd1;
+    end else if (mr_store) begin
+      mr_waiting <= 1'b0;
+    end else if (mr_waiting && mr_age != '1) begin
+      mr_age <= mr_age + 5'd1;
+    end
+  end
+
+  a_mr_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> ##[1:MR_WAIT_MAX] mr_store);
+  a_mr_store_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_store |-> mr_waiting && !mr_take);
+  a_mr_hold_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mr_hold |-> mr_waiting && mr_age == 5'(MR_HOLD_AT) && mr_read);
+  a_mr_hold_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mr_waiting && mr_age == 5'(MR_HOLD_AT) && mr_read |-> mr_hold);
+  c_mr_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) mr_hold);
 
   // VERDICT FIFO
   a_job_room :

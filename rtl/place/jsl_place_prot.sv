@@ -9,6 +9,7 @@ module jsl_place_prot
     input  logic                               rst_n,
     output logic                               ready,     // MR sweep finished
     output logic                               mr_busy,   // an MR write waits for the table
+    output logic                               mr_hold,   // stop the check input for one cycle
     input  logic                               mr_we,
     input  logic                [MR_IDX_W-1:0] mr_index,
     input  mr_t                                mr_data,
@@ -18,6 +19,8 @@ module jsl_place_prot
 );
 
   localparam int RD_W = $bits(rdtab_t);
+  localparam int MR_HOLD_AT = 12;
+  localparam int AGE_W = $clog2(MR_HOLD_AT + 5);
 
   // MR TABLE AND SWEEP
   logic [MR_AW-1:0] sweep_index;
@@ -35,6 +38,7 @@ module jsl_place_prot
   mr_t table_wdata;
   logic fwd_hit;
   mr_t fwd_data;
+  logic [AGE_W-1:0] pend_age;  // cycles the MR write has waited
 
   // The table has one port and a read goes first. A taken MR write waits in a register for a
   // cycle without a read, and reads take the entry from there until then, so the write still
@@ -46,6 +50,11 @@ module jsl_place_prot
   assign table_waddr = ready ? pend_index : sweep_index;
   assign table_wdata = ready ? pend_data : '0;
   assign mr_busy = pend_valid;
+
+  // Under a check in every cycle the write would wait as long as the checks last. After
+  // MR_HOLD_AT cycles of reads the verdicts are held for one cycle, which leaves one slot of the
+  // context pipeline empty, and that gap reaches the table four cycles later.
+  assign mr_hold = pend_valid && mr_re && (pend_age == AGE_W'(MR_HOLD_AT));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -62,10 +71,14 @@ module jsl_place_prot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_valid <= 1'b0;
+      pend_age   <= '0;
     end else if (mr_we && cmd_in_range) begin
       pend_valid <= 1'b1;
+      pend_age   <= AGE_W'(1);
     end else if (drain) begin
       pend_valid <= 1'b0;
+    end else if (pend_valid) begin
+      pend_age <= pend_age + AGE_W'(1);
     end
   end
 
