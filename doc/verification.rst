@@ -429,6 +429,15 @@ build and run, and the processor minutes of the whole run.
   then come in every cycle for 2,000 cycles, in which at most two pops may be
   lost to the bank wait. With the bank wait taken out of a copy of the FIFO,
   the simulator failed ``a_bank_port`` and the data check at the first clash.
+* ``tb_place`` writes 24 MR entries back to back while a check arrives in
+  every cycle, the check input following placement's ``hold`` as the context
+  pipeline does, and then checks against the new entries. Each write must
+  cause exactly one hold of one cycle and one empty check cycle, and the
+  checker asserts that the write reaches the table within 16 cycles and that
+  the hold comes only when the write has waited 12 cycles with the table read
+  in each. With the hold taken out of a copy, the simulator failed
+  ``a_mr_hold_due`` and ``a_mr_wait_bound`` at the first write and the second
+  one was never taken.
 * The top-level testbench (``dv/tb``) joins two instances through a fabric
   model and checks every placed byte, every CQE and every drop counter
   against a transaction-level model of the transport and of host memory. Its

@@ -537,6 +537,7 @@ module tb_place;
   rdtab_t rd_model[CNT_NUM];
   bit rd_live[CNT_NUM];
   bit tables_ready = 1'b0;
+  int req_mr_max = MRS - 1;  // highest MR index a random request names
   chk_rsp_t chk_exp[$];
   longint unsigned chk_due[$];
   int cause_hits[DROP_CAUSES];
@@ -680,7 +681,7 @@ module tb_place;
     q.qpn = QPN_W'($urandom);
     q.gen = GEN_W'($urandom);
     q.len = $urandom_range(0, 3) == 0 ? $urandom_range(0, 8) : $urandom_range(0, 4096);
-    idx = $urandom_range(MRS - 1);
+    idx = $urandom_range(req_mr_max);
     mr = mr_model[idx];
     q.pd = ($urandom_range(9) == 0) ? 16'($urandom) : mr.pd;
     q.key = {mr.tag, MR_IDX_W'(idx)};
@@ -775,6 +776,85 @@ module tb_place;
       end
     end
     repeat (CHK_LAT + 2) @(negedge clk);
+  endtask
+
+  // MR WRITES UNDER A CHECK IN EVERY CYCLE
+  // The context pipeline is modelled as far as the check port sees it: a cycle of verdict hold
+  // stops its arbiter one cycle later, which leaves the check input empty two cycles after that.
+  // The model takes each MR write in the cycle placement takes it, and a request of that same
+  // cycle already sees the new entry.
+  logic [2:0] hold_hist;
+  bit load_on = 1'b0;  // requests are driven and expected by the load
+  bit load_stop = 1'b0;
+  int load_takes = 0;
+  int load_holds = 0;
+  int load_gaps = 0;
+
+  always @(posedge clk) begin
+    hold_hist <= {hold_hist[1:0], rst_n && verdict.hold};
+    if (rst_n && load_on) begin
+      if (cmd.valid && cmd.ready && cmd.cmd.op == CMD_MR_WRITE) begin
+        mr_model[cmd.cmd.index] = cmd.cmd.mr;
+        load_takes++;
+      end
+      if (verdict.hold) begin
+        load_holds++;
+        if (hold_hist[0]) begin
+          fail("verdict hold longer than one cycle under MR writes");
+        end
+      end
+      if (chk.req_valid) begin
+        chk_exp.push_back(model_check(chk.req));
+        chk_due.push_back(cycle + CHK_LAT);
+      end else begin
+        load_gaps++;
+      end
+    end
+  end
+
+  task automatic mr_under_load(int writes);
+    int first;
+    req_mr_max = 7;
+    load_takes = 0;
+    load_holds = 0;
+    load_gaps  = 0;
+    load_stop  = 1'b0;
+    @(negedge clk);
+    fork
+      begin
+        load_on = 1'b1;
+        while (!load_stop) begin
+          chk.req_valid = !hold_hist[2];
+          chk.req = random_req();
+          @(negedge clk);
+        end
+        chk.req_valid = 1'b0;
+        load_on = 1'b0;
+      end
+      begin
+        repeat (20) @(negedge clk);
+        first = chk_count;
+        for (int n = 0; n < writes; n++) begin
+          mr_t mr;
+          mr = random_mr($urandom_range(3) == 0 ? $urandom_range(1, 3) : 0);
+          mr.valid = ($urandom_range(7) != 0);
+          send_cmd(CMD_MR_WRITE, $urandom_range(req_mr_max), mr);
+        end
+        repeat (20) @(negedge clk);
+        load_stop = 1'b1;
+      end
+    join
+    repeat (CHK_LAT + 2) @(negedge clk);
+    $display("MR writes under load: %0d taken, %0d checks, %0d hold cycles, %0d check gaps",
+             load_takes, chk_count - first, load_holds, load_gaps);
+    if (load_takes != writes) begin
+      fail($sformatf("%0d of %0d MR writes taken under load", load_takes, writes));
+    end
+    if (load_holds != writes || load_gaps != writes) begin
+      fail("expected one hold and one check gap per MR write");
+    end
+    check_burst(400);
+    req_mr_max = MRS - 1;
   endtask
 
   // DRAIN AND FINAL CHECKS
@@ -922,6 +1002,7 @@ module tb_place;
     setup_tables();
     check_burst(4000);
     $display("check port: %0d requests", chk_count);
+    mr_under_load(24);
 
     // placement at many sizes and alignments, with backpressure
     random_traffic(300);
