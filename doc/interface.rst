@@ -447,8 +447,10 @@ address      name           access fields and reset
 Notes on single registers:
 
 * ``CTRL.enable`` is passed to the units as the global enable.
-* ``STATUS[0]`` rises when the QP table sweep after reset is done. Until then
-  no port accepts a transfer and ``CMD_STATUS.busy`` is set.
+* ``STATUS[0]`` rises when the command engine's QP table sweep after reset is
+  done (4,096 cycles). Until then no port accepts a transfer and
+  ``CMD_STATUS.busy`` is set. Other units may still be sweeping, as stated
+  under Reset behaviour.
 * ``QP_ERR`` holds the last QP moved to ERROR by the hardware. A read clears
   the valid bit (RC) and leaves the other fields. A new record in the cycle of
   the clearing read wins.
@@ -660,17 +662,19 @@ reported, and only then does ``busy`` clear.
   flush).
 * MR_WRITE passes through the receive pipeline as an operation, so packets
   ahead of it are checked against the old entry and packets behind it
-  against the new one.
-* Placement writes the entry of an MR_WRITE into its MR table at most 16
-  cycles after it takes the command, whatever the receive load. Until then
-  the protection check takes the new entry from the command, so the wait does
-  not change which packets see which entry. If the check has read the table
-  in each of the 12 cycles after the command was taken, placement holds the
-  receive pipeline for one cycle, and the entry is written in the cycle that
-  gap reaches the table. The receive pipeline then takes one operation fewer,
-  as it does whenever a unit holds it. Placement takes the next MR_WRITE only
-  once the entry of the last one is written, so under a check in every cycle
-  each MR_WRITE of a run waits at most 16 cycles for the one before it.
+  against the new one. Placement keeps the entry from its command port until
+  the command's slot of the pipeline reaches the protection check. The slot
+  carries no packet check and reads nothing from the MR table, and placement
+  writes the entry into the table in the cycle in which the slot would read
+  it. That cycle is where placement takes the MR_WRITE. The entry never waits
+  for the table, and placement never holds the pipeline for it.
+* The context pipeline grants the MR_WRITE its slot as stated under Ordering
+  (at most 25 cycles after it is presented, not counting cycles in which a
+  unit holds the pipeline's output). The entry is written three cycles after
+  the grant.
+* Placement reports an MR_WRITE done only after the entry is in the table
+  and the packets ahead of the slot have had their verdicts, so a second
+  MR_WRITE can reach the check only after the first is written.
 * PEER_WRITE and CQ_WRITE replace the entry. A CQ_WRITE resets the CQ's
   producer and consumer indices and disarms it.
 
@@ -1615,9 +1619,17 @@ A reset returns every control register and every unit's control state to its
 reset value. It does not clear RAM contents. After reset, the command engine
 sweeps its QP table to NONE with generation 0, and every unit with a table
 sweeps it in the same way. While ``rst_n`` is low and until the sweeps are
-done, no port accepts a transfer: ``rx_tready`` is low, no AXI request is
-issued and commands report busy. ``STATUS[0]`` rises when the engine's sweep
-is done. The APB port answers from the first cycle after reset, so registers
+done, no AXI request is issued. Until the engine's sweep is done,
+``rx_tready`` is low and commands report busy. ``STATUS[0]`` rises when the
+engine's sweep is done, and ``CMD_STATUS.busy`` then follows the commands
+alone. The sweeps of the other units can outlast it. Placement sweeps its MR
+table (16,384 entries, one per cycle) and holds the receive pipeline until
+it is done, so packets taken after ``STATUS[0]`` are checked only after the
+sweep. A command written after ``STATUS[0]`` is accepted. Placement takes no
+command before its sweep is done, and the context pipeline grants none while
+placement holds it, so ``busy`` stays set until the sweep is done and the
+command has run. The sweep therefore never overwrites an entry written by
+MR_WRITE. The APB port answers from the first cycle after reset, so registers
 can be read and written during the sweep. A command, a doorbell or a packet in
 flight at reset is lost, and the host memory models must drop any response to
 a request issued before it.
@@ -1650,8 +1662,9 @@ Where requests meet on one address or resource, the outcome is as follows.
   accepted depends only on arrival order, and the other is a duplicate.
 * A command against traffic: a command passes through the receive pipeline
   as an operation. Packets ahead of it see the old entry and packets behind
-  it the new one. This holds for QP commands and for MR_WRITE, including an
-  MR_WRITE whose entry waits for the MR table (Execution).
+  it the new one. This holds for QP commands and for MR_WRITE. For an
+  MR_WRITE the switch is the cycle in which its slot reaches the protection
+  check (Execution).
 * Internal operations against packets: the receive pipeline takes packets,
   commands, message retirements, read job returns, receive ring posts and
   ACK probes one per cycle. A packet waits at most 4 cycles and any other
