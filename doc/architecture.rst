@@ -104,8 +104,8 @@ that can hold.
 sink               holds when                   the queue drains on
 =================  ===========================  ==============================================================
 placement          job queue of 32 near full,   RX buffer reads (fixed latency) and host write bursts. A burst
-                   protection table sweep, and  waits for a write ID and for the write responses of the port
-                   one cycle for an MR write    its page is on, never for the other port. A lane issues at
+                   protection table sweep       waits for a write ID and for the write responses of the port
+                                                its page is on, never for the other port. A lane issues at
                                                 most 64 bursts whose byte counts the completion tracker has
                                                 not taken, so placement also waits for the tracker's counter
                                                 pipeline (next row). A burst holds its ID for the host
@@ -429,17 +429,24 @@ tiles and, of those, the least area.
 An array goes on one port where its reads and writes can be kept apart:
 
 * The MR table (16,384 x 150, 32 tiles of 2048 x 39 instead of 384 register
-  files). A read goes first. A taken ``MR_WRITE`` waits in a register for a
-  cycle without a read, and reads take the entry from that register until
-  then, so the write counts from the cycle it was taken, as before. A second
-  ``MR_WRITE`` waits while one is held, and the sweep after reset pauses for
-  a read. If the check has read the table in each of the 12 cycles after the
-  write was taken, placement raises its verdict ``hold`` for one cycle. The
-  context pipeline's arbiter then grants nothing in the next cycle, and that
-  gap reaches the table four cycles after the hold, so the write lands at
-  most 16 cycles after it was taken. The bound rests on the pipeline
-  answering a hold in the next cycle, which ``a_mr_wait_bound`` watches in
-  every test that binds the placement checker.
+  files). An ``MR_WRITE`` taken at placement's command port waits in a
+  register. The context pipeline gives the command a slot without a packet,
+  and at stage 1 it sends that slot to the protection check as a request of
+  kind ``CHK_MR_WRITE``. That request reads no table, so the port is free in
+  its read cycle, and the entry is written there. Checks ahead of the slot
+  read the old entry and checks behind it the new one, with no forwarding.
+  The request is answered like any other, and the pipeline ignores the
+  answer because the slot holds no operation. The sweep after reset pauses
+  for a read, but no read comes while it runs, because placement holds the
+  pipeline until it is done.
+
+  The slot leaves no verdict, so placement cannot close the command's epoch
+  (the writes it waits for before it reports done) at a verdict, as it does
+  for a draining QP command. It closes it six cycles after the slot's check
+  request instead, the cycle in which the slot's verdict would appear. That
+  delay (``SLOT_TO_VERDICT``) follows the depth of the context pipeline and
+  must change with it. ``a_mr_close_empty`` asserts that no verdict comes in
+  that cycle, which fails under traffic if the two disagree.
 * The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
   The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
   presented, and none during the sweep.

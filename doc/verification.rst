@@ -85,12 +85,15 @@ against. For every response with ``ok`` set we assert the following:
 - ``haddr`` is at least the region's base, and ``haddr + len`` is at most
   ``base + len`` of the region, computed without wrap.
 
-A request is checked against the MR entry as written up to and including the
-request's own cycle, and against the read placement table as written before
-that cycle, because the unit reads the two tables one cycle apart. Requests are
-only issued once ``ready`` is set. With reset in the first cycle and four sweep
-cycles, the 12-cycle depth leaves requests in three cycles and their responses,
-with MR and read table writes in any cycle.
+An MR write is taken at the command port and held in the reference until a
+request of kind ``CHK_MR_WRITE`` (the command's slot) comes, which is assumed
+only while one is held and never in two cycles running. A request is checked
+against the MR entry as the slots ahead of it left it, and against the read
+placement table as written before its own cycle. The slot's own response is
+not checked, and we assert that ``mr_busy`` follows the held write. Requests
+are only issued once ``ready`` is set. With reset in the first cycle and four
+sweep cycles, the 12-cycle depth leaves requests in three cycles and their
+responses, with MR writes, slots and read table writes in any cycle.
 
 PSN tracker
 ~~~~~~~~~~~
@@ -429,15 +432,21 @@ build and run, and the processor minutes of the whole run.
   then come in every cycle for 2,000 cycles, in which at most two pops may be
   lost to the bank wait. With the bank wait taken out of a copy of the FIFO,
   the simulator failed ``a_bank_port`` and the data check at the first clash.
-* ``tb_place`` writes 24 MR entries back to back while a check arrives in
-  every cycle, the check input following placement's ``hold`` as the context
-  pipeline does, and then checks against the new entries. Each write must
-  cause exactly one hold of one cycle and one empty check cycle, and the
-  checker asserts that the write reaches the table within 16 cycles and that
-  the hold comes only when the write has waited 12 cycles with the table read
-  in each. With the hold taken out of a copy, the simulator failed
-  ``a_mr_hold_due`` and ``a_mr_wait_bound`` at the first write and the second
-  one was never taken.
+* ``tb_place`` models the context pipeline's side of an MR_WRITE: the
+  command's slot comes 2 to 8 cycles after placement takes the command, as a
+  check request of kind ``CHK_MR_WRITE``, and the slot's verdict cycle six
+  cycles later stays empty. The model switches the entry at the slot. Under a
+  check in every cycle, 24 MR writes each put their slot between two checks
+  of one write on the written key, and the check ahead must be refused
+  (``KEY``) by the old entry while the one behind is accepted by the new one.
+  No check cycle may be lost and placement may not hold the pipeline. The
+  checker asserts that the entry is written exactly in the slot's read cycle
+  and at no other time after the sweep, that a slot follows a taken
+  MR_WRITE, that no MR_WRITE is taken during the sweep and that done comes
+  only after the write. On a copy of the placement RTL that serves the entry
+  from the command port, the simulator reported every MR_WRITE done before
+  its slot and, with that check left out, failed the check ahead of the first
+  slot under load, which was accepted by the new entry.
 * The top-level testbench (``dv/tb``) joins two instances through a fabric
   model and checks every placed byte, every CQE and every drop counter
   against a transaction-level model of the transport and of host memory. Its

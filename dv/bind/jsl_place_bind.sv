@@ -11,7 +11,10 @@ bind jsl_place jsl_place_chk u_chk (
     .cmd_wait (cmd_wait),
     .mr_read  (u_prot.mr_re),
     .mr_write (u_prot.table_we),
+    .mr_ready (u_prot.ready),
     .mr_take  (u_prot.mr_we && u_prot.cmd_in_range),
+    .mr_busy  (u_prot.mr_busy),
+    .mr_slot  (u_prot.s1_mark),
     .mr_store (u_prot.ready && u_prot.table_we),
-    .mr_hold  (u_prot.mr_hold)
+    .mr_close (mr_close)
 );

@@ -23,7 +23,6 @@ module jsl_place_prot_formal
   // UNIT
   logic ready;
   logic mr_busy;
-  logic mr_hold;
 
   jsl_lookup_if #(
       .REQ_T(chk_req_t),
@@ -46,7 +45,6 @@ module jsl_place_prot_formal
       .rst_n    (rst_n),
       .ready    (ready),
       .mr_busy  (mr_busy),
-      .mr_hold  (mr_hold),
       .mr_we    (mr_we),
       .mr_index (mr_index),
       .mr_data  (mr_data),
@@ -63,6 +61,13 @@ module jsl_place_prot_formal
 
   // INPUT CONSTRAINTS
   logic started = 1'b0;
+  logic mark;  // the MR write's slot of the receive pipeline
+  logic mark_q;
+  logic pend_ref;
+  logic [MR_IDX_W-1:0] pend_index;
+  mr_t pend_data;
+
+  assign mark = req_valid && (req.kind == CHK_MR_WRITE);
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
@@ -85,6 +90,28 @@ module jsl_place_prot_formal
     if (!ready || mr_busy) begin
       assume (!mr_we);
     end
+    // the slot of an MR write follows the write taken at the command port
+    if (mark) begin
+      assume (pend_ref && !mark_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_ref <= 1'b0;
+      mark_q   <= 1'b0;
+    end else begin
+      mark_q <= mark;
+      if (mr_we && mr_index < MR_IDX_W'(MRS)) begin
+        pend_ref <= 1'b1;
+      end else if (mark_q) begin
+        pend_ref <= 1'b0;
+      end
+    end
+    if (mr_we) begin
+      pend_index <= mr_index;
+      pend_data  <= mr_data;
+    end
   end
 
   // REFERENCE MR ENTRY
@@ -92,8 +119,8 @@ module jsl_place_prot_formal
   mr_t  mr_ref_next;
   logic mr_hit;
 
-  assign mr_hit = ready && mr_we && (mr_index == watch_mr);
-  assign mr_ref_next = !ready ? '0 : (mr_hit ? mr_data : mr_ref);
+  assign mr_hit = ready && mark && (pend_index == watch_mr);
+  assign mr_ref_next = !ready ? '0 : (mr_hit ? pend_data : mr_ref);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,14 +151,15 @@ module jsl_place_prot_formal
   end
 
   // REQUESTS IN FLIGHT
-  // A request sees the MR entry as it stands after the writes of its own cycle, and the read
-  // table as it stands before them, which is when the unit reads each table.
+  // A request sees the MR entry as the slots of MR writes ahead of it have left it, and the read
+  // table as it stands before the writes of its own cycle.
   logic                  is_resp;
   logic                  watched;
   logic                  in_range;
   logic      [KEY_W-1:0] key;
   logic      [     63:0] target;
   logic                  pipe_valid   [LAT];
+  logic                  pipe_mark    [LAT];
   logic                  pipe_watched [LAT];
   logic                  pipe_in_range[LAT];
   logic                  pipe_resp    [LAT];
@@ -165,6 +193,7 @@ module jsl_place_prot_formal
   end
 
   always_ff @(posedge clk) begin
+    pipe_mark[0] <= mark;
     pipe_watched[0] <= watched;
     pipe_in_range[0] <= in_range;
     pipe_resp[0] <= is_resp;
@@ -177,6 +206,7 @@ module jsl_place_prot_formal
     pipe_len[0] <= req.len;
     pipe_mr[0] <= mr_ref_next;
     for (int i = 1; i < LAT; i++) begin
+      pipe_mark[i] <= pipe_mark[i-1];
       pipe_watched[i] <= pipe_watched[i-1];
       pipe_in_range[i] <= pipe_in_range[i-1];
       pipe_resp[i] <= pipe_resp[i-1];
@@ -201,7 +231,7 @@ module jsl_place_prot_formal
 
   logic [ 1:0] right;  // index of the right the kind needs
 
-  assign ok = chk.rsp_valid && chk.rsp.ok;
+  assign ok = chk.rsp_valid && chk.rsp.ok && !pipe_mark[LAT-1];
   assign entry = pipe_mr[LAT-1];
   assign first_byte = 66'(chk.rsp.haddr);
   assign end_byte = 66'(chk.rsp.haddr) + 66'(pipe_len[LAT-1]);
@@ -219,6 +249,7 @@ module jsl_place_prot_formal
   always_comb begin
     if (rst_n) begin
       assert (chk.rsp_valid == pipe_valid[LAT-1]);
+      assert (mr_busy == pend_ref);
     end
     if (rst_n && ok && !pipe_resp[LAT-1]) begin
       assert (pipe_in_range[LAT-1]);

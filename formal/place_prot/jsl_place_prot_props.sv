@@ -26,16 +26,27 @@ module jsl_place_prot_props
   logic [MRS-1:0] mr_live;
   rdtab_t rd_ref[CNT_NUM];
   logic [CNT_NUM-1:0] rd_live;
+  logic mark;  // the MR write's slot of the receive pipeline
   logic mr_write;
+  logic [MR_IDX_W-1:0] pend_index;
+  mr_t pend_data;
 
-  assign mr_write = ready && mr_we && (32'(mr_index) < MRS);
+  assign mark = req_valid && (req.kind == CHK_MR_WRITE);
+  assign mr_write = ready && mark && (32'(pend_index) < MRS);
+
+  always_ff @(posedge clk) begin
+    if (mr_we) begin
+      pend_index <= mr_index;
+      pend_data  <= mr_data;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ready) begin
       mr_live <= '0;
     end else if (mr_write) begin
-      mr_ref[MR_AW'(mr_index)]  <= mr_data;
-      mr_live[MR_AW'(mr_index)] <= mr_data.valid;
+      mr_ref[MR_AW'(pend_index)]  <= pend_data;
+      mr_live[MR_AW'(pend_index)] <= pend_data.valid;
     end
   end
 
@@ -56,7 +67,8 @@ module jsl_place_prot_props
   end
 
   // EXPECTATION AT THE REQUEST
-  // The MR entry counts with the write of the request's own cycle, the read table without it.
+  // The MR entry is the one the slots of MR writes ahead of the request have left, and the read
+  // table is taken without the write of the request's own cycle.
   logic                 is_resp;
   logic                 tag_live;
   logic [    KEY_W-1:0] key;
@@ -80,13 +92,8 @@ module jsl_place_prot_props
     entry = '0;
     entry_live = 1'b0;
     if (in_range) begin
-      if (mr_write && mr_index == key[MR_IDX_W-1:0]) begin
-        entry = mr_data;
-        entry_live = mr_data.valid;
-      end else begin
-        entry = mr_ref[MR_AW'(key[MR_IDX_W-1:0])];
-        entry_live = mr_live[MR_AW'(key[MR_IDX_W-1:0])];
-      end
+      entry = mr_ref[MR_AW'(key[MR_IDX_W-1:0])];
+      entry_live = mr_live[MR_AW'(key[MR_IDX_W-1:0])];
     end
   end
 
@@ -104,7 +111,17 @@ module jsl_place_prot_props
   // PROPERTIES
   logic ok;
 
-  assign ok = rsp_valid && rsp.ok;
+  logic [CHK_LAT-1:0] mark_line;  // slots whose responses are not looked at
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_line <= '0;
+    end else begin
+      mark_line <= {mark_line[CHK_LAT-2:0], mark};
+    end
+  end
+
+  assign ok = rsp_valid && rsp.ok && !mark_line[CHK_LAT-1];
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##CHK_LAT rsp_valid);

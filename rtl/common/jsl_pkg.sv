@@ -471,11 +471,12 @@ package jsl_pkg;
   } verdict_t;
 
   // PROTECTION CHECK PORT
-  typedef enum logic [1:0] {
-    CHK_WRITE     = 2'd0,
-    CHK_SEND      = 2'd1,
-    CHK_READ_REQ  = 2'd2,
-    CHK_READ_RESP = 2'd3
+  typedef enum logic [2:0] {
+    CHK_WRITE     = 3'd0,
+    CHK_SEND      = 3'd1,
+    CHK_READ_REQ  = 3'd2,
+    CHK_READ_RESP = 3'd3,
+    CHK_MR_WRITE  = 3'd4   // slot of an MR_WRITE, no packet check
   } chk_kind_e;
 
   typedef struct packed {

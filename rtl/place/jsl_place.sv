@@ -25,6 +25,7 @@ module jsl_place
   localparam int BYTES_DEPTH = 64;
   localparam int TOKEN_W = 12;
   localparam int TICKET_W = 8;
+  localparam int SLOT_TO_VERDICT = 6;  // check request of a pipeline slot to its verdict
 
   typedef struct packed {
     logic                 place;      // accepted with payload to write
@@ -49,7 +50,6 @@ module jsl_place
   // PROTECTION CHECK
   logic prot_ready;
   logic mr_busy;
-  logic mr_hold;
   logic mr_we;
 
   jsl_place_prot #(
@@ -59,7 +59,6 @@ module jsl_place
       .rst_n    (rst_n),
       .ready    (prot_ready),
       .mr_busy  (mr_busy),
-      .mr_hold  (mr_hold),
       .mr_we    (mr_we),
       .mr_index (cmd.cmd.index),
       .mr_data  (cmd.cmd.mr),
@@ -105,7 +104,6 @@ module jsl_place
   logic cmd_wait;
   logic cmd_fire;
   logic cmd_is_qp;
-  logic cmd_drains;
   logic cmd_drains_qp;
   logic [1:0] qp_cmds;
   logic [1:0] qp_verdicts;
@@ -113,6 +111,9 @@ module jsl_place
   logic verdict_cmd;
   logic close_pending;
   logic close_now;
+  logic mr_closing;  // the epoch closes at the MR write's slot, not at a QP verdict
+  logic [SLOT_TO_VERDICT-1:0] mr_slot;
+  logic mr_close;
 
   assign cmd.ready = rst_n && prot_ready && !cmd_wait && !cmd.done &&
       !(cmd.cmd.op == CMD_MR_WRITE && mr_busy);
@@ -121,11 +122,22 @@ module jsl_place
                                          CMD_QP_ERROR};
   assign cmd_drains_qp = (cmd.cmd.op == CMD_QP_DESTROY) || (cmd.cmd.op == CMD_QP_ERROR) ||
       ((cmd.cmd.op == CMD_QP_MODIFY) && (cmd.cmd.cfg.state == QPS_ERROR));
-  assign cmd_drains = (cmd.cmd.op == CMD_MR_WRITE) || cmd_drains_qp;
   assign mr_we = cmd_fire && (cmd.cmd.op == CMD_MR_WRITE);
   assign verdict_cmd = verdict.valid && (verdict.data.kind == CTX_CMD);
   assign qp_verdicts_next = qp_verdicts + 2'(verdict_cmd);
-  assign close_now = close_pending && (qp_verdicts_next == qp_cmds);
+  assign close_now = close_pending && (mr_closing ? mr_close : (qp_verdicts_next == qp_cmds));
+
+  // An MR write's slot carries no verdict. Its check request is delayed to the cycle its verdict
+  // would take, so the verdicts of the packets ahead of it still fall into the closing epoch.
+  assign mr_close = mr_slot[SLOT_TO_VERDICT-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mr_slot <= '0;
+    end else begin
+      mr_slot <= {mr_slot[SLOT_TO_VERDICT-2:0], chk.req_valid && (chk.req.kind == CHK_MR_WRITE)};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,6 +147,7 @@ module jsl_place
       qp_cmds <= '0;
       qp_verdicts <= '0;
       close_pending <= 1'b0;
+      mr_closing <= 1'b0;
     end else begin
       cmd.done <= 1'b0;
       qp_verdicts <= qp_verdicts_next;
@@ -144,12 +157,11 @@ module jsl_place
       if (close_now) begin
         epoch <= !epoch;
         close_pending <= 1'b0;
+        mr_closing <= 1'b0;
       end
-      if (cmd_fire && cmd_drains_qp) begin
+      if (cmd_fire && (cmd_drains_qp || mr_we)) begin
         close_pending <= 1'b1;
-        cmd_wait <= 1'b1;
-      end else if (cmd_fire && cmd_drains) begin
-        epoch <= !epoch;
+        mr_closing <= mr_we;
         cmd_wait <= 1'b1;
       end else if (cmd_fire) begin
         cmd.done <= 1'b1;
@@ -232,10 +244,7 @@ module jsl_place
       .count     (job_count)
   );
 
-  // The MR hold stops the context pipeline's arbiter for one cycle to give a waiting MR write a
-  // cycle without a check.
-  assign verdict.hold = !rst_n || !prot_ready || mr_hold ||
-      (job_count > JOB_CW'(JOB_DEPTH - VERDICT_SLACK));
+  assign verdict.hold = !rst_n || !prot_ready || (job_count > JOB_CW'(JOB_DEPTH - VERDICT_SLACK));
 
   // JOB SPLIT
   // The first segment runs to the end of the page and the second, if any, starts the next page.

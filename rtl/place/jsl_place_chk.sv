@@ -14,13 +14,13 @@ module jsl_place_chk
     input logic                cmd_wait,
     input logic                mr_read,
     input logic                mr_write,
-    input logic                mr_take,                // MR write taken into the wait register
-    input logic                mr_store,               // waiting MR write written to the table
-    input logic                mr_hold
+    input logic                mr_ready,               // MR sweep finished
+    input logic                mr_take,                // MR write taken at the command port
+    input logic                mr_busy,
+    input logic                mr_slot,                // MR write's slot at the table read stage
+    input logic                mr_store,               // MR write written to the table
+    input logic                mr_close                // epoch closed at the slot's verdict
 );
-
-  localparam int MR_WAIT_MAX = 16;
-  localparam int MR_HOLD_AT = 12;
 
   // CHECK PORT LATENCY
   a_chk_latency :
@@ -35,36 +35,36 @@ module jsl_place_chk
   a_mr_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(mr_read && mr_write));
 
-  // MR WRITE WAIT
-  logic mr_waiting;
-  logic [4:0] mr_age;  // cycles since the write was taken
+  // MR WRITE AT ITS SLOT
+  logic mr_mark;
+  logic mr_owed;  // taken at the command port, slot not yet seen
+
+  assign mr_mark = chk.req_valid && (chk.req.kind == CHK_MR_WRITE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mr_waiting <= 1'b0;
-      mr_age <= '0;
-    end else if (mr_take) begin
-      mr_waiting <= 1'b1;
-      mr_age <= 5'd1;
-    end else if (mr_store) begin
-      mr_waiting <= 1'b0;
-    end else if (mr_waiting && mr_age != '1) begin
-      mr_age <= mr_age + 5'd1;
+      mr_owed <= 1'b0;
+    end else if (cmd.valid && cmd.ready && cmd.cmd.op == CMD_MR_WRITE) begin
+      mr_owed <= 1'b1;
+    end else if (mr_mark) begin
+      mr_owed <= 1'b0;
     end
   end
 
-  a_mr_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> ##[1:MR_WAIT_MAX] mr_store);
-  a_mr_store_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) mr_store |-> mr_waiting && !mr_take);
-  a_mr_hold_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mr_hold |-> mr_waiting && mr_age == 5'(MR_HOLD_AT) && mr_read);
-  a_mr_hold_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mr_waiting && mr_age == 5'(MR_HOLD_AT) && mr_read |-> mr_hold);
-  c_mr_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) mr_hold);
+  a_mr_take_swept :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mr_ready);
+  a_mr_mark_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_mark |-> mr_owed);
+  a_mr_slot_store :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_slot |-> mr_store == mr_busy && !mr_read);
+  a_mr_store_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_store |-> mr_slot);
+  a_mr_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_close |-> !verdict.valid);
+  a_mr_done_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.done |-> !mr_busy);
+  c_mr_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) mr_read ##1 mr_slot ##1 mr_read);
 
   // VERDICT FIFO
   a_job_room :

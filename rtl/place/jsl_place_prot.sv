@@ -8,8 +8,7 @@ module jsl_place_prot
     input  logic                               clk,
     input  logic                               rst_n,
     output logic                               ready,     // MR sweep finished
-    output logic                               mr_busy,   // an MR write waits for the table
-    output logic                               mr_hold,   // stop the check input for one cycle
+    output logic                               mr_busy,   // an MR write waits for its slot
     input  logic                               mr_we,
     input  logic                [MR_IDX_W-1:0] mr_index,
     input  mr_t                                mr_data,
@@ -19,8 +18,6 @@ module jsl_place_prot
 );
 
   localparam int RD_W = $bits(rdtab_t);
-  localparam int MR_HOLD_AT = 12;
-  localparam int AGE_W = $clog2(MR_HOLD_AT + 5);
 
   // MR TABLE AND SWEEP
   logic [MR_AW-1:0] sweep_index;
@@ -29,32 +26,24 @@ module jsl_place_prot
   logic [MR_AW-1:0] mr_raddr;
   mr_t mr_rdata;
   mr_t mr;
-  logic pend_valid;  // a taken MR write waits for the port
+  logic pend_valid;  // a taken MR write waits for its slot
   logic [MR_AW-1:0] pend_index;
   mr_t pend_data;
+  logic s1_mark;
   logic drain;
   logic table_we;
   logic [MR_AW-1:0] table_waddr;
   mr_t table_wdata;
-  logic fwd_hit;
-  mr_t fwd_data;
-  logic [AGE_W-1:0] pend_age;  // cycles the MR write has waited
 
-  // The table has one port and a read goes first. A taken MR write waits in a register for a
-  // cycle without a read, and reads take the entry from there until then, so the write still
-  // counts from the cycle it was taken. The sweep pauses for a read, and the place unit holds a
-  // second MR write while one waits.
+  // An MR write taken from the command port is held until its slot of the receive pipeline
+  // reaches the table read stage, and is written there. The slot reads nothing, so the port is
+  // free, and the checks ahead of it read the old entry and those behind it the new one.
   assign cmd_in_range = (MR_AW == MR_IDX_W) || ((mr_index >> MR_AW) == '0);
-  assign drain = pend_valid && !mr_re;
+  assign drain = pend_valid && s1_mark;
   assign table_we = ready ? drain : !mr_re;
   assign table_waddr = ready ? pend_index : sweep_index;
   assign table_wdata = ready ? pend_data : '0;
   assign mr_busy = pend_valid;
-
-  // Under a check in every cycle the write would wait as long as the checks last. After
-  // MR_HOLD_AT cycles of reads the verdicts are held for one cycle, which leaves one slot of the
-  // context pipeline empty, and that gap reaches the table four cycles later.
-  assign mr_hold = pend_valid && mr_re && (pend_age == AGE_W'(MR_HOLD_AT));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,14 +60,10 @@ module jsl_place_prot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_valid <= 1'b0;
-      pend_age   <= '0;
     end else if (mr_we && cmd_in_range) begin
       pend_valid <= 1'b1;
-      pend_age   <= AGE_W'(1);
     end else if (drain) begin
       pend_valid <= 1'b0;
-    end else if (pend_valid) begin
-      pend_age <= pend_age + AGE_W'(1);
     end
   end
 
@@ -86,10 +71,6 @@ module jsl_place_prot
     if (mr_we) begin
       pend_index <= MR_AW'(mr_index);
       pend_data  <= mr_data;
-    end
-    if (mr_re) begin
-      fwd_hit  <= pend_valid && pend_index == mr_raddr;
-      fwd_data <= pend_data;
     end
   end
 
@@ -105,7 +86,7 @@ module jsl_place_prot
       .rdata(mr_rdata)
   );
 
-  assign mr = fwd_hit ? fwd_data : mr_rdata;
+  assign mr = mr_rdata;
 
   // READ PLACEMENT TABLE
   // Valid bits sit in flops, so the table needs no sweep and a clear never meets a write.
@@ -177,9 +158,10 @@ module jsl_place_prot
   logic [CNT_IDX_W-1:0] s2_cnt_idx;
 
   assign s1_resp = (s1_req.kind == CHK_READ_RESP);
+  assign s1_mark = s1_valid && (s1_req.kind == CHK_MR_WRITE);
   assign s1_key = s1_resp ? rd.lkey : s1_req.key;
   assign s1_va = s1_resp ? rd.va : '0;
-  assign mr_re = s1_valid;
+  assign mr_re = s1_valid && !s1_mark;
   assign mr_raddr = s1_key[MR_AW-1:0];
 
   always_ff @(posedge clk) begin

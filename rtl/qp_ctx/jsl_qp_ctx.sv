@@ -466,6 +466,10 @@ module jsl_qp_ctx
     endcase
     chk_req_valid = pipe[1].valid && (pipe[1].kind == CTX_PKT) && pipe[1].in_range &&
         is_tracked(pipe[1].desc.th.opcode);
+    if (cmd_free_done && (cmd_q_op == CMD_MR_WRITE)) begin
+      chk_req.kind  = CHK_MR_WRITE;
+      chk_req_valid = 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin

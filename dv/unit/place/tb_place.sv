@@ -73,6 +73,18 @@ module tb_place;
   int bytes_ready_pct = 70;
   bit ignore_hold = 1'b1;
 
+  // MR WRITE SLOTS
+  // The context pipeline gives a taken MR_WRITE a slot a few cycles later. The slot's check
+  // request carries the MR write mark, and its verdict cycle SLOT_TO_VERDICT cycles on stays
+  // empty.
+  localparam int SLOT_TO_VERDICT = 6;
+  bit mark_owed = 1'b0;
+  longint unsigned mark_at = 0;  // first cycle the slot may take
+  int mark_index;
+  mr_t mark_entry;
+  longint unsigned slot_verdict = '1;  // cycle kept free of verdicts
+  bit load_on = 1'b0;  // requests are driven and expected by the load
+
   // Placement model
   byte unsigned exp_mem[longint unsigned];
   bit written[longint unsigned];
@@ -376,6 +388,11 @@ module tb_place;
 
     if (!first) begin
       wait_verdict_slot();
+      while (cycle == slot_verdict) begin
+        verdict.valid = 1'b0;
+        @(negedge clk);
+        wait_verdict_slot();
+      end
     end
     verdict.valid = 1'b1;
     verdict.data = vd;
@@ -487,10 +504,18 @@ module tb_place;
     snapshot = driven_vid;
     start = cycle;
     cmd_verdict_owed = is_qp;
+    if (op == CMD_MR_WRITE) begin
+      mark_owed = 1'b1;
+      mark_at = cycle + longint'($urandom_range(2, 8));
+      mark_index = index;
+      mark_entry = mr;
+    end
     @(negedge clk);
     cmd.valid = 1'b0;
     while (!cmd.done) begin
-      if (cmd_verdict_owed && !traffic_on && $urandom_range(3) == 0) begin
+      if (mark_owed && !load_on && cycle >= mark_at) begin
+        chk_issue(mark_req());
+      end else if (cmd_verdict_owed && !traffic_on && $urandom_range(3) == 0) begin
         send_cmd_verdict();
       end else begin
         @(negedge clk);
@@ -500,6 +525,9 @@ module tb_place;
       end
     end
     done_at = cycle;
+    if (mark_owed) begin
+      fail("MR_WRITE done before its slot");
+    end
     if (drains && is_qp) begin
       if (cmd_verdict_owed) begin
         fail("draining QP command done before its verdict");
@@ -540,6 +568,7 @@ module tb_place;
   int req_mr_max = MRS - 1;  // highest MR index a random request names
   chk_rsp_t chk_exp[$];
   longint unsigned chk_due[$];
+  bit chk_any[$];  // the response of an MR write's slot is not looked at
   int cause_hits[DROP_CAUSES];
   int chk_count = 0;
 
@@ -551,7 +580,9 @@ module tb_place;
         if (chk_due[0] != cycle) begin
           fail($sformatf("check response latency, due %0d", chk_due[0]));
         end
-        if (chk.rsp.ok != chk_exp[0].ok || chk.rsp.cause != chk_exp[0].cause ||
+        if (chk_any[0]) begin
+          chk_count--;
+        end else if (chk.rsp.ok != chk_exp[0].ok || chk.rsp.cause != chk_exp[0].cause ||
             (chk_exp[0].ok && (chk.rsp.haddr != chk_exp[0].haddr ||
              chk.rsp.cnt_idx != chk_exp[0].cnt_idx))) begin
           fail($sformatf(
@@ -566,10 +597,13 @@ module tb_place;
                chk_exp[0].cnt_idx
                ));
         end
-        cause_hits[chk.rsp.cause]++;
+        if (!chk_any[0]) begin
+          cause_hits[chk.rsp.cause]++;
+        end
         chk_count++;
         void'(chk_exp.pop_front());
         void'(chk_due.pop_front());
+        void'(chk_any.pop_front());
       end
     end
   end
@@ -634,14 +668,54 @@ module tb_place;
     return r;
   endfunction
 
+  // The model takes an MR write's entry at its slot, so requests ahead of the slot see the old
+  // entry and requests behind it the new one.
+  task automatic expect_check(chk_req_t q);
+    if (q.kind == CHK_MR_WRITE) begin
+      if (!mark_owed) begin
+        fail("MR write slot without a taken MR_WRITE");
+      end
+      if (mark_index < MRS) begin
+        mr_model[mark_index] = mark_entry;
+      end
+      mark_owed = 1'b0;
+      slot_verdict = cycle + SLOT_TO_VERDICT;
+      chk_exp.push_back('0);
+      chk_any.push_back(1'b1);
+    end else begin
+      chk_exp.push_back(model_check(q));
+      chk_any.push_back(1'b0);
+    end
+    chk_due.push_back(cycle + CHK_LAT);
+  endtask
+
   task automatic chk_issue(chk_req_t q);
     chk.req_valid = 1'b1;
     chk.req = q;
-    chk_exp.push_back(model_check(q));
-    chk_due.push_back(cycle + CHK_LAT);
+    expect_check(q);
     @(negedge clk);
     chk.req_valid = 1'b0;
   endtask
+
+  function automatic chk_req_t mark_req();
+    chk_req_t q;
+    q = '0;
+    q.kind = CHK_MR_WRITE;
+    return q;
+  endfunction
+
+  // A write that the entry of the MR write being made allows, and that its old entry refuses
+  // because the tag differs.
+  function automatic chk_req_t probe_req();
+    chk_req_t q;
+    q = '0;
+    q.kind = CHK_WRITE;
+    q.key = {mark_entry.tag, MR_IDX_W'(mark_index)};
+    q.pd = mark_entry.pd;
+    q.addr = mark_entry.base;
+    q.len = 1;
+    return q;
+  endfunction
 
   function automatic mr_t random_mr(int kind);
     mr_t mr;
@@ -779,33 +853,25 @@ module tb_place;
   endtask
 
   // MR WRITES UNDER A CHECK IN EVERY CYCLE
-  // The context pipeline is modelled as far as the check port sees it: a cycle of verdict hold
-  // stops its arbiter one cycle later, which leaves the check input empty two cycles after that.
-  // The model takes each MR write in the cycle placement takes it, and a request of that same
-  // cycle already sees the new entry.
-  logic [2:0] hold_hist;
-  bit load_on = 1'b0;  // requests are driven and expected by the load
+  // The slot of each MR write comes between two checks on the key it writes. The check ahead
+  // must be refused by the old entry and the one behind accepted by the new one.
   bit load_stop = 1'b0;
   int load_takes = 0;
   int load_holds = 0;
   int load_gaps = 0;
+  int probe_old = 0;
+  int probe_new = 0;
 
   always @(posedge clk) begin
-    hold_hist <= {hold_hist[1:0], rst_n && verdict.hold};
     if (rst_n && load_on) begin
       if (cmd.valid && cmd.ready && cmd.cmd.op == CMD_MR_WRITE) begin
-        mr_model[cmd.cmd.index] = cmd.cmd.mr;
         load_takes++;
       end
       if (verdict.hold) begin
         load_holds++;
-        if (hold_hist[0]) begin
-          fail("verdict hold longer than one cycle under MR writes");
-        end
       end
       if (chk.req_valid) begin
-        chk_exp.push_back(model_check(chk.req));
-        chk_due.push_back(cycle + CHK_LAT);
+        expect_check(chk.req);
       end else begin
         load_gaps++;
       end
@@ -818,14 +884,30 @@ module tb_place;
     load_takes = 0;
     load_holds = 0;
     load_gaps  = 0;
+    probe_old  = 0;
+    probe_new  = 0;
     load_stop  = 1'b0;
     @(negedge clk);
     fork
       begin
         load_on = 1'b1;
+        chk.req_valid = 1'b1;
         while (!load_stop) begin
-          chk.req_valid = !hold_hist[2];
-          chk.req = random_req();
+          if (mark_owed && cycle >= mark_at) begin
+            chk.req = probe_req();
+            if (model_check(chk.req).cause == DROP_KEY) begin
+              probe_old++;
+            end
+            @(negedge clk);
+            chk.req = mark_req();
+            @(negedge clk);
+            chk.req = probe_req();
+            if (model_check(chk.req).ok) begin
+              probe_new++;
+            end
+          end else begin
+            chk.req = random_req();
+          end
           @(negedge clk);
         end
         chk.req_valid = 1'b0;
@@ -836,9 +918,12 @@ module tb_place;
         first = chk_count;
         for (int n = 0; n < writes; n++) begin
           mr_t mr;
+          int  i;
+          i = $urandom_range(req_mr_max);
           mr = random_mr($urandom_range(3) == 0 ? $urandom_range(1, 3) : 0);
-          mr.valid = ($urandom_range(7) != 0);
-          send_cmd(CMD_MR_WRITE, $urandom_range(req_mr_max), mr);
+          mr.tag = mr_model[i].tag + MR_TAG_W'($urandom_range(1, 7));
+          mr.rights[RIGHT_REMOTE_WRITE] = 1'b1;
+          send_cmd(CMD_MR_WRITE, i, mr);
         end
         repeat (20) @(negedge clk);
         load_stop = 1'b1;
@@ -847,11 +932,16 @@ module tb_place;
     repeat (CHK_LAT + 2) @(negedge clk);
     $display("MR writes under load: %0d taken, %0d checks, %0d hold cycles, %0d check gaps",
              load_takes, chk_count - first, load_holds, load_gaps);
+    $display("MR write slots: %0d checks ahead refused by the old entry, %0d behind accepted",
+             probe_old, probe_new);
     if (load_takes != writes) begin
       fail($sformatf("%0d of %0d MR writes taken under load", load_takes, writes));
     end
-    if (load_holds != writes || load_gaps != writes) begin
-      fail("expected one hold and one check gap per MR write");
+    if (load_holds != 0 || load_gaps != 0) begin
+      fail("MR writes held the pipeline or left a check cycle empty");
+    end
+    if (probe_old != writes || probe_new != writes) begin
+      fail("MR write slots not probed on both sides");
     end
     check_burst(400);
     req_mr_max = MRS - 1;
@@ -893,6 +983,9 @@ module tb_place;
   task automatic clear_models();
     chk_exp.delete();
     chk_due.delete();
+    chk_any.delete();
+    mark_owed = 1'b0;
+    slot_verdict = '1;
     exp_mem.delete();
     written.delete();
     vid_rem.delete();

@@ -211,6 +211,8 @@ module tb_qp_ctx;
   int seen_cause[DROP_CAUSES];
   int n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key;
   int n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet;
+  int n_mr_slot;
+  int mr_slots[$];  // grant cycles of MR_WRITE commands
   int n_want, n_owned_refusal, n_frozen, n_thaw;
   int n_gap_arrival, n_gap_keep, n_gap_probe, n_young, n_restart;
   int last_cmd_cycle;
@@ -1343,6 +1345,8 @@ module tb_qp_ctx;
         if (cmd.cmd.op == CMD_PEER_WRITE) begin
           r.peer_write = 1;
           taken.push_back(r);
+        end else if (cmd.cmd.op == CMD_MR_WRITE) begin
+          mr_slots.push_back(cycle);
         end else if (cmd.cmd.op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR,
                                         CMD_QP_ERROR}) begin
           taken.push_back(r);
@@ -1380,7 +1384,21 @@ module tb_qp_ctx;
       end
 
       // check port: record the request and answer it CHK_LAT cycles later
-      if (chk.req_valid) begin
+      // An MR_WRITE's slot sends a request of its own kind two cycles after the grant.
+      if (mr_slots.size() != 0 && mr_slots[0] < cycle - 2) begin
+        fail("MR_WRITE without its slot request");
+        void'(mr_slots.pop_front());
+      end
+      if (chk.req_valid && chk.req.kind == CHK_MR_WRITE) begin
+        if (mr_slots.size() == 0 || mr_slots[0] != cycle - 2) begin
+          fail("MR_WRITE slot request out of place");
+        end else begin
+          void'(mr_slots.pop_front());
+          n_mr_slot++;
+        end
+        rsp_valid_line[(cycle+CHK_LAT)%8] = 1;
+        rsp_line[(cycle+CHK_LAT)%8] = '0;
+      end else if (chk.req_valid) begin
         bit found;
         found = 0;
         foreach (taken[i]) begin
@@ -1475,7 +1493,7 @@ module tb_qp_ctx;
     mr[4] = '{1'b1, 18'h0456, 16'h22, 3'b010, 64'h4000_0000, 64'h4000};
     foreach (seen_cause[i]) seen_cause[i] = 0;
     {n_accept, n_gap, n_retire, n_chunk_free, n_probe, n_cmd, n_hold, n_dup_dead_key} = '0;
-    {n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet} = '0;
+    {n_back_to_back, n_job, n_rq, n_fatal, n_first_cycle, n_cmd_meet, n_mr_slot} = '0;
     {n_want, n_owned_refusal, n_frozen, n_thaw} = '0;
     {n_gap_arrival, n_gap_keep, n_gap_probe, n_young, n_restart} = '0;
     last_cmd_cycle = -100;
@@ -1509,7 +1527,7 @@ module tb_qp_ctx;
     end
     if (n_gap == 0 || n_retire == 0 || n_chunk_free == 0 || n_probe == 0 || n_cmd == 0 ||
         n_hold == 0 || n_dup_dead_key == 0 || n_back_to_back == 0 || n_job == 0 || n_rq == 0 ||
-        n_fatal == 0 || n_first_cycle != 2 || n_cmd_meet == 0) begin
+        n_fatal == 0 || n_first_cycle != 2 || n_cmd_meet == 0 || n_mr_slot == 0) begin
       fail($sformatf(
            "stimulus missed a case: gap %0d retire %0d chunk %0d probe %0d cmd %0d hold %0d dead key %0d b2b %0d job %0d rq %0d fatal %0d first %0d",
            n_gap,
@@ -1531,7 +1549,8 @@ module tb_qp_ctx;
     $display(
         "chunks %0d, probes %0d, dead-key duplicates %0d, same-QP pairs %0d, jobs %0d, posts %0d",
         n_chunk_free, n_probe, n_dup_dead_key, n_back_to_back, n_job, n_rq);
-    $display("packets right behind a command of their QP %0d", n_cmd_meet);
+    $display("packets right behind a command of their QP %0d, MR_WRITE slots %0d", n_cmd_meet,
+             n_mr_slot);
     $display("chunk wants %0d (%0d for a chunk held for another QP), frozen credits %0d, thawed %0d",
              n_want, n_owned_refusal, n_frozen, n_thaw);
     if (n_want == 0 || n_owned_refusal == 0 || n_frozen == 0 || n_thaw == 0) begin
