@@ -980,7 +980,10 @@ The arbiter's cover task is unchanged. The whole jobs of ``rx_psn``,
 ``retx`` and ``tx_build_beatq`` then passed with the command of
 ``make formal``, one job at a time. The ``place_prot`` job passed its cover
 task, and its bounded task was stopped at the last step (11 of depth 12) after
-13 minutes. The bounded task of ``cmpl`` was not run, and neither
+13 minutes. With the MR write taken at its slot, the same job later passed
+both tasks with the command of ``make formal`` beside other runs on the
+shared machine, the bounded task after 48 minutes, nearly all of them at
+step 11. The bounded task of ``cmpl`` was not run, and neither
 was the serial context job again.
 
 Each Verilator build runs up to ``BUILD_JOBS`` compiler processes, and the
