@@ -438,11 +438,24 @@ tiles and, of those, the least area.
 An array goes on one port where its reads and writes can be kept apart:
 
 * The MR table (16,384 x 150, 32 tiles of 2048 x 39 instead of 384 register
-  files). A read goes first. A taken ``MR_WRITE`` waits in a register for a
-  cycle without a read, and reads take the entry from that register until
-  then, so the write counts from the cycle it was taken, as before. A second
-  ``MR_WRITE`` waits while one is held, and the sweep after reset pauses for
-  a read.
+  files). An ``MR_WRITE`` taken at placement's command port waits in a
+  register. The context pipeline gives the command a slot without a packet,
+  and at stage 1 it sends that slot to the protection check as a request of
+  kind ``CHK_MR_WRITE``. That request reads no table, so the port is free in
+  its read cycle, and the entry is written there. Checks ahead of the slot
+  read the old entry and checks behind it the new one, with no forwarding.
+  The request is answered like any other, and the pipeline ignores the
+  answer because the slot holds no operation. The sweep after reset pauses
+  for a read, but no read comes while it runs, because placement holds the
+  pipeline until it is done.
+
+  The slot leaves no verdict, so placement cannot close the command's epoch
+  (the writes it waits for before it reports done) at a verdict, as it does
+  for a draining QP command. It closes it six cycles after the slot's check
+  request instead, the cycle in which the slot's verdict would appear. That
+  delay (``SLOT_TO_VERDICT``) follows the depth of the context pipeline and
+  must change with it. ``a_mr_close_empty`` asserts that no verdict comes in
+  that cycle, which fails under traffic if the two disagree.
 * The builder's peer table (1,024 x 195, 4 tiles of 256 x 256 instead of 32).
   The arbiter issues no packet in a cycle in which a ``PEER_WRITE`` command is
   presented, and none during the sweep.

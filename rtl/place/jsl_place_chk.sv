@@ -13,7 +13,13 @@ module jsl_place_chk
     input logic                job_ready,
     input logic                cmd_wait,
     input logic                mr_read,
-    input logic                mr_write
+    input logic                mr_write,
+    input logic                mr_ready,               // MR sweep finished
+    input logic                mr_take,                // MR write taken at the command port
+    input logic                mr_busy,
+    input logic                mr_slot,                // MR write's slot at the table read stage
+    input logic                mr_store,               // MR write written to the table
+    input logic                mr_close                // epoch closed at the slot's verdict
 );
 
   // CHECK PORT LATENCY
@@ -28,6 +34,37 @@ module jsl_place_chk
   // ONE PORT OF THE MR TABLE
   a_mr_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(mr_read && mr_write));
+
+  // MR WRITE AT ITS SLOT
+  logic mr_mark;
+  logic mr_owed;  // taken at the command port, slot not yet seen
+
+  assign mr_mark = chk.req_valid && (chk.req.kind == CHK_MR_WRITE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mr_owed <= 1'b0;
+    end else if (cmd.valid && cmd.ready && cmd.cmd.op == CMD_MR_WRITE) begin
+      mr_owed <= 1'b1;
+    end else if (mr_mark) begin
+      mr_owed <= 1'b0;
+    end
+  end
+
+  a_mr_take_swept :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_take |-> mr_ready);
+  a_mr_mark_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_mark |-> mr_owed);
+  a_mr_slot_store :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_slot |-> mr_store == mr_busy && !mr_read);
+  a_mr_store_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_store |-> mr_slot);
+  a_mr_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_close |-> !verdict.valid);
+  a_mr_done_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.done |-> !mr_busy);
+  c_mr_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) mr_read ##1 mr_slot ##1 mr_read);
 
   // VERDICT FIFO
   a_job_room :
