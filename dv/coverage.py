@@ -18,22 +18,33 @@ def fail(message):
 
 
 def read_exclusions(path):
+    """Line and branch rules as (file, first, last, reason), and the cover points left out, as
+    reasons by (file, label)."""
     rules = []
+    covers = {}
     pattern = re.compile(r"^(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(\S.*)$")
+    cover_pattern = re.compile(r"^(\S+?):([A-Za-z_]\w*)\s+(\S.*)$")
     for number, line in enumerate(open(path), 1):
         line = line.rstrip("\n")
         if not line.strip() or line.lstrip().startswith("#"):
             continue
+        match = cover_pattern.match(line.strip())
+        if match:
+            name, label, reason = match.groups()
+            if not os.path.exists(os.path.join(ROOT, name)):
+                fail(f"{path}:{number}: no file {name}")
+            covers[(name, label)] = reason
+            continue
         match = pattern.match(line.strip())
         if not match:
-            fail(f"{path}:{number}: expected 'file[:first[-last]] reason', got '{line}'")
+            fail(f"{path}:{number}: expected 'file[:first[-last]] reason' or 'file:label reason', got '{line}'")
         name, first, last, reason = match.groups()
         if not os.path.exists(os.path.join(ROOT, name)):
             fail(f"{path}:{number}: no file {name}")
         first = int(first) if first else None
         last = int(last) if last else first
         rules.append((name, first, last, reason))
-    return rules
+    return rules, covers
 
 
 def excluded(rules, name, line):
@@ -67,17 +78,27 @@ def read_points(path):
 
 
 def planned_covers():
-    """Cover statements of the bound RTL checkers, as (file, line) of their cover keyword."""
-    found = set()
+    """Cover statements of the bound RTL checkers, by (file, line) of their cover keyword, with
+    their labels. A cover statement needs a label, because the label is what its report line
+    names."""
+    found = {}
     for folder, _, files in sorted(os.walk(os.path.join(ROOT, "rtl"))):
         for file in sorted(files):
             if not re.match(r"^jsl_\w+_chk\.sv$", file):
                 continue
             path = os.path.join(folder, file)
             name = os.path.relpath(path, ROOT)
+            code = ""
             for number, line in enumerate(open(path), 1):
-                if re.search(r"\bcover\s+property\b", line.split("//", 1)[0]):
-                    found.add((name, number))
+                text = line.split("//", 1)[0]
+                match = re.search(r"\bcover\s+property\b", text)
+                if match:
+                    label = re.search(r"(\w+)\s*:\s*$", code + " " + text[:match.start()])
+                    if not label:
+                        fail(f"{name}:{number}: cover statement without a label")
+                    found[(name, number)] = label.group(1)
+                if text.strip():
+                    code = text.rstrip()
     return found
 
 
@@ -120,7 +141,7 @@ def main():
     if code != 0 or not os.path.exists(merged):
         fail("verilator_coverage could not merge the data")
     points = read_points(merged)
-    rules = read_exclusions(os.path.join(ROOT, args.exclude))
+    rules, cover_rules = read_exclusions(os.path.join(ROOT, args.exclude))
 
     # LINES AND BRANCHES OF THE RTL
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, branches hit, branches
@@ -155,16 +176,42 @@ def main():
     # COVER POINTS
     # Every cover statement of the RTL checkers must appear in the data, so a checker left
     # unbound or built without user coverage shows up as a miss rather than a smaller total.
-    covers = {(name, line): (comment, count) for (kind, name, line, _, comment), count in points.items()
-              if kind == "v_user" and name.startswith("rtl/")}
-    for place in planned_covers() - set(covers):
-        covers[place] = ("not in the data", 0)
-    if not covers:
+    # Points are matched by file and label, which the data carries as the comment.
+    planned = planned_covers()
+    places = {(name, label): line for (name, line), label in planned.items()}
+    covers = {}
+    for (kind, name, line, _, comment), count in points.items():
+        if kind == "v_user" and name.startswith("rtl/"):
+            before = covers.get((name, comment), (0, 0))[1]
+            covers[(name, comment)] = (places.get((name, comment), line), before + count)
+    if not covers and not planned:
         fail("no cover point of rtl/ in the source or the data")
-    hit = sum(1 for comment, count in covers.values() if count > 0)
-    print(f"cover points: {hit} of {len(covers)} hit")
-    for (name, line), (comment, count) in sorted(covers.items()):
-        print(f"  {'hit ' if count else 'MISS'} {count:8} {name}:{line} {comment}")
+    problems = []
+    for (name, label), line in sorted(places.items()):
+        if (name, label) not in covers:
+            covers[(name, label)] = (line, None)
+    # A point left out by a rule of the exclusion file needs its reason there, and a rule that
+    # names no point or a point that is now hit fails, so the list stays true.
+    for name, label in sorted(set(cover_rules) - set(places)):
+        problems.append(f"the exclusion file names no cover point {label} in {name}")
+    hit = 0
+    left = 0
+    lines = []
+    for (name, label), (line, count) in sorted(covers.items(), key=lambda item: (item[0][0], item[1][0])):
+        text = f"{name}:{line} {label}" + (" (not in the data)" if count is None else "")
+        count = count or 0
+        reason = cover_rules.get((name, label))
+        if reason and count:
+            problems.append(f"excluded cover point {text} is hit, so its exclusion goes")
+        if reason and not count:
+            left += 1
+            lines.append(f"  excl {count:8} {text}: {reason}")
+            continue
+        hit += int(count > 0)
+        lines.append(f"  {'hit ' if count else 'MISS'} {count:8} {text}")
+    print(f"cover points: {hit} of {len(covers) - left} hit, {left} excluded")
+    for text in lines:
+        print(text)
 
     # TARGET
     line_pct = percent(totals["all"][0], totals["all"][1])
@@ -175,13 +222,12 @@ def main():
     print(f"tests with data: {len(files)} of {len(names)}")
     if left_out:
         print(f"left out, listed as known failures without data: {', '.join(left_out)}")
-    problems = []
     if absent:
         problems.append(f"no coverage data of {', '.join(absent)}, so the figures above leave those tests out")
     if line_pct < args.target or branch_pct < args.target:
         problems.append(f"line {line_pct:.1f} % and branch {branch_pct:.1f} % against the {args.target:.0f} % target")
-    if hit < len(covers):
-        problems.append(f"{len(covers) - hit} of {len(covers)} cover points missed")
+    if hit < len(covers) - left:
+        problems.append(f"{len(covers) - left - hit} of {len(covers) - left} cover points missed")
     if problems:
         fail(", ".join(problems))
     print("COVERAGE PASSED")
