@@ -32,6 +32,8 @@ bind jsl_tx_sched jsl_tx_sched_chk #(
     .pay_ar          ({pay_rd[1].ar, pay_rd[0].ar}),
     .wqe_r_valid     ({wqe_rd[1].r_valid, wqe_rd[0].r_valid}),
     .wqe_r_user      ({wqe_rd[1].r.user, wqe_rd[0].r.user}),
+    .wqe_r_err       ({wqe_rd[1].r_valid && wqe_rd[1].r.err, wqe_rd[0].r_valid && wqe_rd[0].r.err}),
+    .pay_r_err       ({pay_rd[1].r_valid && pay_rd[1].r.err, pay_rd[0].r_valid && pay_rd[0].r.err}),
     .jobs_ready      (jobs_ready),
     .job_alloc       (rdjob.valid && rdjob.ready),
     .job_alloc_id    (rdjob.data),

@@ -69,4 +69,8 @@ module jsl_ack_gen_chk
   a_done_once :
   assert property (cmd_done |-> outstanding);
 
+  // COVER POINTS
+  c_drop_ack_full :
+  cover property (cnt_valid && cnt_data == cnt_id_t'(DROP_ACK_FULL));
+
 endmodule

@@ -50,6 +50,12 @@ module jsl_cmpl_chk
     input logic     [           3:0] recv_credit,
     input logic     [           5:0] refuse_pending,
     input logic                      refuse_out,
+    input logic                      cq_full,
+    input logic                      counter_pool_empty,
+    input logic                      counter_wait,
+    input logic     [HOST_PORTS-1:0] cqe_write_error,
+    input logic                      cqe_written,
+    input status_e                   cqe_status,
     input logic                      msgopen_valid,
     input logic                      msgopen_mark,
     input logic     [     QPN_W-1:0] msgopen_qpn,
@@ -171,5 +177,21 @@ module jsl_cmpl_chk
   a_send_read_holder :
   assert property (info_read && info_read_send |->
       chunk_known[read_chunk] && chunk_holder[read_chunk] == info_read_qpn);
+
+  // COVER POINTS
+  c_cq_full :
+  cover property (cq_full);
+  c_counter_pool_empty :
+  cover property (counter_pool_empty);
+  c_counter_wait :
+  cover property (counter_wait);
+  c_cqe_write_error_port0 :
+  cover property (cqe_write_error[0]);
+  c_cqe_write_error_port1 :
+  cover property (cqe_write_error[1]);
+  c_flush_cqe :
+  cover property (cqe_written && cqe_status == ST_FLUSH);
+  c_retry_cqe :
+  cover property (cqe_written && cqe_status == ST_RETRY);
 
 endmodule

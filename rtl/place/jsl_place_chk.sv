@@ -119,4 +119,16 @@ module jsl_place_chk
         wr[p].w_valid && wr[p].w_ready |-> wr[p].w.last == (8'(beats_left) == len_log[w_rp]));
   end
 
+  // COVER POINTS
+  c_mr_bounds_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk.rsp_valid && chk.rsp.cause == DROP_BOUNDS);
+  c_mr_rights_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chk.rsp_valid && chk.rsp.cause == DROP_ACCESS);
+  c_place_write_error_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) wr[0].b_valid && wr[0].b.err);
+  c_place_write_error_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) wr[1].b_valid && wr[1].b.err);
+
 endmodule

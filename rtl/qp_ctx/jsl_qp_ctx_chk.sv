@@ -195,4 +195,80 @@ module jsl_qp_ctx_chk
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_open <= 2'd1);
 
+  // COVER POINTS
+  // Verdicts of packets of the receive sequence. The window straddles zero when a
+  // packet is taken ahead of the cumulative point with its PSN wrapped past zero.
+  logic v_pkt;
+  logic v_seq;
+  logic [PSN_W-1:0] v_ahead;  // PSN - cumulative point
+  logic [PSN_W-1:0] v_behind;  // cumulative point - PSN
+
+  assign v_pkt = v_valid[6] && verdict.kind == CTX_PKT;
+  assign v_seq = v_pkt && verdict.desc.th.opcode inside {OP_WRITE, OP_WRITE_IMM, OP_SEND, OP_READ_REQ};
+  assign v_ahead = verdict.desc.th.psn - verdict.cum_psn;
+  assign v_behind = verdict.cum_psn - verdict.desc.th.psn;
+
+  c_psn_wrap_straddle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      v_seq && verdict.decision == VD_ACCEPT && verdict.sack_present &&
+      verdict.desc.th.psn < verdict.cum_psn && v_ahead < PSN_W'(WIN));
+
+  c_retx_after_bitmap_freed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      v_seq && verdict.decision == VD_DUP && verdict.desc.th.flags[FLAG_RETX] &&
+      v_behind != '0 && v_behind <= PSN_W'(WIN) && !verdict.sack_present);
+
+  c_recreated_old_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      v_pkt && verdict.decision == VD_DROP && verdict.cause == DROP_GEN);
+
+  c_last_packet_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      v_seq && verdict.decision == VD_ACCEPT && verdict.msg_open &&
+      verdict.desc.th.flags[FLAG_LAST] && verdict.desc.th.moff != '0);
+
+  // One point per drop cause that the verdict carries.
+  c_drop_qpn_range :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_QPN_RANGE);
+  c_drop_qp_state :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_QP_STATE);
+  c_drop_gen :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_GEN);
+  c_drop_src :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_SRC);
+  c_drop_psn_window :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_PSN_WINDOW);
+  c_drop_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_DUPLICATE);
+  c_drop_bmp_pool :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_BMP_POOL);
+  c_drop_msg_window :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_MSG_WINDOW);
+  c_drop_msg_len :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_MSG_LEN);
+  c_drop_pay_mtu :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_PAY_MTU);
+  c_drop_key :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_KEY);
+  c_drop_pd :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_PD);
+  c_drop_access :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_ACCESS);
+  c_drop_bounds :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_BOUNDS);
+  c_drop_rq_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_RQ_EMPTY);
+  c_drop_rq_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_RQ_OVERRUN);
+  c_drop_read_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_READ_TAG);
+  c_drop_read_len :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_READ_LEN);
+  c_drop_read_jobs :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_READ_JOBS);
+  c_drop_opcode_role :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_OPCODE_ROLE);
+  c_drop_msg_range :
+  cover property (@(posedge clk) disable iff (!rst_n) v_pkt && verdict.cause == DROP_MSG_RANGE);
+
 endmodule

@@ -43,6 +43,16 @@ module jsl_retx_chk
     input logic    link_push_ready,
     input logic    retire_push,
     input logic    retire_push_ready,
+    input logic    gap_nack_taken,
+    input logic    gap_behind_cursor,
+    input logic    expiry_meets_ack,   // expiry and ACK of one QP offered together
+    input nack_e   ack_nack,
+    input logic    retry_limit,
+    input logic    window_cmd,
+    input cmd_op_e window_cmd_op,
+    input logic    cmd_to_reset,
+    input logic    window_busy,        // PSNs sent and not acknowledged
+    input logic    ack_window_drop,
     input logic    take_first,         // a command or a Read retirement
     input logic    ok_exp,
     input logic    ok_ack,
@@ -157,5 +167,25 @@ module jsl_retx_chk
   end
 
   final $display("POOL %m.scoreboards low-water %0d of %0d", pool_low, BOARDS);
+
+  // COVER POINTS
+  // A gap NACK that arrives after an expiry has resent its PSN finds the PSN
+  // behind the cursor. An expiry offered with a gap NACK of the same QP is taken first.
+  c_nack_after_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_nack_taken && gap_behind_cursor);
+  c_expiry_meets_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) expiry_meets_ack && ack_nack == NACK_GAP);
+  c_drop_ack_window :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_window_drop);
+  c_retry_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_limit);
+  c_scoreboard_pool_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) !sweep && pool_free == 0);
+  c_reset_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_cmd && window_cmd_op == CMD_QP_MODIFY && cmd_to_reset && window_busy);
+  c_destroy_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_cmd && window_cmd_op == CMD_QP_DESTROY && window_busy);
 
 endmodule

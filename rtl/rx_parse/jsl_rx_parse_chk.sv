@@ -61,17 +61,41 @@ module jsl_rx_parse_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       cnt_valid |-> cnt_data != '0 &&
       (cnt_data <= cnt_id_t'(DROP_NO_BUF) || cnt_data == cnt_id_t'(DROP_DISABLED)));
-  // COVER POINTS
-  c_disabled_drop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cnt_valid && cnt_data == cnt_id_t'(DROP_DISABLED));
-  c_etype_drop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cnt_valid && cnt_data == cnt_id_t'(DROP_ETHERTYPE));
 
   a_rd_latency :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid == $past(
       rd_req_valid, RXBUF_LAT
   ));
+
+  // COVER POINTS
+  // One point per drop cause that the parser decides.
+  c_drop_mac_err :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_MAC_ERR));
+  c_drop_runt :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_RUNT));
+  c_drop_ethertype :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_ETHERTYPE));
+  c_drop_vlan :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_VLAN));
+  c_drop_dst_addr :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_DST_ADDR));
+  c_drop_ip4_csum :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_IP4_CSUM));
+  c_drop_ip_hdr :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_IP_HDR));
+  c_drop_ip_len :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_IP_LEN));
+  c_drop_udp_len :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_UDP_LEN));
+  c_drop_udp_port :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_UDP_PORT));
+  c_drop_th_hdr :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_TH_HDR));
+  c_drop_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_CRC));
+  c_drop_no_buf :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_NO_BUF));
+  c_drop_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) cnt_valid && cnt_data == cnt_id_t'(DROP_DISABLED));
 
 endmodule

@@ -96,4 +96,8 @@ module jsl_rx_psn_chk
       owned
   ) == BITMAPS));
 
+  // COVER POINTS
+  c_bitmap_pool_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) !sweeping && free_count == '0);
+
 endmodule

@@ -44,6 +44,8 @@ module jsl_tx_sched_chk
     /* verilator lint_off UNUSEDSIGNAL */  // the tag bits only
     input logic     [      HOST_PORTS-1:0][AXI_USER_W-1:0] wqe_r_user,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [      HOST_PORTS-1:0]                 wqe_r_err,
+    input logic     [      HOST_PORTS-1:0]                 pay_r_err,
     // read job records
     input logic                                            jobs_ready,
     input logic                                            job_alloc,
@@ -511,5 +513,16 @@ module jsl_tx_sched_chk
         slot_pend[slot] && slot_pred_valid[slot] |->
         slot_pend[slot_pred[slot]] && slot_qpn[slot_pred[slot]] == slot_qpn[slot]);
   end
+
+
+  // COVER POINTS
+  c_wqe_read_error_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) wqe_r_err[0]);
+  c_wqe_read_error_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) wqe_r_err[1]);
+  c_payload_read_error_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) pay_r_err[0]);
+  c_payload_read_error_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) pay_r_err[1]);
 
 endmodule
