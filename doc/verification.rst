@@ -633,6 +633,77 @@ takes from their libraries. The report also fails on a missed cover point and
 on a checker cover statement absent from the data. The figures of the last
 CI run are in the README.
 
+Cover points
+~~~~~~~~~~~~
+
+Every corner case of the requirements and every error path has a concurrent
+cover point in the checker of the unit that decides it, in a block at the end
+of the checker. A point is named by its label, and ``make coverage`` prints
+one line per point with its count, file, line and label. A cover statement
+without a label fails the report, and so does a point that no test hit. Points
+are matched to the data by file and label, so a line that moves does not lose
+its count.
+
+A point that no test of a revision reaches is left out only by a line
+``file:label reason`` in ``dv/coverage_exclude.txt``. The report prints it as
+excluded with its reason, and it fails once the point is hit or when the line
+names no point, so the line is removed together with the test that reaches
+it.
+
+Each drop cause of the package's list has its own point where the cause is
+decided, not at the counters, because the register file's unit test raises
+every counter id itself.
+
+=================================  ================  ===============================================
+Point                              Checker           Hit when
+=================================  ================  ===============================================
+``c_psn_wrap_straddle``            context pipeline  a packet is taken ahead of the cumulative PSN
+                                                     with its PSN wrapped past zero, with a bitmap
+                                                     held
+``c_retx_after_bitmap_freed``      context pipeline  a copy with the retransmission flag arrives
+                                                     behind the cumulative PSN while its QP holds
+                                                     no bitmap
+``c_recreated_old_packet``         context pipeline  a packet of an older generation of a live QP is
+                                                     dropped (``GEN``)
+``c_last_packet_first``            context pipeline  the last packet of a multi-packet message is
+                                                     the first of it to be taken
+``c_nack_after_expiry``            retransmission    a GAP NACK names a PSN behind the cursor, so an
+                                                     expiry has resent it already
+``c_expiry_meets_nack``            retransmission    an expiry and a GAP NACK of the same QP are
+                                                     offered in the same cycle
+``c_retry_limit``                  retransmission    a QP reaches the retry limit (``RETRY``)
+``c_scoreboard_pool_empty``        retransmission    no scoreboard is free
+``c_reset_in_flight``              retransmission    QP_MODIFY to RESET of a QP whose send window
+                                                     still has PSNs unacknowledged (RESET is taken
+                                                     from ERROR only)
+``c_destroy_in_flight``            retransmission    QP_DESTROY of a QP whose send window still has
+                                                     PSNs unacknowledged
+``c_bitmap_pool_empty``            PSN tracker       no receive bitmap is free
+``c_counter_pool_empty``           completions       no counter chunk is free
+``c_counter_wait``                 completions       a QP direction waits for a counter chunk
+``c_cq_full``                      completions       a retirement is held by a full CQ
+``c_flush_cqe``, ``c_retry_cqe``   completions       a CQE is written with status ``FLUSH`` or
+                                                     ``RETRY``
+``c_cqe_write_error_port<p>``      completions       a CQE write is answered with an error on host
+                                                     port ``p``
+``c_wqe_read_error_port<p>``       scheduler         a WQE read is answered with an error on host
+                                                     port ``p``
+``c_payload_read_error_port<p>``   scheduler         a payload read is answered with an error on
+                                                     host port ``p``
+``c_place_write_error_port<p>``    placement         a placement write is answered with an error on
+                                                     host port ``p``
+``c_mr_bounds_refused``            placement         the protection check refuses for bounds
+``c_mr_rights_refused``            placement         the protection check refuses for access rights
+``c_exclude``, ``c_reinstate``     path selector     a path is excluded, or reinstated
+``c_drop_<cause>``                 parser (1 to 13,  a frame or packet is dropped with that cause,
+                                   36), context      one point per cause
+                                   pipeline (14 to
+                                   32, 34, 35),
+                                   retransmission
+                                   (33), ACK
+                                   generator (37)
+=================================  ================  ===============================================
+
 Layout
 ------
 
