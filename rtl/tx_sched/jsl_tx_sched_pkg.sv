@@ -26,6 +26,17 @@ package jsl_tx_sched_pkg;
     logic [GEN_W-1:0]      rgen;
   } pkt_job_t;
 
+  // packet descriptor kept per TX buffer slot
+  typedef struct packed {
+    tx_pkt_t pkt;
+    sent_t   info;
+  } desc_t;
+
+  typedef struct packed {
+    desc_t desc;
+    logic  failed;  // a payload beat came back with an error
+  } out_t;
+
   typedef struct packed {
     logic [QPN_W-1:0]   qpn;
     logic [GEN_W-1:0]   gen;

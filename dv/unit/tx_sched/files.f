@@ -19,6 +19,7 @@ rtl/tx_sched/jsl_tx_sched_engine.sv
 rtl/tx_sched/jsl_tx_sched_fetch.sv
 rtl/tx_sched/jsl_tx_sched_jobs.sv
 rtl/tx_sched/jsl_tx_sched_txbuf.sv
+rtl/tx_sched/jsl_tx_sched_release.sv
 rtl/tx_sched/jsl_tx_sched_pkt.sv
 rtl/tx_sched/jsl_tx_sched.sv
 rtl/tx_sched/jsl_tx_sched_chk.sv
