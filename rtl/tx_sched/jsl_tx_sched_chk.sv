@@ -80,12 +80,17 @@ module jsl_tx_sched_chk
     input logic     [              QW-1:0]                 decided_qpn,
     input logic     [              QW-1:0]                 chunk_wake_qpn,
     input logic     [              QW-1:0]                 owner_qpn,
-    // tag ring
+    // tag pool
     input logic                                            tag_take,
     input logic                                            tag_release,
     input logic     [             TAG_W:0]                 tags_used,
+    input logic     [            TAGS-1:0]                 tag_live,
     input logic     [           TAG_W-1:0]                 alloc_tag,
-    input logic     [           TAG_W-1:0]                 open_tag,
+    input logic     [           TAG_W-1:0]                 release_tag,
+    input logic     [           QPN_W-1:0]                 take_qpn,
+    input logic                                            tag_pick,
+    input logic     [           TAG_W-1:0]                 pick_tag,
+    input logic                                            pick_last,
     // QP-order release
     input logic                                            pkt_build,
     input logic     [              SW-1:0]                 build_slot,
@@ -407,30 +412,72 @@ module jsl_tx_sched_chk
       chunk_wake && chunk_owned && !(owner_seen && owner_seen_qpn == owner_qpn) |->
       chunk_wake_qpn == owner_qpn);
 
-  // TAG RING
-  // Tags are held from the request to the end of the batch, in request order.
-  logic [TAG_W-1:0] ring_span;
+  // TAG POOL
+  // A tag is taken only while free, given back only while held, and beats
+  // come back only for held tags. The count is that of the held tags.
+  a_tags_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_used) == $countones(tag_live));
+  a_tag_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> !tag_live[alloc_tag]);
+  a_tag_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_release |-> tag_live[release_tag]);
 
-  assign ring_span = alloc_tag - open_tag;
+  // A QP has at most two batches out, and a batch is read only after every
+  // batch of its QP taken before it has been read whole.
+  logic [TAGS-1:0][QPN_W-1:0] tag_owner;
+  logic [TAGS-1:0]            unread;
+  logic [TAGS-1:0][ TAGS-1:0] older;
+  logic [TAGS-1:0]            take_same;
+  logic [TAGS-1:0]            take_older;
+  logic                       last_pick;
 
-  a_tags_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(tags_used) <= TAGS);
-  a_tags_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tags_used == ((ring_span == '0 && tags_used != '0) ? (TAG_W + 1)'(TAGS) : (TAG_W + 1)'(ring_span)));
-  a_tag_release_used :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_release |-> tags_used != '0);
-  a_tag_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> int'(tags_used) < TAGS);
+  assign last_pick = tag_pick && pick_last;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      take_same[t] = tag_live[t] && tag_owner[t] == take_qpn;
+      take_older[t] = unread[t] && tag_owner[t] == take_qpn &&
+          !(last_pick && pick_tag == TAG_W'(t));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unread <= '0;
+      older  <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if (last_pick) begin
+          older[t][pick_tag] <= 1'b0;
+        end
+      end
+      if (last_pick) begin
+        unread[pick_tag] <= 1'b0;
+      end
+      if (tag_take) begin
+        unread[alloc_tag] <= 1'b1;
+        older[alloc_tag]  <= take_older;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_take) begin
+      tag_owner[alloc_tag] <= take_qpn;
+    end
+  end
+
+  a_tag_two_per_qp :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_take |-> $countones(take_same) < 2);
+  a_tag_pick_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pick |-> tag_live[pick_tag] && unread[pick_tag]);
+  a_tag_pick_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_pick |-> older[pick_tag] == '0);
 
   for (genvar port = 0; port < HOST_PORTS; port++) begin : g_tag
-    logic [TAG_W-1:0] beat_age;
-
-    assign beat_age = wqe_r_user[port][TAG_W-1:0] - open_tag;
-
-    a_tag_beat_open :
+    a_tag_beat_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wqe_r_valid[port] |-> (TAG_W + 1)'(beat_age) < tags_used);
+        wqe_r_valid[port] |-> tag_live[wqe_r_user[port][TAG_W-1:0]]);
   end
 
   // QP-ORDER RELEASE

@@ -30,7 +30,7 @@ module jsl_tx_sched_fetch
   localparam int TAG_W = $clog2(TAGS);
   localparam int TAG_BEATS = 4;  // a batch never spans more than four beats
   localparam int BEAT_W = $clog2(TAG_BEATS);
-  localparam int BEATQ = 3;
+  localparam int BEATQ = 4;
 
   typedef struct packed {
     fetch_req_t      req;
@@ -71,20 +71,31 @@ module jsl_tx_sched_fetch
 
   assign req_level = 3'(req_count);
 
-  // TAG RING
-  // Tags are taken and released in request order, and the batches are
-  // opened in that order whatever order their beats come back in, so a QP
-  // may have more than one batch out.
+  // TAG POOL
+  // A batch takes the lowest free tag and gives it back when its last WQE
+  // is opened. Batches of different QPs open in the order their beats come
+  // in, and a batch waits only for the batch of its own QP requested before
+  // it, so a slow burst holds back one QP and not the whole fetch.
   tag_t [ TAGS-1:0] tags;
+  logic [ TAGS-1:0] live;
   logic [TAG_W-1:0] alloc_tag;
-  logic [TAG_W-1:0] open_tag;
   logic [  TAG_W:0] tags_used;
   logic             tag_release;
+  logic [TAG_W-1:0] release_tag;
   logic [ BEAT_W:0] head_beats;
   logic             head_port;
 
   assign head_beats = (BEAT_W + 1)'((11'(head.addr[6:0]) + 11'({head.count, 6'd0}) + 11'd127) >> 7);
   assign head_port = head.addr[steer_bit];
+
+  always_comb begin
+    alloc_tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (!live[t]) begin
+        alloc_tag = TAG_W'(t);
+      end
+    end
+  end
 
   // PORT SIGNALS
   logic [HOST_PORTS-1:0] ar_load;
@@ -97,7 +108,7 @@ module jsl_tx_sched_fetch
   always_comb begin
     head_take = 1'b0;
     ar_load   = '0;
-    if (head_valid && tags_used != (TAG_W + 1)'(TAGS) && !ar_busy[head_port]) begin
+    if (head_valid && !(&live) && !ar_busy[head_port]) begin
       head_take          = 1'b1;
       ar_load[head_port] = 1'b1;
     end
@@ -125,15 +136,14 @@ module jsl_tx_sched_fetch
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_tag <= '0;
-      open_tag  <= '0;
+      live      <= '0;
       tags_used <= '0;
     end else begin
-      if (head_take) begin
-        alloc_tag <= alloc_tag + 1'b1;
-      end
       if (tag_release) begin
-        open_tag <= open_tag + 1'b1;
+        live[release_tag] <= 1'b0;
+      end
+      if (head_take) begin
+        live[alloc_tag] <= 1'b1;
       end
       tags_used <= tags_used + (TAG_W + 1)'(head_take) - (TAG_W + 1)'(tag_release);
     end
@@ -203,51 +213,129 @@ module jsl_tx_sched_fetch
     end
   end
 
-  // IN-ORDER READ
-  logic                        read_valid;
-  logic  [          TAG_W-1:0] read_tag;
-  logic  [         BEAT_W-1:0] read_beat;
-  logic                        read_q;
-  logic  [          TAG_W-1:0] read_tag_q;
-  logic  [         BEAT_W-1:0] read_beat_q;
-  logic                        read_port_q;
-  logic                        read_err_q;
-  logic                        read_last;
-  logic  [$clog2(BEATQ+1)-1:0] bq_count;
-  logic                        bq_valid;
-  beat_t                       bq_head;
-  logic                        beat_pop;
-  logic  [            TAG_W:0] read_ahead;  // tags from open_tag to read_tag
+  // BEAT PICK
+  // A tag is read beat by beat once its next beat is in and the earlier
+  // batch of its QP has been read. The tags take turns from the one after
+  // the last pick, and the pick is registered before the store is read.
+  logic  [           TAGS-1:0][BEAT_W-1:0] next_beat;
+  logic  [           TAGS-1:0]             read_done;  // every beat of the batch read
+  logic  [           TAGS-1:0]             pred_valid;  // waits for the batch in pred
+  logic  [           TAGS-1:0][ TAG_W-1:0] pred;
+  logic  [           TAGS-1:0]             same_head;
+  logic  [           TAGS-1:0]             readable;
+  logic  [           TAGS-1:0]             ahead;  // tags after the last pick
+  logic  [           TAGS-1:0]             later;
+  logic  [           TAGS-1:0]             pick_grant;
+  logic                                    pick_valid;
+  logic  [          TAG_W-1:0]             pick_tag;
+  logic  [         BEAT_W-1:0]             pick_beat;
+  logic                                    pick_q;
+  logic  [          TAG_W-1:0]             pick_tag_q;
+  logic  [         BEAT_W-1:0]             pick_beat_q;
+  logic                                    read_q;
+  logic  [          TAG_W-1:0]             read_tag_q;
+  logic  [         BEAT_W-1:0]             read_beat_q;
+  logic                                    read_port_q;
+  logic                                    read_err_q;
+  logic                                    pick_last;
+  logic  [$clog2(BEATQ+1)-1:0]             bq_count;
+  logic                                    bq_valid;
+  beat_t                                   bq_head;
+  logic                                    beat_pop;
 
-  assign read_ahead = {1'b0, read_tag - open_tag};
-  assign read_valid = read_ahead < tags_used && arrived[read_tag][read_beat] &&
-      int'(bq_count) + int'(read_q) < BEATQ;
-  assign read_last = {1'b0, read_beat} + 1'b1 == tags[read_tag].beats;
-  assign store_re = read_valid;
-  assign store_raddr = {read_tag, read_beat};
+  // bit t is set when a bit below t is set
+  function automatic logic [TAGS-1:0] below_any(logic [TAGS-1:0] bits);
+    logic [TAGS-1:0] span;
+    span = bits << 1;
+    for (int step = 1; step < TAGS; step = step * 2) begin
+      span = span | (span << step);
+    end
+    return span;
+  endfunction
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      readable[t] = live[t] && !read_done[t] && !pred_valid[t] && arrived[t][next_beat[t]];
+    end
+    later = readable & ahead;
+    pick_grant = (|later) ? (later & ~below_any(later)) : (readable & ~below_any(readable));
+    pick_tag = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      if (pick_grant[t]) begin
+        pick_tag = TAG_W'(t);
+      end
+    end
+  end
+
+  assign pick_valid = |readable && int'(bq_count) + int'(read_q) + int'(pick_q) < BEATQ;
+  assign pick_beat  = next_beat[pick_tag];
+  assign pick_last  = {1'b0, pick_beat} + 1'b1 == tags[pick_tag].beats;
+
+  // The batch of the same QP still to be read, if any, goes before the one
+  // taken now. One whose last beat is picked in this cycle is done.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      same_head[t] = live[t] && !read_done[t] && tags[t].req.qpn == head.qpn &&
+          !(pick_valid && pick_last && pick_tag == TAG_W'(t));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_tag  <= '0;
-      read_beat <= '0;
-      read_q    <= 1'b0;
+      pick_q     <= 1'b0;
+      read_q     <= 1'b0;
+      ahead      <= '0;
+      pred_valid <= '0;
     end else begin
-      read_q <= read_valid;
-      if (read_valid) begin
-        read_beat <= read_last ? '0 : read_beat + 1'b1;
-        if (read_last) begin
-          read_tag <= read_tag + 1'b1;
+      pick_q <= pick_valid;
+      read_q <= pick_q;
+      if (pick_valid) begin
+        ahead <= below_any(pick_grant);
+      end
+      for (int t = 0; t < TAGS; t++) begin
+        if (pick_valid && pick_last && pred[t] == pick_tag) begin
+          pred_valid[t] <= 1'b0;
+        end
+      end
+      if (head_take) begin
+        pred_valid[alloc_tag] <= |same_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      next_beat[pick_tag] <= pick_beat + 1'b1;
+      read_done[pick_tag] <= pick_last;
+    end
+    if (head_take) begin
+      next_beat[alloc_tag] <= '0;
+      read_done[alloc_tag] <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (same_head[t]) begin
+          pred[alloc_tag] <= TAG_W'(t);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      read_tag_q  <= read_tag;
-      read_beat_q <= read_beat;
-      read_port_q <= tags[read_tag].port;
-      read_err_q  <= beat_err[read_tag][read_beat];
+    if (pick_valid) begin
+      pick_tag_q  <= pick_tag;
+      pick_beat_q <= pick_beat;
+    end
+  end
+
+  // BEAT READ
+  assign store_re    = pick_q;
+  assign store_raddr = {pick_tag_q, pick_beat_q};
+
+  always_ff @(posedge clk) begin
+    if (pick_q) begin
+      read_tag_q  <= pick_tag_q;
+      read_beat_q <= pick_beat_q;
+      read_port_q <= tags[pick_tag_q].port;
+      read_err_q  <= beat_err[pick_tag_q][pick_beat_q];
     end
   end
 
@@ -364,8 +452,8 @@ module jsl_tx_sched_fetch
 
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
-      same_qp[t] = TAG_W'(t) != beat.tag && {1'b0, TAG_W'(TAG_W'(t) - open_tag)} < tags_used &&
-          tags[t].req.qpn == entry.qpn && tags[t].req.gen == entry.gen;
+      same_qp[t] = TAG_W'(t) != beat.tag && live[t] && tags[t].req.qpn == entry.qpn &&
+          tags[t].req.gen == entry.gen;
     end
   end
 
@@ -433,6 +521,7 @@ module jsl_tx_sched_fetch
   end
 
   assign tag_release = end_push;
+  assign release_tag = beat.tag;
   assign done_valid = end_valid;
   assign done_qpn = end_head.qpn;
   assign err_valid = end_valid && done_ready && end_head.err;
