@@ -201,12 +201,17 @@ the pipeline goes through it.
   and the QP requests and decides nothing meanwhile, so a fetched WQE always
   opens in the incarnation that fetched it. Retirements carry the generation
   of their CQE and are compared with the generation of the QP's last restart.
-* Each QP may have two WQE bursts out. Bursts take tags from a ring of 16 in
-  request order, their beats are stored by tag and beat in one RAM per host
-  port, and the beats are read back in tag order, so messages open in MSN
-  order whatever order the bursts return in. The serializer skips a half beat
-  outside the burst in the same cycle.
-* Packets leave the TX buffer in QP order, not build order. Each slot records
+* Each QP may have two WQE bursts out. A burst takes the lowest free of 16
+  tags and gives it back when its last WQE is opened. Its beats are stored by
+  tag and beat in one RAM per host port. A tag that is taken while an earlier
+  burst of the same QP is unread records that burst, found by comparing the
+  16 tag owners, and waits until it has been read. A round-robin arbiter
+  picks one beat per cycle among the tags whose next beat is in, and the pick
+  is registered before the store is read. Messages of one QP therefore open
+  in MSN order, and a slow burst holds back only its own QP. The serializer
+  skips a half beat outside the burst in the same cycle.
+* Packets leave the TX buffer in QP order, not build order
+  (``jsl_tx_sched_release``, beside the packet unit). Each slot records
   the slot built before it on the same QP, found by comparing the 64 slot
   owners in parallel. A round-robin arbiter of prefix ORs picks a slot whose
   payload is in and whose predecessor has left. The pick is registered as a
@@ -219,7 +224,14 @@ the pipeline goes through it.
 
 Each QP is held to its eight send records, which stay in use from the WQE
 fetch until the message retires, so the rate with ten QPs depends on the
-host and ACK latencies.
+host and ACK latencies. The opening order of the WQE bursts matters most.
+While bursts were opened in request order, one burst with a long host
+latency held back every burst behind it, and in about one cycle in ten the
+send pipeline found no QP with a loaded record. We also tried deciding the
+fetches beside the send pipeline, from a queue of their own fed by
+retirements, doorbells and the ends of fetches. That removed the decisions
+that sent nothing but left the same cycles idle (0.853 to 0.891 packets per
+cycle over seeds 1 to 6 in the simulator), so it was not kept.
 
 Reliability
 -----------

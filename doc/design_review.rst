@@ -466,6 +466,28 @@ above were built and fixed, and each fix was run in the test named.
        and ``loss_figure``; ``make synth`` (+130.8 ps before placement) and
        synthesis of the packet unit and the scheduler alone (figures in the
        Known issues document)
+   * - The scheduler sent 0.876 to 0.909 packets per cycle over ten QPs at
+       seeds 1 to 6 in the simulator, against the specification's 0.9. WQE
+       bursts were opened in request order, so a burst with a long host
+       latency held back the bursts of every other QP, and in about one
+       cycle in ten no QP had a loaded record to send.
+     - major
+     - A burst takes any free tag, and the bursts of different QPs are read
+       in the order their beats come in. A burst waits only for the earlier
+       burst of its own QP, and the beat pick is registered before the store
+       read. The checker asserts at most two bursts per QP, a pick only of a
+       held and unread tag, and the order within a QP. The rate is still
+       below 0.9 at seeds 1 and 6 in Verilator (Limitations in the
+       specification).
+     - unit tests ``tx_sched_rate`` and ``tx_sched_rate_2`` to
+       ``tx_sched_rate_6``; ``tx_sched`` and ``tx_sched_init``
+   * - In the first version of that change a burst taken in the cycle the
+       last beat of its QP's earlier burst was picked still waited for it,
+       and the QP hung. The test for the pick in that cycle read the pick
+       before it was computed in the same block.
+     - major
+     - The wait is decided in a block of its own after the pick.
+     - unit test ``tx_sched_rate`` (watchdog at seed 1 in the simulator)
 
 Review of the loss decision on time
 -----------------------------------

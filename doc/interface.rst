@@ -1459,8 +1459,8 @@ waiting for window, credit or send records, on its next ACK or retirement.
   while nothing else is ready.
 * Across QPs the scheduler decides up to one packet per cycle. With ten or
   more QPs ready, one-beat payloads and a host, builder and ACK path that keep
-  up, it must send at least 0.9 packets per cycle. This figure is met with
-  little margin (see Limitations).
+  up, it must send at least 0.9 packets per cycle. This figure is not yet
+  met at every seed (see Limitations).
 * Which ready QP goes next is free. Within a QP, read responses go before a
   new message only between messages, and packets leave in the order they are
   decided, so first sends leave in PSN order. Packets of different QPs may
@@ -1469,8 +1469,10 @@ waiting for window, credit or send records, on its next ACK or retirement.
   packets. No new packet is decided while a resend waits, so a resend waits
   only for the packet jobs already queued.
 * A QP may have two WQE bursts out. Its messages are opened in MSN order
-  whatever order the bursts return in. A command that restarts the QP waits
-  until both have returned (QP lifecycle and flush).
+  whatever order the bursts return in. Bursts of different QPs are opened in
+  the order their beats return, so a slow burst delays only its own QP. A
+  command that restarts the QP waits until both have returned (QP lifecycle
+  and flush).
 * While the pool is short (Counter chunks), a QP that holds a send chunk
   fetches no new WQE, so it opens no new send message until its window has
   emptied and the chunk has gone back. If WQEs are left to fetch, the QP
@@ -1672,12 +1674,13 @@ Where requests meet on one address or resource, the outcome is as follows.
 Limitations
 -----------
 
-* The scheduler sends 0.89 to 0.91 packets per cycle across ten QPs with
-  one-packet messages, against the 0.9 stated under Scheduling, depending on
-  the seed. Each QP is held to its eight send records, and a record stays in
-  use from the WQE fetch until the message retires (about 75 cycles with the
-  unit testbench's host and ACK latencies), so a QP now and then has no
-  fetched WQE left and about one decision in ten finds nothing to send.
+* Across ten QPs with one-packet messages the scheduler sends 0.892 to
+  0.931 packets per cycle in Verilator over seeds 1 to 6, below the 0.9
+  stated under Scheduling at seeds 1 and 6, and 0.908 to 0.930 in the
+  simulator (``make test ONLY=tx_sched_rate``). Each QP is held to its eight
+  send records, which stay in use from the WQE fetch until the message
+  retires. A QP that has sent all it holds still spends a decision on its
+  next fetch, and one that waits for a send chunk polls for it.
 
 * No top-level test of two instances exists yet, so every rule above that
   involves more than one unit is specified but not yet shown in simulation.
