@@ -508,6 +508,16 @@ Paths that were cut for the clock:
   The deadline is taken in the cycle of the arm, so a timer ACK with
   ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
 * The retransmit queue registers its run length before the counter adders.
+* The completion window works out the room of every CQ from its own indexes
+  ahead of the modify stage, so a retirement selects one bit by its CQ
+  instead of two 16-bit indexes and a subtract behind the window read. The
+  bit is looked up both by the window's CQ and by the command's, and the
+  command picks one. The slot select takes the head as read, because an
+  event that clears the head also leaves nothing open.
+* The completion window registers the push into its wait queue, whose bank
+  select the retirement decision reached too late. A held retirement is
+  therefore replayed one cycle later, and the replay budget counts the
+  register as a third stage. The ``CQ_FULL`` count event is registered too.
 
 * The RAM-backed FIFO works out its RAM fill count both for a push and for
   none, and the push picks one at the end, because a late push also decides

@@ -79,6 +79,7 @@ module jsl_cmpl_win
   logic [CQS-1:0][15:0] cq_pi;  // producer index including reserved entries
   logic [CQS-1:0][15:0] cq_ci;
   logic [CQS-1:0] cq_held;  // a retirement waits for room in the CQ
+  logic [CQS-1:0] cq_room_all;
   logic db_q;
   logic [CQW-1:0] db_cq_q;
 
@@ -134,6 +135,7 @@ module jsl_cmpl_win
       .count     (posted_count)
   );
 
+  logic wt_hold;
   logic wt_push;
   wait_t wt_in;
   logic wt_valid;
@@ -270,10 +272,11 @@ module jsl_cmpl_win
       replay_turn   <= 1'b0;
     end else begin
       replay_turn <= !replay_turn;
-      // Entries in the two pipeline stages are not in the count yet and may
-      // have seen the old consumer index, so they are replayed as well.
+      // Entries in the two pipeline stages and the push register are not in
+      // the count yet and may have seen the old consumer index, so they are
+      // replayed as well.
       if ((db_q && cq_held[db_cq_q]) || cq_write || replay_kick) begin
-        replay_budget <= wt_count + WT_CW'(2);
+        replay_budget <= wt_count + WT_CW'(3);
       end else if (wt_pop) begin
         replay_budget <= replay_budget - 1'b1;
       end
@@ -285,8 +288,7 @@ module jsl_cmpl_win
   logic [WAW-1:0] win_waddr;
   win_t win_wdata;
   win_t win_rdata;
-  logic last_we;
-  logic [WAW-1:0] last_waddr;
+  logic last_hit;  // the word read was written in the same cycle
   win_t last_wdata;
   logic [WAW-1:0] issue_addr;
 
@@ -308,10 +310,10 @@ module jsl_cmpl_win
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-      last_we  <= 1'b0;
+      last_hit <= 1'b0;
     end else begin
       s1_valid <= issue;
-      last_we  <= win_we;
+      last_hit <= win_we && (win_waddr == issue_addr);
     end
   end
 
@@ -319,7 +321,6 @@ module jsl_cmpl_win
     if (issue) begin
       s1_ev <= issue_ev;
     end
-    last_waddr <= win_waddr;
     last_wdata <= win_wdata;
   end
 
@@ -337,7 +338,8 @@ module jsl_cmpl_win
   logic can_retire;
   logic need_cqe;
   logic [CQW-1:0] cq_sel;
-  logic [15:0] cq_used;
+  logic cmd_cq;  // the event's command sets the window's CQ
+  logic cq_live;
   logic cq_room;
   logic event_room;
   logic retire;
@@ -345,9 +347,10 @@ module jsl_cmpl_win
   status_e head_status;
   logic head_failed;
   logic frozen;
+  logic cq_full_start;
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
-  assign cur = (last_we && (last_waddr == s1_addr)) ? last_wdata : win_rdata;
+  assign cur = last_hit ? last_wdata : win_rdata;
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
   // WQEs fetched before QP_MODIFY to ERROR or QP_DESTROY open with an earlier generation, once
@@ -438,7 +441,9 @@ module jsl_cmpl_win
       (s1_ev.status == ST_LOCAL_PROT);
 
   // retirement of the head
-  assign head_slot = ev_applied.head[2:0];
+  // A create or reset clears the head but also leaves nothing open, so the head read from the
+  // window serves every event and keeps the command decode off the slot select.
+  assign head_slot = cur.head[2:0];
   assign head_done = ev_applied.open[head_slot] && ev_applied.ack[head_slot] &&
       ev_applied.data[head_slot];
   // A send message that failed here (host error, refused response, or opened by a QP that
@@ -454,10 +459,14 @@ module jsl_cmpl_win
   assign frozen = freeze && (s1_ev.dir == DIR_SEND) && (s1_ev.qpn == freeze_qpn);
   assign can_retire = ev_applied.open[head_slot] && (((ev_applied.state == WS_LIVE) &&
       head_done && !head_failed && !frozen) || (ev_applied.state == WS_FLUSH));
-  assign cq_sel = CQW'(ev_applied.cq);
-  assign need_cqe = ev_applied.cqe[head_slot] && cq_valid[cq_sel] && !ev_applied.quiet;
-  assign cq_used = cq_pi[cq_sel] - cq_ci[cq_sel];
-  assign cq_room = 17'(cq_used) < (17'd1 << cq_log2[cq_sel]);
+
+  // The CQ is looked up in both of its sources at once, and the command picks one late.
+  assign cmd_cq = (s1_ev.kind == WEV_CMD) &&
+      ((s1_ev.cmd == WCMD_CREATE) || (s1_ev.cmd == WCMD_RESET) || (s1_ev.cmd == WCMD_MODIFY));
+  assign cq_sel = cmd_cq ? CQW'(s1_ev.cq) : CQW'(cur.cq);
+  assign cq_live = cmd_cq ? cq_valid[CQW'(s1_ev.cq)] : cq_valid[CQW'(cur.cq)];
+  assign cq_room = cmd_cq ? cq_room_all[CQW'(s1_ev.cq)] : cq_room_all[CQW'(cur.cq)];
+  assign need_cqe = ev_applied.cqe[head_slot] && cq_live && !ev_applied.quiet;
   assign retire = s1_valid && can_retire && (!need_cqe || cq_room) && event_room;
   assign blocked = s1_valid && can_retire && !retire;
   // A flushed message keeps its own error, and every other one reports FLUSH.
@@ -508,12 +517,34 @@ module jsl_cmpl_win
   assign posted_push = retire && next_ready && need_cqe;
   assign ck_in.qpn = s1_ev.qpn;
   assign ck_in.dir = s1_ev.dir;
-  assign wt_push = blocked && (!cur.waiting || s1_ev.from_wait);
+  assign wt_hold = blocked && (!cur.waiting || s1_ev.from_wait);
   // A held retirement stays waiting until a replay takes it, so only the pass
-  // that starts the wait counts.
-  assign cq_full = blocked && need_cqe && !cq_room && !cur.waiting;
-  assign wt_in.qpn = s1_ev.qpn;
-  assign wt_in.dir = s1_ev.dir;
+  // that starts the wait counts. The count is registered to keep the modify
+  // stage off the counter's input.
+  assign cq_full_start = blocked && need_cqe && !cq_room && !cur.waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cq_full <= 1'b0;
+    end else begin
+      cq_full <= cq_full_start;
+    end
+  end
+
+  // The wait queue's push is registered, because the retirement decision comes
+  // too late for the queue's bank select. The replay budget counts the register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wt_push <= 1'b0;
+    end else begin
+      wt_push <= wt_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wt_in.qpn <= s1_ev.qpn;
+    wt_in.dir <= s1_ev.dir;
+  end
 
   // A command on a QP that has nothing to flush reports at once.
   assign flush_empty = s1_valid && !retire && (s1_ev.dir == DIR_SEND) &&
@@ -595,6 +626,15 @@ module jsl_cmpl_win
 
   always_ff @(posedge clk) begin
     db_cq_q <= CQW'(db_cq);
+  end
+
+  // ROOM OF EVERY CQ
+  // Every CQ compares its own indexes ahead of the modify stage, so a retirement selects one
+  // bit by its CQ instead of two indexes and a subtract behind the window read.
+  always_comb begin
+    for (int cq = 0; cq < CQS; cq++) begin
+      cq_room_all[cq] = 17'(16'(cq_pi[cq] - cq_ci[cq])) < (17'd1 << cq_log2[cq]);
+    end
   end
 
   // CQ STATE UPDATE
