@@ -236,11 +236,32 @@ ticks from ``US_CYCLES``, and while a QP holds a bitmap it keeps, for the
 oldest hole at ``c``, the tick at which a later PSN first overtook it and
 whether the hole has been NACKed. The tick is taken again whenever ``c`` moves
 on to a further hole. Once the reorder time R of the QP plus one tick has
-passed, the next packet of the QP that reaches the PSN check, or the ACK
-timer's probe, sends NACK GAP naming ``c``, once per hole. The ACK generator
-keeps the QP's timer armed while such a hole waits, so the hole is NACKed
-within R + 1 ticks, one ACK delay and the pipeline and queue latency even when
-no later packet comes.
+passed, the next packet of the QP that reaches the PSN check, or a probe,
+sends NACK GAP naming ``c``, once per hole.
+
+Every verdict that leaves a hole waiting carries ``gap_wait`` and
+``gap_left``, the ticks left until the hole is old. The PSN tracker works
+``gap_left`` out in its first cycle beside the age compare. The ACK
+generator keeps a hole timer per QP beside its ACK timer, with its own
+armed flag in the ACK state RAM and its own queue of one entry per QP. The
+entry holds the tick at which it is due, counted by the ACK generator's own
+copy of the microsecond counter, which runs in step with the pipeline's
+because both count ``US_CYCLES`` from the same reset. The entry comes round
+every ``ACK_DELAY`` cycles and is pushed back until its tick has come, and
+then leaves as one probe with ``hole`` set. Its verdict returns with
+``hole_probe`` set, which disarms the timer, and arms it again if a hole
+still waits. Pushing an entry back costs only the timer queue's cycles, so
+a hole costs the context pipeline one probe, and one more for every further
+hole that ``c`` moves on to before that probe.
+
+The ACK generator's probes enter the context pipeline on one stream, the
+``op_probe`` interface of ``jsl_top`` from ``u_ack_gen.probe`` to
+``u_qp_ctx.op_probe`` (``ctx_op_t``, kind ``CTX_PROBE``). ACK timer probes
+have ``hole`` clear and hole probes have it set. The checker
+``jsl_ack_gen_chk`` keeps per QP the holes started (the verdicts with
+``gap_start``), the QP commands taken while the hole timer was armed and the
+QP_ATTR commands, less the hole probes sent, and asserts that no hole probe
+is sent while that count is zero (``a_hole_probe_bound``).
 
 The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
 current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A gap
@@ -549,7 +570,8 @@ ERROR).
 ``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is
 built: the read, the stages before the modify stage, the two modify cycles
 and write-back, with one bitmap in the pool, a PSN space of 4 and four
-operations (packets, retires, ACK timer probes and a generation command).
+operations (packets, retires, ACK timer probes, hole probes and a generation
+command).
 The first modify cycle takes the write-back value of its QP and makes the
 checks. The second commits from that view and gets no forwarding, so the
 arbiter holds an operation of the QP that entered the pipeline in the
@@ -567,6 +589,15 @@ tracker, the age is read in the first modify cycle, and a gap that opens or a
 may also be refused by a later check, which gives its own NACK and leaves the
 hole to the next packet.
 
+The model also holds the ACK generator's hole timer of each QP. At each
+commit the verdict arms it, if it is not armed and a hole waits, with the
+ticks left as the PSN tracker reads them in the first modify cycle, and the
+commit of a hole probe disarms it first. The timer counts its ticks down from
+the commit, which is the earliest moment the ACK generator can take the
+verdict, and a hole probe of the QP can be issued at any time once the count
+is zero and no other hole probe of the QP is in the pipeline. ACK timer
+probes can be issued at any time.
+
 Beside serial execution, the model keeps for each QP, in commit order, what
 the Jaslo-RDMA interface specification promises in its section Loss
 decision: whether the current hole has had its GAP NACK, and the age of the
@@ -578,6 +609,9 @@ apart from the context's own fields. The model checks that
 * no hole is NACKed before R + 1 ticks have passed since its tick,
 * a hole that is old and not NACKed is NACKed by the next probe or by the
   next packet of its QP that reaches the PSN check and carries no other NACK,
+* the hole probes of a QP never outnumber the holes started at its ``c`` and
+  the commands taken while its hole timer was armed,
+* a hole that waits has its hole timer armed,
 * the NACKed flag is set only while the QP holds a bitmap.
 
 Each of these checks, and the serial comparison of the new fields, was seen
@@ -596,17 +630,23 @@ the tick is not taken again when ``c`` moves on                   hole NACKed be
 the flag is not cleared when ``c`` moves on                       old hole not NACKed at its check
 a duplicate does not look at the hole                             old hole not NACKed at its check
 a command leaves the flag set                                     NACKed flag only with a bitmap
+the hole timer is due one tick early                              hole probed more than once
+the verdict of a hole probe does not arm the timer again          a waiting hole has its timer armed
 ================================================================  ======================================
 
 With the one-cycle hold taken out (``HOLD`` false), ``pipe_base`` finds a
 context that differs from serial execution, because a follower in the first
 modify cycle misses the commit of the operation just ahead of it.
 
-The times below are from one run of ``make model THREADS=2`` on this
-revision, which passed in 662 s while other jobs kept the machine's load
-average between 22 and 25 on six cores. The time is the verifier's own, and
-each must stay under the limit of 300 s. The time of a configuration varies
-about twofold with the load.
+The times of the retry configurations below are from one run of ``make model
+THREADS=2``, which passed in 662 s while other jobs kept the machine's load
+average between 22 and 25 on six cores. The pipeline configurations were run
+again with the hole timer, one at a time with ``THREADS=8``, while other jobs
+kept the load average between 45 and 81 on eight cores. An earlier run of
+``pipe_loss`` with ``THREADS=2`` at a load average below 30 took 101 s. The
+time is the verifier's own, and each must stay under the limit of 300 s. The
+time of a configuration varies more than twofold with the load, and
+``pipe_base`` came within 7 s of the limit at the highest load.
 
 ================  ===============================================  ==========  ======
 Configuration     What it adds                                     States      Time
@@ -616,11 +656,11 @@ retry_credit      message window 1, so credit recovery is needed   439,987     2
 retry_recreate    both QPs destroyed and created with old          3,229,954   228 s
                   packets in flight
 retry_fail        the responder fails after accepting a Read       859,153     58 s
-pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,112   108 s
+pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,856   293 s
                   refused PSNs, so the hole fields stay clear
-pipe_loss         one QP, a window of 3 so that ``c`` can move on  1,952,899   114 s
-                  to a further hole, ticks, probes and refused
-                  PSNs, no retires
+pipe_loss         one QP, a window of 3 so that ``c`` can move on  2,667,349   238 s
+                  to a further hole, ticks, ACK timer and hole
+                  timer probes and refused PSNs, no retires
 ================  ===============================================  ==========  ======
 
 ``pipe_loss`` keeps one QP so that it ends within the limit. Forwarding

@@ -1018,16 +1018,56 @@ QP holds an out-of-order bitmap, it keeps the tick at which the hole at
   like any ACK. Each hole is NACKed at most once.
 * The age is checked at every packet of the QP that reaches the PSN check
   and whose verdict carries no other NACK (a verdict carries one NACK), and
-  at each expiry of the QP's ACK timer. While a QP holds a hole that is not
-  NACKed, its ACK timer stays armed and comes round every ``ACK_DELAY``
-  cycles. A hole whose later packets have all arrived is therefore NACKed
-  at most ``(R + 1) * US_CYCLES + ACK_DELAY`` cycles after its tick, plus
-  the probe's loop through the context pipeline (about 15 cycles), its wait
-  at the pipeline's arbiter and in the ACK generator's verdict queue, and
-  at most four ACKs ahead of the NACK in the output queue. A probe whose
-  hole is not yet old sends nothing unless the QP owes an ACK.
-* Ticks are 16 bits wide. A hole is probed at least every ``ACK_DELAY``
-  cycles while it waits, so its age never wraps before it is NACKed.
+  at every probe of the QP. A probe whose hole is not yet old sends nothing
+  unless the QP owes an ACK.
+* Ticks are 16 bits wide. A waiting hole is probed within the bound below,
+  far less than 2^16 ticks, so its age never wraps before it is NACKed.
+
+The receiver probes a waiting hole once, when it has become old. Every
+operation that leaves a hole held and not NACKed gives the ticks left until
+that hole is old, ``R + 1`` less its age and at least 0. The ACK generator
+keeps per QP a hole timer beside its ACK timer.
+
+* A verdict that leaves a hole waiting arms the QP's hole timer if it is not
+  armed. The timer is due once the ticks left have passed after the verdict
+  reaches the ACK generator, so it is never due before the hole is old.
+* The timer's entry comes round every ``ACK_DELAY`` cycles. The first time it
+  comes round at or after its due tick, the ACK generator sends one hole
+  probe for the QP into the context pipeline.
+* The timer is disarmed when the verdict of that probe returns, and armed
+  again at once if the verdict still leaves a hole waiting. This happens
+  when ``c`` has moved on to a further hole since the timer was armed.
+* The ACK timer probes a QP only while it owes an ACK, as it does for a QP
+  without a hole. Such a probe checks the hole like any other.
+
+A hole at ``c`` therefore costs one hole probe. When ``c`` moves on to a
+further hole before that probe, the probe finds the new hole young and the
+new hole costs one more. A QP_CREATE, QP_MODIFY, QP_DESTROY or QP_ERROR
+while the timer is armed leaves one probe for the QP that finds no hole.
+A QP_ATTR that changes ``R`` while a hole waits leaves the timer due by the
+old ``R``, so the NACK can come by the old ``R`` and one more probe can
+follow. The hole probes of a QP never outnumber the holes that have stood
+at its ``c`` (the hole a gap opens with and each further hole that ``c``
+moves on to), those commands and its QP_ATTR commands. A hole that a later
+packet fills or NACKs before the timer is due still costs its probe.
+
+A waiting hole is NACKed at most ``(R + 1) * US_CYCLES + ACK_DELAY``
+cycles after its tick, plus the
+verdict's wait in the ACK generator's queue, one cycle for each hole timer
+entry that comes round in the same cycles, the probe's wait at the context
+pipeline's arbiter and its loop through the pipeline (about 15 cycles), and
+at most four ACKs ahead of the NACK in the output queue.
+
+The share of the context pipeline that the hole probes take is bounded by
+the rate at which holes start. With all 512 bitmaps holding holes that wait
+for their NACKs, the 512 holes cost 512 probes in all, whatever the reorder
+time. Because each probe comes ``R + 1`` or more ticks after its hole's
+tick, they take on average at most ``512 / ((R + 1) * US_CYCLES)`` of the
+pipeline's operations while the holes wait, 0.67 per cycle at ``R = 1`` and
+the reset ``US_CYCLES`` and 0.013 at ``R = 99``. A hole that has been NACKed
+costs no further probe. At worst a QP whose ``c`` moves on to a further
+hole at every probe is probed once every ``ACK_DELAY`` cycles. Each such
+probe follows a packet that moved ``c``.
 
 A packet that is only late arrives within the spread of one-way delays
 after any later packet of its QP, so it is never NACKed when ``R`` exceeds

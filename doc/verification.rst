@@ -1101,6 +1101,16 @@ copy of the model with a fault planted (the faults are listed in the
 architecture notes), and the committed model passes, so the design's rules
 for the two fields gave no counterexample.
 
+With the hole timer, a hole is probed once when it is old, and once more for
+each further hole that ``c`` moves on to first. The pipeline model holds the
+ACK generator's hole timer per QP, armed from each verdict with the ticks
+left, and checks that the hole probes of a QP never outnumber the holes
+started at its ``c`` and the commands taken while its timer was armed, and
+that a waiting hole always has its timer armed. A timer due one tick early
+and a hole probe whose verdict does not arm the timer again each gave a
+counterexample on a copy of the model. The committed model passes, so the
+rule gave no counterexample to turn into a test.
+
 Mutants
 -------
 

@@ -9,7 +9,8 @@ const
   PRE: 4;        -- stages between the read and the first modify cycle
   HOLD: true;    -- an operation of the QP that entered last cycle waits one cycle
   TICKS: true;     -- microsecond ticks come
-  PROBES: true;    -- ACK timer probes are issued
+  PROBES: true;    -- hole timer probes are issued
+  ACK_PROBES: true;  -- ACK timer probes are issued at any time
   REFUSALS: true;  -- new PSNs may be refused by a later check
   RETIRES: true;   -- message retires are issued
   AGE: 2;          -- a hole is old after R + 1 ticks, here R = 1
@@ -25,8 +26,9 @@ type
   off_t: 0..WIN-1;
   bmp_t: 0..NBMP;          -- NBMP means none
   stage_t: 1..WB;
-  kind_t: enum {OP_PKT, OP_RETIRE, OP_CMD, OP_PROBE};
+  kind_t: enum {OP_PKT, OP_RETIRE, OP_CMD, OP_PROBE, OP_HOLE};
   count_t: 0..OPS;
+  credit_t: 0..OPS + 1;
   age_t: 0..SAT;           -- ticks since an event, saturated
   since_t: 0..1;           -- ticks since the first modify cycle
 
@@ -67,6 +69,10 @@ var
   -- what the specification promises, kept apart from the context's own fields
   named: array [qp_t] of boolean;   -- the current hole has had its GAP NACK
   taken: array [qp_t] of age_t;     -- age of the specification's tick of the current hole
+  -- hole timer of the ACK generator, armed from the verdict at its commit
+  armed: array [qp_t] of boolean;
+  left: array [qp_t] of age_t;       -- ticks until the timer is due
+  credit: array [qp_t] of credit_t;  -- holes started less hole probes
 
 function no_bits(): bits_t;
 var b: bits_t;
@@ -121,7 +127,7 @@ begin
     if x.head < 3 then x.head := x.head + 1; endif;
     return;
   endif;
-  if k = OP_PROBE then
+  if k = OP_PROBE | k = OP_HOLE then
     check_hole(x, since, gap);
     return;
   endif;
@@ -180,6 +186,20 @@ begin
   return exists s: stage_t do pipe[s].valid & pipe[s].kind = OP_CMD endexists;
 end;
 
+function hole_in_flight(q: qp_t): boolean;
+begin
+  return exists s: stage_t do pipe[s].valid & pipe[s].kind = OP_HOLE & pipe[s].qp = q endexists;
+end;
+
+-- ticks left until the hole at c is old, as read in the first modify cycle
+function ticks_left(x: ctx_t; since: since_t): age_t;
+begin
+  if x.age - since >= AGE then
+    return 0;
+  endif;
+  return AGE - (x.age - since);
+end;
+
 function same_ctx(a: ctx_t; b: ctx_t): boolean;
 begin
   return a.gen = b.gen & a.c = b.c & a.head = b.head & a.bmp = b.bmp
@@ -198,7 +218,7 @@ begin
   had := m.ctx.bmp != NBMP;
 
   -- operations that look at the hole
-  checks := m.kind = OP_PROBE;
+  checks := m.kind = OP_PROBE | m.kind = OP_HOLE;
   if m.kind = OP_PKT & m.gen = m.ctx.gen then
     d := (m.psn + PMOD - m.ctx.c) % PMOD;
     if d >= WIN then
@@ -216,10 +236,19 @@ begin
     assert false "old hole not NACKed at its check";
   endif;
 
+  -- the bound on hole probes
+  if m.kind = OP_HOLE then
+    assert credit[q] > 0 "hole probed more than once";
+    credit[q] := credit[q] - 1;
+  endif;
+
   -- new state of the hole
   if m.kind = OP_CMD then
     named[q] := false;
     taken[q] := 0;
+    if armed[q] then
+      credit[q] := credit[q] + 1;
+    endif;
     return;
   endif;
   if !acc then
@@ -233,6 +262,22 @@ begin
     -- the gap opens, or c moves on to a further hole
     named[q] := false;
     taken[q] := m.since;
+    credit[q] := credit[q] + 1;
+  endif;
+end;
+
+-- the ACK generator takes the verdict: a hole probe disarms the timer, and a
+-- hole left waiting arms it for the ticks left
+procedure hole_timer(m: op_t; x: ctx_t);
+var q: qp_t;
+begin
+  q := m.qp;
+  if m.kind = OP_HOLE then
+    armed[q] := false;
+  endif;
+  if PROBES & x.bmp != NBMP & !x.nacked & !armed[q] then
+    armed[q] := true;
+    left[q] := ticks_left(x, m.since);
   endif;
 end;
 
@@ -338,6 +383,7 @@ begin
     assert gap = sgap "GAP NACK differs from serial execution";
     sx.bmp := x.bmp;
     promise(m, x, acc, gap);
+    hole_timer(m, x);
     serial[m.qp] := sx;
     sbits[m.qp] := sb;
     m.ctx := x;
@@ -382,6 +428,9 @@ begin
       if serial[q].bmp != NBMP then
         age_up(taken[q]);
       endif;
+      if armed[q] & left[q] > 0 then
+        left[q] := left[q] - 1;
+      endif;
     endfor;
     for s: stage_t do
       if pipe[s].valid then
@@ -407,6 +456,9 @@ begin
     sbits[q] := no_bits();
     named[q] := false;
     taken[q] := 0;
+    armed[q] := false;
+    left[q] := 0;
+    credit[q] := 0;
   endfor;
   for i: 0..NBMP-1 do
     bram[i] := no_bits();
@@ -421,7 +473,8 @@ ruleset k: kind_t; q: qp_t; p: psn_t; g: 0..1; bad: boolean; tick: boolean do
   rule "issue"
     issued < OPS & (k = OP_PKT | (p = 0 & g = 0 & !bad))
     & (TICKS | !tick) & (REFUSALS | !bad)
-    & (PROBES | k != OP_PROBE) & (RETIRES | k != OP_RETIRE)
+    & (ACK_PROBES | k != OP_PROBE) & (RETIRES | k != OP_RETIRE)
+    & (k != OP_HOLE | (PROBES & armed[q] & left[q] = 0 & !hole_in_flight(q)))
     & !(HOLD & pipe[1].valid & pipe[1].qp = q)
     & !(k = OP_CMD & cmd_in_flight())
   ==>
@@ -459,6 +512,11 @@ end;
 invariant "free bitmaps are not held"
   forall i: 0..NBMP-1 do
     (free[i] | pending[i]) -> forall q: qp_t do serial[q].bmp != i endforall
+  endforall;
+
+invariant "a waiting hole has its timer armed"
+  forall q: qp_t do
+    (PROBES & serial[q].bmp != NBMP & !serial[q].nacked) -> armed[q]
   endforall;
 
 invariant "NACKed flag only with a bitmap"
