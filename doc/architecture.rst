@@ -24,7 +24,8 @@ PSN tracker         ``jsl_rx_psn``      512 bitmaps of 256 bits and their free l
                                                                                          hole age and GAP NACK
 placement           ``jsl_place``       MR table (16,384), read placement table (4,096)  protection check, AXI write bursts
 completion          ``jsl_cmpl``        4,096 counters in 512 chunks, 256 CQs            byte accounting, in-order CQEs
-ACK generator       ``jsl_ack_gen``     per-QP coalescing state, ACK timer FIFO          ACK, NACK, SACK, ECN echo
+ACK generator       ``jsl_ack_gen``     per-QP coalescing state, ACK and hole timer      ACK, NACK, SACK, ECN echo, hole probes
+                                        FIFOs
 scheduler           ``jsl_tx_sched``    ready queue, SMT (4,096), read jobs (512),       WQE fetch, segmentation, payload reads,
                                         TX buffer (64 slots of 4 KB)                     read responses, retransmissions
 retransmission      ``jsl_retx``        send windows, 512 scoreboards, timer wheel       ACK processing, resends on NACK, timeouts
@@ -128,8 +129,8 @@ ACK generator      verdict queue of 32 near     the state pipeline. Only a NACK 
                    full, QP table sweep         waits, for room in the output queue, which the egress builder
                                                 empties ahead of every other packet at the MAC's pace. While
                                                 ``CTRL.enable`` is clear such an item is dropped and counted.
-                                                ACK probes go to the pipeline from a timer queue with one entry
-                                                per QP, which never fills.
+                                                ACK and hole probes go to the pipeline from two timer queues
+                                                with one entry per QP each, which never fill.
 retransmission     ACK queue of 32 near full,   the tracker pipeline, which needs room in its resend, batch,
                    QP table sweep               ACK_REQ, loss event and timer link queues. These drain to the
                                                 scheduler's retransmission intake (its packet queue, emptied by

@@ -115,13 +115,25 @@ Findings of the first review
      - minor
      - The loss decision counts time, not PSNs. The responder NACKs the
        oldest hole once it has been overtaken for the QP's reorder time plus
-       one tick, and the ACK timer's probe decides when no later packet
-       comes.
+       one tick, and a probe of the ACK generator's hole timer decides when
+       no later packet comes.
      - unit tests ``rx_psn`` and ``qp_ctx`` (hole age, probe), ``ack_gen``
-       (timer kept armed for a waiting hole) and ``retx`` (one resend per
+       (hole timer armed for a waiting hole) and ``retx`` (one resend per
        gap NACK); top-level ``gap_nack_tail``, ``gap_nack_single`` and
        ``gap_nack_late``; pipeline model ``pipe_loss`` (a hole NACKed once,
        never before R + 1 ticks and at the first check after)
+   * - While a hole waited for its GAP NACK, its QP was probed through the
+       context pipeline every ``ACK_DELAY``, 0.67 operations per cycle with
+       512 bitmaps holding holes.
+     - major
+     - Each verdict gives the ticks left until its hole is old, and the ACK
+       generator's hole timer probes once when they have passed. A hole
+       costs one probe, and one more when ``c`` moves on to a further hole
+       before it.
+     - unit tests ``ack_gen`` (one probe for a waiting hole, two when ``c``
+       moves on) and ``qp_ctx`` (ticks left); checker assertion
+       ``a_hole_probe_bound``; pipeline model ``pipe_loss`` (hole probed
+       more than once); top-level ``goodput_black_hole``
    * - The retransmission figure holds only if the first timeout comes after
        SACK-driven recovery.
      - note

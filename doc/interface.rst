@@ -1052,11 +1052,11 @@ moves on to), those commands and its QP_ATTR commands. A hole that a later
 packet fills or NACKs before the timer is due still costs its probe.
 
 A waiting hole is NACKed at most ``(R + 1) * US_CYCLES + ACK_DELAY``
-cycles after its tick, plus the
-verdict's wait in the ACK generator's queue, one cycle for each hole timer
-entry that comes round in the same cycles, the probe's wait at the context
-pipeline's arbiter and its loop through the pipeline (about 15 cycles), and
-at most four ACKs ahead of the NACK in the output queue.
+cycles after its tick, plus the verdict's wait in the ACK generator's
+queue, one cycle for each hole timer entry that comes round in the same
+cycles, one ACK timer probe that takes its turn first, the probe's wait at
+the context pipeline's arbiter and its loop through the pipeline (about 15
+cycles), and at most four ACKs ahead of the NACK in the output queue.
 
 The share of the context pipeline that the hole probes take is bounded by
 the rate at which holes start. With all 512 bitmaps holding holes that wait

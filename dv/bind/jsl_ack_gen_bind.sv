@@ -22,6 +22,11 @@ bind jsl_ack_gen jsl_ack_gen_chk #(
     .probe_ready        (probe.ready),
     .probe_data         (probe.data),
     .timer_count        (tm_count),
+    .hole_timer_count   (ht_count),
+    .hole_start         (s1_valid && (s1_ev.is_cmd ? cur.hole_armed : s1_ev.gap_start)),
+    .hole_start_qp      (QAW'(s1_ev.qpn)),
+    .attr_take          (cmd.valid && cmd.ready && (cmd.cmd.op == jsl_pkg::CMD_QP_ATTR)),
+    .attr_qp            (QAW'(cmd.cmd.qpn)),
     .cmd_valid          (cmd.valid),
     .cmd_ready          (cmd.ready),
     .cmd_done           (cmd.done)

@@ -6,7 +6,7 @@ module jsl_ack_gen
 ) (
     input logic             clk,
     input logic             rst_n,
-    // Only the enable, the ACK count and the delay are used.
+    // Only the enable, the ACK count, the delay and the microsecond length are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t             cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,8 +25,9 @@ module jsl_ack_gen
   localparam int TIME_W = 17;
 
   typedef struct packed {
-    logic [7:0]        count;      // accepted packets not yet acknowledged
-    logic              armed;      // entry in the timer queue
+    logic [7:0]        count;       // accepted packets not yet acknowledged
+    logic              armed;       // entry in the timer queue
+    logic              hole_armed;  // entry in the hole timer queue
     logic              ecn;
     logic [PATH_W-1:0] ecn_path;
     logic [PATH_W-1:0] last_path;
@@ -52,6 +53,9 @@ module jsl_ack_gen
     nack_e                 nack;
     logic [PSN_W-1:0]      nack_psn;
     logic                  gap_wait;
+    logic                  gap_start;
+    logic [LEFT_W-1:0]     gap_left;
+    logic                  hole_probe;
   } ack_vd_t;
 
   typedef struct packed {
@@ -59,6 +63,13 @@ module jsl_ack_gen
     logic [GEN_W-1:0]  gen;
     logic [TIME_W-1:0] deadline;
   } timer_t;
+
+  typedef struct packed {
+    logic [QPN_W-1:0]  qpn;
+    logic [GEN_W-1:0]  gen;
+    logic [TIME_W-1:0] deadline;
+    logic [TICK_W-1:0] due;       // tick at which the hole is old
+  } hole_timer_t;
 
   function automatic logic is_data(opcode_e opcode);
     return (opcode == OP_WRITE) || (opcode == OP_WRITE_IMM) || (opcode == OP_SEND) ||
@@ -136,6 +147,9 @@ module jsl_ack_gen
     vq_in.nack = vd.nack;
     vq_in.nack_psn = vd.nack_psn;
     vq_in.gap_wait = vd.gap_wait;
+    vq_in.gap_start = vd.gap_start;
+    vq_in.gap_left = vd.gap_left;
+    vq_in.hole_probe = vd.hole_probe;
   end
 
   assign verdict.hold = (vq_count >= VQ_CW'(VQ_DEPTH - VERDICT_SLACK - 2)) || sweeping;
@@ -267,6 +281,7 @@ module jsl_ack_gen
   logic out_push_ready;
   logic [PATH_W-1:0] ack_path;
   logic arm;
+  logic hole_arm;
   tx_pkt_t pkt;
   logic [TIME_W-1:0] now;
 
@@ -277,8 +292,9 @@ module jsl_ack_gen
     trigger  = 1'b0;
     ack_path = cur.last_path;
     if (s1_ev.is_cmd) begin
-      counted       = '0;
-      counted.armed = cur.armed;
+      counted            = '0;
+      counted.armed      = cur.armed;
+      counted.hole_armed = cur.hole_armed;
     end else begin
       case (s1_ev.kind)
         CTX_PKT: begin
@@ -298,8 +314,12 @@ module jsl_ack_gen
           end
         end
         CTX_PROBE: begin
-          counted.armed = 1'b0;
-          trigger       = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0)) ||
+          if (s1_ev.hole_probe) begin
+            counted.hole_armed = 1'b0;
+          end else begin
+            counted.armed = 1'b0;
+          end
+          trigger = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0)) ||
               (s1_ev.nack != NACK_NONE);
         end
         default: trigger = 1'b1;
@@ -326,11 +346,13 @@ module jsl_ack_gen
     if (discard) begin
       upd.ecn = 1'b0;
     end
-    // A hole that waits for the loss decision keeps the timer going, so the
-    // decision is taken even when no later packet of the QP arrives.
-    arm = s1_valid && !s1_ev.is_cmd && ((upd.count != '0) || s1_ev.gap_wait) && !upd.armed;
+    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed;
     if (arm) begin
       upd.armed = 1'b1;
+    end
+    hole_arm = s1_valid && !s1_ev.is_cmd && s1_ev.gap_wait && !upd.hole_armed;
+    if (hole_arm) begin
+      upd.hole_armed = 1'b1;
     end
   end
 
@@ -451,26 +473,135 @@ module jsl_ack_gen
       .count     (tm_count)
   );
 
-  logic [TIME_W-1:0] since;
+  // MICROSECOND TICKS
+  // The count repeats the context pipeline's own. Both leave the same reset and read the
+  // same register, so a hole's ticks left never run out here before they do there.
+  logic [9:0] us_count;
+  logic us_tick;
+  logic [TICK_W-1:0] tick_now;
 
-  assign since   = now - tm_head.deadline;
-  assign expired = !since[TIME_W-1];
-  assign tm_pop  = tm_valid && expired && (!probe_valid || probe.ready);
+  assign us_tick = (us_count + 10'd1 >= cfg.us_cycles);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      probe_valid <= 1'b0;
-    end else if (!probe_valid || probe.ready) begin
-      probe_valid <= tm_pop;
+      us_count <= '0;
+      tick_now <= '0;
+    end else begin
+      us_count <= us_tick ? '0 : us_count + 10'd1;
+      if (us_tick) begin
+        tick_now <= tick_now + TICK_W'(1);
+      end
+    end
+  end
+
+  // HOLE TIMER
+  // An entry comes round every ACK delay and goes back to the tail until its hole is
+  // old, so waiting costs the timer queue's cycles and not the context pipeline's. The
+  // arm of the previous cycle has the push port first.
+  hole_timer_t ht_in;
+  logic ht_push;
+  hole_timer_t ht_push_data;
+  logic ht_valid;
+  logic ht_pop;
+  hole_timer_t ht_head;
+  hole_timer_t ht_again_data;
+  // Only the checker reads this, because the armed flag keeps one entry per QP.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(QPS + 5)-1:0] ht_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TIME_W-1:0] ht_since;
+  logic [TICK_W-1:0] ht_late;
+  logic ht_expired;
+  logic ht_due;
+  logic ht_again;
+
+  assign ht_in.qpn      = s1_ev.qpn;
+  assign ht_in.gen      = s1_ev.gen;
+  assign ht_in.deadline = now + TIME_W'(cfg.ack_delay);
+  assign ht_in.due      = tick_now + TICK_W'(s1_ev.gap_left);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ht_push <= 1'b0;
+    end else begin
+      ht_push <= hole_arm;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tm_pop) begin
+    if (hole_arm) begin
+      ht_push_data <= ht_in;
+    end
+  end
+
+  assign ht_since   = now - ht_head.deadline;
+  assign ht_late    = tick_now - ht_head.due;
+  assign ht_expired = !ht_since[TIME_W-1];
+  assign ht_due     = !ht_late[TICK_W-1];
+  assign ht_again   = ht_valid && ht_expired && !ht_due && !ht_push;
+
+  always_comb begin
+    ht_again_data          = ht_head;
+    ht_again_data.deadline = now + TIME_W'(cfg.ack_delay);
+  end
+
+  jsl_ram_fifo #(
+      .T    (hole_timer_t),
+      .DEPTH(QPS)
+  ) u_hole_timer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ht_push || ht_again),
+      .push_data (ht_push ? ht_push_data : ht_again_data),
+      .pop_valid (ht_valid),
+      .pop_ready (ht_pop),
+      .pop_data  (ht_head),
+      .count     (ht_count)
+  );
+
+  // PROBE OUTPUT
+  // The two timers take turns when both have an entry ready.
+  logic [TIME_W-1:0] since;
+  logic probe_free;
+  logic ack_ready;
+  logic hole_ready;
+  logic take_ack;
+  logic take_hole;
+  logic hole_turn;
+
+  assign since      = now - tm_head.deadline;
+  assign expired    = !since[TIME_W-1];
+  assign probe_free = !probe_valid || probe.ready;
+  assign ack_ready  = tm_valid && expired;
+  assign hole_ready = ht_valid && ht_expired && ht_due;
+  assign take_hole  = probe_free && hole_ready && (!ack_ready || hole_turn);
+  assign take_ack   = probe_free && ack_ready && !take_hole;
+  assign tm_pop     = take_ack;
+  assign ht_pop     = take_hole || ht_again;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid <= 1'b0;
+      hole_turn   <= 1'b0;
+    end else begin
+      if (probe_free) begin
+        probe_valid <= take_ack || take_hole;
+      end
+      if (take_ack) begin
+        hole_turn <= 1'b1;
+      end else if (take_hole) begin
+        hole_turn <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_ack || take_hole) begin
       probe_data      <= '0;
       probe_data.kind <= CTX_PROBE;
-      probe_data.qpn  <= tm_head.qpn;
-      probe_data.gen  <= tm_head.gen;
+      probe_data.qpn  <= take_hole ? ht_head.qpn : tm_head.qpn;
+      probe_data.gen  <= take_hole ? ht_head.gen : tm_head.gen;
+      probe_data.hole <= take_hole;
     end
   end
 

@@ -2,31 +2,37 @@
 module jsl_ack_gen_chk
   import jsl_pkg::*;
 #(
-    parameter int QPS = QP_NUM,
-    parameter int TCW = 13
+    parameter  int QPS = QP_NUM,
+    parameter  int TCW = 13,
+    localparam int QAW = (QPS > 1) ? $clog2(QPS) : 1
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              sweeping,
-    input logic              verdict_hold,
-    input logic              verdict_push,
-    input logic              verdict_queue_ready,
-    input logic              ack_valid,
-    input logic              ack_ready,
-    input tx_pkt_t           ack_data,
-    input logic              ack_push,
-    input logic              ack_push_ready,
-    input logic              enable,
-    input logic              discard,
-    input logic              cnt_valid,
-    input cnt_id_t           cnt_data,
-    input logic              probe_valid,
-    input logic              probe_ready,
-    input ctx_op_t           probe_data,
-    input logic    [TCW-1:0] timer_count,
-    input logic              cmd_valid,
-    input logic              cmd_ready,
-    input logic              cmd_done
+    input logic clk,
+    input logic rst_n,
+    input logic sweeping,
+    input logic verdict_hold,
+    input logic verdict_push,
+    input logic verdict_queue_ready,
+    input logic ack_valid,
+    input logic ack_ready,
+    input tx_pkt_t ack_data,
+    input logic ack_push,
+    input logic ack_push_ready,
+    input logic enable,
+    input logic discard,
+    input logic cnt_valid,
+    input cnt_id_t cnt_data,
+    input logic probe_valid,
+    input logic probe_ready,
+    input ctx_op_t probe_data,
+    input logic [TCW-1:0] timer_count,
+    input logic [TCW-1:0] hole_timer_count,
+    input logic hole_start,  // a hole took its tick, or a command met an armed hole timer
+    input logic [QAW-1:0] hole_start_qp,
+    input logic attr_take,  // QP_ATTR, which may change the reorder time
+    input logic [QAW-1:0] attr_qp,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic cmd_done
 );
 
   default clocking cb @(posedge clk);
@@ -51,6 +57,8 @@ module jsl_ack_gen_chk
   assert property (cnt_valid |-> $past(discard));
   a_timer_bound :
   assert property (timer_count <= TCW'(QPS));
+  a_hole_timer_bound :
+  assert property (hole_timer_count <= TCW'(QPS));
   a_sweep_hold :
   assert property (sweeping |-> verdict_hold && !cmd_ready);
   // COMMANDS
@@ -68,5 +76,37 @@ module jsl_ack_gen_chk
 
   a_done_once :
   assert property (cmd_done |-> outstanding);
+
+  // HOLE PROBES
+  // Each hole probe of a QP is paid for by a hole that took its tick at the QP's
+  // cumulative point, by a command that met an armed hole timer, or by a QP_ATTR,
+  // which may change the reorder time of a waiting hole.
+  logic [7:0] credit[QPS];
+  logic hole_take;
+  logic [QAW-1:0] hole_qp;
+
+  assign hole_take = probe_valid && probe_ready && probe_data.hole;
+  assign hole_qp   = QAW'(probe_data.qpn);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QPS; q++) begin
+        credit[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < QPS; q++) begin
+        logic [8:0] next;
+        next = {1'b0, credit[q]};
+        if (hole_start && (hole_start_qp == QAW'(q))) next = next + 9'd1;
+        if (attr_take && (attr_qp == QAW'(q))) next = next + 9'd1;
+        if (hole_take && (hole_qp == QAW'(q)) && (next != '0)) next = next - 9'd1;
+        credit[q] <= next[8] ? 8'hFF : next[7:0];
+      end
+    end
+  end
+
+  a_hole_probe_bound :
+  assert property (hole_take |-> (credit[hole_qp] != '0) || (hole_start && (hole_start_qp == hole_qp)) ||
+                   (attr_take && (attr_qp == hole_qp)));
 
 endmodule

@@ -15,6 +15,7 @@ package jsl_pkg;
   localparam int BMP_NUM = 512;  // receive bitmaps and sender scoreboards
   localparam int BMP_IDX_W = 9;
   localparam int TICK_W = 16;  // microsecond ticks of the loss decision
+  localparam int LEFT_W = 9;  // ticks until a hole is old, up to 256
   localparam int MR_NUM = 16384;
   localparam int MR_IDX_W = 14;
   localparam int KEY_W = 32;
@@ -431,6 +432,7 @@ package jsl_pkg;
     opcode_e            opcode;
     logic [RDJOB_W-1:0] rdjob;
     logic [23:0]        index;   // receive ring producer index
+    logic               hole;    // probe of the hole timer
   } ctx_op_t;
 
   // VERDICT, context pipeline to every receive-side unit
@@ -464,6 +466,9 @@ package jsl_pkg;
     nack_e                 nack;
     logic [PSN_W-1:0]      nack_psn;
     logic                  gap_wait;       // a hole is held and not yet NACKed
+    logic                  gap_start;      // the hole at cum_psn took its tick here
+    logic [LEFT_W-1:0]     gap_left;       // ticks until that hole is old
+    logic                  hole_probe;     // verdict of a hole timer probe
     // read job and retire
     logic [RDJOB_W-1:0]    rdjob;
     logic [MSN_W-1:0]      retire_msn;

@@ -519,6 +519,9 @@ module jsl_qp_ctx
   logic [TICK_W-1:0] psn_tick;
   logic psn_gap_nack;
   logic psn_gap_due;
+  logic psn_gap_start;
+  logic [LEFT_W-1:0] psn_gap_left;
+  logic [LEFT_W-1:0] psn_gap_span;
   logic psn_commit;
   logic psn_release;
   logic sack_present;
@@ -563,6 +566,9 @@ module jsl_qp_ctx
       .res_tick(psn_tick),
       .res_gap_nack(psn_gap_nack),
       .res_gap_due(psn_gap_due),
+      .res_gap_start(psn_gap_start),
+      .res_gap_left(psn_gap_left),
+      .res_gap_span(psn_gap_span),
       .res_commit(psn_commit),
       .res_release(psn_release),
       .wb_bitmap(w_bitmap),
@@ -629,6 +635,8 @@ module jsl_qp_ctx
   nack_e m2_nack;
   logic [PSN_W-1:0] m2_nack_psn;
   logic m2_gap_wait;
+  logic m2_gap_start;
+  logic [LEFT_W-1:0] m2_gap_left;
   logic chunk_pop;
   logic chunk_mine;
   logic m2_chunk_refused;
@@ -670,6 +678,9 @@ module jsl_qp_ctx
       .psn_tick      (psn_tick),
       .psn_gap_nack  (psn_gap_nack),
       .psn_gap_due   (psn_gap_due),
+      .psn_gap_start (psn_gap_start),
+      .psn_gap_left  (psn_gap_left),
+      .psn_gap_span  (psn_gap_span),
       .chunk_valid   (chunk_mine),
       .chunk_data    (rx_chunk.data),
       .pool_short    (pool_short),
@@ -680,6 +691,8 @@ module jsl_qp_ctx
       .nack          (m2_nack),
       .nack_psn      (m2_nack_psn),
       .gap_wait      (m2_gap_wait),
+      .gap_start     (m2_gap_start),
+      .gap_left      (m2_gap_left),
       .psn_commit    (psn_commit),
       .psn_release   (psn_release),
       .chunk_pop     (chunk_pop),
@@ -708,6 +721,8 @@ module jsl_qp_ctx
   nack_e w_nack;
   logic [PSN_W-1:0] w_nack_psn;
   logic w_gap_wait;
+  logic w_gap_start;
+  logic [LEFT_W-1:0] w_gap_left;
   logic w_msg_open;
   logic [CNT_IDX_W-1:0] w_cnt_idx;
   logic [63:0] w_haddr;
@@ -745,6 +760,8 @@ module jsl_qp_ctx
     w_nack         <= m2_nack;
     w_nack_psn     <= m2_nack_psn;
     w_gap_wait     <= m2_gap_wait;
+    w_gap_start    <= m2_gap_start;
+    w_gap_left     <= m2_gap_left;
     w_msg_open     <= m2_msg_open;
     w_cnt_idx      <= m2_cnt_idx;
     w_haddr        <= m2_haddr;
@@ -792,6 +809,9 @@ module jsl_qp_ctx
     v_q.nack <= w_nack;
     v_q.nack_psn <= w_nack_psn;
     v_q.gap_wait <= w_gap_wait;
+    v_q.gap_start <= w_gap_start;
+    v_q.gap_left <= w_gap_left;
+    v_q.hole_probe <= (pipe[ST_WB].kind == CTX_PROBE) && pipe[ST_WB].op.hole;
     v_q.rdjob <= w_rdjob;
     if (pipe[ST_WB].kind == CTX_RETIRE) begin
       v_q.retire_msn <= pipe[ST_WB].op.msn;

@@ -25,6 +25,9 @@ module jsl_qp_ctx_mod
     input  logic       [   TICK_W-1:0] psn_tick,
     input  logic                       psn_gap_nack,
     input  logic                       psn_gap_due,
+    input  logic                       psn_gap_start,
+    input  logic       [   LEFT_W-1:0] psn_gap_left,
+    input  logic       [   LEFT_W-1:0] psn_gap_span,
     input  logic                       chunk_valid,     // a chunk this QP may take
     input  chunk_t                     chunk_data,
     input  logic                       pool_short,
@@ -35,6 +38,8 @@ module jsl_qp_ctx_mod
     output nack_e                      nack,
     output logic       [    PSN_W-1:0] nack_psn,
     output logic                       gap_wait,
+    output logic                       gap_start,
+    output logic       [   LEFT_W-1:0] gap_left,
     output logic                       psn_commit,
     output logic                       psn_release,
     output logic                       chunk_pop,
@@ -337,9 +342,11 @@ module jsl_qp_ctx_mod
     end
   end
 
-  // The ACK generator keeps probing the QP while its hole waits for the decision.
+  // The ACK generator arms its hole timer from these while the hole waits.
   assign gap_wait = dyn_new.bmp_valid && !dyn_new.gap_nacked &&
       (dyn_new.state inside {QPS_RTR, QPS_RTS});
+  assign gap_start = accept_tracked && psn_gap_start && dyn_new.bmp_valid;
+  assign gap_left = gap_start ? psn_gap_span : psn_gap_left;
 
   assign gen = (op.kind inside {CTX_PROBE, CTX_RETIRE, CTX_JOB_FREE, CTX_JOB_SENT}) ? op.op.gen :
       dyn_new.gen;

@@ -40,6 +40,9 @@ module jsl_rx_psn
     output logic [TICK_W-1:0] res_tick,
     output logic              res_gap_nack,    // NACK the hole if the packet commits
     output logic              res_gap_due,     // NACK the hole if nothing commits
+    output logic              res_gap_start,   // the hole at res_cum takes a new tick
+    output logic [LEFT_W-1:0] res_gap_left,    // ticks until the hole at upd_cum is old
+    output logic [LEFT_W-1:0] res_gap_span,    // ticks until a hole that starts now is old
     input  logic              res_commit,
     input  logic              res_release,
     // write-back cycle
@@ -70,6 +73,7 @@ module jsl_rx_psn
   logic [OFF_W-1:0] high_dist;
   logic [TICK_W-1:0] age;
   logic [8:0] age_min;
+  logic [LEFT_W-1:0] left;
 
   function automatic logic [GP_W-1:0] first_zero(logic [GROUP-1:0] bits);
     logic [GP_W-1:0] index;
@@ -103,6 +107,7 @@ module jsl_rx_psn
   // A hole is old after R + 1 ticks, so a coarse tick never declares it early.
   assign age = tick_now - upd_tick;
   assign age_min = (upd_reorder == '0) ? 9'd2 : {1'b0, upd_reorder} + 9'd1;
+  assign left = LEFT_W'(age_min - age[8:0]);
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -129,6 +134,8 @@ module jsl_rx_psn
   logic [TICK_W-1:0] m2_tick;
   logic [TICK_W-1:0] m2_now;
   logic m2_old;
+  logic [LEFT_W-1:0] m2_left;
+  logic [LEFT_W-1:0] m2_span;
   logic [OFF_W-1:0] m2_high_off;
   logic [OFF_W-1:0] m2_ahead_off;
   logic [GROUPS-1:0] m2_full_above;
@@ -159,6 +166,8 @@ module jsl_rx_psn
     m2_tick        <= upd_tick;
     m2_now         <= tick_now;
     m2_old         <= (TICK_W + 1)'(age) >= (TICK_W + 1)'(age_min);
+    m2_left        <= ((TICK_W + 1)'(age) >= (TICK_W + 1)'(age_min)) ? '0 : left;
+    m2_span        <= LEFT_W'(age_min);
     m2_high_off    <= upd_bmp_valid ? high_dist : '0;
     m2_ahead_off   <= ahead[OFF_W-1:0];
     m2_full_above  <= full_above;
@@ -258,6 +267,9 @@ module jsl_rx_psn
   assign restart = m2_new && (m2_at_cum ? res_bmp_valid : !m2_bmp_valid);
   assign res_tick = restart ? m2_now : m2_tick;
   assign res_gap_due = m2_bmp_valid && !m2_nacked && m2_old;
+  assign res_gap_start = restart;
+  assign res_gap_left = m2_left;
+  assign res_gap_span = m2_span;
   assign res_gap_nack = m2_new && !m2_at_cum && res_gap_due;
   assign res_nacked = res_bmp_valid && !restart && (m2_nacked || res_gap_nack);
   assign res_new = m2_new;

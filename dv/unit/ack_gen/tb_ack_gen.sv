@@ -6,6 +6,7 @@ module tb_ack_gen;
   localparam int NQP = 6;
   localparam int ACK_COUNT = 4;
   localparam int ACK_DELAY = 100;
+  localparam int US = 10;  // cycles per tick
   localparam int WATCHDOG = 200000;
 
   // CLOCK AND RESET
@@ -55,7 +56,13 @@ module tb_ack_gen;
     bit sack_present;
     logic [WIN-1:0] sack;
     bit gap_wait;  // hole held and not yet NACKed
-    bit gap_due;  // the next live probe finds the hole old
+    int old_tick;  // tick at which that hole is old
+    bit hole_armed;
+    int hole_arm_time;
+    int hole_due;  // tick at which the hole timer is due at the earliest
+    int hole_left;
+    int holes;  // holes started, and commands that met an armed hole timer
+    int hole_probes;
     int gen;
     int old_gen;
   } qp_t;
@@ -64,6 +71,7 @@ module tb_ack_gen;
     int qpn;
     int gen;
     int due;
+    bit hole;
   } probe_t;
 
   qp_t     qp            [NQP];
@@ -82,6 +90,7 @@ module tb_ack_gen;
   int      ack_ready_pct;
   int      stall_until;
   bit      cmd_quiet;
+  bit      probe_drops;  // probes may find their QP out of service
   bit      lossy;  // NACKs and echoes may be dropped, while disabled
   int      urgent_expected = 0;  // NACKs and echoes the model triggers
   int      urgent_seen = 0;
@@ -102,6 +111,13 @@ module tb_ack_gen;
       qp[q].ecn_path = 0;
       qp[q].last_path = 0;
       qp[q].arm_time = 0;
+      qp[q].hole_armed = 0;
+      qp[q].hole_arm_time = 0;
+      qp[q].hole_due = 0;
+      qp[q].hole_left = 0;
+      qp[q].holes = 0;
+      qp[q].hole_probes = 0;
+      qp[q].gap_wait = 0;
       last_ack_psn[q] = -1;
     end
     expect_q.delete();
@@ -178,7 +194,8 @@ module tb_ack_gen;
         end
       end
       CTX_PROBE: begin
-        qp[q].armed = 0;
+        if (v.hole_probe) qp[q].hole_armed = 0;
+        else qp[q].armed = 0;
         trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0)) || (v.nack != NACK_NONE);
       end
       default: trigger = 1;
@@ -192,11 +209,33 @@ module tb_ack_gen;
       qp[q].count = 0;
       qp[q].ecn   = 0;
     end
-    // a hole waiting for the loss decision keeps the timer armed
-    if ((qp[q].count != 0 || v.gap_wait) && !qp[q].armed) begin
+    if (qp[q].count != 0 && !qp[q].armed) begin
       qp[q].armed = 1;
       qp[q].arm_time = cycle;
     end
+    // a waiting hole arms the hole timer for the ticks it has left
+    if (v.gap_wait && !qp[q].hole_armed) begin
+      qp[q].hole_armed = 1;
+      qp[q].hole_arm_time = cycle;
+      qp[q].hole_due = int'(dut.tick_now) + int'(v.gap_left);
+      qp[q].hole_left = int'(v.gap_left);
+    end
+  endfunction
+
+  function automatic int ticks_left(int q);
+    int now;
+    now = int'(dut.tick_now);
+    return (qp[q].old_tick > now) ? qp[q].old_tick - now : 0;
+  endfunction
+
+  // A new hole at the cumulative point, young for up to six ticks.
+  function automatic void start_hole(int q, ref verdict_t v);
+    qp[q].gap_wait = 1;
+    qp[q].old_tick = int'(dut.tick_now) + $urandom_range(0, 6);
+    qp[q].holes++;
+    v.gap_start = 1'b1;
+    v.gap_wait = 1'b1;
+    v.gap_left = LEFT_W'(ticks_left(q));
   endfunction
 
   function automatic verdict_t base_verdict(int q);
@@ -212,6 +251,7 @@ module tb_ack_gen;
     v.sack_present = qp[q].sack_present;
     v.sack = qp[q].sack;
     v.gap_wait = qp[q].gap_wait;
+    v.gap_left = qp[q].gap_wait ? LEFT_W'(ticks_left(q)) : '0;
     v.desc.th.path = PATH_W'($urandom_range(0, PATH_NUM - 1));
     return v;
   endfunction
@@ -226,7 +266,6 @@ module tb_ack_gen;
     if (r < 60) begin
       if ($urandom_range(0, 1) == 0)
         qp[q].cum_psn = (qp[q].cum_psn + $urandom_range(1, 3)) & 32'hFFFFFF;
-      if ($urandom_range(0, 19) == 0) qp[q].gap_wait = !qp[q].gap_wait;
       if ($urandom_range(0, 9) == 0) begin
         qp[q].sack_present = !qp[q].sack_present;
         qp[q].sack = {
@@ -244,6 +283,15 @@ module tb_ack_gen;
       if ($urandom_range(0, 24) == 0) begin
         v.nack = NACK_GAP;
         v.nack_psn = PSN_W'(qp[q].cum_psn);
+        qp[q].gap_wait = 0;
+        v.gap_wait = 1'b0;
+      end else if ($urandom_range(0, 9) == 0) begin
+        // the gap opens, c moves on to a further hole, or the last hole is filled
+        if (!qp[q].gap_wait || $urandom_range(0, 1) == 0) start_hole(q, v);
+        else begin
+          qp[q].gap_wait = 0;
+          v.gap_wait = 1'b0;
+        end
       end
     end else if (r < 66) begin
       v.desc.th.opcode = OP_WRITE;
@@ -294,8 +342,17 @@ module tb_ack_gen;
         if (q >= NQP) fail("probe for an unknown QP");
         // under backpressure the generator may hold an ACK back, so the
         // timer is only timed against the model when the port is ready
-        if (exact) begin
-          if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK or hole", q));
+        if (probe.data.hole) begin
+          if (!qp[q].hole_armed) fail($sformatf("hole probe for QP %0d without an armed hole timer", q));
+          if (int'(dut.tick_now) < qp[q].hole_due) fail("hole probe before its hole is old");
+          if (cycle < qp[q].hole_arm_time + ACK_DELAY) fail("hole probe before the ACK delay");
+          if (exact && cycle > qp[q].hole_arm_time + (qp[q].hole_left + 1) * US + 2 * ACK_DELAY + 40)
+            fail("hole probe late");
+          qp[q].hole_probes++;
+          if (qp[q].hole_probes > qp[q].holes)
+            fail($sformatf("QP %0d: %0d hole probes for %0d holes", q, qp[q].hole_probes, qp[q].holes));
+        end else if (exact) begin
+          if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK", q));
           if (cycle < qp[q].arm_time + ACK_DELAY) fail("probe before the ACK delay");
           if (cycle > qp[q].arm_time + ACK_DELAY + 40) fail("probe late");
         end
@@ -305,6 +362,7 @@ module tb_ack_gen;
         p.qpn = q;
         p.gen = int'(probe.data.gen);
         p.due = cycle + $urandom_range(2, 10);
+        p.hole = probe.data.hole;
         probe_q.push_back(p);
         probes++;
       end
@@ -357,20 +415,23 @@ module tb_ack_gen;
           v = base_verdict(p.qpn);
           v.kind = CTX_PROBE;
           v.gen = GEN_W'(p.gen);
+          v.hole_probe = p.hole;
           // The context pipeline accepts a probe of any generation. A dropped
-          // one is kept as a harder case for the re-arm.
-          v.decision = ($urandom_range(0, 9) == 0) ? VD_DROP : VD_ACCEPT;
+          // one finds the QP out of service, which holds no waiting hole.
+          v.decision = (probe_drops && $urandom_range(0, 9) == 0) ? VD_DROP : VD_ACCEPT;
           v.desc.th.path = '0;
+          if (v.decision == VD_DROP) begin
+            qp[p.qpn].gap_wait = 0;
+            v.gap_wait = 1'b0;
+          end
           // a live probe that finds the hole old carries the gap NACK
           if (qp[p.qpn].gap_wait) begin
             gap_probes++;
-            if (qp[p.qpn].gap_due || (traffic && $urandom_range(0, 3) == 0)) begin
-              v.decision = VD_ACCEPT;
+            if (int'(dut.tick_now) >= qp[p.qpn].old_tick) begin
               v.nack = NACK_GAP;
               v.nack_psn = PSN_W'(qp[p.qpn].cum_psn);
               v.gap_wait = 1'b0;
               qp[p.qpn].gap_wait = 0;
-              qp[p.qpn].gap_due = 0;
               probe_nacks++;
             end
           end
@@ -413,8 +474,11 @@ module tb_ack_gen;
     @(posedge clk);
     while (!cmd.ready) @(posedge clk);
     cmd.valid <= 1'b0;
-    // the command clears the coalescing state of its QP
+    // the command clears the coalescing state and the hole of its QP, and an
+    // armed hole timer leaves one probe that finds no hole
     if (op inside {CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ERROR}) begin
+      if (qp[q].hole_armed) qp[q].holes++;
+      qp[q].gap_wait = 0;
       qp[q].count = 0;
       qp[q].ecn = 0;
       qp[q].ecn_path = 0;
@@ -435,11 +499,10 @@ module tb_ack_gen;
     start   = cycle;
     traffic = 0;
     quiet   = 0;
-    // a held hole is probed until NACKed, so each one is let fire
-    for (int q = 0; q < NQP; q++) if (qp[q].gap_wait) qp[q].gap_due = 1;
     do begin
       @(posedge clk);
       busy = (probe_q.size() > 0) || (exact && expect_q.size() > 0) || (!lossy && nack_q.size() > 0);
+      for (int q = 0; q < NQP; q++) if (qp[q].hole_armed) busy = 1;
       if (exact) begin
         for (int q = 0; q < NQP; q++) if (qp[q].armed) busy = 1;
       end else begin
@@ -459,6 +522,7 @@ module tb_ack_gen;
     cfg.enable = 1'b1;
     cfg.ack_count = 8'(ACK_COUNT);
     cfg.ack_delay = 16'(ACK_DELAY);
+    cfg.us_cycles = 10'(US);
     cmd.valid = 1'b0;
     cmd.cmd = '0;
     traffic = 0;
@@ -466,6 +530,7 @@ module tb_ack_gen;
     ack_ready_pct = 100;
     stall_until = 0;
     cmd_quiet = 0;
+    probe_drops = 1;
     lossy = 0;
     for (int q = 0; q < NQP; q++) begin
       qp[q].gen = q;
@@ -475,7 +540,7 @@ module tb_ack_gen;
       qp[q].sack_present = 0;
       qp[q].sack = '0;
       qp[q].gap_wait = 0;
-      qp[q].gap_due = 0;
+      qp[q].old_tick = 0;
     end
     clear_model();
     repeat (4) @(posedge clk);
@@ -511,22 +576,29 @@ module tb_ack_gen;
     if (ce_marks == 0 || ecn_echoes != ce_marks)
       fail($sformatf("%0d ECN echoes for %0d CE marks", ecn_echoes, ce_marks));
 
-    // A hole with no later arrival: the verdict that leaves it waiting arms the
-    // timer with nothing to acknowledge, the probes come round every delay, and
-    // the probe that carries the gap NACK sends it and ends the probing.
-    begin
+    // A hole with no later arrival waits three ACK delays and more. Its hole
+    // timer entry comes round without probing, and the one probe finds it old
+    // and sends the gap NACK. A second hole that c moves on to before the probe
+    // costs one more probe.
+    probe_drops = 0;
+    for (int moves = 0; moves < 2; moves++) begin
       verdict_t v;
       int probes_before;
       int nacks_before;
+      int left;
       probes_before = probes;
       nacks_before = nacks;
-      qp[5].gap_wait = 1;
+      left = 3 * ACK_DELAY / US + 5;
       v = base_verdict(5);
       v.kind = CTX_PKT;
-      v.decision = VD_DUP;
+      v.decision = VD_ACCEPT;
       v.desc.th.opcode = OP_WRITE;
+      v.desc.th.flags[FLAG_ACKREQ] = 1'b1;
       @(negedge clk);
       while (verdict.hold) @(negedge clk);
+      start_hole(5, v);
+      qp[5].old_tick = int'(dut.tick_now) + left;
+      v.gap_left = LEFT_W'(left);
       force verdict.valid = 1'b1;
       force verdict.data = v;
       @(negedge clk);
@@ -534,18 +606,44 @@ module tb_ack_gen;
       release verdict.data;
       verdict.valid = 1'b0;
       model(v);
-      repeat (4 * ACK_DELAY + 60) @(posedge clk);
-      if (probes - probes_before < 4) fail($sformatf("%0d probes of a waiting hole in four delays", probes - probes_before));
+      if (moves == 1) begin
+        repeat (left * US / 2) @(posedge clk);
+        v = base_verdict(5);
+        v.kind = CTX_PKT;
+        v.decision = VD_ACCEPT;
+        v.desc.th.opcode = OP_WRITE;
+        v.desc.th.flags[FLAG_ACKREQ] = 1'b1;
+        qp[5].cum_psn = (qp[5].cum_psn + 1) & 32'hFFFFFF;
+        v.cum_psn = PSN_W'(qp[5].cum_psn);
+        @(negedge clk);
+        while (verdict.hold) @(negedge clk);
+        start_hole(5, v);
+        qp[5].old_tick = int'(dut.tick_now) + left;
+        v.gap_left = LEFT_W'(left);
+        force verdict.valid = 1'b1;
+        force verdict.data = v;
+        @(negedge clk);
+        release verdict.valid;
+        release verdict.data;
+        verdict.valid = 1'b0;
+        model(v);
+      end
+      repeat ((left - 1) * US) @(posedge clk);
+      if (nacks != nacks_before) fail("gap NACK before the hole is old");
+      drain(8 * ACK_DELAY);
+      if (nacks - nacks_before != 1)
+        fail($sformatf("%0d NACKs for one waiting hole", nacks - nacks_before));
+      if (probes - probes_before != moves + 1)
+        fail($sformatf("%0d probes for %0d holes at c", probes - probes_before, moves + 1));
       if (qp[5].count != 0) fail("waiting hole counted as a packet to acknowledge");
-      qp[5].gap_due = 1;
-      repeat (ACK_DELAY + 60) @(posedge clk);
-      if (nacks - nacks_before != 1) fail($sformatf("%0d NACKs from the probe of an old hole", nacks - nacks_before));
       probes_before = probes;
       repeat (3 * ACK_DELAY) @(posedge clk);
       if (probes != probes_before) fail("probes go on after the gap NACK");
-      drain(2000);
-      $display("[%0d] waiting hole probed and NACKed once", cycle);
+      $display("[%0d] %0d holes at c probed %0d times and NACKed once", cycle, moves + 1,
+               moves + 1);
     end
+
+    probe_drops = 1;
 
     // commands clear the state of their QP
     traffic = 1;

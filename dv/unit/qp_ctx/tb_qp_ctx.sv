@@ -151,6 +151,7 @@ module tb_qp_ctx;
   bit m_rcv[QPS][WIN];
   bit m_nacked[QPS];  // hole at the cumulative point NACKed
   int unsigned m_tick[QPS];  // tick at which that hole was first overtaken
+  bit m_started;  // the operation took a new tick for the hole at the cumulative point
   int unsigned tick_at[int];  // tick of the loss decision in each cycle
   int unsigned tb_us_count;
   int unsigned tb_tick;
@@ -316,7 +317,9 @@ module tb_qp_ctx;
     m_lag[q] = 0;
   endtask
 
-  function automatic void model_state(int q, inout verdict_t v);
+  function automatic void model_state(int q, int acc, inout verdict_t v);
+    int unsigned age;
+    int unsigned limit;
     v.cum_psn = PSN_W'(m_cum[q]);
     v.credit = MSN_W'(m_head[q] - m_lag[q]);
     v.sack_present = m_has[q];
@@ -325,6 +328,11 @@ module tb_qp_ctx;
       for (int i = 0; i < WIN; i++) v.sack[i] = m_rcv[q][(m_cum[q]+i)%WIN];
     end
     v.gap_wait = m_has[q] && !m_nacked[q] && (m_state[q] inside {QPS_RTR, QPS_RTS});
+    // ticks left until the hole is old, as read in the first modify cycle
+    age = (tick_at[acc+M1_DELAY] - m_tick[q]) & ((1 << TICK_W) - 1);
+    limit = (m_cfg[q].reorder_us == 0) ? 2 : m_cfg[q].reorder_us + 1;
+    v.gap_left = (age >= limit) ? '0 : LEFT_W'(limit - age);
+    v.gap_start = m_started;
     v.peer = m_cfg[q].peer;
     v.rqpn = m_cfg[q].rqpn;
     v.rgen = m_cfg[q].rgen;
@@ -487,6 +495,7 @@ module tb_qp_ctx;
           // the next hole starts young
           m_tick[q] = tick_at[r.acc+M1_DELAY];
           m_nacked[q] = 0;
+          m_started = 1;
           n_restart++;
         end
       end else begin
@@ -496,6 +505,7 @@ module tb_qp_ctx;
           m_high[q] = p;
           m_tick[q] = tick_at[r.acc+M1_DELAY];
           m_nacked[q] = 0;
+          m_started = 1;
         end else begin
           if (ahead > wrap(longint'(m_high[q]) - c)) m_high[q] = p;
           if (due) begin
@@ -673,6 +683,8 @@ module tb_qp_ctx;
     e.v.decision = VD_ACCEPT;
     e.v.cause = DROP_NONE;
     e.in_range = 0;
+    e.v.hole_probe = (r.kind == CTX_PROBE) && r.op.hole;
+    m_started = 0;
     while (free_stamp.size() != 0 && free_stamp[0] <= cycle - 2) begin
       void'(free_stamp.pop_front());
       m_avail++;
@@ -686,7 +698,7 @@ module tb_qp_ctx;
       CTX_CMD: model_command(r, e.v, e.in_range);
       default: model_internal(r, e.v, e.in_range);
     endcase
-    if (e.in_range) model_state(int'(e.v.qpn), e.v);
+    if (e.in_range) model_state(int'(e.v.qpn), r.acc, e.v);
     expected.push_back(e);
   endtask
 
@@ -746,6 +758,12 @@ module tb_qp_ctx;
     end
     if (got.gap_wait !== x.gap_wait) begin
       fail($sformatf("%s: hole waiting %b, expected %b", where, got.gap_wait, x.gap_wait));
+    end
+    // The ACK generator takes no command verdict, so their ticks left are not checked.
+    if (got.gap_start !== x.gap_start || got.hole_probe !== x.hole_probe ||
+        (x.gap_wait && x.kind != CTX_CMD && got.gap_left !== x.gap_left)) begin
+      fail($sformatf("%s: hole start %b, ticks left %0d, hole probe %b, expected %b %0d %b", where,
+                     got.gap_start, got.gap_left, got.hole_probe, x.gap_start, x.gap_left, x.hole_probe));
     end
     if (got.peer !== x.peer || got.rqpn !== x.rqpn || got.rgen !== x.rgen ||
         got.recv_cq !== x.recv_cq) begin
@@ -1246,6 +1264,7 @@ module tb_qp_ctx;
       o.kind = CTX_PROBE;
       o.qpn = QPN_W'($urandom_range(0, ACTIVE - 1));
       o.gen = tb_gen[o.qpn];
+      o.hole = ($urandom_range(0, 1) == 0);
       probe_q.push_back(o);
     end
     if ($urandom_range(0, 99) < 2 && rq_q.size() < 2) begin
