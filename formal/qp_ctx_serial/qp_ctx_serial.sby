@@ -18,7 +18,7 @@ vcd_sim on
 smtbmc --nopresat bitwuzla
 
 [script]
-read_slang --top jsl_qp_ctx_serial_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_lookup_if.sv jsl_cmd_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_qp_ctx_pkg.sv jsl_rx_psn_free.sv jsl_rx_psn.sv jsl_qp_ctx_arb.sv jsl_qp_ctx_cfg.sv jsl_qp_ctx_mod.sv jsl_qp_ctx.sv jsl_qp_ctx_serial_formal.sv
+read_slang --top jsl_qp_ctx_serial_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_lookup_if.sv jsl_cmd_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_qp_ctx_pkg.sv jsl_rx_psn_free.sv jsl_rx_psn.sv jsl_qp_ctx_arb.sv jsl_qp_ctx_cfg.sv jsl_qp_ctx_mod.sv jsl_qp_ctx_flags.sv jsl_qp_ctx_commit.sv jsl_qp_ctx.sv jsl_qp_ctx_serial_formal.sv
 prep -top jsl_qp_ctx_serial_formal
 memory_map
 opt -fast
@@ -40,5 +40,7 @@ opt -fast
 ../../rtl/qp_ctx/jsl_qp_ctx_arb.sv
 ../../rtl/qp_ctx/jsl_qp_ctx_cfg.sv
 ../../rtl/qp_ctx/jsl_qp_ctx_mod.sv
+../../rtl/qp_ctx/jsl_qp_ctx_flags.sv
+../../rtl/qp_ctx/jsl_qp_ctx_commit.sv
 ../../rtl/qp_ctx/jsl_qp_ctx.sv
 jsl_qp_ctx_serial_formal.sv

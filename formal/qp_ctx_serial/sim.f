@@ -13,6 +13,8 @@ rtl/rx_psn/jsl_rx_psn.sv
 rtl/qp_ctx/jsl_qp_ctx_arb.sv
 rtl/qp_ctx/jsl_qp_ctx_cfg.sv
 rtl/qp_ctx/jsl_qp_ctx_mod.sv
+rtl/qp_ctx/jsl_qp_ctx_flags.sv
+rtl/qp_ctx/jsl_qp_ctx_commit.sv
 rtl/qp_ctx/jsl_qp_ctx.sv
 dv/unit/qp_ctx/tb_qp_ctx.sv
 formal/qp_ctx_serial/jsl_qp_ctx_serial_props.sv

@@ -426,87 +426,6 @@ module jsl_qp_ctx
     end
   end
 
-  // PROTECTION CHECK REQUEST
-  chk_req_t chk_req;
-  logic chk_req_valid;
-
-  always_comb begin
-    logic [23:0] ring_mask;
-    logic [63:0] slot_offset;
-    ring_mask = ~(24'hFF_FFFF << cfg_s1.rq_log2);
-    slot_offset = 64'(pipe[1].desc.th.recv_idx & ring_mask) << cfg_s1.rq_slot_log2;
-    chk_req = '0;
-    chk_req.qpn = pipe[1].qpn;
-    chk_req.gen = pipe[1].desc.th.dgen;
-    chk_req.pd = cfg_s1.pd;
-    chk_req.rd_tag = pipe[1].desc.th.rd_tag;
-    chk_req.mlen = pipe[1].desc.th.mlen;
-    chk_req.len = 32'(pipe[1].desc.pay_len);
-    case (pipe[1].desc.th.opcode)
-      OP_SEND: begin
-        chk_req.kind = CHK_SEND;
-        chk_req.key  = cfg_s1.rq_lkey;
-        chk_req.addr = cfg_s1.rq_base + slot_offset + 64'(pipe[1].desc.th.moff);
-      end
-      OP_READ_REQ: begin
-        chk_req.kind = CHK_READ_REQ;
-        chk_req.key  = pipe[1].desc.th.rkey;
-        chk_req.addr = pipe[1].desc.th.va;
-        chk_req.len  = pipe[1].desc.th.mlen;
-      end
-      OP_READ_RESP: begin
-        chk_req.kind = CHK_READ_RESP;
-        chk_req.addr = 64'(pipe[1].desc.th.moff);
-      end
-      default: begin
-        chk_req.kind = CHK_WRITE;
-        chk_req.key  = pipe[1].desc.th.rkey;
-        chk_req.addr = pipe[1].desc.th.va + 64'(pipe[1].desc.th.moff);
-      end
-    endcase
-    chk_req_valid = pipe[1].valid && (pipe[1].kind == CTX_PKT) && pipe[1].in_range &&
-        is_tracked(pipe[1].desc.th.opcode);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chk.req_valid <= 1'b0;
-    end else begin
-      chk.req_valid <= chk_req_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    chk.req <= chk_req;
-  end
-
-  // SOURCE AND STATIC CHECKS
-  logic peer_ok_q[3:ST_M1];
-  logic opcode_static_q[3:ST_M1];
-  logic range_bad_q[3:ST_M1];
-  logic mtu_bad_q[3:ST_M1];
-  logic overrun_q[3:ST_M1];
-
-  always_ff @(posedge clk) begin
-    logic [32:0] msg_end;
-    logic [32:0] slot_size;
-    msg_end   = {1'b0, pipe[2].desc.th.moff} + 33'(pipe[2].desc.pay_len);
-    slot_size = 33'd1 << cfg_q[2].rq_slot_log2;
-    peer_ok_q[3] <= peer_rdata.valid && (peer_rdata.ipv6 == pipe[2].desc.ipv6) &&
-                    (pipe[2].desc.ipv6 ? (peer_rdata.ip == pipe[2].desc.src_ip) : (peer_rdata.ip[31:0] == pipe[2].desc.src_ip[31:0]));
-    opcode_static_q[3] <= (pipe[2].desc.th.opcode == OP_READ_REQ) && (pipe[2].desc.pay_len != '0);
-    range_bad_q[3] <= msg_end > {1'b0, pipe[2].desc.th.mlen};
-    mtu_bad_q[3] <= 14'(pipe[2].desc.pay_len) > (14'd1 << cfg_q[2].mtu_log2);
-    overrun_q[3] <= (msg_end > slot_size) || ({1'b0, pipe[2].desc.th.mlen} > slot_size);
-    for (int k = 4; k <= ST_M1; k++) begin
-      peer_ok_q[k] <= peer_ok_q[k-1];
-      opcode_static_q[k] <= opcode_static_q[k-1];
-      range_bad_q[k] <= range_bad_q[k-1];
-      mtu_bad_q[k] <= mtu_bad_q[k-1];
-      overrun_q[k] <= overrun_q[k-1];
-    end
-  end
-
   // PSN TRACKER
   logic psn_new;
   logic psn_dup;
@@ -576,95 +495,58 @@ module jsl_qp_ctx
       .sack(sack)
   );
 
-  // MODIFY, FIRST CYCLE
-  ctx_flags_t m1_flags;
+  // CHECKS AHEAD OF THE COMMIT
   ctx_flags_t m2_flags;
   ctx_dyn_t   m2_dyn;
 
-  always_comb begin
-    opcode_e opcode;
-    logic [MSN_W-1:0] msn_dist;
-    logic [2:0] slot;
-    opcode = pipe[ST_M1].desc.th.opcode;
-    msn_dist = pipe[ST_M1].desc.th.msn - m1_dyn.head;
-    slot = pipe[ST_M1].desc.th.msn[2:0];
-    m1_flags = '0;
-    m1_flags.peer_ok = peer_ok_q[ST_M1];
-    m1_flags.tracked = is_tracked(opcode);
-    m1_flags.control = is_control(opcode);
-    m1_flags.window_op = is_window_op(opcode);
-    m1_flags.state_ok = is_control(opcode) ?
-        (m1_dyn.state == QPS_RTS) : (m1_dyn.state inside {QPS_RTR, QPS_RTS});
-    m1_flags.gen_ok = pipe[ST_M1].desc.th.dgen == m1_dyn.gen;
-    m1_flags.msn_out = msn_dist >= MSN_W'(MSG_WIN);
-    m1_flags.slot_open = !m1_flags.msn_out && m1_dyn.open[slot];
-    m1_flags.opcode_bad = opcode_static_q[ST_M1] ||
-                          ((opcode == OP_READ_RESP) && (m1_dyn.state == QPS_RTR)) ||
-                          (is_window_op(opcode) && m1_flags.slot_open &&
-        (msg_e[ST_M1].opcode != opcode));
-    m1_flags.range_bad = range_bad_q[ST_M1];
-    m1_flags.mtu_bad = mtu_bad_q[ST_M1];
-    m1_flags.overrun = overrun_q[ST_M1];
-    m1_flags.rq_empty = (pipe[ST_M1].desc.th.recv_idx[15:0] - m1_dyn.rq_ci) >= (m1_dyn.rq_pi - m1_dyn.rq_ci);
-    m1_flags.len_bad = msg_e[ST_M1].mlen != pipe[ST_M1].desc.th.mlen;
-    m1_flags.jobs_full = m1_dyn.rd_count >= cfg_q[ST_M1].max_rd || m1_dyn.rd_held >= 4'(RD_HELD);
-    case (pipe[ST_M1].kind)
-      CTX_RETIRE:
-      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state inside {QPS_RTR, QPS_RTS});
-      CTX_JOB_FREE:
-      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
-                         (m1_dyn.rd_held != '0);
-      CTX_JOB_SENT:
-      m1_flags.op_live = (pipe[ST_M1].op.gen == m1_dyn.gen) && (m1_dyn.state != QPS_NONE) &&
-                         (m1_dyn.rd_count != '0);
-      // A probe armed before a command carries the old generation and still
-      // checks the hole of the QP as it is now.
-      CTX_PROBE: m1_flags.op_live = m1_dyn.state inside {QPS_RTR, QPS_RTS};
-      default: m1_flags.op_live = 1'b0;
-    endcase
-  end
+  jsl_qp_ctx_flags #(
+      .ST_M1(ST_M1),
+      .ST_V (ST_V)
+  ) u_flags (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pipe      (pipe),
+      .cfg_s1    (cfg_s1),
+      .cfg_q     (cfg_q),
+      .msg_e     (msg_e),
+      .peer_rdata(peer_rdata),
+      .m1_dyn    (m1_dyn),
+      .req_valid (chk.req_valid),
+      .req       (chk.req),
+      .m2_flags  (m2_flags),
+      .m2_dyn    (m2_dyn)
+  );
 
-  always_ff @(posedge clk) begin
-    m2_flags <= m1_flags;
-    m2_dyn   <= m1_dyn;
-  end
-
-  // MODIFY, SECOND CYCLE
-  decision_e m2_decision;
-  drop_e m2_cause;
-  nack_e m2_nack;
-  logic [PSN_W-1:0] m2_nack_psn;
-  logic m2_gap_wait;
-  logic m2_gap_start;
-  logic [LEFT_W-1:0] m2_gap_left;
+  // MODIFY, SECOND CYCLE, WRITE-BACK AND VERDICT
   logic chunk_pop;
   logic chunk_mine;
-  logic m2_chunk_refused;
   logic rdjob_pop;
-  ctx_dyn_t m2_dyn_new;
-  logic m2_msg_write;
-  logic m2_msg_open;
-  logic [CNT_IDX_W-1:0] m2_cnt_idx;
-  logic [63:0] m2_haddr;
-  logic m2_credit_moved;
-  rdjob_t m2_rdjob;
-  logic [GEN_W-1:0] m2_gen;
-  logic m2_chunk_free;
-  chunk_t m2_chunk_freed;
-  logic m2_fatal;
-  status_e m2_err_status;
+  logic w_chunk_free;
+  chunk_t w_chunk_freed;
+  logic w_chunk_want;
+  logic w_fatal;
+  qp_err_t err;
+  verdict_t verdict;
 
   // A chunk held for a waiting QP is taken only by that QP.
   assign chunk_mine = rx_chunk.valid && (!rx_owner.valid || (rx_owner.data == pipe[ST_M2].qpn));
 
-  jsl_qp_ctx_mod u_mod (
-      .op            (pipe[ST_M2]),
-      .dyn           (m2_dyn),
-      .flags         (m2_flags),
-      .cmd_op        (cmd_q_op),
-      .cmd_gen       (cmd_q_gen),
-      .cmd_state     (cmd_q_state),
-      .cmd_recv_psn  (cmd_q_recv_psn),
+  jsl_qp_ctx_commit #(
+      .ST_M2 (ST_M2),
+      .ST_WB (ST_WB),
+      .ST_V  (ST_V),
+      .WINDOW(WINDOW)
+  ) u_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pipe          (pipe),
+      .cfg_q         (cfg_q),
+      .m2_dyn        (m2_dyn),
+      .m2_flags      (m2_flags),
+      .cmd_q_op      (cmd_q_op),
+      .cmd_q_gen     (cmd_q_gen),
+      .cmd_q_state   (cmd_q_state),
+      .cmd_q_recv_psn(cmd_q_recv_psn),
       .chk_valid     (chk.rsp_valid),
       .chk_rsp       (chk.rsp),
       .psn_new       (psn_new),
@@ -686,158 +568,49 @@ module jsl_qp_ctx
       .pool_short    (pool_short),
       .rdjob_valid   (rdjob.valid),
       .rdjob_data    (rdjob.data),
-      .decision      (m2_decision),
-      .cause         (m2_cause),
-      .nack          (m2_nack),
-      .nack_psn      (m2_nack_psn),
-      .gap_wait      (m2_gap_wait),
-      .gap_start     (m2_gap_start),
-      .gap_left      (m2_gap_left),
+      .sack_present  (sack_present),
+      .sack          (sack),
       .psn_commit    (psn_commit),
       .psn_release   (psn_release),
       .chunk_pop     (chunk_pop),
-      .chunk_refused (m2_chunk_refused),
       .rdjob_pop     (rdjob_pop),
-      .dyn_new       (m2_dyn_new),
-      .msg_write     (m2_msg_write),
-      .msg_open      (m2_msg_open),
-      .cnt_idx       (m2_cnt_idx),
-      .haddr         (m2_haddr),
-      .credit_moved  (m2_credit_moved),
-      .rdjob         (m2_rdjob),
-      .gen           (m2_gen),
-      .chunk_free    (m2_chunk_free),
-      .chunk_freed   (m2_chunk_freed),
-      .fatal         (m2_fatal),
-      .err_status    (m2_err_status)
+      .w_write       (w_write),
+      .w_dyn         (w_dyn),
+      .w_msg_we      (w_msg_we),
+      .w_msg         (w_msg),
+      .w_chunk_free  (w_chunk_free),
+      .w_chunk_freed (w_chunk_freed),
+      .w_chunk_want  (w_chunk_want),
+      .w_fatal       (w_fatal),
+      .err           (err),
+      .verdict       (verdict)
   );
 
-  assign rx_chunk.ready = pipe[ST_M2].valid && chunk_pop;
-  assign rdjob.ready = pipe[ST_M2].valid && rdjob_pop;
-
-  // WRITE-BACK
-  decision_e w_decision;
-  drop_e w_cause;
-  nack_e w_nack;
-  logic [PSN_W-1:0] w_nack_psn;
-  logic w_gap_wait;
-  logic w_gap_start;
-  logic [LEFT_W-1:0] w_gap_left;
-  logic w_msg_open;
-  logic [CNT_IDX_W-1:0] w_cnt_idx;
-  logic [63:0] w_haddr;
-  logic w_credit_moved;
-  rdjob_t w_rdjob;
-  logic [GEN_W-1:0] w_gen;
-  logic w_chunk_free;
-  chunk_t w_chunk_freed;
-  logic w_chunk_want;
-  logic w_fatal;
-  status_e w_err_status;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_write      <= 1'b0;
-      w_msg_we     <= 1'b0;
-      w_chunk_free <= 1'b0;
-      w_chunk_want <= 1'b0;
-      w_fatal      <= 1'b0;
-    end else begin
-      w_write      <= pipe[ST_M2].valid && pipe[ST_M2].in_range;
-      w_msg_we     <= pipe[ST_M2].valid && m2_msg_write;
-      w_chunk_free <= pipe[ST_M2].valid && m2_chunk_free;
-      w_chunk_want <= pipe[ST_M2].valid && m2_chunk_refused;
-      w_fatal      <= pipe[ST_M2].valid && m2_fatal;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    w_dyn          <= m2_dyn_new;
-    w_msg.mlen     <= pipe[ST_M2].desc.th.mlen;
-    w_msg.opcode   <= pipe[ST_M2].desc.th.opcode;
-    w_decision     <= m2_decision;
-    w_cause        <= m2_cause;
-    w_nack         <= m2_nack;
-    w_nack_psn     <= m2_nack_psn;
-    w_gap_wait     <= m2_gap_wait;
-    w_gap_start    <= m2_gap_start;
-    w_gap_left     <= m2_gap_left;
-    w_msg_open     <= m2_msg_open;
-    w_cnt_idx      <= m2_cnt_idx;
-    w_haddr        <= m2_haddr;
-    w_credit_moved <= m2_credit_moved;
-    w_rdjob        <= m2_rdjob;
-    w_gen          <= m2_gen;
-    w_chunk_freed  <= m2_chunk_freed;
-    w_err_status   <= m2_err_status;
-  end
+  assign rx_chunk.ready      = pipe[ST_M2].valid && chunk_pop;
+  assign rdjob.ready         = pipe[ST_M2].valid && rdjob_pop;
 
   assign rx_chunk_free.valid = w_chunk_free;
   assign rx_chunk_free.data  = w_chunk_freed;
   assign rx_want.valid       = w_chunk_want;
   assign rx_want.data        = pipe[ST_WB].qpn;
 
-  qp_err_t err;
-  assign err.qpn = pipe[ST_WB].qpn;
-  assign err.gen = w_dyn.gen;
-  assign err.status = w_err_status;
-  assign qp_err.valid = w_fatal;
-  assign qp_err.data = err;
+  assign qp_err.valid        = w_fatal;
+  assign qp_err.data         = err;
 
-  // VERDICT
-  verdict_t v_q;
-  verdict_t verdict;
 
-  always_ff @(posedge clk) begin
-    v_q <= '0;
-    v_q.kind <= pipe[ST_WB].kind;
-    v_q.decision <= w_decision;
-    v_q.cause <= w_cause;
-    v_q.desc <= (pipe[ST_WB].kind == CTX_PKT) ? pipe[ST_WB].desc : '0;
-    v_q.qpn <= pipe[ST_WB].qpn;
-    v_q.gen <= w_gen;
-    v_q.peer <= cfg_q[ST_WB].peer;
-    v_q.rqpn <= cfg_q[ST_WB].rqpn;
-    v_q.rgen <= cfg_q[ST_WB].rgen;
-    v_q.recv_cq <= cfg_q[ST_WB].recv_cq;
-    v_q.haddr <= w_haddr;
-    v_q.cnt_idx <= w_cnt_idx;
-    v_q.msg_open <= w_msg_open;
-    v_q.cum_psn <= w_dyn.cum;
-    v_q.credit <= w_dyn.head - MSN_W'(w_dyn.lag);
-    v_q.credit_moved <= w_credit_moved;
-    v_q.nack <= w_nack;
-    v_q.nack_psn <= w_nack_psn;
-    v_q.gap_wait <= w_gap_wait;
-    v_q.gap_start <= w_gap_start;
-    v_q.gap_left <= w_gap_left;
-    v_q.hole_probe <= (pipe[ST_WB].kind == CTX_PROBE) && pipe[ST_WB].op.hole;
-    v_q.rdjob <= w_rdjob;
-    if (pipe[ST_WB].kind == CTX_RETIRE) begin
-      v_q.retire_msn <= pipe[ST_WB].op.msn;
-      v_q.retire_opcode <= pipe[ST_WB].op.opcode;
-    end
-  end
-
-  always_comb begin
-    verdict = v_q;
-    verdict.sack_present = sack_present;
-    verdict.sack = sack_present ? WIN'(sack) : '0;
-  end
-
-  assign v_place.valid = pipe[ST_V].valid;
-  assign v_cmpl.valid = pipe[ST_V].valid;
-  assign v_ack.valid = pipe[ST_V].valid;
-  assign v_retx.valid = pipe[ST_V].valid;
-  assign v_path.valid = pipe[ST_V].valid;
-  assign v_sched.valid = pipe[ST_V].valid;
-  assign v_csr.valid = pipe[ST_V].valid;
-  assign v_place.data = verdict;
-  assign v_cmpl.data = verdict;
-  assign v_ack.data = verdict;
-  assign v_retx.data = verdict;
-  assign v_path.data = verdict;
-  assign v_sched.data = verdict;
-  assign v_csr.data = verdict;
+  assign v_place.valid       = pipe[ST_V].valid;
+  assign v_cmpl.valid        = pipe[ST_V].valid;
+  assign v_ack.valid         = pipe[ST_V].valid;
+  assign v_retx.valid        = pipe[ST_V].valid;
+  assign v_path.valid        = pipe[ST_V].valid;
+  assign v_sched.valid       = pipe[ST_V].valid;
+  assign v_csr.valid         = pipe[ST_V].valid;
+  assign v_place.data        = verdict;
+  assign v_cmpl.data         = verdict;
+  assign v_ack.data          = verdict;
+  assign v_retx.data         = verdict;
+  assign v_path.data         = verdict;
+  assign v_sched.data        = verdict;
+  assign v_csr.data          = verdict;
 
 endmodule

@@ -12,6 +12,8 @@ rtl/rx_psn/jsl_rx_psn.sv
 rtl/qp_ctx/jsl_qp_ctx_arb.sv
 rtl/qp_ctx/jsl_qp_ctx_cfg.sv
 rtl/qp_ctx/jsl_qp_ctx_mod.sv
+rtl/qp_ctx/jsl_qp_ctx_flags.sv
+rtl/qp_ctx/jsl_qp_ctx_commit.sv
 rtl/qp_ctx/jsl_qp_ctx.sv
 rtl/rx_psn/jsl_rx_psn_chk.sv
 rtl/qp_ctx/jsl_qp_ctx_chk.sv
