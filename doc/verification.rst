@@ -477,6 +477,26 @@ build and run, and the processor minutes of the whole run.
   such event.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
   checks ``CQ_FULL`` against the number of held retirements.
+* ``mr_write_load`` rewrites MR entries at B while one-packet Writes from 32
+  QPs, gathered in the fabric, reach B at a frame a cycle, so the protection
+  check is read in nearly every cycle. Eight witness QPs write to the
+  witnessed entry under its old and its new key, their frames let go around
+  the command. Each witness packet is placed or refused, which tells whether
+  it saw the old or the new entry, and every packet that saw the old entry
+  must have reached B before every packet that saw the new one. The other
+  entries are rewritten back to back with B's write responses slowed, so no
+  receive message retires while the first command arrives. Later Writes under
+  the new keys must be placed, and Writes under a stale key, beyond a shrunk
+  region, without the remote write right and to an invalidated entry must be
+  refused with nothing written. The test prints the longest time from the
+  ``CMD`` write to the done status. ``mr_write_args`` rewrites the arguments
+  of a running MR_WRITE, and ``prot_nack_status`` checks that a Write refused
+  by a PROT NACK completes with REMOTE_PROT, both in load bursts.
+* ``hole_probe_load`` keeps a hole open on each of 256 QPs, wave after wave,
+  by dropping the first packet of every wave of three one-packet Writes in
+  the fabric, while 16 QPs send 64 KB Writes at line rate. It counts B's ACK
+  probes per hole on the ACK generator's probe stream (``jsl_tb_probe_count``)
+  and measures the goodput of the 16 QPs against the 93 % of the figure.
 * ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
   while B's placement holds the verdict broadcast, and ``bcast_fill_cmpl``,
   ``bcast_fill_ack``, ``bcast_fill_retx`` and ``bcast_fill_path`` do the same

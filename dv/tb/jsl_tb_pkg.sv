@@ -10,6 +10,9 @@ package jsl_tb_pkg;
   bit sink_hold_live;
   localparam string sink_hold_name[7] = '{"placement", "completion", "ACK generator", "retransmission",
                                           "path selector", "scheduler", "counters"};
+  // ACK probes each ACK generator handed to its context pipeline, by QP, counted by jsl_tb_probe_count
+  longint unsigned probe_ops[2][int];
+  longint unsigned probe_total[2];
 
   // ADDRESS MAP OF EACH HOST
   localparam addr_t SQ_REGION = 64'h0000_1000_0000_0000;
@@ -20,6 +23,7 @@ package jsl_tb_pkg;
   localparam int MR_DATA = 1;  // MR index of the data region
   localparam int MR_RING = 2;  // MR index of the receive rings
   localparam int MR_PD = 5;
+  localparam bit [31:0] RKEY_DATA = {18'(MR_DATA), 14'(MR_DATA)};
   localparam int LINE_MILLIBYTES = 130208;  // 400 Gb/s at 384 MHz, in 1/1000 byte per cycle
   localparam int WIRE_OVERHEAD = 24;  // FCS, preamble and gap
 
@@ -406,6 +410,7 @@ package jsl_tb_pkg;
     bit [63:0] wr_id;
     addr_t local_va;
     addr_t remote_va;
+    bit [31:0] rkey = RKEY_DATA;
     int dst_side;
     addr_t dst_addr;
     bit place;  // bytes are predicted at dst_addr
@@ -419,6 +424,8 @@ package jsl_tb_pkg;
     bit send_cqe_seen;
     bit recv_cqe_seen;
     bit may_fail;  // OK, or the QP's first failure status and then FLUSH
+    bit any_end;  // OK, FLUSH or the QP's failure status, in any order
+    bit traced;  // counted in the goodput trace while trace_marked is set
     bit unread;  // its WQE fetch failed, so the CQE opcode is not known to the hardware
     bit started;  // a packet of it left the requester
     bit retry_limit;  // ends at its QP's retry limit: RETRY once started, FLUSH before
@@ -426,6 +433,7 @@ package jsl_tb_pkg;
     longint unsigned t_released;
     longint unsigned t_landed;  // last write response of its bytes
     longint unsigned t_cqe[2];  // send and receive CQE
+    int cqe_status[2] = '{-1, -1};
 
     function string describe();
       return $sformatf("msg %0d %s qpn %0d msn %0d op %0d len %0d", id, side_name(side), qpn, msn, opcode, len);
@@ -1478,6 +1486,8 @@ package jsl_tb_pkg;
     longint unsigned cqe_lat_count;
     // goodput trace of newly placed bytes at one side
     int trace_side = -1;
+    bit trace_marked;  // only the bytes of messages marked traced
+    longint unsigned traced_bytes;
     longint unsigned trace_total;
     longint unsigned t_lo;
     longint unsigned t_hi;
@@ -1563,9 +1573,14 @@ package jsl_tb_pkg;
           p.seen[off] = 1;
           msgs[p.owner[off]].bytes_seen++;
           seen_bytes[side]++;
-          if (side == trace_side) begin
+          if (side == trace_side && !trace_marked) begin
             if (seen_bytes[side] == trace_total / 10) t_lo = tb_cycle;
             if (seen_bytes[side] == trace_total - trace_total / 10) t_hi = tb_cycle;
+          end
+          if (side == trace_side && trace_marked && msgs[p.owner[off]].traced) begin
+            traced_bytes++;
+            if (traced_bytes == trace_total / 10) t_lo = tb_cycle;
+            if (traced_bytes == trace_total - trace_total / 10) t_hi = tb_cycle;
           end
         end
       end
@@ -1636,6 +1651,8 @@ package jsl_tb_pkg;
           if (qp.failed[recv] && qp.fail_status == ST_RETRY) m.retry_limit = 1;
         end
         if (m.retry_limit) status = m.started ? ST_RETRY : ST_FLUSH;
+        if (m.any_end && (c.status == 8'(ST_OK) || c.status == 8'(ST_FLUSH) || c.status == 8'(qp.fail_status)))
+          status = int'(c.status);
         if (c.msn != 32'(m.msn)) tb_fail(who, $sformatf("%s, seen %s", want, got));
         if (c.opcode != 8'(m.opcode) && !m.unread) tb_fail(who, $sformatf("opcode: %s, seen %s", want, got));
         if (m.unread && status == ST_LOCAL_HOST && (c.opcode != 0 || c.wr_id != 0 || c.byte_len != 0 || c.imm != 0))
@@ -1668,6 +1685,7 @@ package jsl_tb_pkg;
       end
       qp.last_cqe_t[recv] = tb_cycle;
       m.t_cqe[recv] = tb_cycle;
+      m.cqe_status[recv] = int'(c.status);
 
       // a Read's send CQE and a receive CQE hand the target buffer back to software
       if (m.dst_side == side && (recv || m.opcode == OP_READ_REQ)) begin
@@ -1743,8 +1761,9 @@ package jsl_tb_pkg;
           OP_WRITE, OP_WRITE_IMM, OP_READ_REQ: begin
             if (f.get64(f.th + TH_OFF_VA) != m.remote_va)
               tb_fail(who, $sformatf("va 0x%0h, expected 0x%0h: %s", f.get64(f.th + TH_OFF_VA), m.remote_va, f.describe()));
-            if (f.get32(f.th + TH_OFF_RKEY) != {18'(MR_DATA), 14'(MR_DATA)})
-              tb_fail(who, $sformatf("rkey 0x%08x: %s", f.get32(f.th + TH_OFF_RKEY), f.describe()));
+            if (f.get32(f.th + TH_OFF_RKEY) != m.rkey)
+              tb_fail(who, $sformatf("rkey 0x%08x, expected 0x%08x: %s", f.get32(f.th + TH_OFF_RKEY), m.rkey,
+                                     f.describe()));
           end
           default: begin
             if (f.get24(f.th + TH_OFF_RECV_IDX + 1) != m.recv_idx)
@@ -2477,16 +2496,17 @@ package jsl_tb_pkg;
       w.lkey = {18'(MR_DATA), 14'(MR_DATA)};
       w.imm = m.imm;
       w.remote_va = m.remote_va;
-      w.rkey = {18'(MR_DATA), 14'(MR_DATA)};
+      w.rkey = m.rkey;
       for (int i = 0; i < WQE_BYTES; i++) model.mem[s].wr(slot + addr_t'(i), w[8*i+:8]);
       qp.sq_pi++;
       qp.sq_busy++;
     endfunction
 
     // message prediction and WQE, with src_off and dst_off as the buffer alignments
+    // A nonzero local_va takes the place of a fresh source buffer, for tests that pack many small messages.
     task post(output jsl_tb_msg m, input int s, input int qpn, input opcode_e op, input int len,
               input int src_off = 0, input int dst_off = 0, input bit ring = 1, input addr_t remote_va = 0,
-              input int mode = PREDICT_PLACE);
+              input int mode = PREDICT_PLACE, input bit [31:0] rkey = RKEY_DATA, input addr_t local_va = 0);
       jsl_tb_qp qp = model.qps[s][qpn];
       jsl_tb_qp peer_qp = model.qps[1-s][qp.rqpn];
       int p = 1 - s;
@@ -2503,9 +2523,10 @@ package jsl_tb_pkg;
       m.wr_id = {$urandom, $urandom};
       m.send_status = ST_OK;
       m.recv_status = ST_OK;
+      m.rkey = rkey;
       case (op)
         OP_WRITE, OP_WRITE_IMM, OP_SEND: begin
-          m.local_va = sw[s].alloc(len, src_off);
+          m.local_va = (local_va != 0) ? local_va : sw[s].alloc(len, src_off);
           fill(s, m.local_va, len);
           m.dst_side = p;
           if (op == OP_SEND) begin
