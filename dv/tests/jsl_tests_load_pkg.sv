@@ -750,14 +750,17 @@ package jsl_tests_load_pkg;
   endtask
 
   // HOLE PROBES BESIDE LINE-RATE TRAFFIC
-  // Reduced from the full QP count: HOLE_QPS QPs (+HOLES) keep one hole each for the whole run, and
-  // GOOD_QPS QPs send 64 KB Writes at line rate beside them.
-  localparam int HOLE_QPN = 1024;
+  // Reduced from the full QP count: HOLE_QPS QPs (+HOLES) keep one hole each for the whole run, and the
+  // goodput figure's 64 QPs send four 64 KB Writes each at line rate beside them. A hole costs one hole probe. The ACK timer
+  // probes its QP only while an ACK is owed, which each of the wave's later packets can start once, so a
+  // hole and its wave cost at most HOLE_WAVE probes until the GAP NACK. A probe every ACK_DELAY while the
+  // hole waits would cost about R + 1 ticks over ACK_DELAY, nine at this reorder time.
+  localparam int HOLE_QPN = 3000;  // above the goodput QPs
   localparam int HOLE_QPS = 256;
-  localparam int HOLE_REORDER_US = 4;
+  localparam int HOLE_REORDER_US = 16;
   localparam int HOLE_WAVE = 3;  // one-packet Writes a wave, the first one lost
   localparam int HOLE_LEN = 8;
-  localparam int GOOD_QPS = 16;
+  localparam int GOOD_QPS = 64;
   localparam int GOOD_MSGS = 4;
   localparam int GOOD_LEN = 65536;
   localparam real GOOD_REQUIRED_PCT = 93.0;
@@ -884,6 +887,7 @@ package jsl_tests_load_pkg;
       holes.push_back(a);
     end
     connect_many(env, GOOD_QPS, 24'h000100, 0, good, 1000, 64);
+    $display("hole_probe_load: %0d hole QPs and %0d QPs for the goodput up at cycle %0d", hole_qps, GOOD_QPS, tb_cycle);
 
     // HOLES FIRST, then the line-rate Writes beside them
     fork
@@ -908,6 +912,8 @@ package jsl_tests_load_pkg;
     if (env.model.t_hi <= env.model.t_lo) tb_fail("hole_probe_load", "no goodput window was traced");
     pct = 100.0 * real'(env.model.trace_total - 2 * (env.model.trace_total / 10)) /
         (real'(env.model.t_hi - env.model.t_lo) * real'(LINE_MILLIBYTES) / 1000.0);
+    $display("FIGURE hole_goodput_pct=%0.2f of 400 Gb/s on %0d QPs beside %0d hole QPs, at least %0.0f required (make test ONLY=hole_probe_load)",
+             pct, GOOD_QPS, hole_qps, GOOD_REQUIRED_PCT);
     env.wait_done();
     drain(env);
 
@@ -919,7 +925,11 @@ package jsl_tests_load_pkg;
       longint unsigned most = 0;
       longint unsigned wait_most = 0;
       int over = 0;
-      int bound = ((HOLE_REORDER_US + 1) * HOLE_US_CYCLES + HOLE_ACK_DELAY + NACK_LATENCY) / HOLE_ACK_DELAY + 2;
+      int bound = HOLE_WAVE;
+      // one cycle for each hole timer entry that comes round beside this one
+      longint unsigned nack_late = longint'(HOLE_REORDER_US + 1) * HOLE_US_CYCLES + HOLE_ACK_DELAY + NACK_LATENCY +
+          hole_qps;
+      int late = 0;
       foreach (hook.holes[k]) begin
         hole_rec h = hook.holes[k];
         longint unsigned n;
@@ -934,6 +944,10 @@ package jsl_tests_load_pkg;
         total += n;
         if (n > most) most = n;
         if (h.t_nack - h.t_open > wait_most) wait_most = h.t_nack - h.t_open;
+        if (h.t_nack - h.t_open > nack_late) late++;
+        if (h.t_nack - h.t_open < longint'(HOLE_REORDER_US) * HOLE_US_CYCLES)
+          tb_fail("hole_probe_load", $sformatf("hole at PSN 0x%06x of QP %0d NACKed %0d cycles after it opened", h.psn,
+                                               h.qpn, h.t_nack - h.t_open));
         if (n > bound) over++;
       end
       if (counted == 0) tb_fail("hole_probe_load", "no hole was NACKed");
@@ -943,9 +957,10 @@ package jsl_tests_load_pkg;
                jsl_tb_pkg::probe_total[1] - probes0, real'(jsl_tb_pkg::probe_total[1] - probes0) / real'(tb_cycle - t_start));
       $display("FIGURE hole_probes_per_hole=%0.2f mean, %0d most, bound %0d; longest wait for a GAP NACK %0d cycles (make test ONLY=hole_probe_load)",
                real'(total) / real'(counted), most, bound, wait_most);
-      $display("FIGURE hole_goodput_pct=%0.2f of 400 Gb/s on %0d QPs beside %0d holes, at least %0.0f required (make test ONLY=hole_probe_load)",
-               pct, GOOD_QPS, hole_qps, GOOD_REQUIRED_PCT);
       if (over > 0) tb_fail("hole_probe_load", $sformatf("%0d holes took more than %0d probes each", over, bound));
+      if (late > 0)
+        tb_fail("hole_probe_load", $sformatf("%0d GAP NACKs came more than %0d cycles after their hole opened", late,
+                                             nack_late));
       if (pct < GOOD_REQUIRED_PCT)
         tb_fail("hole_probe_load", $sformatf("%0.2f%% of 400 Gb/s beside the holes, at least %0.0f%% required", pct,
                                              GOOD_REQUIRED_PCT));
