@@ -492,9 +492,15 @@ build and run, and the processor minutes of the whole run.
   ``CMD`` write to the done status. ``mr_write_args`` rewrites the arguments
   of a running MR_WRITE, and ``prot_nack_status`` checks that a Write refused
   by a PROT NACK completes with REMOTE_PROT, both in load bursts.
+* ``forged_causes``, ``no_buf_hold`` and ``restart_in_flight`` reach drop
+  causes and retransmission states that no other test reached: a payload over
+  the receiving QP's MTU, a message range, a message length and an opcode
+  broken in the fabric, an MSN ahead of the message window, a full receive
+  buffer while B's write channels are held, and a requester QP destroyed, or
+  moved to ERROR and RESET, with its Writes unacknowledged.
 * ``hole_probe_load`` keeps a hole open on each of 256 QPs, wave after wave,
   by dropping the first packet of every wave of three one-packet Writes in
-  the fabric, while 16 QPs send 64 KB Writes at line rate. It counts B's ACK
+  the fabric, while 64 QPs send 64 KB Writes at line rate. It counts B's ACK
   probes per hole on the ACK generator's probe stream (``jsl_tb_probe_count``)
   and measures the goodput of the 16 QPs against the 93 % of the figure.
 * ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
