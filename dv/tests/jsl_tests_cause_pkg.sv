@@ -142,7 +142,7 @@ package jsl_tests_cause_pkg;
 
   // RESTARTS WITH PSNS IN FLIGHT
   // Every ACK of two QPs is dropped, so their Writes stay unacknowledged at A once B has placed them. One QP
-  // is destroyed at A while it is in RTS, the other moved to ERROR and at once to RESET. The destroyed QP's
+  // is destroyed at A while it is in RTS, the other moved to ERROR and then to RESET. The destroyed QP's
   // WQEs get no CQE, the other's complete FLUSH, and both numbers are used again.
   task automatic test_restart_in_flight(jsl_tb_env env);
     ack_sink sink = new();
@@ -183,9 +183,15 @@ package jsl_tests_cause_pkg;
       env.model.qps[1].delete(dqpn);
     end
 
-    // ERROR AND AT ONCE RESET
+    // ERROR, AND RESET ONCE THE FLUSH CQES ARE IN
+    // A move to RESET discards the CQEs not yet retired, so the FLUSH CQEs are awaited first.
     foreach (env.model.qps[0][rqpn].exp_send[i]) env.model.qps[0][rqpn].exp_send[i].send_status = ST_FLUSH;
     env.sw[0].modify_error(env.model.qps[0][rqpn]);
+    begin
+      jsl_tb_msg flushed[$];
+      foreach (list[i]) if (list[i].qpn == rqpn) flushed.push_back(list[i]);
+      wait_sends(env, flushed, 100000, "restart_in_flight");
+    end
     env.sw[0].qp_args(env.model.qps[0][rqpn], QPS_RESET);
     env.sw[0].command_ok(CMD_QP_MODIFY, rqpn, 13, gen);
     env.wait_done(200000);
