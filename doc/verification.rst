@@ -502,7 +502,31 @@ build and run, and the processor minutes of the whole run.
   by dropping the first packet of every wave of three one-packet Writes in
   the fabric, while 64 QPs send 64 KB Writes at line rate. It counts B's ACK
   probes per hole on the ACK generator's probe stream (``jsl_tb_probe_count``)
-  and measures the goodput of the 16 QPs against the 93 % of the figure.
+  and measures the goodput of the 64 QPs against the 93 % of the figure.
+
+The runs below were made with the simulator at seed 1, on this revision's RTL
+and on it with the MR write and hole timer changes merged.
+
+=====================  ===============  =======  ===========================================
+Test                   RTL              Result   Figures and notes
+=====================  ===============  =======  ===========================================
+``mr_write_load``      this revision    pass     ``mr_write_done_max`` 336 cycles (bound 465)
+``mr_write_load``      both merged      pass     ``mr_write_done_max`` 345 cycles (bound 465),
+                                                 frames reach B at one a cycle in each burst
+``mr_write_args``      this revision    pass
+``prot_nack_status``   this revision    fail     1 of 64 refused Writes ends FLUSH
+``hole_probe_load``    this revision    fail     8.74 probes per hole on average (at most 3
+                                                 allowed), 91.18 % goodput with two Writes
+                                                 per QP
+``forged_causes``      this revision    pass     each of the five causes counted once
+``no_buf_hold``        this revision    pass     179 frames dropped NO_BUF
+``restart_in_flight``  this revision    pass
+=====================  ===============  =======  ===========================================
+
+``mr_write_load`` also passes without the MR write change, with the same
+figure, because the receive pipeline of the top level leaves cycles without a
+check (retirements and other internal operations), so the 16-cycle table wait
+is shown only by the placement unit test.
 * ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
   while B's placement holds the verdict broadcast, and ``bcast_fill_cmpl``,
   ``bcast_fill_ack``, ``bcast_fill_retx`` and ``bcast_fill_path`` do the same
