@@ -515,7 +515,11 @@ Test                   RTL              Result   Figures and notes
 ``mr_write_load``      both merged      pass     ``mr_write_done_max`` 345 cycles (bound 465),
                                                  frames reach B at one a cycle in each burst
 ``mr_write_args``      this revision    pass
+``mr_write_args``      both merged      fail     the refused Write ends FLUSH, as in
+                                                 ``prot_nack_status``; the entry itself is
+                                                 right
 ``prot_nack_status``   this revision    fail     1 of 64 refused Writes ends FLUSH
+``prot_nack_status``   both merged      fail     3 of 64 refused Writes end FLUSH
 ``hole_probe_load``    this revision    fail     8.74 probes per hole on average (at most 3
                                                  allowed), 91.18 % goodput with two Writes
                                                  per QP
