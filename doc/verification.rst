@@ -523,14 +523,17 @@ Test                   RTL              Result   Figures and notes
 ``hole_probe_load``    this revision    fail     8.74 probes per hole on average (at most 3
                                                  allowed), 91.18 % goodput with two Writes
                                                  per QP
-``hole_probe_load``    both merged      fail     0.99 probes per hole on average, 1 at most
-                                                 (at most 3 allowed), GAP NACKs within their
-                                                 bound, 92.41 % goodput against a flat 93 %,
-                                                 before the check allowed for the hole QPs'
-                                                 own share of the line
+``hole_probe_load``    both merged      pass     0.99 probes per hole on average, 1 at most
+                                                 (at most 3 allowed), the longest wait for a
+                                                 GAP NACK 6,994 cycles, 92.41 % goodput with
+                                                 3.47 % of the line taken by the hole QPs
+                                                 (at least 89.78 % required)
 ``forged_causes``      this revision    pass     each of the five causes counted once
 ``no_buf_hold``        this revision    pass     179 frames dropped NO_BUF
 ``restart_in_flight``  this revision    pass
+``forged_causes``,     both merged      pass     the same counts
+``no_buf_hold``,
+``restart_in_flight``
 =====================  ===============  =======  ===========================================
 
 ``mr_write_load`` also passes without the MR write change, with the same
