@@ -495,6 +495,69 @@ build and run, and the processor minutes of the whole run.
   such event.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
   checks ``CQ_FULL`` against the number of held retirements.
+* ``mr_write_load`` rewrites MR entries at B while one-packet Writes from 32
+  QPs, gathered in the fabric, reach B at a frame a cycle, so the protection
+  check is read in nearly every cycle. Eight witness QPs write to the
+  witnessed entry under its old and its new key, their frames let go around
+  the command. Each witness packet is placed or refused, which tells whether
+  it saw the old or the new entry, and every packet that saw the old entry
+  must have reached B before every packet that saw the new one. The other
+  entries are rewritten back to back with B's write responses slowed, so no
+  receive message retires while the first command arrives. Later Writes under
+  the new keys must be placed, and Writes under a stale key, beyond a shrunk
+  region, without the remote write right and to an invalidated entry must be
+  refused with nothing written. The test prints the longest time from the
+  ``CMD`` write to the done status. ``mr_write_args`` rewrites the arguments
+  of a running MR_WRITE, and ``prot_nack_status`` checks that a Write refused
+  by a PROT NACK completes with REMOTE_PROT, both in load bursts.
+* ``forged_causes``, ``no_buf_hold`` and ``restart_in_flight`` reach drop
+  causes and retransmission states that no other test reached: a payload over
+  the receiving QP's MTU, a message range, a message length and an opcode
+  broken in the fabric, an MSN ahead of the message window, a full receive
+  buffer while B's write channels are held, and a requester QP destroyed, or
+  moved to ERROR and RESET, with its Writes unacknowledged.
+* ``hole_probe_load`` keeps a hole open on each of 256 QPs, wave after wave,
+  by dropping the first packet of every wave of three one-packet Writes in
+  the fabric, while 64 QPs send 64 KB Writes at line rate. It counts B's ACK
+  probes per hole on the ACK generator's probe stream (``jsl_tb_probe_count``)
+  and measures the goodput of the 64 QPs against 93 % of the share of the
+  line that the hole QPs' own frames leave them.
+
+The runs below were made with the simulator at seed 1, on this revision's RTL
+and on it with the MR write and hole timer changes merged.
+
+=====================  ===============  =======  ===========================================
+Test                   RTL              Result   Figures and notes
+=====================  ===============  =======  ===========================================
+``mr_write_load``      this revision    pass     ``mr_write_done_max`` 336 cycles (bound 465)
+``mr_write_load``      both merged      pass     ``mr_write_done_max`` 345 cycles (bound 465),
+                                                 frames reach B at one a cycle in each burst
+``mr_write_args``      this revision    pass
+``mr_write_args``      both merged      fail     the refused Write ends FLUSH, as in
+                                                 ``prot_nack_status``; the entry itself is
+                                                 right
+``prot_nack_status``   this revision    fail     1 of 64 refused Writes ends FLUSH
+``prot_nack_status``   both merged      fail     3 of 64 refused Writes end FLUSH
+``hole_probe_load``    this revision    fail     8.74 probes per hole on average (at most 3
+                                                 allowed), 91.18 % goodput with two Writes
+                                                 per QP
+``hole_probe_load``    both merged      pass     0.99 probes per hole on average, 1 at most
+                                                 (at most 3 allowed), the longest wait for a
+                                                 GAP NACK 6,994 cycles, 92.41 % goodput with
+                                                 3.47 % of the line taken by the hole QPs
+                                                 (at least 89.78 % required)
+``forged_causes``      this revision    pass     each of the five causes counted once
+``no_buf_hold``        this revision    pass     179 frames dropped NO_BUF
+``restart_in_flight``  this revision    pass
+``forged_causes``,     both merged      pass     the same counts
+``no_buf_hold``,
+``restart_in_flight``
+=====================  ===============  =======  ===========================================
+
+``mr_write_load`` also passes without the MR write change, with the same
+figure, because the receive pipeline of the top level leaves cycles without a
+check (retirements and other internal operations), so the 16-cycle table wait
+is shown only by the placement unit test.
 * ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
   while B's placement holds the verdict broadcast, and ``bcast_fill_cmpl``,
   ``bcast_fill_ack``, ``bcast_fill_retx`` and ``bcast_fill_path`` do the same
