@@ -152,5 +152,6 @@ export TNS_END_PERCENT ?= 100
 
 # HOOKS
 export POST_FLOORPLAN_TCL = $(REPO_ROOT)/syn/pnr/time_resets.tcl
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/pnr/jsl_unit_cts.sdc
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/pnr/macro_pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr/unit_report.tcl
