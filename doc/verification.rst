@@ -645,7 +645,11 @@ units with interface ports are laid out through a flat wrapper in
 at 2,604 ps, with input and output delays of a third of the period as the
 maximum and 20 ps as the minimum on every port. The port delays count from
 the clock at one of the unit's own flops, because the neighbouring units see
-the same kind of tree. The reset is left out of timing until the floorplan is
+the same kind of tree. The clock carries 50 ps of uncertainty for setup
+throughout and for hold until clock tree synthesis. From there on hold has
+20 ps (``syn/pnr/jsl_unit_cts.sdc``, read just before the tree is built),
+because jitter does not apply to a same-edge check and the skew is then
+propagated. The reset is left out of timing until the floorplan is
 done and is timed from placement on, once its tree is built. The macros that
 the netlist uses are read as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
 with a 2 um halo. Before global routing, a hook
@@ -702,8 +706,9 @@ Unit                  Sizes         Result
 ====================  ============  =========================================
 ``crc32c``            256 bytes     passes: no DRC violation, no open net,
                                     slack positive at both corners, proved
-``axi_port``          full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 6.7 ps
+``axi_port``          full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 6.7 ps at 50 ps
 ``rx_psn``            full          passes
 ``ack_gen``           full          passes
 ``cmpl``              reduced       passes
@@ -735,10 +740,12 @@ Unit                  Sizes         Result
                                     violations at the macro pins after 12
                                     iterations, routed netlist proved; with
                                     it: passes
-``rx_parse_hdr``      full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 8.0 ps
-``tx_build_hdr``      full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 3.1 ps
+``rx_parse_hdr``      full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 8.0 ps at 50 ps
+``tx_build_hdr``      full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 3.1 ps at 50 ps
 ``rx_parse``          full          passes
 ``tx_build``          full          passes
 ``tx_sched_engine``   256 QPs       without the macro blockage: setup missed
@@ -769,7 +776,12 @@ the MAC beat is 2,048 bits wide, so their header stages were laid out alone
 first, and then both units whole at full size, where they pass. The header
 stages alone were run again with hold margins of 50 ps and 30 ps, where the hold repair stopped at its
 buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
--10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
+-10.6 ps and -10.0 ps). All three misses were on short paths from input
+ports to registers. With the hold uncertainty of 20 ps after the clock tree
+and the common margin of 20 ps, ``axi_port`` and both header stages pass
+with a worst hold slack of 16.5 to 18.3 ps at BC and fewer hold buffers than
+before (figures in the README). The other units of the table were laid out
+before that change, with 50 ps for hold throughout. The send scheduler is
 over 240,000 cells at 1,024 QPs. Its engine is over 70,000 cells at every
 size tried and passes at 256 QPs with the blockage. The whole scheduler at
 16 QPs and 16 read jobs routes clean and meets timing, but its equivalence
