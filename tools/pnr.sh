@@ -12,6 +12,7 @@ out=$(cd "$out" && pwd -P)
 config=$root/syn/pnr/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}/Makefile
 cores=${NUM_CORES:-2}
+proof_budget=${PNR_PROOF_BUDGET:-1800}
 router=$(command -v laypnr) || { echo "pnr: missing tool laypnr" >&2; exit 1; }
 for tool in gatesyn eqcheck make; do
   command -v $tool >/dev/null || { echo "pnr: missing tool $tool" >&2; exit 1; }
@@ -54,14 +55,16 @@ run_unit() {
   echo "$params" > "$dir/params.txt"
 
   # SYNTHESIS
-  # The macros come last because the first library sets the time unit.
+  # The macros come last because the first library sets the time unit. --keep-macros keeps a
+  # macro whose outputs feed only unread logic, as the reference does, so that eqcheck pairs
+  # every macro at its pins.
   if (( keep )); then
     echo "pnr: $unit: netlist of the earlier run kept"
   else
     echo "pnr: $unit: synthesis of $top ${params:-at full size}"
     gatesyn --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
       --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-      --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --threads "$cores" \
+      --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --keep-macros --threads "$cores" \
       --stages "$dir/eq/in/stages" --stat "$dir/synth/stat.txt" -o "$dir/synth/$unit.v" $files \
       > "$dir/synth/synth.log" 2>&1 || {
         tail -20 "$dir/synth/synth.log" >&2; echo "pnr: $unit: synthesis failed" >&2; return 1; }
@@ -111,7 +114,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-budget_wall_s: 1800
+budget_wall_s: $proof_budget
 threads: $cores
 report_json: 'report.json'
 log_file: 'eq.log'
