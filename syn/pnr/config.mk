@@ -17,7 +17,7 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel  = QPS=256
+UNIT_PARAMS_path_sel ?= QPS=256
 
 # At 40 % utilization the path selector left more nets than tracks between its table macros.
 ifeq ($(UNIT),path_sel)
