@@ -720,7 +720,12 @@ Unit                  Sizes         Result
 ``path_sel``          1,024 QPs     without the macro blockage: timing met
                                     after global routing, nets left
                                     unrouted and 10,844 DRC violations after
-                                    8 iterations, no routed netlist
+                                    8 iterations, no routed netlist; with
+                                    it and the core at 20 %: no DRC
+                                    violation, no open net, slack positive
+                                    at both corners, proof not ended
+``path_sel``          full          35,384 cells and 432 macros in
+                                    synthesis, layout not finished
 ``path_sel``          256 QPs       without the macro blockage: timing met
                                     after global routing, nets left unrouted
                                     and 3,453 DRC violations after 8
@@ -756,7 +761,10 @@ Unit                  Sizes         Result
 ``tx_sched``          16 QPs,       no DRC violation, no open net, slack
                       16 read jobs  positive at both corners, equivalence
                                     undecided (register-file macros of the
-                                    fetch's store unmatched)
+                                    fetch's store unmatched); with every
+                                    macro kept in synthesis: proof of the
+                                    synthesized netlist out of its budget,
+                                    layout not finished
 ====================  ============  =========================================
 
 To see the blockage alone, the router was run by hand on the global route
@@ -767,6 +775,14 @@ QPs with the core at 20 %, ``csr_cmd``, ``csr_err`` and ``tx_sched_engine``
 were then run again with the blockage, each with the script of ``make pnr`` on that unit alone,
 and each passed with no violation, every net routed, slack positive at both
 corners and its routed netlist proved (figures in the README).
+``path_sel`` at 1,024 QPs, with the core at 20 %, the blockage and the hold
+uncertainty of 20 ps after the clock tree, routes with no violation and
+meets timing at both corners (``UNIT_PARAMS_path_sel=QPS=1024`` in the
+environment of the script, router iterations capped at 8), but the proof of
+its routed netlist had not ended after 15 minutes of its 30-minute budget
+when these notes were written. At its full 4,096 QPs it synthesizes to 35,384
+cells with 432 register-file macros, and its layout was started but did not
+finish in the time the shared machine left for it.
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
 the script run before it. The register file is taken in three parts: whole
 at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs
@@ -785,7 +801,17 @@ before that change, with 50 ps for hold throughout. The send scheduler is
 over 240,000 cells at 1,024 QPs. Its engine is over 70,000 cells at every
 size tried and passes at 256 QPs with the blockage. The whole scheduler at
 16 QPs and 16 read jobs routes clean and meets timing, but its equivalence
-proof is undecided.
+proof is undecided. The macros that the checker left unmatched are 4 of the
+16 register-file columns of each port of the WQE fetch's store
+(``u_fetch.g_store``), whose data bits nothing downstream reads. Synthesis
+dropped them, and the reference of the proof keeps every macro that the RTL
+places. Synthesis now keeps such macros, so the synthesized netlist of the
+scheduler holds the 772 macros of the reference. The proof of that netlist
+against the RTL, run by hand with the job of the script and one thread on a
+machine at a load of 50 to 60, named no unmatched object but ran out of its
+wall budget at 1,800 s and again at 3,600 s. The layout with the kept
+macros was stopped in global placement to free the machine for
+``path_sel``, so no routed netlist of it was proved.
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 
