@@ -797,7 +797,11 @@ units with interface ports are laid out through a flat wrapper in
 at 2,604 ps, with input and output delays of a third of the period as the
 maximum and 20 ps as the minimum on every port. The port delays count from
 the clock at one of the unit's own flops, because the neighbouring units see
-the same kind of tree. The reset is left out of timing until the floorplan is
+the same kind of tree. The clock carries 50 ps of uncertainty for setup
+throughout and for hold until clock tree synthesis. From there on hold has
+20 ps (``syn/pnr/jsl_unit_cts.sdc``, read just before the tree is built),
+because jitter does not apply to a same-edge check and the skew is then
+propagated. The reset is left out of timing until the floorplan is
 done and is timed from placement on, once its tree is built. The macros that
 the netlist uses are read as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
 with a 2 um halo. Before global routing, a hook
@@ -854,8 +858,9 @@ Unit                  Sizes         Result
 ====================  ============  =========================================
 ``crc32c``            256 bytes     passes: no DRC violation, no open net,
                                     slack positive at both corners, proved
-``axi_port``          full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 6.7 ps
+``axi_port``          full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 6.7 ps at 50 ps
 ``rx_psn``            full          passes
 ``ack_gen``           full          passes
 ``cmpl``              reduced       passes
@@ -867,7 +872,12 @@ Unit                  Sizes         Result
 ``path_sel``          1,024 QPs     without the macro blockage: timing met
                                     after global routing, nets left
                                     unrouted and 10,844 DRC violations after
-                                    8 iterations, no routed netlist
+                                    8 iterations, no routed netlist; with
+                                    it and the core at 20 %: no DRC
+                                    violation, no open net, slack positive
+                                    at both corners, proof not ended
+``path_sel``          full          35,384 cells and 432 macros in
+                                    synthesis, layout not finished
 ``path_sel``          256 QPs       without the macro blockage: timing met
                                     after global routing, nets left unrouted
                                     and 3,453 DRC violations after 8
@@ -887,10 +897,12 @@ Unit                  Sizes         Result
                                     violations at the macro pins after 12
                                     iterations, routed netlist proved; with
                                     it: passes
-``rx_parse_hdr``      full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 8.0 ps
-``tx_build_hdr``      full          no DRC violation, no open net, proved,
-                                    hold missed at BC by 3.1 ps
+``rx_parse_hdr``      full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 8.0 ps at 50 ps
+``tx_build_hdr``      full          passes with the hold uncertainty of
+                                    20 ps after the clock tree, and missed
+                                    hold at BC by 3.1 ps at 50 ps
 ``rx_parse``          full          passes
 ``tx_build``          full          passes
 ``tx_sched_engine``   256 QPs       without the macro blockage: setup missed
@@ -901,7 +913,10 @@ Unit                  Sizes         Result
 ``tx_sched``          16 QPs,       no DRC violation, no open net, slack
                       16 read jobs  positive at both corners, equivalence
                                     undecided (register-file macros of the
-                                    fetch's store unmatched)
+                                    fetch's store unmatched); with every
+                                    macro kept in synthesis: proof of the
+                                    synthesized netlist out of its budget,
+                                    layout not finished
 ====================  ============  =========================================
 
 To see the blockage alone, the router was run by hand on the global route
@@ -912,6 +927,14 @@ QPs with the core at 20 %, ``csr_cmd``, ``csr_err`` and ``tx_sched_engine``
 were then run again with the blockage, each with the script of ``make pnr`` on that unit alone,
 and each passed with no violation, every net routed, slack positive at both
 corners and its routed netlist proved (figures in the README).
+``path_sel`` at 1,024 QPs, with the core at 20 %, the blockage and the hold
+uncertainty of 20 ps after the clock tree, routes with no violation and
+meets timing at both corners (``UNIT_PARAMS_path_sel=QPS=1024`` in the
+environment of the script, router iterations capped at 8), but the proof of
+its routed netlist had not ended after 15 minutes of its 30-minute budget
+when these notes were written. At its full 4,096 QPs it synthesizes to 35,384
+cells with 432 register-file macros, and its layout was started but did not
+finish in the time the shared machine left for it.
 ``make pnr PNR_UNITS=crc32c`` passed as a whole, with the same figures as
 the script run before it. The register file is taken in three parts: whole
 at 32 QPs (``csr``), its command engine with the error queues at 1,024 QPs
@@ -921,11 +944,26 @@ the MAC beat is 2,048 bits wide, so their header stages were laid out alone
 first, and then both units whole at full size, where they pass. The header
 stages alone were run again with hold margins of 50 ps and 30 ps, where the hold repair stopped at its
 buffer limit and they ended further from hold (-11.4 ps and -14.9 ps, then
--10.6 ps and -10.0 ps), so the first figures stand. The send scheduler is
+-10.6 ps and -10.0 ps). All three misses were on short paths from input
+ports to registers. With the hold uncertainty of 20 ps after the clock tree
+and the common margin of 20 ps, ``axi_port`` and both header stages pass
+with a worst hold slack of 16.5 to 18.3 ps at BC and fewer hold buffers than
+before (figures in the README). The other units of the table were laid out
+before that change, with 50 ps for hold throughout. The send scheduler is
 over 240,000 cells at 1,024 QPs. Its engine is over 70,000 cells at every
 size tried and passes at 256 QPs with the blockage. The whole scheduler at
 16 QPs and 16 read jobs routes clean and meets timing, but its equivalence
-proof is undecided.
+proof is undecided. The macros that the checker left unmatched are 4 of the
+16 register-file columns of each port of the WQE fetch's store
+(``u_fetch.g_store``), whose data bits nothing downstream reads. Synthesis
+dropped them, and the reference of the proof keeps every macro that the RTL
+places. Synthesis now keeps such macros, so the synthesized netlist of the
+scheduler holds the 772 macros of the reference. The proof of that netlist
+against the RTL, run by hand with the job of the script and one thread on a
+machine at a load of 50 to 60, named no unmatched object but ran out of its
+wall budget at 1,800 s and again at 3,600 s. The layout with the kept
+macros was stopped in global placement to free the machine for
+``path_sel``, so no routed netlist of it was proved.
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 

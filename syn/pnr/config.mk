@@ -17,7 +17,7 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel  = QPS=256
+UNIT_PARAMS_path_sel ?= QPS=256
 
 # At 40 % utilization the path selector left more nets than tracks between its table macros.
 ifeq ($(UNIT),path_sel)
@@ -152,5 +152,6 @@ export TNS_END_PERCENT ?= 100
 
 # HOOKS
 export POST_FLOORPLAN_TCL = $(REPO_ROOT)/syn/pnr/time_resets.tcl
+export PRE_CTS_TCL = $(REPO_ROOT)/syn/pnr/jsl_unit_cts.sdc
 export PRE_GLOBAL_ROUTE_TCL = $(REPO_ROOT)/syn/pnr/macro_pin_access.tcl
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr/unit_report.tcl
