@@ -1101,6 +1101,30 @@ copy of the model with a fault planted (the faults are listed in the
 architecture notes), and the committed model passes, so the design's rules
 for the two fields gave no counterexample.
 
+Module splits
+-------------
+
+The send window of the retransmission tracker and the path selector were each
+over the limit of about 600 lines of logic, counted without blank and comment
+lines, so both were split along their pipeline stages (see the Architecture
+notes). The logic was moved unchanged, and we checked that the split changes
+no behaviour:
+
+- The equivalence checker proved the netlist of the split ``jsl_retx`` equal
+  to the RTL before the split, at 8 QPs, 4 scoreboards and 64 timer slots,
+  with registers free rather than paired by name.
+- For ``jsl_path_sel`` at 4 QPs, where the probe and rate queues moved into
+  modules of their own, the same check gave no answer: without the reset
+  named it found no relation between the registers, and with the reset named
+  it ran out of its 30 and 45 minute budgets on a shared machine. The path
+  selector's split therefore rests on the tests below.
+- The unit tests ``retx``, ``retx_init``, ``retx_props``, ``path_sel`` and
+  ``path_sel_init`` wrote the same log in the simulator before and after the
+  split.
+- Mutant rows 1 and 26, which moved to ``jsl_path_sel_probe.sv``, and rows 6,
+  9 and 12 of the timer wheel are killed before and after the split.
+- The formal job ``retx``, whose expiry harness runs the split window, passes.
+
 Mutants
 -------
 
