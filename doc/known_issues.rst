@@ -8,7 +8,8 @@ does not fail CI on them.
 Tests
 -----
 
-- test ``tx_sched_rate``: the scheduler's packet rate at the test's seed is 0.898 packets per cycle in Verilator and 0.880 in the simulator, against the specification's 0.9, see Targets.
+- test ``tx_sched_rate`` in verilator: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
+- test ``tx_sched_rate_6`` in verilator: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 
 Targets
 -------
