@@ -526,6 +526,9 @@ An array goes on one port where its reads and writes can be kept apart:
   read job run queue                    512 x 61              4       2
   ====================================  ==============  =======  ======
 
+  The ACK generator's hole timer queue (4,096 x 53) is banked the same way.
+  It has not been synthesized yet, so its macro count is not in the table.
+
 The checkers assert the port rules of the context pipeline's tables
 (``a_table_port``, ``a_peer_port``) and of the banked queues
 (``a_bank_port``).

@@ -694,3 +694,138 @@ the wrong incarnation.
        write ID bound at a small MTU.
      - top-level ``bcast_fill_place_port`` (held for 8,988 cycles in the
        simulator and 7,170 in Verilator at seed 1)
+
+Review of the hole timer and the MR write
+-----------------------------------------
+
+Two changes were read by a reviewer who had no part in them, with only the
+specification and the change in hand: the hole timer, which probes a waiting
+hole once instead of every ``ACK_DELAY``, and a bounded wait for an MR write
+under a check in every cycle. The reviewer worked cases cycle by cycle from
+the text, with nothing simulated. The MR write was then rebuilt so that the
+entry is written in the read cycle of the command's own pipeline slot, which
+leaves no wait and no hold, and the findings on it were answered by that
+design. Two faults of the existing design were found at the same time, one by
+reading the RTL and one by a new top-level test, and are at the end of the
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The ACK generator adds the ticks left to its own tick when the verdict
+       reaches it, so a tick that passes between the two makes the timer due
+       one tick late. With ``R = 9`` and an ``ACK_DELAY`` that is not a whole
+       number of ticks the NACK came about 365 cycles after the stated bound.
+     - critical as written
+     - The specification states that the timer can be due one tick after the
+       hole is old, and the bound is ``(R + 2) * US_CYCLES + ACK_DELAY`` plus
+       the listed waits. The design is unchanged.
+     - checker assertion ``a_hole_probe_bound``; top-level
+       ``hole_probe_load`` (longest NACK wait 6,994 cycles at ``R = 16`` in
+       the simulator)
+   * - A command that meets an armed hole timer leaves it armed. When the QP
+       is recreated with a smaller ``R`` and opens a gap before the old entry
+       is due, the new hole is not probed until the old ``R`` has passed, so
+       its loss falls to the sender's timeout.
+     - critical as written
+     - None yet. The NACK of the first hole after a restart can come by the
+       old ``R``. The loss is still repaired, by the timeout, as a retry.
+     - listed in the Known issues document; no test
+   * - A hole timer queue with one pop and one push per cycle could starve
+       the arming pushes or hold the verdicts when more entries are armed
+       than ``ACK_DELAY`` cycles can bring round.
+     - critical as written
+     - The RTL puts an arming push ahead of an entry sent round, and the armed
+       flag keeps one entry per QP in a queue of the QP count, so the queue
+       never fills and never holds a verdict. With more armed entries than
+       ``ACK_DELAY`` an entry comes round once per armed entry, and the NACK
+       bound now counts that.
+     - checker of the ACK generator (timer queue count); unit test
+       ``ack_gen``
+   * - The stated pipeline share at 512 waiting holes is too low when ``c``
+       moves on halfway through each hole's wait.
+     - major
+     - The specification states the share for holes that stay at ``c``, twice
+       that when ``c`` moves on first, and never more than ``512 /
+       ACK_DELAY``.
+     - top-level ``hole_probe_load`` (0.99 probes per hole, at most 1)
+   * - A QP_MODIFY from RTR to RTS keeps the receive window but the
+       specification clears the hole tick, so the hole could be NACKed early
+       or never.
+     - major
+     - Not answered in this change. Listed in the Known issues document.
+     - no test
+   * - The compare of the due tick at the 16-bit wrap was not given.
+     - major
+     - The specification states ``(tick - due) mod 2^16 < 2^15``, which is
+       the RTL's compare.
+     - unit test ``ack_gen``
+   * - The NACK bound left out the wait behind other due hole probes, and did
+       not say what a due entry does when the probe stream is full.
+     - major
+     - A due entry waits at the head of its queue and is not sent round
+       again, and the bound counts the arbiter wait of each probe due before
+       it.
+     - top-level ``hole_probe_load``
+   * - The ACK generator's tick count was in step with the pipeline's only by
+       assumption.
+     - major
+     - Both counters follow the same rule from the same register and reset,
+       which the specification now states.
+     - reading of the RTL (``jsl_qp_ctx``, ``jsl_ack_gen``)
+   * - The hole timer queue was missing from the banked-queue table and from
+       the verdict sink table.
+     - minor
+     - Both tables name it.
+     - Architecture notes
+   * - The cycle in which placement raised its hold for an MR write was
+       ambiguous, so the bound read 16 or 17 cycles.
+     - major
+     - No hold is left. The entry is written in the read cycle of the
+       MR_WRITE's own slot, which the context pipeline marks with a
+       ``CHK_MR_WRITE`` check request.
+     - unit test ``place`` (24 MR writes under a check in every cycle, no
+       lost check cycle)
+   * - The bound rested on the pipeline answering a hold in the next cycle,
+       which the verdict broadcast interface does not promise. A pipeline
+       that ignored a one-cycle hold left the MR write waiting for ever.
+     - critical as written
+     - As above, no hold is needed.
+     - unit test ``place``; top-level ``mr_write_load``
+   * - An MR_WRITE could meet the MR table's sweep after reset, and either
+       wait for the whole sweep or be overwritten by it.
+     - major
+     - Placement takes no command until its sweep is done, and the sweep
+       holds the pipeline, so no MR_WRITE slot can reach the check before it.
+       The register notes say ``busy`` stays set until then.
+     - checker assertion ``a_mr_take_swept``
+   * - Where placement takes an MR_WRITE was not defined, so a packet just
+       ahead of the command could see the new entry.
+     - major
+     - The take is the cycle the MR_WRITE's slot reaches the check.
+     - unit test ``place``
+   * - Placement served the new entry from the cycle it took the command at
+       its command port, while the pipeline granted the command's slot in
+       that cycle or later, so packets ahead of the slot were checked against
+       the new entry. Found by reading the RTL.
+     - major
+     - As above. Checks ahead of the slot see the old entry and checks behind
+       it the new one.
+     - unit test ``place`` (fails on the previous RTL); top-level
+       ``mr_write_load``
+   * - Under receive load a Write refused by a PROT NACK now and then
+       completed with FLUSH. The QP's error event went to the command engine
+       at once, while the acknowledgment with the NACK's status waited in
+       the tracker's queue, so the flush reached the completion tracker
+       first.
+     - critical
+     - The error event rides in the acknowledgment queue behind the
+       acknowledgments of its operation and is raised when the last of them
+       is taken. The same holds for the RETRY run at the retry limit.
+     - top-level ``prot_nack_status`` (3 of 64 ended FLUSH before the fix in
+       the simulator) and ``mr_write_args``

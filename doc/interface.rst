@@ -1043,11 +1043,22 @@ that hole is old, ``R + 1`` less its age and at least 0. The ACK generator
 keeps per QP a hole timer beside its ACK timer.
 
 * A verdict that leaves a hole waiting arms the QP's hole timer if it is not
-  armed. The timer is due once the ticks left have passed after the verdict
-  reaches the ACK generator, so it is never due before the hole is old.
-* The timer's entry comes round every ``ACK_DELAY`` cycles. The first time it
-  comes round at or after its due tick, the ACK generator sends one hole
-  probe for the QP into the context pipeline.
+  armed. The due tick is the ACK generator's tick when the verdict reaches it
+  plus the ticks left, so the timer is never due before the hole is old, and
+  it can be due one tick after, when a tick passes between the verdict and
+  the ACK generator. The ACK generator counts ticks by the same rule from the
+  same ``US_CYCLES`` register and the same reset as the context pipeline, so
+  the two counts are equal in every cycle.
+* The timer is due once ``(tick - due) mod 2^16 < 2^15``, so the 16-bit tick
+  may wrap while a hole waits.
+* The timer's entry comes round every ``ACK_DELAY`` cycles, or once per armed
+  entry when more than ``ACK_DELAY`` QPs have their hole timers armed. The
+  first time it comes round at or after its due tick, it waits at the head of
+  its queue until the ACK generator can send one hole probe for the QP into
+  the context pipeline, and it is not sent round again.
+* An entry armed by a verdict goes into the queue ahead of one sent round, and
+  the armed flag keeps one entry per QP in a queue as deep as the QP count,
+  so the hole timer never holds a verdict.
 * The timer is disarmed when the verdict of that probe returns, and armed
   again at once if the verdict still leaves a hole waiting. This happens
   when ``c`` has moved on to a further hole since the timer was armed.
@@ -1065,23 +1076,28 @@ at its ``c`` (the hole a gap opens with and each further hole that ``c``
 moves on to), those commands and its QP_ATTR commands. A hole that a later
 packet fills or NACKs before the timer is due still costs its probe.
 
-A waiting hole is NACKed at most ``(R + 1) * US_CYCLES + ACK_DELAY``
+A waiting hole is NACKed at most ``(R + 2) * US_CYCLES + ACK_DELAY``
 cycles after its tick, plus the verdict's wait in the ACK generator's
-queue, one cycle for each hole timer entry that comes round in the same
-cycles, one ACK timer probe that takes its turn first, the probe's wait at
-the context pipeline's arbiter and its loop through the pipeline (about 15
-cycles), and at most four ACKs ahead of the NACK in the output queue.
+queue, the number of armed hole timers above ``ACK_DELAY`` (one cycle each
+for the round), one ACK timer probe that takes its turn first, the arbiter
+wait of every hole probe that fell due before it (at most 5 cycles each, so
+a few thousand cycles when hundreds of holes fall due in one tick), the
+probe's own wait at the context pipeline's arbiter and its loop through the
+pipeline (about 15 cycles), and at most four ACKs ahead of the NACK in the
+output queue.
 
 The share of the context pipeline that the hole probes take is bounded by
 the rate at which holes start. With all 512 bitmaps holding holes that wait
 for their NACKs, the 512 holes cost 512 probes in all, whatever the reorder
-time. Because each probe comes ``R + 1`` or more ticks after its hole's
-tick, they take on average at most ``512 / ((R + 1) * US_CYCLES)`` of the
-pipeline's operations while the holes wait, 0.67 per cycle at ``R = 1`` and
-the reset ``US_CYCLES`` and 0.013 at ``R = 99``. A hole that has been NACKed
-costs no further probe. At worst a QP whose ``c`` moves on to a further
-hole at every probe is probed once every ``ACK_DELAY`` cycles. Each such
-probe follows a packet that moved ``c``.
+time. Holes that stay at ``c`` until they are NACKed are probed ``R + 1``
+or more ticks after their ticks, so they take on average at most
+``512 / ((R + 1) * US_CYCLES)`` of the pipeline's operations while they
+wait, 0.67 per cycle at ``R = 1`` and the reset ``US_CYCLES`` and 0.013 at
+``R = 99``. When ``c`` moves on before the probes, a probe can find the next
+hole part of the way through its wait, and the bound doubles to
+``1024 / ((R + 1) * US_CYCLES)``. A QP is never probed by its hole timer more
+than once every ``ACK_DELAY`` cycles, so the share never passes
+``512 / ACK_DELAY``. A hole that has been NACKed costs no further probe.
 
 A packet that is only late arrives within the spread of one-way delays
 after any later packet of its QP, so it is never NACKed when ``R`` exceeds
