@@ -764,7 +764,8 @@ table.
      - major
      - The specification states ``(tick - due) mod 2^16 < 2^15``, which is
        the RTL's compare.
-     - unit test ``ack_gen``
+     - reading of the RTL (``jsl_ack_gen``); no test runs a hole across the
+       wrap
    * - The NACK bound left out the wait behind other due hole probes, and did
        not say what a due entry does when the probe stream is full.
      - major
