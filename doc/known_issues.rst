@@ -39,8 +39,17 @@ Targets
   event to the wait queue's count, which was not worked on. The run reported
   1,430,061 cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of
   cell area. Synthesis took 16 minutes with one thread and timing 1 minute,
-  beside other jobs. This was the fifth attempt at the clock. The earlier
-  figures were -131.9 ps before placement (layout estimate -249 ps) with
+  beside other jobs. This was the fifth attempt at the clock. That path was
+  then reworked: every CQ's room is worked out ahead of the modify stage and
+  the wait queue's push is registered. Synthesized alone through its flat
+  wrapper at full size, the completion tracker now meets the clock in
+  synthesis's estimate of the layout with 16 ps to spare, where it missed by
+  231 ps, with 183,227 cells against 174,360 and 0.8 % more area. ``make
+  synth`` was not completed on this revision (one run was stopped by the
+  kernel for lack of memory on the loaded machine and two were stopped by
+  hand), so the whole design's figures above are those from before the
+  change, and the hole timer queue of the ACK generator is not in them.
+  The earlier figures were -131.9 ps before placement (layout estimate -249 ps) with
   the first release, and -267.4 ps (estimate -411 ps) after the pick was
   first registered, both with every failing endpoint in the packet release.
 - The packet unit (``jsl_tx_sched_pkt``) and the scheduler
@@ -109,27 +118,19 @@ Targets
   pipeline's tables and the FIFOs moved. ``make synth`` of this revision
   reports 1,155,428.0 um2 in 3,279 macros.
   Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
-- The scheduler's packet rate at the unit test's seed: ``make test
-  ONLY=tx_sched_rate`` measured 0.898 packets per cycle in Verilator and
-  0.880 in the simulator, against the specification's 0.9. The rebuilt
-  release gives the same figures, and seeds 1 to 6 gave the same six
-  figures in the simulator before and after it (0.880 to 0.909). A version
-  that read the descriptor a cycle later without taking the payload from
-  the arrival counts averaged 0.009 less over those seeds. Before a restart
-  waited for the return of its read job records the figures were 0.889 and
-  0.876, and the change moved only the test's random stream, as the rate
-  phase has no Reads. Seeds 1 to 6 gave 0.876 to 0.907 in the simulator
-  before. In the simulator's run a decision was issued in every one of the
-  1,137 cycles, and 133 decisions sent no packet. Of these, 100 were QPs
-  polling for a send chunk, because the phase runs 14 QPs over 10 chunks and
-  the waiter queue holds 8. On a copy with a 16-entry waiter queue the polls
-  went away, but their decisions became fetches of QPs with nothing loaded
-  (52) and idle cycles (20), and the rate rose only to 0.901. A waiter queue
-  with one entry per QP gave 0.891. Neither was taken, as both stay inside
-  the spread of the seeds. The supply of loaded send records is the limit,
-  because a QP that has sent everything it holds spends a decision of its
-  own on each WQE fetch. Raising the rate needs the fetch decided beside the
-  pipeline.
+- The scheduler's packet rate over seeds 1 to 6: ``make test
+  ONLY=tx_sched_rate`` measured 0.895, 0.920, 0.931, 0.923, 0.929 and 0.892
+  packets per cycle in Verilator and 0.917, 0.908, 0.930, 0.923, 0.923 and
+  0.921 in the simulator, against the specification's 0.9 (the six rows
+  ``tx_sched_rate`` and ``tx_sched_rate_2`` to ``tx_sched_rate_6``). WQE
+  bursts of different QPs now open as their beats arrive. Before, one slow
+  burst held back every later burst, and the rate was 0.876 to 0.909 in the
+  simulator. A fetch decided beside the send pipeline, with its own queue and
+  arbiter, gave 0.853 to 0.891 and was not kept, because the decisions it
+  freed became idle cycles in which every QP waited for a WQE fetch. Seeds 7
+  to 12, outside the suite, gave 0.834 to 0.935, and at the lowest seed QPs
+  spent 175 decisions polling for a send chunk (14 QPs over 10 chunks). This
+  was the second attempt at the rate.
 - CI time. ``.ci/run`` on a clean clone of this revision's tests took
   2,858 s (47.6 minutes) on four cores (``taskset -c 2-5``), beside layout
   runs on the other two, against the half hour it aims at on eight cores. It
@@ -175,10 +176,16 @@ Open faults and limits
 - Holes of one QP are NACKed one after another. The tick of the next hole is
   taken only when the cumulative point reaches it, so a QP with several holes
   gets one GAP NACK per reorder time plus round trip.
-- A QP probes itself through the context pipeline every ``ACK_DELAY`` while
-  a hole waits for its NACK. With many QPs holding holes under spraying,
-  these probes take a share of the pipeline's operations that is not bounded
-  apart from the number of bitmaps.
+- A QP command that meets an armed hole timer leaves it armed. A QP recreated
+  with a smaller reorder time that opens a gap before the old entry is due
+  has its first hole probed only at the old due tick, so that loss is
+  repaired by the sender's timeout, as a retry (Design review, review of the
+  hole timer). A QP_ATTR that changes the reorder time while a hole waits
+  leaves the timer due by the old value, as the specification states.
+- A QP_MODIFY from RTR to RTS keeps the receive window, while the
+  specification clears the hole tick at every QP_MODIFY. A hole open at that
+  move may be NACKed early, which costs a spurious resend. This was found by
+  review and neither traced in the RTL nor tested.
 - With the bitmap pool empty, the PSNs after a lost one are refused, no gap
   opens, and each expiry resends only the refused PSNs without a retry, so the
   lost PSN waits until a bitmap is free when a resend arrives. At full size the
@@ -220,9 +227,18 @@ Open faults and limits
   timeouts.
 - A loss is charged to the path of the PSN's first transmission, even when the
   lost copy was a resend on another path.
-- While an MR write waits for a cycle in which the check pipeline does not
-  read the MR table, a second ``MR_WRITE`` is held, so under a check in every
-  cycle it waits as long. No test presents two MR writes under such a load.
+- A command that waits in the command engine behind a hardware QP_ERROR
+  starts late and samples its argument registers then, so arguments
+  rewritten after the ``CMD`` write but before the command starts are the
+  ones used (seen in ``mr_write_args``, MR 102 took MR 103's arguments).
+  Software must not write the argument registers while ``busy`` is set; the
+  specification does not yet say so.
+- One-packet Writes draw two ACKs from the responder (the packet's own and
+  the credit's), against the specification's at most one ACK per packet. At
+  a frame a cycle the requester then dropped ACK frames with ``NO_BUF``,
+  fatal NACKs among them, so ``mr_write_load`` thins the load QPs' ACKs in
+  the fabric. What a requester does after dropping a fatal NACK was not
+  traced.
 - The steering bit cannot be set below 12.
 
 Verification not complete
@@ -286,16 +302,14 @@ Verification not complete
   ``path_sel`` was not run at 1,024 QPs or at its full size of 4,096 QPs (432
   macros) with the blockage. Without it, at 1,024 QPs, the router left nets
   unrouted.
-- ``axi_port`` misses hold at the fast corner by 6.7 ps (``make pnr
-  PNR_UNITS=axi_port``), from an input port (``pay_wr_w``) to the payload
-  write register slice. Its wide data ports feed registers with no logic
-  between, and with a minimum input delay of 20 ps, 50 ps of clock
-  uncertainty and the skew to the reference flop of the port delays, each
-  such path needs some 70 ps of delay. A second run with a hold margin of
-  50 ps instead of 20 ps found 13,545 endpoints short of that margin, stopped
-  at the hold repair's limit of 9,068 buffers and ended at -10.3 ps, so the
-  first figure stands. Setup is met at both corners, the route is clean and
-  the routed netlist is proved.
+- From clock tree synthesis on, the layout's clock carries 20 ps of hold
+  uncertainty instead of 50 ps, the one constraint change allowed for the
+  hold misses at the ports, because jitter does not apply to a same-edge check
+  and the skew is then propagated. With it ``axi_port`` (-6.7 ps before) and
+  the header stages ``rx_parse_hdr`` and ``tx_build_hdr`` (-8.0 and -3.1 ps)
+  pass at both corners (``make pnr PNR_UNITS=axi_port``, and likewise). The
+  other units were laid out before the change, with 50 ps, and were not run
+  again.
 - ``cmpl``, ``retx``, ``qp_ctx`` and ``place`` are laid out over 40,000
   cells, because no size synthesized brought them under it, and none of them
   is split yet (see the Verification notes, Layout). Below some size their
@@ -310,15 +324,19 @@ Verification not complete
   iterations capped at 16.
 - The send scheduler is not proved equal to its RTL after layout. ``make
   pnr PNR_UNITS=tx_sched`` at 16 QPs and 16 read jobs (345,879 cells and 764
-  macros after layout, 182,830 cells in synthesis) routed with no violation
-  and no open net, with a worst setup slack of 32.0 ps at WC and a worst
-  hold slack of 11.9 ps at BC, but the equivalence checker ended without an
-  answer (exit 2), with register-file macro instances of the WQE fetch's
-  store (``u_fetch.g_store``) left unmatched. This is the first attempt at
-  the whole unit. Its engine alone at 256 QPs passes. The whole scheduler is
-  over 240,000 cells at 1,024 QPs and was not laid out at larger sizes.
-- ``path_sel`` passes at 256 QPs only. It was not laid out at 1,024 QPs or at
-  its full 4,096 QPs with the macro blockage.
+  macros after layout) routed with no violation and met timing (32.0 ps setup
+  at WC, 11.9 ps hold at BC), but the equivalence checker gave no answer. The
+  unmatched macros were 4 of the 16 register-file columns of each port of the
+  WQE store, which synthesis dropped because nothing reads their data, while
+  the reference keeps them. Synthesis now keeps such macros (772 on both
+  sides), and the proof of the synthesized netlist then ran out of its wall
+  budget at 1,800 s and 3,600 s on one thread without an unmatched object.
+  The layout with the kept macros was stopped unfinished on the loaded
+  machine. This was the second attempt at the unit, so it stays a miss.
+- ``path_sel`` passes at 256 and 1,024 QPs (``make pnr PNR_UNITS=path_sel``
+  with ``UNIT_PARAMS_path_sel=QPS=1024``). At its full 4,096 QPs (35,384
+  cells and 432 register-file macros in synthesis) its layout was started and
+  stopped unfinished in clock tree synthesis.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).
