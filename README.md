@@ -46,7 +46,8 @@ header for software is `sw/include/jsl_regs.h`.
   streams cleanly.
 - Receive context pipeline at one operation per cycle with forwarding, 256-PSN window per QP
   with a pool of 512 out-of-order bitmaps, every check decided before commit.
-- Protection table of 16,384 keys; placement at any byte alignment over both host ports.
+- Protection table of 16,384 keys, each MR_WRITE taking effect at its own slot of the receive
+  pipeline; placement at any byte alignment over both host ports.
 - In-order completions per QP and direction from a pool of 4,096 message counters, CQ rings
   with consumer index and full-CQ hold, flush CQEs held until earlier placement writes have
   their responses, WQEs fetched before a move to ERROR flushed in order, completions not
@@ -54,11 +55,12 @@ header for software is `sw/include/jsl_regs.h`.
   WQE fetches are back.
 - Counter chunks shared through waiter queues in grant order, with a receive reserve, and
   the waiters of a restarted QP taken out of the queues.
-- Send scheduler with two WQE bursts in flight per QP, MTU segmentation up to 4 KB, packets
-  released in QP order, read responses outside the message window, selective retransmission
+- Send scheduler with two WQE bursts in flight per QP, opened across QPs as their beats arrive,
+  MTU segmentation up to 4 KB, packets released in QP order, read responses outside the message window, selective retransmission
   from host memory.
 - Loss decided at the receiver on time: a GAP NACK names a hole once a later packet of its QP
   has overtaken it for longer than the QP's reorder time, and the sender resends that PSN once.
+  A waiting hole costs the context pipeline one probe, made by a hole timer when it is old.
 - Retransmission tracker with SACK scoreboards, memory of every refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
   awaited, timeouts that resend only what was outstanding when the timer started, and the
   retry limit with flush.
@@ -81,7 +83,7 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 |---|---|
 | `make ci` | the CI checks: `lint`, `elab`, `test COVERAGE=1` with `formal` beside it, `coverage`, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
-| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array |
 | `make test` | every unit and top-level test in Verilator, and the unit tests and the top-level tests marked `@both` in `dv/tests.txt` in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
 | `make test-full` | every test in both simulators, run before a release (outside CI) |
 | `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % |
@@ -186,7 +188,7 @@ Slacks are in ps.
 | unit | sizes | cells | macros | setup WC | hold WC | setup BC | hold BC | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
 | `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
-| `axi_port` | full | 63,605 | 0 | 559.1 | 23.3 | 695.8 | -6.7 (missed) | 0 | proved |
+| `axi_port` | full | 46,129 | 0 | 601.9 | 34.3 | 717.7 | 16.5 | 0 | proved |
 | `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
 | `ack_gen` | full | 26,153 | 22 | 590.4 | 26.2 | 1168.9 | 10.7 | 0 | proved |
 | `cmpl` | 256 counters, 8 CQs, 16 QPs | 91,048 | 16 | 304.7 | 26.7 | 576.2 | 13.5 | 0 | proved |
@@ -197,12 +199,13 @@ Slacks are in ps.
 | `path_sel` | 256 QPs | 36,378 after global routing | 27 | 22.8 after global routing | not read | not read | 20.0 after global routing | 3,453 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
 | `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed), without the macro blockage | proved |
 | `path_sel` | 256 QPs, core at 20 %, with the macro blockage | 35,792 | 27 | 89.6 | 43.9 | 533.9 | 16.9 | 0 | proved |
+| `path_sel` | 1,024 QPs, core at 20 %, with the macro blockage | 41,649 | 108 | 123.9 | 38.5 | 535.8 | 14.6 | 0 | proved |
 | `csr` | 32 QPs | 57,544 | 0 | 214.1 | 77.3 | 519.3 | 15.9 | 0 | proved |
 | `csr_cmd` | 1,024 QPs | 41,068 | 22 | 375.6 | 58.8 | 692.8 | 12.4 | 0 | proved |
 | `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
 | `rx_parse` | full | 162,692 | 72 | 909.2 | 66.1 | 1299.5 | 4.8 | 0 | proved |
-| `rx_parse_hdr` | full | 22,603 | 0 | 1184.9 | 39.6 | 1462.4 | -8.0 (missed) | 0 | proved |
-| `tx_build_hdr` | full | 19,643 | 0 | 724.0 | 47.6 | 1225.3 | -3.1 (missed) | 0 | proved |
+| `rx_parse_hdr` | full | 17,214 | 0 | 1186.7 | 44.5 | 1474.0 | 17.6 | 0 | proved |
+| `tx_build_hdr` | full | 14,967 | 0 | 741.2 | 45.7 | 1233.1 | 18.3 | 0 | proved |
 | `tx_build` | full | 226,069 | 49 | 453.0 | 7.4 | 636.6 | 1.7 | 0 | proved |
 | `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed), without the macro blockage | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
 | `tx_sched_engine` | 256 QPs, with the macro blockage | 105,115 | 102 | 10.4 | 37.7 | 441.9 | 9.5 | 0 | proved |
@@ -228,8 +231,10 @@ Three units are over 40,000 cells at full size and were taken in parts first:
   256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
   are flops. The engine was laid out at 256 QPs, over the 40,000 cells, and passes with the
   macro blockage. The whole scheduler at 16 QPs and 16 read jobs routes clean and meets timing
-  at both corners, but the equivalence checker gave no answer, because it left register-file
-  macros of the WQE fetch's store unmatched, so the unit misses.
+  at both corners, but the equivalence checker gave no answer, because synthesis had dropped
+  register-file macros of the WQE fetch's store whose data nothing reads. Synthesis now keeps
+  them, and the proof of the synthesized netlist then ran out of its time budget; the layout
+  with the kept macros was not finished, so after two attempts the unit misses.
 
 The register-file macros get an M4 blockage over their whole area before global routing, as the
 platform's RAM views have. With it `rx_psn`, `ack_gen`, `cmpl`, `retx`, `qp_ctx` and `place`
@@ -237,8 +242,12 @@ route with no violation, and so do `path_sel` at 256 QPs, `csr_cmd`, `csr_err` a
 `tx_sched_engine`, which were run again with it. The other `path_sel` rows and the first
 `tx_sched_engine` row were run before the blockage was added and keep the violations at the
 macros' pin edges, so their final report stops at extraction and their slacks are those after
-global routing. `axi_port` and the two header stages miss hold at the fast corner on short
-paths.
+global routing. From clock tree synthesis on, the clock carries 20 ps of hold uncertainty instead
+of 50 ps, because jitter does not apply to a same-edge check and the skew is then propagated
+(the reason is in the SDC). With it `axi_port` and the two header stages pass, where they had
+missed hold at the fast corner by 6.7, 8.0 and 3.1 ps. The units laid out before that change
+kept 50 ps and were not run again. These rows and the `path_sel` row at 1,024 QPs were measured
+on the RTL of revision 0258d06, before the module splits of this revision.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
 tool steps are described in the Tools notes in `tools/`.
