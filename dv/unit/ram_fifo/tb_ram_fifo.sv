@@ -40,8 +40,9 @@ module tb_ram_fifo;
     if (banked_failures == 0 && single_failures == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d and %0d mismatches", banked_failures, single_failures);
     end
-    $fatal(1, "TEST FAILED: %0d and %0d mismatches", banked_failures, single_failures);
   end
 
 endmodule
