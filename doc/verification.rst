@@ -554,6 +554,18 @@ Test                   RTL              Result   Figures and notes
 ``restart_in_flight``
 =====================  ===============  =======  ===========================================
 
+With the error event of the retransmission tracker held behind its
+acknowledgments (Design review, review of the hole timer and the MR write),
+``prot_nack_status`` passes in the simulator, where 3 of 64 refused Writes had
+ended FLUSH before. In ``.ci/run`` of the integrated revision (14d33d1)
+``prot_nack_status``, ``mr_write_args``, ``mr_write_load``,
+``hole_probe_load``, ``no_buf_hold`` and ``restart_in_flight`` passed in
+Verilator. ``forged_causes`` failed there: the forged second packet of the
+OPCODE_ROLE Write overtook the first in the fabric, opened the message itself
+as a well-formed WRITE_IMM, and was placed with its payload four bytes on,
+which the reference did not predict. The hook now holds a forged later packet
+for 4,096 cycles, so it meets an open message as the test intends.
+
 ``mr_write_load`` also passes without the MR write change, with the same
 figure, because the receive pipeline of the top level leaves cycles without a
 check (retirements and other internal operations), so the 16-cycle table wait

@@ -10,6 +10,7 @@ package jsl_tests_cause_pkg;
   localparam int HOLD_QPS = 8;
   localparam int HOLD_MSGS = 6;
   localparam int RESTART_QPN = 70;
+  localparam int FORGE_DELAY = 4096;  // cycles a forged later packet is held, past the fabric's reordering
 
   // HOOKS
   // Changes the first copy of one packet of each forged QP, as a peer that breaks the message rules would.
@@ -30,6 +31,9 @@ package jsl_tests_cause_pkg;
       endcase
       f.fix_crc();
       void'(f.parse());
+      // A later packet that overtook the first would open the message itself and be taken as a
+      // well-formed one, so it is held back until the first has arrived.
+      if (f.moff != 0) f.extra_delay = FORGE_DELAY;
       forged[f.dqpn] = 1;
     endfunction
   endclass

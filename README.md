@@ -99,31 +99,35 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from the last `.ci/run` of this revision (Verilator, seed 1) unless the simulator is named.
+They come from `.ci/run` of the integrated tests and RTL of this revision (Verilator, seed 1) unless the
+simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| CQE latency from the last write response | at most 48 cycles | 27 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 31 cycles, 28 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (38 lost, 38 resent, every one on a GAP NACK) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.02 % of frames (10.96 % in the simulator) over 30 classes (29 in the simulator), no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 92.99 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
-| scheduler packets per cycle over ten QPs | at least 0.9 (specification) | 0.898, 0.880 in the simulator (missed) | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 98.8 % lines, 97.8 % branches, every cover point, over 113 of 114 tests (`tx_sched_rate`, listed as failing, left no data) | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318 (met; -267.4 ps before the release was rebuilt); the layout estimate misses by 223 ps in the completion window | `make synth` |
+| CQE latency from the last write response | at most 48 cycles | 28 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 30 cycles, 28 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (42 lost, 42 resent, 41 on a GAP NACK and 1 by timeout) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 99.99 % | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.06 % of frames over 28 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 92.98 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| context pipeline probes per waiting hole, 256 holes at a reorder time of 16 us | one per hole (specification) | 0.99 on average, at most 1 | `make test ONLY=hole_probe_load` |
+| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.21 % of 400 Gb/s (89.79 % required) | `make test ONLY=hole_probe_load` |
+| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 342 cycles | `make test ONLY=mr_write_load` |
+| scheduler packets per cycle over ten QPs, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
+| line and branch coverage | at least 90 % each | 98.9 % lines, 98.0 % branches, 69 of 69 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318, on the revision before (0258d06); its layout estimate missed by 223 ps in the completion window, whose path this revision reworks; not run on this revision | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` on this revision reported 1,430,061 cells, 267,263 flops, 3,279 RAM macros and
+`make synth` on the revision before reported 1,430,061 cells, 267,263 flops, 3,279 RAM macros and
 1,350,536.9 um2 of cell area, 1,155,428.0 um2 of it in macros, and prints the macro count of
 every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
 builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
 array is read and written in one cycle and stays on register files. The RAM macro form
 (`goodput_macros`, `loss_macros`) runs in the tests.
 
-Longest path per unit before placement at the slow corner (`make synth`, slack in ps against
+Longest path per unit before placement at the slow corner on the revision before (`make synth`, slack in ps against
 2,604 ps):
 
 | unit | slack | start and end of the path |
@@ -145,31 +149,28 @@ Longest path per unit before placement at the slow corner (`make synth`, slack i
 
 Other checks of this revision:
 
-- `make test`: 114 tests in Verilator and 43 of them in the simulator (the unit tests, the proof
-  checkers and ten top-level tests). In the last `.ci/run` of this revision 156 runs passed, and
-  `tx_sched_rate` failed in both simulators as listed in the Known issues document. Every test
-  ran in the simulator alone (the runner with `--second all --no-verilator`) on the revision
-  before the last test change, with this revision's RTL. All passed but `tx_sched_rate` and `last_first_loss`, which
-  lost no data packet at its seed and now drops one held packet besides its random loss, and
-  then passed in the simulator.
-- `make netlist`: `write_single` passes on the netlist from x with every control output known,
-  on the netlist from a drawn start state and on the reduced RTL from x, on this revision's RTL.
-- `make mutants`: 30 rows, run in the simulator. In the last `.ci/run` 29 were killed and row 32
-  survived, which the beat queue proof shows to be equivalent (see the Verification notes).
-- `make formal`: seven jobs pass, the protection check (bounded, 12 cycles), the PSN tracker
+- `make test`: 126 tests in Verilator and 49 of them in the simulator (the unit tests, the proof
+  checkers and ten top-level tests). In `.ci/run` of the integrated revision (14d33d1, whose RTL
+  is this revision's) 170 runs passed, `tx_sched_rate` and `tx_sched_rate_6` failed in Verilator
+  as listed, and `fail_blackhole`, `path_exclude` and `forged_causes` failed in Verilator; all
+  three pass in the simulator. The first two are listed in the Known issues document, and
+  `forged_causes` had a fault of its own reference that a later commit mends.
+- `make netlist` was not run on this revision. It passed on the revision before.
+- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of 14d33d1 29 were killed and row
+  32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
+- `make formal`: seven jobs pass in `.ci/run` of 14d33d1, the protection check (bounded, 12 cycles), the PSN tracker
   (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
   resend path (bounded, 5 and 12 cycles), the context pipeline against a serial copy (bounded, 30
   cycles, three operations), the arbiter's wait bounds (unbounded, PDR) and the egress beat
   queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
-- `make model`: the six configurations, four of the retry model and two of the pipeline model
-  (`pipe_loss` with the hole tick and NACKed flag of the loss decision), find no error.
-  `make model THREADS=2` passed in 662 s at a load average of 22 to 25 on six cores, each
-  configuration within the 300 s limit, the longest being `retry_recreate` at 228 s (see the
-  Architecture notes).
-- `.ci/run` on a clean clone of this revision's tests took 47.6 minutes on four cores
-  (`taskset -c 2-5`, beside layout runs), and that of an earlier revision (85fc82d), before the
-  scheduler's release was rebuilt, took 79.7 minutes on two cores (`taskset -c 0,1`). Neither
-  was run on eight cores (see the Known issues document).
+- `make model`: the pipeline model's two configurations, with the hole timer, pass (`pipe_loss` in
+  238 s and `pipe_base` in 293 s with eight threads at load averages of 46 and 81). The four
+  retry configurations were not run again on this revision, as the retry model did not change;
+  they passed on the revision before.
+- `.ci/run` on a clean clone of 14d33d1 took 43.0 minutes on six cores (`taskset -c 2-7`, beside
+  a two-core run and other simulations) and failed on the three tests above, on the missing
+  coverage data of those tests and on one bind file out of the formatter's layout, which later
+  commits mend. See the Known issues document for the two-core run.
 
 ### Layout of the units
 
