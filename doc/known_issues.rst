@@ -133,16 +133,16 @@ Targets
   to 12, outside the suite, gave 0.834 to 0.935, and at the lowest seed QPs
   spent 175 decisions polling for a send chunk (14 QPs over 10 chunks). This
   was the second attempt at the rate.
-- CI time. ``.ci/run`` on a clean clone of this revision's tests took
-  2,858 s (47.6 minutes) on four cores (``taskset -c 2-5``), beside layout
-  runs on the other two, against the half hour it aims at on eight cores. It
-  was not run on eight cores, as the machine has six. The test step counted
-  126.2 processor minutes. On two cores (``taskset -c 0,1``) ``.ci/run`` of
-  an earlier revision (85fc82d, with the third round of CI changes and
-  ``bcast_fill_place_port``, but before the scheduler's release was rebuilt
-  and the tests were factored) took 4,784 s (79.7 minutes), within the 100
-  minutes allowed, with a test step of 123.0 processor minutes. The revision
-  itself was not run on two cores.
+- CI time. ``.ci/run`` on a clean clone of the integrated revision (14d33d1)
+  took 2,582 s (43.0 minutes) on six cores (``taskset -c 2-7``), beside a
+  two-core run and other simulations, against the half hour it aims at on
+  eight cores; its test step counted 202.0 processor minutes (126.2 on the
+  revision before, which had fewer tests and ran on a quieter machine). The
+  two-core run of the same revision (``taskset -c 0,1``), started four
+  minutes later, had written 87 of its 175 test logs after 58 minutes and had
+  not finished when this revision was submitted, so the 100 minutes allowed
+  on two cores are not shown for it. The revision before took 79.7 minutes on
+  two cores in an earlier run. Neither run was made on eight idle cores.
 
 Open faults and limits
 ----------------------
