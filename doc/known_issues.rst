@@ -342,5 +342,9 @@ Verification not complete
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).
+- The drop cause ``BMP_POOL`` and an expiry meeting a GAP NACK of its QP in
+  the same cycle are reached only by the unit tests (``qp_ctx``, ``retx``),
+  because no top-level test fills the 512 bitmaps past their last or aims a
+  NACK at the expiry's cycle.
 - A test that stops before its end leaves no coverage data, so the coverage
   report leaves out by name the tests listed here as failing in Verilator.
