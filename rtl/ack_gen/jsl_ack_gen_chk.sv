@@ -88,20 +88,25 @@ module jsl_ack_gen_chk
   assign hole_take = probe_valid && probe_ready && probe_data.hole;
   assign hole_qp   = QAW'(probe_data.qpn);
 
+  // Only the QPs named by this cycle's events can change, so only they are written.
+  function automatic logic [7:0] credit_next(logic [QAW-1:0] q);
+    logic [8:0] next;
+    next = {1'b0, credit[q]};
+    if (hole_start && (hole_start_qp == q)) next = next + 9'd1;
+    if (attr_take && (attr_qp == q)) next = next + 9'd1;
+    if (hole_take && (hole_qp == q) && (next != '0)) next = next - 9'd1;
+    return next[8] ? 8'hFF : next[7:0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int q = 0; q < QPS; q++) begin
         credit[q] <= '0;
       end
     end else begin
-      for (int q = 0; q < QPS; q++) begin
-        logic [8:0] next;
-        next = {1'b0, credit[q]};
-        if (hole_start && (hole_start_qp == QAW'(q))) next = next + 9'd1;
-        if (attr_take && (attr_qp == QAW'(q))) next = next + 9'd1;
-        if (hole_take && (hole_qp == QAW'(q)) && (next != '0)) next = next - 9'd1;
-        credit[q] <= next[8] ? 8'hFF : next[7:0];
-      end
+      credit[hole_start_qp] <= credit_next(hole_start_qp);
+      credit[attr_qp]       <= credit_next(attr_qp);
+      credit[hole_qp]       <= credit_next(hole_qp);
     end
   end
 
