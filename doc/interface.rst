@@ -179,8 +179,9 @@ The received frame must carry the local MAC and the local IPv4 or IPv6
 address as destination, and its IP and UDP lengths must agree with the frame
 length. An ECN-CE mark on a received packet is echoed to the sender.
 
-The UDP source port is ``{2'b11, qpn[8:0], path[4:0]}``. The fabric steers on
-bits 4:0, so each of the 32 paths is one source port value. How a path is
+The UDP source port is ``{2'b11, qpn[8:0] ^ {6'b0, qpn[11:9]}, path[4:0]}``,
+where ``qpn`` is the sending QP's own QPN. The fabric steers on bits 4:0, so
+each of the 32 paths is one source port value. How a path is
 chosen is given under Path selection.
 
 Transport header
@@ -194,7 +195,8 @@ offset bytes field        notes
 ====== ===== ============ ==========================================================
 0      1     version      1
 1      1     opcode       see the opcode table
-2      1     flags        bit 0 last packet of message, bit 1 ACK request,
+2      1     flags        bit 0 last packet of message, bit 1 ACK request
+                          (set on the last packet of every message),
                           bit 2 ECN echo, bit 3 retransmission
 3      1     path         bits 4:0, path index of the packet
 4      3     dqpn         receiver's QPN (values below 4,096 are valid)
@@ -224,8 +226,11 @@ PROBE_RPL 7      24           none                                      none
 ACK_REQ   8      24           none                                      none
 ========= ====== ============ ========================================= ============
 
-The read tag is ``{msn[11:0], counter[11:0]}``, the Read's MSN and the
-requester's send counter index, and is echoed in every READ_RESP. In an ACK,
+The ``va`` field is the message's remote address in every packet, and a
+WRITE packet is placed at ``va + moff``. The receive index of a SEND is the
+number of SENDs the QP has sent since its last move to RTR. The read tag is
+``{msn[11:0], counter[11:0]}``, the Read's MSN and the requester's send
+counter index, and is echoed in every READ_RESP. In an ACK,
 the cumulative PSN is the next PSN the receiver expects, and the MSN credit is
 the oldest receive message not yet retired, so the peer may start message
 ``m`` while ``m < credit + 8`` (modulo 2^24).
@@ -261,6 +266,8 @@ so every burst goes whole to one manager.
 * W beats follow the order of their AW requests. A CQE write goes ahead of
   payload writes, and a manager never has more than one payload burst's W
   beats committed ahead of a waiting CQE.
+* CQE writes on different managers may be accepted in any order, and each
+  takes the ring slot of its MSN order.
 * Write clients are payload placement and CQE writes. Read clients are WQE
   fetch and payload reads (for sends, retransmissions and read responses).
 
@@ -364,7 +371,9 @@ status name          meaning
 4      REMOTE_INV    fatal invalid-request NACK from the peer
 5      REMOTE_ERR    remote failure
 6      LOCAL_HOST    AXI error response
-7      LOCAL_PROT    READ_RESP refused at the requester
+7      LOCAL_PROT    a READ_RESP of this Read refused at the
+                     requester; a READ_RESP refused for its tag
+                     names no Read
 ====== ============= ==========================================
 
 Rings
@@ -421,7 +430,7 @@ address      name           access fields and reset
 0x0028       IP6_2          RW     local IPv6 address [95:64], reset 0
 0x002C       IP6_3          RW     local IPv6 address [127:96], reset 0
 0x0030       IP_TTL         RW     [7:0] TTL and hop limit, reset 64
-0x0034       STEER_BIT      RW     [5:0] address bit that picks the host manager, reset 12
+0x0034       STEER_BIT      RW     [5:0] address bit that picks the host manager, 12 to 63, reset 12
 0x0038       ACK_COUNT      RW     [7:0] accepted packets per coalesced ACK, reset 8
 0x003C       ACK_DELAY      RW     [15:0] cycles before a timer ACK, reset 768
 0x0040       US_CYCLES      RW     [9:0] cycles per microsecond, reset 384
@@ -451,8 +460,10 @@ Notes on single registers:
   done (4,096 cycles). Until then no port accepts a transfer and
   ``CMD_STATUS.busy`` is set. Other units may still be sweeping, as stated
   under Reset behaviour.
-* ``QP_ERR`` holds the last QP moved to ERROR by the hardware. A read clears
-  the valid bit (RC) and leaves the other fields. A new record in the cycle of
+* ``QP_ERR`` holds the last QP moved to ERROR by the hardware. After a fatal
+  NACK that the QP sent, the status is the one that NACK gives the peer
+  (``REMOTE_PROT`` or ``REMOTE_INV``), or ``LOCAL_PROT`` for a refused
+  READ_RESP. A read clears the valid bit (RC) and leaves the other fields. A new record in the cycle of
   the clearing read wins.
 * ``CQE_ERR`` holds the last CQE write answered with an error, as the CQ and
   the ring slot (``n mod 2^log2``) of the lost entry. When both host ports
@@ -533,6 +544,8 @@ argument            fields of QP_CREATE, QP_MODIFY and QP_ATTR
 =================== ===================================================================
 
 QP_ATTR uses arguments 3 (reorder time only), 4 and 5. QP_DESTROY uses none.
+A new path mask applies from the command on, except to packets that already
+hold a TX buffer slot (at most 64).
 ``mtu_log2`` is 8 to 12 and ``max_rd`` at most 4.
 
 .. list-table::
@@ -616,8 +629,9 @@ result meaning
 1      illegal transition or op, nothing sent, the generation field holds the
        unchanged generation
 2      ``CMD`` written while busy, the write is ignored
-3      QPN at or beyond the QP count, or table index out of range (peer 1,024,
-       CQ 256, MR 16,384), nothing sent
+3      QPN at or beyond the QP count, or table index at or beyond the
+       build's table size (peer 1,024, CQ 256, MR 16,384 at full size),
+       nothing sent
 ====== ==================================================================
 
 Result 2 is written when the refused write lands and replaces the result of
@@ -821,7 +835,7 @@ headers and the CRC.
      - none
    * - 2
      - RUNT
-     - frame shorter than its Ethernet header, or an IP frame or UDP datagram too short for its headers (the transport header of its opcode included) and the CRC, or truncated
+     - frame shorter than its Ethernet header, or an IP frame or UDP datagram too short for its headers (the transport header of its opcode included) and the CRC
      - none
    * - 3
      - ETHERTYPE
@@ -841,11 +855,11 @@ headers and the CRC.
      - none
    * - 7
      - IP_HDR
-     - IP version, IPv4 options or fragment
+     - IP version, IPv4 options or fragment, or a protocol other than UDP
      - none
    * - 8
      - IP_LEN
-     - IP length against the frame
+     - IP length against the frame, longer or shorter
      - none
    * - 9
      - UDP_LEN
@@ -893,7 +907,7 @@ headers and the CRC.
      - ACK
    * - 34
      - OPCODE_ROLE
-     - opcode not valid for the QP or the message
+     - a READ_REQ with payload, a READ_RESP to a QP in RTR, or an opcode that differs from its message's first packet
      - NACK INVALID, fatal
    * - 35
      - MSG_RANGE
@@ -1170,6 +1184,15 @@ Loss figure accounting
 For the loss figure (retransmitted packets at most 1.2 times the lost
 packets), both directions of the fabric are counted over the whole run.
 
+* The loss applies to data packets only, first sends and resends alike, in
+  both directions. Each one is dropped by the fabric model with a
+  probability of 1 %.
+* Goodput is taken in the steady state, from the cycle in which 10 % of the
+  round's payload bytes have been written at the responder's host to the
+  cycle in which 90 % have, over the bytes written between them. A loss
+  among a QP's last packets waits for the sender's timeout, which is longer
+  than the whole round, so the last 10 % of the bytes are left out.
+
 * Data packets are the frames with opcode WRITE, WRITE_IMM, SEND, READ_REQ
   or READ_RESP. ACKs, NACKs, ACK_REQ and probes never count, although their
   loss can cause resends.
@@ -1215,7 +1238,8 @@ Timeouts
 Each QP has one retransmission timer on a wheel of 1 us slots derived from
 ``US_CYCLES``. Its initial timeout ``T0`` is ``timeout_us`` microseconds (4
 to 1,000). With ``k`` retries since the last progress, the timeout is
-``T(k) = min(T0 * 2^k, 1000)`` microseconds.
+``T(k) = min(T0 * 2^k, 1000)`` microseconds. A QP_ATTR that changes
+``timeout_us`` takes effect at the next return to ``T0``.
 
 The timer is armed while the QP is in RTS and any of these holds:
 
@@ -1456,8 +1480,8 @@ Counter chunks
 Each QP direction needs one chunk of 8 counters from a pool of 512 while it
 has open messages. The chunk is taken by the first message that opens an
 empty window and returned when the window empties again. A send allocation
-never takes the free count down to ``RX_RESERVE`` or below, so that many
-chunks are always left for receive windows.
+never takes the free count below ``RX_RESERVE``, so that many chunks are
+always left for receive windows.
 
 When a QP direction needs a chunk and none can be given, it is refused and
 joins the waiter queue of its direction, once, however often it is refused
@@ -1481,8 +1505,11 @@ their chunks back:
 * Every chunk freed while a queue waits goes to the head of a queue, the
   receive queue first. A send waiter is served only while the free count
   is above ``RX_RESERVE``. The chunk is held for that QP direction and
-  taken by its next message. A grant not taken within 2 ms is withdrawn, the
-  QP leaves the queue and rejoins at the tail when it is refused again.
+  taken by its next message. One chunk per direction is held for a waiter
+  at a time. Chunks freed meanwhile stay free, and the next waiter is served
+  when the held chunk is taken or withdrawn. A grant not taken within 2,000
+  microsecond ticks (``US_CYCLES``) is withdrawn, and the QP leaves the
+  queue and rejoins at the tail when it is refused again.
 
 When no chunk is free in the lists and no send waiter holds the chunk offered
 to the send side, a receive window takes that chunk over.
@@ -1493,9 +1520,11 @@ the packet that would open it passes every earlier check (Drop causes), so
 a QP joins the receive queue only through a ``MSG_WINDOW`` drop of its own.
 
 A test can observe that no QP direction is refused for ever: a refused QP
-whose peer keeps resending gets its chunk once the chunks freed after its
-join reach it, which takes at most one window lifetime of the holders ahead
-of it. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
+whose peer keeps resending is served after the waiters ahead of it in its
+queue, one grant at a time. Each of those grants waits for a free chunk,
+which takes at most one window lifetime of the holders, and is then taken
+or withdrawn within 2,000 microsecond ticks, so a QP with ``k`` waiters
+ahead of it waits at most ``k + 1`` such rounds. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
 ``CHUNK_WAITS`` (joins), and they are never counted as retries.
 
 A QP command takes a waiting QP direction out of its queue. QP_CREATE,
@@ -1568,7 +1597,8 @@ A READ_REQ is refused with cause ``READ_JOBS`` (NACK RESOURCE) when the QP
 already has ``max_rd`` Reads of nonzero length whose responses are not all
 sent, when it holds 8 read job records, or when the pool of 512 records is
 empty. A zero-length Read takes a record but never counts against ``max_rd``.
-A refused READ_REQ is resent like any other resource NACK.
+A zero-length Read has no READ_RESP and is done when its READ_REQ is
+acknowledged. A refused READ_REQ is resent like any other resource NACK.
 
 A READ_REQ that holds a record never waits for room at the responder once it
 retires. The responder queues the job of every retired READ_REQ, up to the
@@ -1689,8 +1719,10 @@ placement holds it, so ``busy`` stays set until the sweep is done and the
 command has run. The sweep therefore never overwrites an entry written by
 MR_WRITE. The APB port answers from the first cycle after reset, so registers
 can be read and written during the sweep. A command, a doorbell or a packet in
-flight at reset is lost, and the host memory models must drop any response to
-a request issued before it.
+flight at reset is lost. ``rst_n`` is also the reset of both AXI interfaces:
+the host side is reset with the block, and abandons write bursts whose W
+beats are not all taken as well as responses to requests issued before the
+reset.
 
 In the first cycle after ``rst_n`` rises, an APB access is answered with
 ``pready`` high and no wait state, and a write to an RW register takes effect
@@ -1715,7 +1747,9 @@ Ordering
 Where requests meet on one address or resource, the outcome is as follows.
 
 * Two packets of one QP: the context pipeline runs one operation per cycle
-  and forwards the state, so the outcome is that of the two packets run one
+  across QPs, and an operation of one QP at most every second cycle, so
+  packets of one QP are checked at up to one per two cycles. It forwards
+  the state, so the outcome is that of the two packets run one
   after the other in arrival order. Which of two copies of one PSN is
   accepted depends only on arrival order, and the other is a duplicate.
 * A command against traffic: a command passes through the receive pipeline
@@ -1761,9 +1795,3 @@ Limitations
   send records, which stay in use from the WQE fetch until the message
   retires. A QP that has sent all it holds still spends a decision on its
   next fetch, and one that waits for a send chunk polls for it.
-
-* No top-level test of two instances exists yet, so every rule above that
-  involves more than one unit is specified but not yet shown in simulation.
-* The completion tracker does not yet take the status of a send message from
-  the scheduler's open event, so a WQE whose fetch or payload read failed
-  completes with FLUSH instead of ``LOCAL_HOST``.

@@ -44,7 +44,8 @@ header for software is `sw/include/jsl_regs.h`.
   transport header with PSN, MSN, offset, length and QP generation in every packet, covered
   by CRC-32C. Every dropped frame is counted under its cause, and `CTRL.enable` stops both
   streams cleanly.
-- Receive context pipeline at one operation per cycle with forwarding, 256-PSN window per QP
+- Receive context pipeline at one operation per cycle across QPs and one every second cycle
+  for a QP, with forwarding, 256-PSN window per QP
   with a pool of 512 out-of-order bitmaps, every check decided before commit.
 - Protection table of 16,384 keys, each MR_WRITE taking effect at its own slot of the receive
   pipeline; placement at any byte alignment over both host ports.
