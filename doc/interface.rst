@@ -616,8 +616,9 @@ result meaning
 1      illegal transition or op, nothing sent, the generation field holds the
        unchanged generation
 2      ``CMD`` written while busy, the write is ignored
-3      QPN at or beyond the QP count, or table index out of range (peer 1,024,
-       CQ 256, MR 16,384), nothing sent
+3      QPN at or beyond the QP count, or table index at or beyond the build's
+       table size (1,024 peers, 256 CQs and 16,384 MRs at full size), nothing
+       sent
 ====== ==================================================================
 
 Result 2 is written when the refused write lands and replaces the result of

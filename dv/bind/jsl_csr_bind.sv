@@ -1,5 +1,8 @@
 bind jsl_csr jsl_csr_chk #(
-    .QPS(QPS)
+    .QPS  (QPS),
+    .MRS  (MRS),
+    .PEERS(PEERS),
+    .CQS  (CQS)
 ) u_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -2,7 +2,10 @@
 module jsl_csr
   import jsl_pkg::*;
 #(
-    parameter int QPS = QP_NUM
+    parameter int QPS   = QP_NUM,
+    parameter int MRS   = MR_NUM,
+    parameter int PEERS = PEER_NUM,
+    parameter int CQS   = CQ_NUM
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -237,7 +240,10 @@ module jsl_csr
   end
 
   jsl_csr_cmd #(
-      .QPS(QPS)
+      .QPS  (QPS),
+      .MRS  (MRS),
+      .PEERS(PEERS),
+      .CQS  (CQS)
   ) u_cmd (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -2,7 +2,10 @@
 module jsl_csr_chk
   import jsl_pkg::*;
 #(
-    parameter int QPS = QP_NUM
+    parameter int QPS   = QP_NUM,
+    parameter int MRS   = MR_NUM,
+    parameter int PEERS = PEER_NUM,
+    parameter int CQS   = CQ_NUM
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -55,6 +58,20 @@ module jsl_csr_chk
     a_cmd_valid_waits :
     assert property (port_valid[u] |-> port_waiting[u]);
   end
+
+  // TABLE INDEXES
+  function automatic logic index_fits(cmd_op_e op, logic [QPN_W-1:0] qpn,
+                                      logic [MR_IDX_W-1:0] index);
+    case (op)
+      CMD_MR_WRITE: return 32'(index) < MRS;
+      CMD_PEER_WRITE: return 32'(index) < PEERS;
+      CMD_CQ_WRITE: return 32'(index) < CQS;
+      default: return 32'(qpn) < QPS;
+    endcase
+  endfunction
+
+  a_cmd_index_fits :
+  assert property (|port_valid |-> index_fits(port_cmd.op, port_cmd.qpn, port_cmd.index));
 
   // ERROR QUEUES
   // One entry per waiting QP, so the order FIFO never holds more than the QP count.

@@ -2,9 +2,12 @@
 module jsl_csr_cmd
   import jsl_pkg::*;
 #(
-    parameter  int QPS = QP_NUM,
-    localparam int TW  = (QPS > 1) ? $clog2(QPS) : 1,
-    localparam int SW  = $clog2(ERR_SOURCES),
+    parameter int QPS = QP_NUM,
+    parameter int MRS = MR_NUM,
+    parameter int PEERS = PEER_NUM,
+    parameter int CQS = CQ_NUM,
+    localparam int TW = (QPS > 1) ? $clog2(QPS) : 1,
+    localparam int SW = $clog2(ERR_SOURCES),
     localparam int ECW = $clog2(QPS + 5)
 ) (
     input  logic                        clk,
@@ -387,9 +390,9 @@ module jsl_csr_cmd
                 end
               end
               CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE: begin
-                if ((sw_op == CMD_MR_WRITE && 32'(sw_index) < MR_NUM) ||
-                    (sw_op == CMD_PEER_WRITE && 32'(sw_index) < PEER_NUM) ||
-                    (sw_op == CMD_CQ_WRITE && 32'(sw_index) < CQ_NUM)) begin
+                if ((sw_op == CMD_MR_WRITE && 32'(sw_index) < MRS) ||
+                    (sw_op == CMD_PEER_WRITE && 32'(sw_index) < PEERS) ||
+                    (sw_op == CMD_CQ_WRITE && 32'(sw_index) < CQS)) begin
                   state   <= E_ISSUE;
                   valid_q <= '1;
                   done_q  <= '0;

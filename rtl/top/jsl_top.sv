@@ -459,7 +459,10 @@ module jsl_top
   );
 
   jsl_csr #(
-      .QPS(QP_NUM_P)
+      .QPS  (QP_NUM_P),
+      .MRS  (MR_NUM_P),
+      .PEERS(PEER_NUM_P),
+      .CQS  (CQ_NUM_P)
   ) u_csr (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,6 +2,11 @@ module tb_csr;
   import jsl_pkg::*;
 
   localparam int QPS = 64;
+  // Table sizes below the full ones and not powers of two, so that an index
+  // check against the full sizes passes indexes the build has no entry for.
+  localparam int MRS = 1000;
+  localparam int PEERS = 600;
+  localparam int CQS = 200;
   localparam int HALF = QPS / 2;
   localparam int WATCHDOG = 400000;
 
@@ -57,7 +62,10 @@ module tb_csr;
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
 
   jsl_csr #(
-      .QPS(QPS)
+      .QPS  (QPS),
+      .MRS  (MRS),
+      .PEERS(PEERS),
+      .CQS  (CQS)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -520,8 +528,9 @@ module tb_csr;
       end
     end else if (c.op == CMD_MR_WRITE || c.op == CMD_PEER_WRITE || c.op == CMD_CQ_WRITE) begin
       logic in_range;
-      in_range = (c.op == CMD_MR_WRITE && int'(c.index) < MR_NUM) ||
-          (c.op == CMD_PEER_WRITE && int'(c.index) < PEER_NUM) || (c.op == CMD_CQ_WRITE && int'(c.index) < CQ_NUM);
+      in_range = (c.op == CMD_MR_WRITE && int'(c.index) < MRS) ||
+          (c.op == CMD_PEER_WRITE && int'(c.index) < PEERS) ||
+          (c.op == CMD_CQ_WRITE && int'(c.index) < CQS);
       exp_result = in_range ? 4'd0 : 4'd3;
       expect_issue = in_range;
     end else if (c.op == CMD_NOP) begin
@@ -1030,6 +1039,7 @@ module tb_csr;
     sw_cmd_t c;
     int q;
     int start;
+    automatic int edges[3] = '{-1, 0, 1};
 
     psel = 1'b0;
     penable = 1'b0;
@@ -1098,11 +1108,18 @@ module tb_csr;
     run_cmd(random_cmd(CMD_NOP, 14'd0));
     run_cmd(random_cmd(CMD_QP_ERROR, 14'd3));
     run_cmd(random_cmd(cmd_op_e'(4'd12), 14'd3));
-    run_cmd(random_cmd(CMD_MR_WRITE, 14'h3FFF));
-    run_cmd(random_cmd(CMD_PEER_WRITE, 14'd1023));
-    run_cmd(random_cmd(CMD_PEER_WRITE, 14'd1024));
-    run_cmd(random_cmd(CMD_CQ_WRITE, 14'd255));
-    run_cmd(random_cmd(CMD_CQ_WRITE, 14'd256));
+
+    // table indexes around the build's sizes and the full ones
+    foreach (edges[i]) begin
+      run_cmd(random_cmd(CMD_MR_WRITE, 14'(MRS + edges[i])));
+      run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEERS + edges[i])));
+      run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQS + edges[i])));
+    end
+    run_cmd(random_cmd(CMD_MR_WRITE, 14'(MR_NUM - 1)));
+    run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEER_NUM - 1)));
+    run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEER_NUM)));
+    run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM - 1)));
+    run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM)));
 
     // write while busy
     unit_hold = 1'b1;
