@@ -496,8 +496,8 @@ Commands
 
 Software writes the arguments to ``CMD_ARG0`` and up, then the op and index
 to ``CMD``. ``CMD_STATUS.busy`` is set from that write until the command is
-reported done. The arguments are sampled when the command starts, so they may
-be rewritten while it runs.
+reported done. The arguments are taken with the ``CMD`` write, so they may be
+rewritten as soon as it is written.
 
 === ============ ======================================================
 op  name         effect

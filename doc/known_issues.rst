@@ -229,12 +229,6 @@ Open faults and limits
   timeouts.
 - A loss is charged to the path of the PSN's first transmission, even when the
   lost copy was a resend on another path.
-- A command that waits in the command engine behind a hardware QP_ERROR
-  starts late and samples its argument registers then, so arguments
-  rewritten after the ``CMD`` write but before the command starts are the
-  ones used (seen in ``mr_write_args``, MR 102 took MR 103's arguments).
-  Software must not write the argument registers while ``busy`` is set; the
-  specification does not yet say so.
 - One-packet Writes draw two ACKs from the responder (the packet's own and
   the credit's), against the specification's at most one ACK per packet. At
   a frame a cycle the requester then dropped ACK frames with ``NO_BUF``,

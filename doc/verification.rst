@@ -432,6 +432,19 @@ build and run, and the processor minutes of the whole run.
   then come in every cycle for 2,000 cycles, in which at most two pops may be
   lost to the bank wait. With the bank wait taken out of a copy of the FIFO,
   the simulator failed ``a_bank_port`` and the data check at the first clash.
+* ``tb_csr`` builds the register file with tables smaller than the full
+  ones and of sizes that are not powers of two (1,000 MRs, 600 peers and 200
+  CQs), and writes every table command at the last index of its table, at
+  the two indexes after it and at the full size's last index. About half of
+  its commands have their arguments rewritten right after the ``CMD`` write, and
+  five are held behind a hardware error run and one behind an older RQ
+  doorbell while that happens. The checker asserts that every software
+  command reaches the units with the arguments and index of its ``CMD``
+  write, and that no index beyond its table reaches them. With the arguments
+  read when the command starts, the simulator failed the command word check
+  and ``a_cmd_args_at_write`` on each of the six held commands and on one
+  random command that met a hardware error run. With the indexes checked
+  against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000.
 * ``tb_place`` models the context pipeline's side of an MR_WRITE: the
   command's slot comes 2 to 8 cycles after placement takes the command, as a
   check request of kind ``CHK_MR_WRITE``, and the slot's verdict cycle six

@@ -19,5 +19,10 @@ bind jsl_csr jsl_csr_chk #(
     .port_done   (port_done),
     .port_waiting(port_waiting),
     .port_cmd    (port_cmd),
+    .cmd_write   (wr && (addr == A_CMD)),
+    .cmd_op      (cmd_op_e'(wvalue[3:0])),
+    .cmd_index   (wvalue[29:16]),
+    .args        (args),
+    .busy        (busy),
     .err_count   (err_count)
 );

@@ -651,7 +651,7 @@ package jsl_tests_load_pkg;
   endtask
 
   // ARGUMENTS REWRITTEN WHILE AN MR_WRITE RUNS
-  // The arguments of an MR_WRITE are sampled when it starts, so a rewrite while it is busy leaves its entry
+  // The arguments of an MR_WRITE are taken with its CMD write, so a rewrite while it is busy leaves its entry
   // alone. Each round writes an entry's new tag and at once the arguments of another entry (other region,
   // length and rights), during a burst of load. A Write under the new tag must be placed in the entry's
   // region, and one under the same key into the other region refused.

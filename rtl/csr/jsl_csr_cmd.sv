@@ -51,6 +51,7 @@ module jsl_csr_cmd
   localparam logic [3:0] RES_STATE = 4'd1;
   localparam logic [3:0] RES_BUSY = 4'd2;
   localparam logic [3:0] RES_INDEX = 4'd3;
+  localparam int ARG_WORDS = 13;  // argument words read by any command
 
   typedef struct packed {
     qp_state_e        state;
@@ -65,7 +66,8 @@ module jsl_csr_cmd
   } engine_e;
 
   // COMMAND WORD FROM ARGUMENTS
-  function automatic cmd_t build_cmd(cmd_op_e op, logic [MR_IDX_W-1:0] index, logic [31:0] a[32]);
+  function automatic cmd_t build_cmd(cmd_op_e op, logic [MR_IDX_W-1:0] index,
+                                     logic [31:0] a[ARG_WORDS]);
     cmd_t c;
     c = '0;
     c.op = op;
@@ -226,6 +228,7 @@ module jsl_csr_cmd
   logic sw_pending;
   cmd_op_e sw_op;
   logic [MR_IDX_W-1:0] sw_index;
+  logic [31:0] sw_args[ARG_WORDS];
   logic run_sw;
   logic turn_hw;
   logic [QPN_W-1:0] cur_qpn;
@@ -345,6 +348,17 @@ module jsl_csr_cmd
   assign done_now = done_q | port_done;
   assign finish = (state == E_ISSUE) && ((valid_q & ~port_ready) == '0) && (&done_now);
 
+  // ARGUMENT CAPTURE
+  // The command can start long after its CMD write, behind a hardware error
+  // run or an older doorbell, so its arguments are taken with the write.
+  always_ff @(posedge clk) begin
+    if (cmd_write && !busy) begin
+      for (int word = 0; word < ARG_WORDS; word++) begin
+        sw_args[word] <= args[word];
+      end
+    end
+  end
+
   // ENGINE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,8 +390,8 @@ module jsl_csr_cmd
           if (start_sw) begin
             run_sw  <= 1'b1;
             turn_hw <= 1'b1;
-            cmd_q   <= build_cmd(sw_op, sw_index, args);
-            target  <= qp_state_e'(args[0][2:0]);
+            cmd_q   <= build_cmd(sw_op, sw_index, sw_args);
+            target  <= qp_state_e'(sw_args[0][2:0]);
             cur_qpn <= sw_index[QPN_W-1:0];
             case (sw_op)
               CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR: begin

@@ -508,11 +508,12 @@ module tb_csr;
     end while (status[0]);
   endtask
 
-  task automatic run_cmd(sw_cmd_t c);
-    logic [31:0] status;
-    logic [3:0] exp_result;
-    logic [7:0] exp_gen;
-    logic expect_issue;
+  // expected outcome, taken from the model when the command is written
+  logic [3:0] exp_result;
+  logic [7:0] exp_gen;
+  logic expect_issue;
+
+  task automatic issue_cmd(sw_cmd_t c);
     for (int i = 0; i < 13; i++) wr(A_ARG0 + 16'(4 * i), c.args[i]);
     expect_issue = 1'b0;
     exp_gen = 8'd0;
@@ -542,6 +543,16 @@ module tb_csr;
     sw_seen = 1'b0;
     sw_open = 1'b1;
     wr(A_CMD, {2'b00, c.index, 12'h0, 4'(c.op)});
+  endtask
+
+  // The arguments belong to the command from its CMD write on, so new values
+  // written while it is busy must not reach it.
+  task automatic rewrite_args();
+    for (int i = 0; i < 13; i++) wr(A_ARG0 + 16'(4 * i), $urandom);
+  endtask
+
+  task automatic finish_cmd(sw_cmd_t c);
+    logic [31:0] status;
     wait_idle(status);
     sw_open = 1'b0;
     if (status[7:4] !== exp_result)
@@ -553,6 +564,12 @@ module tb_csr;
       fail($sformatf("op %0d: generation %0d, expected %0d", c.op, status[15:8], exp_gen));
     if (sw_seen && status[15:8] !== sw_seen_gen)
       fail("reported generation differs from the presented one");
+  endtask
+
+  task automatic run_cmd(sw_cmd_t c);
+    issue_cmd(c);
+    if ($urandom_range(0, 1) == 0) rewrite_args();
+    finish_cmd(c);
   endtask
 
   task automatic query_check(int q);
@@ -698,6 +715,8 @@ module tb_csr;
   logic m_irq_cq;
   logic cq_pulse;
   int err_gap[ERR_SOURCES];
+  logic inject_on;  // one event on source 0 at the next edge
+  qp_err_t inject_event;
 
   initial begin
     e_valid = '0;
@@ -714,6 +733,8 @@ module tb_csr;
     stale_step = 0;
     b_err_next = '0;
     cq_pulse = 1'b0;
+    inject_on = 1'b0;
+    inject_event = '0;
     for (int q = 0; q < QPS; q++) hw_named[q] = 1'b0;
     for (int s = 0; s < ERR_SOURCES; s++) begin
       e_data[s]  = '0;
@@ -806,6 +827,13 @@ module tb_csr;
       hw_pending.push_back(ev);
       if (ev.gen == m_gen[q]) hw_named[q] = 1'b1;
       stale_step++;
+    end
+    if (rst_n && inject_on) begin
+      e_valid[0] = 1'b1;
+      e_data[0] = inject_event;
+      hw_pending.push_back(inject_event);
+      if (inject_event.gen == m_gen[int'(inject_event.qpn)]) hw_named[int'(inject_event.qpn)] = 1'b1;
+      inject_on = 1'b0;
     end
     b_err_valid = b_err_next;
     for (int p = 0; p < HOST_PORTS; p++) b_err_data[p] = b_err_next_data[p];
@@ -1199,7 +1227,7 @@ module tb_csr;
     sw_seen = 1'b0;
     sw_open = 1'b1;
     wr(A_CMD, {2'b00, c.index, 12'h0, 4'(c.op)});
-    steps(20);
+    rewrite_args();
     if (sw_seen) fail("command overtook an older RQ doorbell");
     rq_block = 1'b0;
     steps(20);
@@ -1372,6 +1400,64 @@ module tb_csr;
     rd(A_QP_ERR, value);
     check_qp_err(value, "old generation");
     for (q = 0; q < QPS; q++) query_check(q);
+
+    // commands held behind a hardware error run, arguments rewritten meanwhile
+    q = 7;
+    if (m_state[q] != QPS_NONE) run_cmd(random_cmd(CMD_QP_DESTROY, 14'(q)));
+    run_cmd(random_cmd(CMD_QP_CREATE, 14'(q)));
+    c = random_cmd(CMD_QP_MODIFY, 14'(q));
+    c.args[0][2:0] = 3'd2;
+    run_cmd(c);
+    begin
+      automatic cmd_op_e ops[5] = '{
+          CMD_QP_MODIFY, CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE, CMD_QP_ATTR
+      };
+      foreach (ops[i]) begin
+        int victim;
+        int waited;
+        victim = HALF + i;
+        if (m_state[victim] == QPS_NONE) run_cmd(random_cmd(CMD_QP_CREATE, 14'(victim)));
+        if (m_state[victim] == QPS_ERROR) begin
+          c = random_cmd(CMD_QP_MODIFY, 14'(victim));
+          c.args[0][2:0] = 3'd1;
+          run_cmd(c);
+        end
+        unit_hold = 1'b1;
+        inject_event = '{
+            qpn: 12'(victim),
+            gen: m_gen[victim],
+            status: status_e'($urandom_range(1, 7))
+        };
+        inject_on = 1'b1;
+        waited = 0;
+        while (!hw_open && waited < 100) begin
+          step();
+          waited++;
+        end
+        if (!hw_open) fail("held hardware error not presented");
+        case (ops[i])
+          CMD_QP_MODIFY: begin
+            c = random_cmd(CMD_QP_MODIFY, 14'(q));
+            c.args[0][2:0] = 3'd3;
+          end
+          CMD_MR_WRITE: c = random_cmd(CMD_MR_WRITE, 14'($urandom_range(0, MRS - 1)));
+          CMD_PEER_WRITE: c = random_cmd(CMD_PEER_WRITE, 14'($urandom_range(0, PEERS - 1)));
+          CMD_CQ_WRITE: c = random_cmd(CMD_CQ_WRITE, 14'($urandom_range(0, CQS - 1)));
+          default: c = random_cmd(ops[i], 14'(q));
+        endcase
+        issue_cmd(c);
+        rewrite_args();
+        if (sw_seen) fail("command started while a hardware error run was held");
+        unit_hold = 1'b0;
+        finish_cmd(c);
+        if (!expect_issue) fail("held command was not meant to reach the units");
+        hw_named[victim] = 1'b0;
+        m_cnt[CNT_QP_ERRORS]++;
+      end
+      rd(A_QP_ERR, value);
+      check_qp_err(value, "held commands");
+      check_counters("held commands");
+    end
 
     // CQE write errors, one port and then both in one cycle
     rd_expect(A_CQE_ERR, 32'h0, "CQE_ERR before errors");
