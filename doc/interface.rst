@@ -507,8 +507,8 @@ Commands
 
 Software writes the arguments to ``CMD_ARG0`` and up, then the op and index
 to ``CMD``. ``CMD_STATUS.busy`` is set from that write until the command is
-reported done. The arguments are sampled when the command starts, so they may
-be rewritten while it runs.
+reported done. The arguments are taken with the ``CMD`` write, so they may be
+rewritten as soon as it is written.
 
 === ============ ======================================================
 op  name         effect
@@ -629,9 +629,9 @@ result meaning
 1      illegal transition or op, nothing sent, the generation field holds the
        unchanged generation
 2      ``CMD`` written while busy, the write is ignored
-3      QPN at or beyond the QP count, or table index at or beyond the
-       build's table size (peer 1,024, CQ 256, MR 16,384 at full size),
-       nothing sent
+3      QPN at or beyond the QP count, or table index at or beyond the build's
+       table size (1,024 peers, 256 CQs and 16,384 MRs at full size), nothing
+       sent
 ====== ==================================================================
 
 Result 2 is written when the refused write lands and replaces the result of

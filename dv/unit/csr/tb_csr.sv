@@ -2,6 +2,11 @@ module tb_csr;
   import jsl_pkg::*;
 
   localparam int QPS = 64;
+  // Table sizes below the full ones and not powers of two, so that an index
+  // check against the full sizes passes indexes the build has no entry for.
+  localparam int MRS = 1000;
+  localparam int PEERS = 600;
+  localparam int CQS = 200;
   localparam int HALF = QPS / 2;
   localparam int WATCHDOG = 400000;
 
@@ -57,7 +62,10 @@ module tb_csr;
   jsl_event_if #(.T(cqe_err_t)) cqe_err[HOST_PORTS] ();
 
   jsl_csr #(
-      .QPS(QPS)
+      .QPS  (QPS),
+      .MRS  (MRS),
+      .PEERS(PEERS),
+      .CQS  (CQS)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -500,11 +508,12 @@ module tb_csr;
     end while (status[0]);
   endtask
 
-  task automatic run_cmd(sw_cmd_t c);
-    logic [31:0] status;
-    logic [3:0] exp_result;
-    logic [7:0] exp_gen;
-    logic expect_issue;
+  // expected outcome, taken from the model when the command is written
+  logic [3:0] exp_result;
+  logic [7:0] exp_gen;
+  logic expect_issue;
+
+  task automatic issue_cmd(sw_cmd_t c);
     for (int i = 0; i < 13; i++) wr(A_ARG0 + 16'(4 * i), c.args[i]);
     expect_issue = 1'b0;
     exp_gen = 8'd0;
@@ -520,8 +529,9 @@ module tb_csr;
       end
     end else if (c.op == CMD_MR_WRITE || c.op == CMD_PEER_WRITE || c.op == CMD_CQ_WRITE) begin
       logic in_range;
-      in_range = (c.op == CMD_MR_WRITE && int'(c.index) < MR_NUM) ||
-          (c.op == CMD_PEER_WRITE && int'(c.index) < PEER_NUM) || (c.op == CMD_CQ_WRITE && int'(c.index) < CQ_NUM);
+      in_range = (c.op == CMD_MR_WRITE && int'(c.index) < MRS) ||
+          (c.op == CMD_PEER_WRITE && int'(c.index) < PEERS) ||
+          (c.op == CMD_CQ_WRITE && int'(c.index) < CQS);
       exp_result = in_range ? 4'd0 : 4'd3;
       expect_issue = in_range;
     end else if (c.op == CMD_NOP) begin
@@ -533,6 +543,16 @@ module tb_csr;
     sw_seen = 1'b0;
     sw_open = 1'b1;
     wr(A_CMD, {2'b00, c.index, 12'h0, 4'(c.op)});
+  endtask
+
+  // The arguments belong to the command from its CMD write on, so new values
+  // written while it is busy must not reach it.
+  task automatic rewrite_args();
+    for (int i = 0; i < 13; i++) wr(A_ARG0 + 16'(4 * i), $urandom);
+  endtask
+
+  task automatic finish_cmd(sw_cmd_t c);
+    logic [31:0] status;
     wait_idle(status);
     sw_open = 1'b0;
     if (status[7:4] !== exp_result)
@@ -544,6 +564,12 @@ module tb_csr;
       fail($sformatf("op %0d: generation %0d, expected %0d", c.op, status[15:8], exp_gen));
     if (sw_seen && status[15:8] !== sw_seen_gen)
       fail("reported generation differs from the presented one");
+  endtask
+
+  task automatic run_cmd(sw_cmd_t c);
+    issue_cmd(c);
+    if ($urandom_range(0, 1) == 0) rewrite_args();
+    finish_cmd(c);
   endtask
 
   task automatic query_check(int q);
@@ -689,6 +715,8 @@ module tb_csr;
   logic m_irq_cq;
   logic cq_pulse;
   int err_gap[ERR_SOURCES];
+  logic inject_on;  // one event on source 0 at the next edge
+  qp_err_t inject_event;
 
   initial begin
     e_valid = '0;
@@ -705,6 +733,8 @@ module tb_csr;
     stale_step = 0;
     b_err_next = '0;
     cq_pulse = 1'b0;
+    inject_on = 1'b0;
+    inject_event = '0;
     for (int q = 0; q < QPS; q++) hw_named[q] = 1'b0;
     for (int s = 0; s < ERR_SOURCES; s++) begin
       e_data[s]  = '0;
@@ -797,6 +827,13 @@ module tb_csr;
       hw_pending.push_back(ev);
       if (ev.gen == m_gen[q]) hw_named[q] = 1'b1;
       stale_step++;
+    end
+    if (rst_n && inject_on) begin
+      e_valid[0] = 1'b1;
+      e_data[0] = inject_event;
+      hw_pending.push_back(inject_event);
+      if (inject_event.gen == m_gen[int'(inject_event.qpn)]) hw_named[int'(inject_event.qpn)] = 1'b1;
+      inject_on = 1'b0;
     end
     b_err_valid = b_err_next;
     for (int p = 0; p < HOST_PORTS; p++) b_err_data[p] = b_err_next_data[p];
@@ -1030,6 +1067,7 @@ module tb_csr;
     sw_cmd_t c;
     int q;
     int start;
+    automatic int edges[3] = '{-1, 0, 1};
 
     psel = 1'b0;
     penable = 1'b0;
@@ -1098,11 +1136,18 @@ module tb_csr;
     run_cmd(random_cmd(CMD_NOP, 14'd0));
     run_cmd(random_cmd(CMD_QP_ERROR, 14'd3));
     run_cmd(random_cmd(cmd_op_e'(4'd12), 14'd3));
-    run_cmd(random_cmd(CMD_MR_WRITE, 14'h3FFF));
-    run_cmd(random_cmd(CMD_PEER_WRITE, 14'd1023));
-    run_cmd(random_cmd(CMD_PEER_WRITE, 14'd1024));
-    run_cmd(random_cmd(CMD_CQ_WRITE, 14'd255));
-    run_cmd(random_cmd(CMD_CQ_WRITE, 14'd256));
+
+    // table indexes around the build's sizes and the full ones
+    foreach (edges[i]) begin
+      run_cmd(random_cmd(CMD_MR_WRITE, 14'(MRS + edges[i])));
+      run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEERS + edges[i])));
+      run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQS + edges[i])));
+    end
+    run_cmd(random_cmd(CMD_MR_WRITE, 14'(MR_NUM - 1)));
+    run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEER_NUM - 1)));
+    run_cmd(random_cmd(CMD_PEER_WRITE, 14'(PEER_NUM)));
+    run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM - 1)));
+    run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM)));
 
     // write while busy
     unit_hold = 1'b1;
@@ -1182,7 +1227,7 @@ module tb_csr;
     sw_seen = 1'b0;
     sw_open = 1'b1;
     wr(A_CMD, {2'b00, c.index, 12'h0, 4'(c.op)});
-    steps(20);
+    rewrite_args();
     if (sw_seen) fail("command overtook an older RQ doorbell");
     rq_block = 1'b0;
     steps(20);
@@ -1355,6 +1400,64 @@ module tb_csr;
     rd(A_QP_ERR, value);
     check_qp_err(value, "old generation");
     for (q = 0; q < QPS; q++) query_check(q);
+
+    // commands held behind a hardware error run, arguments rewritten meanwhile
+    q = 7;
+    if (m_state[q] != QPS_NONE) run_cmd(random_cmd(CMD_QP_DESTROY, 14'(q)));
+    run_cmd(random_cmd(CMD_QP_CREATE, 14'(q)));
+    c = random_cmd(CMD_QP_MODIFY, 14'(q));
+    c.args[0][2:0] = 3'd2;
+    run_cmd(c);
+    begin
+      automatic cmd_op_e ops[5] = '{
+          CMD_QP_MODIFY, CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE, CMD_QP_ATTR
+      };
+      foreach (ops[i]) begin
+        int victim;
+        int waited;
+        victim = HALF + i;
+        if (m_state[victim] == QPS_NONE) run_cmd(random_cmd(CMD_QP_CREATE, 14'(victim)));
+        if (m_state[victim] == QPS_ERROR) begin
+          c = random_cmd(CMD_QP_MODIFY, 14'(victim));
+          c.args[0][2:0] = 3'd1;
+          run_cmd(c);
+        end
+        unit_hold = 1'b1;
+        inject_event = '{
+            qpn: 12'(victim),
+            gen: m_gen[victim],
+            status: status_e'($urandom_range(1, 7))
+        };
+        inject_on = 1'b1;
+        waited = 0;
+        while (!hw_open && waited < 100) begin
+          step();
+          waited++;
+        end
+        if (!hw_open) fail("held hardware error not presented");
+        case (ops[i])
+          CMD_QP_MODIFY: begin
+            c = random_cmd(CMD_QP_MODIFY, 14'(q));
+            c.args[0][2:0] = 3'd3;
+          end
+          CMD_MR_WRITE: c = random_cmd(CMD_MR_WRITE, 14'($urandom_range(0, MRS - 1)));
+          CMD_PEER_WRITE: c = random_cmd(CMD_PEER_WRITE, 14'($urandom_range(0, PEERS - 1)));
+          CMD_CQ_WRITE: c = random_cmd(CMD_CQ_WRITE, 14'($urandom_range(0, CQS - 1)));
+          default: c = random_cmd(ops[i], 14'(q));
+        endcase
+        issue_cmd(c);
+        rewrite_args();
+        if (sw_seen) fail("command started while a hardware error run was held");
+        unit_hold = 1'b0;
+        finish_cmd(c);
+        if (!expect_issue) fail("held command was not meant to reach the units");
+        hw_named[victim] = 1'b0;
+        m_cnt[CNT_QP_ERRORS]++;
+      end
+      rd(A_QP_ERR, value);
+      check_qp_err(value, "held commands");
+      check_counters("held commands");
+    end
 
     // CQE write errors, one port and then both in one cycle
     rd_expect(A_CQE_ERR, 32'h0, "CQE_ERR before errors");
