@@ -107,12 +107,10 @@ module jsl_rx_parse
   ptr_t                  tail;
   ptr_t                  frame_first;
   logic                  frame_no_room;
-  logic                  frame_user;
   logic                  frame_disabled;
   logic [BEAT_CNT_W-1:0] frame_beats;
   logic                  buf_full;
   logic                  beat_no_room;
-  logic                  beat_user;
   logic                  beat_disabled;
   logic [BEAT_CNT_W-1:0] beat_index;
   logic                  row_write;
@@ -120,7 +118,6 @@ module jsl_rx_parse
 
   assign buf_full = (wr_ptr[RAW] != tail[RAW]) && (wr_ptr[RAW-1:0] == tail[RAW-1:0]);
   assign beat_no_room = (!a_sop && frame_no_room) || buf_full;
-  assign beat_user = (!a_sop && frame_user) || a_user;
   assign beat_disabled = a_sop ? !a_enable : frame_disabled;
   assign beat_index = a_sop ? '0 : frame_beats;
   assign row_write = a_valid && !beat_no_room && !beat_disabled;
@@ -136,9 +133,8 @@ module jsl_rx_parse
 
   always_ff @(posedge clk) begin
     if (a_valid) begin
-      frame_first   <= row_first;
+      frame_first <= row_first;
       frame_no_room <= beat_no_room;
-      frame_user    <= beat_user;
       frame_disabled <= beat_disabled;
       if (beat_index != '1) begin
         frame_beats <= beat_index + 1'b1;
@@ -252,7 +248,7 @@ module jsl_rx_parse
 
   always_comb begin
     end_now.disabled    = beat_disabled;
-    end_now.user_err    = beat_user;
+    end_now.user_err    = a_user;
     end_now.no_room     = beat_no_room;
     end_now.frame_bytes = {beat_index, 8'h00} + FRAME_W'(beat_bytes);
     end_now.first_row   = row_first;

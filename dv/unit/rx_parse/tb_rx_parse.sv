@@ -5,6 +5,7 @@ module tb_rx_parse;
   localparam int ROWS = RXBUF_ROWS;
   localparam int BEAT = MAC_BEAT_BYTES;
   localparam int WATCHDOG = 2000000;
+  localparam int BEATS_MAX = 32;
 
   localparam logic [47:0] LOCAL_MAC = 48'h02_11_22_33_44_55;
   localparam logic [31:0] LOCAL_IP4 = 32'h0A_00_01_02;
@@ -62,12 +63,12 @@ module tb_rx_parse;
   } err_e;
 
   class frame_c;
-    byte unsigned data                                                [$];
-    int           user_beat;
-    int           serial;
-    drop_e        cause;
-    bit           disabled;  // first beat taken with the enable clear
-    rx_desc_t     exp;
+    byte unsigned                 data                                                [$];
+    logic         [BEATS_MAX-1:0] user;  // rx_tuser of each beat
+    int                           serial;
+    drop_e                        cause;
+    bit                           disabled;  // first beat taken with the enable clear
+    rx_desc_t                     exp;
   endclass
 
   function automatic drop_e cause_of(frame_c f);
@@ -170,6 +171,10 @@ module tb_rx_parse;
     return th;
   endfunction
 
+  function automatic int beats_of(frame_c f);
+    return (f.data.size() + BEAT - 1) / BEAT;
+  endfunction
+
   function automatic int byte_at(byte unsigned d[$], int i);
     return (i < d.size()) ? int'(d[i]) : 0;
   endfunction
@@ -199,7 +204,7 @@ module tb_rx_parse;
     ulen = word_at(f.data, l2 + iphl + 4);
     ipay = v6 ? word_at(f.data, l2 + 4) : word_at(f.data, l2 + 2) - 20;
     pay = ulen - 8 - thl - 4;
-    if (f.user_beat >= 0) begin
+    if (f.user[beats_of(f)-1]) begin
       f.cause = DROP_MAC_ERR;
     end else if (n < eth) begin
       f.cause = DROP_RUNT;
@@ -299,7 +304,7 @@ module tb_rx_parse;
     int opcode, pay, l2, iphl, thl, udp_len, total, ip_at, crc_at, version;
     logic [15:0] etype;
     f = new();
-    f.user_beat = -1;
+    f.user = '0;
     serial = serial + 1;
     f.serial = serial;
     has_tag = 1'($urandom);
@@ -416,9 +421,19 @@ module tb_rx_parse;
       keep = $urandom_range(ip_at - 4, ip_at + iphl + 8 + thl + 3);
       while (f.data.size() > keep) void'(f.data.pop_back());
     end
-    if (err == E_MAC) f.user_beat = $urandom_range((f.data.size() - 1) / BEAT);
+    if (err == E_MAC) set_user(f, 50, 1'b1);
+    else if ($urandom_range(9) == 0) set_user(f, 50, 1'b0);
     classify(f);
     return f;
+  endfunction
+
+  // rx_tuser on each beat before the last at the given percentage, and on the last
+  function automatic void set_user(frame_c f, int early_pct, bit last);
+    int beats;
+    beats  = beats_of(f);
+    f.user = '0;
+    for (int b = 0; b < beats - 1; b++) f.user[b] = ($urandom_range(99) < early_pct);
+    f.user[beats-1] = last;
   endfunction
 
   // DRIVER
@@ -442,7 +457,7 @@ module tb_rx_parse;
     mac_rx.tdata  <= data;
     mac_rx.tkeep  <= keep;
     mac_rx.tlast  <= (cur_beat == beats - 1);
-    mac_rx.tuser  <= (cur_beat == cur.user_beat);
+    mac_rx.tuser  <= cur.user[cur_beat];
   endtask
 
   always @(posedge clk) begin
@@ -494,6 +509,7 @@ module tb_rx_parse;
   int          accepted_total = 0;
   int          nobuf_total = 0;
   int          cause_hits         [int];
+  int          early_taken = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -517,6 +533,7 @@ module tb_rx_parse;
           rx_desc_t want;
           f = by_serial[int'(d.th.psn)];
           accepted_set[f.serial] = 1'b1;
+          if (f.user != '0) early_taken++;
           want = f.exp;
           want.row = d.row;
           want.end_row = d.end_row;
@@ -729,6 +746,26 @@ module tb_rx_parse;
     finish_phase("first frame after reset", 1'b0);
 
     random_phase("good frames with gaps", 300, 0, 1'b0, 30, 100, 0, 1'b0);
+
+    // rx_tuser before the last beat, on the last beat, and on none
+    gap_pct = 10;
+    ready_pct = 100;
+    release_delay = 0;
+    for (int n = 0; n < 120; n++) begin
+      frame_c f;
+      do f = make_frame(E_NONE, 1'b0); while (f.exp.pay_len < 13'd400 || f.exp.pay_len > 13'd3300);
+      case (n % 4)
+        0, 1: set_user(f, 100, 1'b0);
+        2: set_user(f, 0, 1'b0);
+        default: set_user(f, 50, 1'b1);
+      endcase
+      classify(f);
+      send(f);
+      while (tx_q.size() > 4) @(posedge clk);
+    end
+    finish_phase("MAC error flag by beat", 1'b0);
+    if (early_taken == 0) $fatal(1, "no frame with rx_tuser before its last beat was taken");
+
     random_phase("every drop cause", 4000, 70, 1'b0, 20, 100, 4, 1'b0);
     random_phase("causes under backpressure", 1500, 50, 1'b0, 10, 70, 30, 1'b1);
 
