@@ -24,3 +24,5 @@ rtl/tx_build/jsl_tx_build_chk.sv
 dv/bind/jsl_tx_build_bind.sv
 rtl/common/jsl_ram_fifo_chk.sv
 dv/bind/jsl_ram_fifo_bind.sv
+rtl/top/jsl_top_chk.sv
+dv/bind/jsl_top_bind.sv

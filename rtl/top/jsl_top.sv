@@ -185,16 +185,13 @@ module jsl_top
   assign mac_rx.tuser = rx_tuser;
   // The MAC port stays closed until the engine's sweep is done (STATUS[0]).
   assign mac_rx.tvalid = rx_tvalid && swept;
-  assign rx_tready = mac_rx.tready && swept;
 
   assign tx_tdata = mac_tx.tdata;
   assign tx_tkeep = mac_tx.tkeep;
   assign tx_tlast = mac_tx.tlast;
-  assign tx_tvalid = mac_tx.tvalid;
   assign mac_tx.tready = tx_tready;
 
   // RATE HOOK
-  assign rate_valid = rate.valid;
   assign rate.ready = rate_ready;
   assign rate_qpn = rate.data.qpn;
   assign rate_path = rate.data.path;
@@ -206,30 +203,25 @@ module jsl_top
   assign m0_awlen = axi[0].awlen;
   assign m0_awsize = axi[0].awsize;
   assign m0_awburst = axi[0].awburst;
-  assign m0_awvalid = axi[0].awvalid;
   assign axi[0].awready = m0_awready;
   assign m0_wdata = axi[0].wdata;
   assign m0_wstrb = axi[0].wstrb;
   assign m0_wlast = axi[0].wlast;
-  assign m0_wvalid = axi[0].wvalid;
   assign axi[0].wready = m0_wready;
   assign axi[0].bid = m0_bid;
   assign axi[0].bresp = m0_bresp;
   assign axi[0].bvalid = m0_bvalid;
-  assign m0_bready = axi[0].bready;
   assign m0_arid = axi[0].arid;
   assign m0_araddr = axi[0].araddr;
   assign m0_arlen = axi[0].arlen;
   assign m0_arsize = axi[0].arsize;
   assign m0_arburst = axi[0].arburst;
-  assign m0_arvalid = axi[0].arvalid;
   assign axi[0].arready = m0_arready;
   assign axi[0].rid = m0_rid;
   assign axi[0].rdata = m0_rdata;
   assign axi[0].rresp = m0_rresp;
   assign axi[0].rlast = m0_rlast;
   assign axi[0].rvalid = m0_rvalid;
-  assign m0_rready = axi[0].rready;
 
   // HOST MANAGER 1
   assign m1_awid = axi[1].awid;
@@ -237,30 +229,44 @@ module jsl_top
   assign m1_awlen = axi[1].awlen;
   assign m1_awsize = axi[1].awsize;
   assign m1_awburst = axi[1].awburst;
-  assign m1_awvalid = axi[1].awvalid;
   assign axi[1].awready = m1_awready;
   assign m1_wdata = axi[1].wdata;
   assign m1_wstrb = axi[1].wstrb;
   assign m1_wlast = axi[1].wlast;
-  assign m1_wvalid = axi[1].wvalid;
   assign axi[1].wready = m1_wready;
   assign axi[1].bid = m1_bid;
   assign axi[1].bresp = m1_bresp;
   assign axi[1].bvalid = m1_bvalid;
-  assign m1_bready = axi[1].bready;
   assign m1_arid = axi[1].arid;
   assign m1_araddr = axi[1].araddr;
   assign m1_arlen = axi[1].arlen;
   assign m1_arsize = axi[1].arsize;
   assign m1_arburst = axi[1].arburst;
-  assign m1_arvalid = axi[1].arvalid;
   assign axi[1].arready = m1_arready;
   assign axi[1].rid = m1_rid;
   assign axi[1].rdata = m1_rdata;
   assign axi[1].rresp = m1_rresp;
   assign axi[1].rlast = m1_rlast;
   assign axi[1].rvalid = m1_rvalid;
-  assign m1_rready = axi[1].rready;
+
+  // HANDSHAKE OUTPUTS
+  // The units clear their valid and ready flops only at the reset edge, so
+  // every valid and ready port is also held low by rst_n itself. A transfer
+  // in the first reset cycle would otherwise complete at the edge that
+  // resets the logic behind it.
+  assign rx_tready = rst_n && swept && mac_rx.tready;
+  assign tx_tvalid = rst_n && mac_tx.tvalid;
+  assign rate_valid = rst_n && rate.valid;
+  assign m0_awvalid = rst_n && axi[0].awvalid;
+  assign m0_wvalid = rst_n && axi[0].wvalid;
+  assign m0_bready = rst_n && axi[0].bready;
+  assign m0_arvalid = rst_n && axi[0].arvalid;
+  assign m0_rready = rst_n && axi[0].rready;
+  assign m1_awvalid = rst_n && axi[1].awvalid;
+  assign m1_wvalid = rst_n && axi[1].wvalid;
+  assign m1_bready = rst_n && axi[1].bready;
+  assign m1_arvalid = rst_n && axi[1].arvalid;
+  assign m1_rready = rst_n && axi[1].rready;
 
   // UNITS
   jsl_rx_parse #(
