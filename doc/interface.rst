@@ -71,7 +71,7 @@ mN_wready           in     1
 mN_bid              in     6     write response ID
 mN_bresp            in     2     OKAY (0) or an error
 mN_bvalid           in     1
-mN_bready           out    1     held high
+mN_bready           out    1     high out of reset
 mN_arid             out    6     read address ID
 mN_araddr           out    64    read address
 mN_arlen            out    8     beats minus one, at most 31
@@ -84,7 +84,7 @@ mN_rdata            in     1024  read data
 mN_rresp            in     2     OKAY (0) or an error
 mN_rlast            in     1
 mN_rvalid           in     1
-mN_rready           out    1     held high
+mN_rready           out    1     high out of reset
 psel                in     1     APB select
 penable             in     1     APB enable
 pwrite              in     1     APB write
@@ -257,7 +257,8 @@ so every burst goes whole to one manager.
 * Each manager uses 64 write IDs and 32 read IDs, one per outstanding burst.
   Eight write IDs of each manager are kept for CQE writes.
 * Responses may return in any order across IDs, and the read data of
-  different bursts may interleave. ``bready`` and ``rready`` are held high.
+  different bursts may interleave. ``bready`` and ``rready`` are high out of
+  reset.
 * W beats follow the order of their AW requests. A CQE write goes ahead of
   payload writes, and a manager never has more than one payload burst's W
   beats committed ahead of a waiting CQE.
@@ -1676,8 +1677,9 @@ Reset behaviour
 A reset returns every control register and every unit's control state to its
 reset value. It does not clear RAM contents. After reset, the command engine
 sweeps its QP table to NONE with generation 0, and every unit with a table
-sweeps it in the same way. While ``rst_n`` is low and until the sweeps are
-done, no AXI request is issued. Until the engine's sweep is done,
+sweeps it in the same way. Every valid and ready output is low in every cycle
+in which ``rst_n`` is low, the first included. Until the sweeps are done, no
+AXI request is issued. Until the engine's sweep is done,
 ``rx_tready`` is low and commands report busy. ``STATUS[0]`` rises when the
 engine's sweep is done, and ``CMD_STATUS.busy`` then follows the commands
 alone. The sweeps of the other units can outlast it. Placement sweeps its MR

@@ -493,6 +493,10 @@ build and run, and the processor minutes of the whole run.
   events each queue took and how many were of an old generation. Bound to the
   ``csr`` unit testbench in a scratch copy, it failed that test at its first
   such event.
+* A checker bound to ``jsl_top`` in the top-level builds asserts that every
+  valid and ready output is low in every cycle in which ``rst_n`` is low. With
+  the reset term taken out of ``m0_wvalid`` in a scratch copy, the ``reset``
+  test failed in the simulator at power-up and at its reset in mid-traffic.
 * ``cq_full_count`` returns a two-entry send CQ one entry at a time and
   checks ``CQ_FULL`` against the number of held retirements.
 * ``mr_write_load`` rewrites MR entries at B while one-packet Writes from 32
