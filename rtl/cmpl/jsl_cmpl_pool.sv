@@ -47,6 +47,7 @@ module jsl_cmpl_pool
   localparam int TW = (QPS > 1) ? $clog2(QPS) : 1;
   localparam int QCW = $clog2(QPS + 5);
   localparam int GW = $clog2(GRANT_US + 1);
+  localparam int FW = ((KCW > CHUNK_W) ? KCW : CHUNK_W) + 2;
 
   // FREE LISTS
   logic [KAW:0] sweep;
@@ -282,12 +283,17 @@ module jsl_cmpl_pool
   logic [1:0] drop;
   logic steal;
   logic tx_room;
+  logic tx_open;
+  logic [1:0] serve;
+  logic [FW-1:0] reserve;
   chunk_t [1:0] out_chunk;
 
   assign out_take = {tx_valid && tx_ready, rx_valid && rx_ready};
   assign free_count = (KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count - b_fenced) +
       (KCW + 1)'(out_valid[0]);
-  assign tx_room = free_count > (KCW + 1)'(rx_reserve);
+  assign reserve = FW'(rx_reserve);
+  assign tx_room = FW'(free_count) > reserve;
+  assign serve = {tx_open, 1'b1};
 
   assign vacate = {2{go}} & (~out_valid | out_take);
   assign load[0] = vacate[0];
@@ -302,21 +308,24 @@ module jsl_cmpl_pool
   // The send register may hold the last free chunk while no send QP needs it, so a
   // receive window takes it over unless it is held for a send waiter. A send
   // waiter at the head claims it in this cycle instead, because a steal would
-  // pop that waiter for an empty register.
-  assign steal = vacate[0] && !list_a_valid && !b_open && out_valid[1] && !out_owned[1] &&
-      !out_take[1] && !live_valid[1];
+  // pop that waiter for an empty register. A closed send register is taken over
+  // in any case, grant and all, because its chunk belongs to the reserve.
+  assign steal = vacate[0] && !list_a_valid && !b_open && out_valid[1] && !out_take[1] &&
+      (!tx_open || (!out_owned[1] && !live_valid[1]));
   assign give = {1'b0, steal};
   assign lose = {steal, 1'b0};
 
   for (genvar d = 0; d < 2; d++) begin : g_out
     logic fill;
+    logic grant;
 
     assign fill = from_a[d] || from_b[d] || give[d];
+    assign grant = live_valid[d] && serve[d];
     assign expire[d] = out_valid[d] && out_owned[d] && !out_take[d] &&
         (grant_age[d] == GW'(GRANT_US));
     assign drop[d] = cancel[d] && out_valid[d] && out_owned[d] && (out_owner[d] == cancel_tw);
     assign claim[d] = out_valid[d] && !out_take[d] && (!out_owned[d] || expire[d] || drop[d]);
-    assign wait_pop[d] = skip[d] || (live_valid[d] && (fill || claim[d]));
+    assign wait_pop[d] = skip[d] || (grant && (fill || claim[d]));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -330,9 +339,9 @@ module jsl_cmpl_pool
           out_valid[d] <= 1'b0;
         end
         if (fill || claim[d]) begin
-          out_owned[d] <= live_valid[d];
+          out_owned[d] <= grant;
           grant_age[d] <= '0;
-        end else if (vacate[d]) begin
+        end else if (vacate[d] || lose[d]) begin
           out_owned[d] <= 1'b0;
         end else if (us_tick && out_owned[d]) begin
           grant_age[d] <= grant_age[d] + GW'(1);
@@ -341,7 +350,7 @@ module jsl_cmpl_pool
     end
 
     always_ff @(posedge clk) begin
-      if (live_valid[d] && (fill || claim[d])) begin
+      if (grant && (fill || claim[d])) begin
         out_owner[d] <= wait_head[d];
       end
       if (fill) begin
@@ -350,13 +359,39 @@ module jsl_cmpl_pool
     end
   end
 
+  // SEND RESERVE
+  // The send register is offered, and a send waiter served, only while the chunks not
+  // given out, that register included, outnumber the reserve. The flag is set a cycle
+  // ahead from the count less the cycle's takes to keep the compare off the handshake
+  // path, so a free or a reserve write takes effect a cycle later.
+  logic [FW-1:0] free_all;
+  logic [   2:0] above;  // free_all exceeds the reserve by more than 0, 1 or 2
+
+  assign free_all = FW'(free_count) + FW'(out_valid[1]);
+
+  for (genvar k = 0; k < 3; k++) begin : g_above
+    assign above[k] = free_all > reserve + FW'(k);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_open <= 1'b0;
+    end else if (out_take[0] && out_take[1]) begin
+      tx_open <= above[2];
+    end else if (out_take[0] || out_take[1]) begin
+      tx_open <= above[1];
+    end else begin
+      tx_open <= above[0];
+    end
+  end
+
   assign rx_valid = out_valid[0];
   assign rx_data = out_chunk[0];
   assign rx_owned = out_owned[0];
   assign rx_owner = QPN_W'(out_owner[0]);
-  assign tx_valid = out_valid[1];
+  assign tx_valid = out_valid[1] && tx_open;
   assign tx_data = out_chunk[1];
-  assign tx_owned = out_owned[1];
+  assign tx_owned = out_owned[1] && tx_open;
   assign tx_owner = QPN_W'(out_owner[1]);
 
   assign pool_short = (wait_count[0] != '0) || (wait_count[1] != '0) ||

@@ -1263,6 +1263,88 @@ module tb_cmpl;
     repeat (n + 10) @(posedge clk);
   endtask
 
+  // RECEIVE RESERVE
+  // The send register is loaded under the small reserve, then the reserve is raised and send
+  // takes every chunk it is offered, or only a grant when a send waiter queues first, and
+  // receive takes the rest. A send allocation is made only while the chunks not given out
+  // exceed the reserve.
+  localparam int RESERVE_QP = 10;
+
+  task automatic give_back_all();
+    pool_mode = 4;
+    take_for[0] = -1;
+    take_for[1] = -1;
+    for (int d = 0; d < 2; d++) begin
+      while (stash[d].size() > 0) free_q[d].push_back(stash[d].pop_front());
+    end
+    repeat (CHUNKS + 20) @(posedge clk);
+  endtask
+
+  task automatic reserve_case(int reserve, bit waiter);
+    bit seen[CHUNKS];
+    int free;
+    int sends;
+    int mark;
+    give_back_all();
+    if (rx_owner.valid || tx_owner.valid || pool_short) fail("pool not idle for the reserve test");
+    cfg.rx_reserve = 10'(reserve);
+    repeat (5) @(posedge clk);
+
+    free  = CHUNKS;
+    sends = 0;
+    while (free > reserve && (!waiter || sends == 0)) begin
+      free--;
+      sends++;
+    end
+
+    if (waiter) begin
+      mark = waits_counted;
+      take_for[1] = RESERVE_QP;
+      want_q[1] = '{RESERVE_QP};
+      repeat (20) @(posedge clk);
+      if (waits_counted - mark != 1) fail("send waiter not counted");
+    end else begin
+      pool_mode = 1;
+    end
+    repeat (CHUNKS * 4 + 50) @(posedge clk);
+    if (stash[1].size() != sends) begin
+      fail($sformatf("send took %0d chunks at reserve %0d, expected %0d", stash[1].size(), reserve,
+                     sends));
+    end
+
+    pool_mode = 2;
+    repeat (CHUNKS * 2 + 20) @(posedge clk);
+    if (stash[0].size() != CHUNKS - sends) begin
+      fail($sformatf("receive took %0d chunks at reserve %0d, expected %0d", stash[0].size(),
+                     reserve, CHUNKS - sends));
+    end
+    for (int d = 0; d < 2; d++) begin
+      foreach (stash[d][i]) begin
+        if (seen[int'(stash[d][i])]) fail("chunk handed out twice");
+        seen[int'(stash[d][i])] = 1;
+      end
+    end
+
+    // a waiter left at the reserve is served once it is lowered
+    cfg.rx_reserve = 10'(RESERVE);
+    if (waiter && sends == 0) begin
+      give_back_all();
+      expect_grant(1, RESERVE_QP);
+    end
+  endtask
+
+  task automatic reserve_test();
+    reserve_case(CHUNKS, 1'b1);
+    reserve_case(CHUNKS, 1'b0);
+    reserve_case(CHUNKS + 5, 1'b0);
+    reserve_case(128, 1'b0);
+    reserve_case(1023, 1'b0);
+    reserve_case(CHUNKS - 1, 1'b0);
+    reserve_case(CHUNKS - 1, 1'b1);
+    give_back_all();
+    pool_mode = 0;
+  endtask
+
   // QPs outside the traffic model, driven by bare commands
   int bare_gen[QPS];
 
@@ -1823,6 +1905,8 @@ module tb_cmpl;
 
     pool_test();
     $display("[%0d] chunk pool: reserve held, every chunk handed out once", cycle);
+    reserve_test();
+    $display("[%0d] chunk pool: reserves at, above and one below the pool kept", cycle);
 
     bring_up();
     traffic = 1;
