@@ -20,6 +20,8 @@ bind jsl_cmpl jsl_cmpl_chk #(
     .cancel_qpn        (hold_qpn),
     .list_a_count      (u_pool.list_a_count),
     .list_b_count      (u_pool.list_b_count),
+    .pool_loaded       (u_pool.out_valid),
+    .rx_reserve        (cfg.rx_reserve),
     .op_retire_valid   (op_retire.valid),
     .op_retire_ready   (op_retire.ready),
     .op_retire_data    (op_retire.data),

@@ -22,6 +22,8 @@ module jsl_cmpl_chk
     input logic     [     QPN_W-1:0] cancel_qpn,
     input logic     [       KCW-1:0] list_a_count,
     input logic     [       KCW-1:0] list_b_count,
+    input logic     [           1:0] pool_loaded,         // output registers hold a chunk
+    input logic     [     CHUNK_W:0] rx_reserve,
     input logic                      op_retire_valid,
     input logic                      op_retire_ready,
     input ctx_op_t                   op_retire_data,
@@ -122,6 +124,16 @@ module jsl_cmpl_chk
   a_tx_cancel_owner :
   assert property (pool_cancel[1] && tx_chunk_owned && tx_owner == cancel_qpn && !tx_chunk_ready
       |=> !(tx_chunk_owned && tx_owner == cancel_last));
+
+  // RECEIVE RESERVE
+  // A reserve write takes effect in the next cycle.
+  logic [KCW+1:0] chunks_free;  // chunks not given out
+
+  assign chunks_free = (KCW + 2)'(list_a_count) + (KCW + 2)'(list_b_count) +
+      (KCW + 2)'(pool_loaded[0]) + (KCW + 2)'(pool_loaded[1]);
+
+  a_tx_reserve :
+  assert property (tx_chunk_valid && tx_chunk_ready |-> 32'(chunks_free) > 32'($past(rx_reserve)));
 
   a_pool_bound :
   assert property ((KCW + 1)'(list_a_count) + (KCW + 1)'(list_b_count) <= (KCW + 1)'(CHUNKS));
