@@ -356,7 +356,19 @@ queue is searched.
   scheduler, which frees their records and chunk then. QP_MODIFY to RESET
   clears the window instead, because the scheduler frees them at the command
   itself.
-* The window pipeline takes one event per cycle. A retirement whose
+* The window takes two events per cycle on two lanes. Send opens have a lane
+  of their own, and every other event (commands, receive opens, byte counts,
+  acknowledgments, rechecks and replays) takes the main lane, which alone
+  retires. A send open writes its slot's fields and an open toggle into a
+  per-QP open table, which the main lane reads beside the window and never
+  writes. The main lane closes a slot by flipping its own toggle, so a slot
+  is open while the two toggles differ, and for send windows it stores only
+  the bits that its own events change. The open lane checks the generation
+  and state from a copy that the main lane writes. An open that reaches a
+  flushing window queues a recheck, because only the main lane retires.
+  A command is never issued beside an open, and an acknowledgment is never
+  issued beside an open of its own QP or ahead of a waiting open.
+* The main lane takes one event per cycle. A retirement whose
   successor is ready queues a recheck of its QP and direction. A recheck
   after a retirement without a CQE goes ahead of new events, because the
   successor's latency count has already started. A recheck after a CQE goes

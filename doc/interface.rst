@@ -1205,6 +1205,14 @@ so a mass timeout slows the ACK and sent streams by at most a half and
 never stops them. The one exception is the order stated under Lost NACK
 against the timeout: an expiry goes ahead of an ACK of its own QP.
 
+The completion tracker takes a send open and one other event per cycle (a
+command, receive open, byte count, acknowledgment or recheck). A send
+message needs its open and its acknowledgment, and a retirement takes no
+further event unless its successor is already done, so one-packet messages
+retire at up to one per cycle. An acknowledgment waits while a send open is
+queued ahead of it that is not taken in the same cycle, and it is not taken
+in the cycle of an open of its own QP.
+
 Read retirements wait in a queue of 8. When it is full, the completion
 tracker holds the next Read retirement and every retirement behind it
 until there is room, so no retirement is lost and their order is kept.
