@@ -103,6 +103,22 @@ package jsl_cmpl_pkg;
     logic [7:0][2:0]    status;
   } win_t;
 
+  // written by send opens on their own lane, read by the main lane
+  typedef struct packed {
+    logic [7:0]         opened;  // toggled by every open, open while it differs from win_t.open
+    logic [7:0]         data;
+    logic [7:0]         cqe;
+    logic [7:0]         err;
+    logic [7:0][2:0]    status;
+    logic [CHUNK_W-1:0] chunk;
+  } open_row_t;
+
+  // copy of the send window's state for the open lane
+  typedef struct packed {
+    win_state_e       state;
+    logic [GEN_W-1:0] gen;
+  } gate_t;
+
   // RETIREMENT
   // Receive retire events may wait on the context pipeline, so each one takes
   // a credit at retirement and returns it when the pipeline takes the event.

@@ -57,6 +57,8 @@ module jsl_cmpl_win
   localparam int WT_DEPTH = 2 * QPS;
   localparam int WT_CW = $clog2(WT_DEPTH + 5);
   localparam int RC_W = $clog2(RECV_EVENTS + 1);
+  localparam int KICK_DEPTH = 4;
+  localparam int KICK_CW = $clog2(KICK_DEPTH + 1);
 
   // INIT SWEEP
   logic [WAW:0] sweep_addr;
@@ -135,6 +137,33 @@ module jsl_cmpl_win
       .count     (posted_count)
   );
 
+  // Only the main lane retires, so a send open taken by a flushing window
+  // queues a recheck of its QP here.
+  logic kick_push;
+  logic kick_valid;
+  logic kick_pop;
+  wait_t kick_head;
+  wait_t kick_in;
+  logic [KICK_CW-1:0] kick_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic kick_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jsl_fifo #(
+      .T    (wait_t),
+      .DEPTH(KICK_DEPTH)
+  ) u_kick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(kick_push),
+      .push_ready(kick_push_ready),
+      .push_data (kick_in),
+      .pop_valid (kick_valid),
+      .pop_ready (kick_pop),
+      .pop_data  (kick_head),
+      .count     (kick_count)
+  );
+
   logic wt_hold;
   logic wt_push;
   wait_t wt_in;
@@ -200,31 +229,48 @@ module jsl_cmpl_win
   win_ev_t ack_ev;
   win_ev_t wait_ev;
   win_ev_t ck_ev;
+  logic cnt_main;  // the counter event goes to the main lane
+  logic open_take;
+  logic open_room;
+  logic lane_valid;
 
-  // Urgent rechecks go first. New events (replays, counter events and
-  // acknowledgments) go ahead of posted rechecks, which take every third slot
-  // they compete for. Every issue may push one recheck from the modify stage,
-  // so any other event, a command included, is issued only with room for that
-  // push and the one ahead of it in both queues. Without that room the
-  // rechecks go first.
+  // Urgent rechecks go first, then rechecks after late send opens. New events
+  // (replays, counter events and acknowledgments) go ahead of posted
+  // rechecks, which take every third slot they compete for. Every issue may
+  // push one recheck from the modify stage, so any other event, a command
+  // included, is issued only with room for that push and the one ahead of it
+  // in both queues. Without that room the rechecks go first.
   assign room = go && (RQ_CW'(rq_count) + RQ_CW'(s1_valid) < RQ_CW'(RQ_DEPTH));
   assign ck_room = (CK_SW'(urgent_count) + CK_SW'(posted_count) + CK_SW'(s1_valid) <
       CK_SW'(CK_DEPTH));
-  assign fresh_valid = cnt_valid || ack_valid || (wt_valid && (replay_budget != '0));
+  assign cnt_main = cnt_valid && !((cnt_data.kind == WEV_OPEN) && (cnt_data.dir == DIR_SEND));
+  assign fresh_valid = cnt_main || ack_valid || (wt_valid && (replay_budget != '0));
   assign posted_turn = (posted_skips == 2'd2) || !fresh_valid;
   assign urgent_pop = room && urgent_valid && (!ck_room || !cmd_valid);
-  assign posted_pop = room && posted_valid && !urgent_valid &&
+  assign kick_pop = room && kick_valid && !urgent_valid && (!ck_room || !cmd_valid);
+  assign posted_pop = room && posted_valid && !urgent_valid && !kick_valid &&
       (!ck_room || (!cmd_valid && posted_turn));
-  assign ck_pop = urgent_pop || posted_pop;
+  assign ck_pop = urgent_pop || kick_pop || posted_pop;
   assign other_ok = room && !cmd_valid && !ck_pop && ck_room;
   assign replay_pick = other_ok && wt_valid && (replay_budget != '0) &&
-      (replay_turn || !(cnt_valid || ack_valid));
+      (replay_turn || !(cnt_main || ack_valid));
   assign cmd_ready = room && ck_room;
   assign wt_pop = replay_pick;
-  assign cnt_ready = other_ok && !replay_pick;
-  assign ack_ready = other_ok && !replay_pick && !cnt_valid;
+
+  // A send open takes its own lane, except beside a command, which reads and
+  // writes the state copy that the open checks.
+  assign open_room = KICK_CW'(kick_count) + KICK_CW'(lane_valid) < KICK_CW'(KICK_DEPTH);
+  assign open_take = go && !sweeping && cnt_valid && !cnt_main && open_room &&
+      !(cmd_valid && cmd_ready);
+  assign cnt_ready = open_take || (cnt_main && other_ok && !replay_pick);
+
+  // An acknowledgment never passes a waiting send open, and never meets an
+  // open of its own QP in the same cycle, because the main lane reads the
+  // open table one cycle before the open lane writes it.
+  assign ack_ready = other_ok && !replay_pick && (!cnt_valid || open_take) &&
+      !(open_take && (cnt_data.qpn == ack_data.qpn));
   assign issue = (cmd_valid && cmd_ready) || ck_pop || wt_pop ||
-      (cnt_valid && cnt_ready) || (ack_valid && ack_ready);
+      (cnt_main && cnt_ready) || (ack_valid && ack_ready);
 
   always_comb begin
     ack_ev            = '0;
@@ -241,15 +287,15 @@ module jsl_cmpl_win
     wait_ev.from_wait = 1'b1;
     ck_ev             = '0;
     ck_ev.kind        = WEV_CHECK;
-    ck_ev.dir         = urgent_pop ? urgent_head.dir : posted_head.dir;
-    ck_ev.qpn         = urgent_pop ? urgent_head.qpn : posted_head.qpn;
+    ck_ev.dir         = urgent_pop ? urgent_head.dir : kick_pop ? kick_head.dir : posted_head.dir;
+    ck_ev.qpn         = urgent_pop ? urgent_head.qpn : kick_pop ? kick_head.qpn : posted_head.qpn;
     if (ck_pop) begin
       issue_ev = ck_ev;
     end else if (cmd_valid) begin
       issue_ev = cmd_data;
     end else if (replay_pick) begin
       issue_ev = wait_ev;
-    end else if (cnt_valid) begin
+    end else if (cnt_main) begin
       issue_ev = cnt_data;
     end else begin
       issue_ev = ack_ev;
@@ -261,7 +307,7 @@ module jsl_cmpl_win
       posted_skips <= '0;
     end else if (posted_pop) begin
       posted_skips <= '0;
-    end else if (posted_valid && !urgent_valid && other_ok && fresh_valid) begin
+    end else if (posted_valid && !urgent_valid && !kick_valid && other_ok && fresh_valid) begin
       posted_skips <= posted_skips + 1'b1;
     end
   end
@@ -324,10 +370,149 @@ module jsl_cmpl_win
     last_wdata <= win_wdata;
   end
 
+  // OPEN TABLE AND STATE COPY
+  // The open table has one copy per reader, and both copies take every write.
+  logic open_we;
+  logic [QAW-1:0] open_waddr;
+  open_row_t open_wdata;
+  open_row_t open_last;
+  open_row_t open_main_rdata;
+  open_row_t open_lane_rdata;
+  logic open_main_hit;
+  logic gate_we;
+  logic [QAW-1:0] gate_waddr;
+  gate_t gate_wdata;
+  gate_t gate_last;
+  gate_t gate_rdata;
+  logic gate_hit;
+  logic open_hit;
+  logic [QAW-1:0] open_addr;
+
+  assign open_addr = QAW'(cnt_data.qpn);
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(open_row_t))
+  ) u_open_main (
+      .clk  (clk),
+      .re   (issue),
+      .raddr(QAW'(issue_ev.qpn)),
+      .rdata(open_main_rdata),
+      .we   (open_we),
+      .waddr(open_waddr),
+      .wdata(open_wdata)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(open_row_t))
+  ) u_open_lane (
+      .clk  (clk),
+      .re   (open_take),
+      .raddr(open_addr),
+      .rdata(open_lane_rdata),
+      .we   (open_we),
+      .waddr(open_waddr),
+      .wdata(open_wdata)
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH($bits(gate_t))
+  ) u_gate (
+      .clk  (clk),
+      .re   (open_take),
+      .raddr(open_addr),
+      .rdata(gate_rdata),
+      .we   (gate_we),
+      .waddr(gate_waddr),
+      .wdata(gate_wdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_main_hit <= 1'b0;
+      open_hit      <= 1'b0;
+      gate_hit      <= 1'b0;
+    end else begin
+      open_main_hit <= open_we && (open_waddr == QAW'(issue_ev.qpn));
+      open_hit      <= open_we && (open_waddr == open_addr);
+      gate_hit      <= gate_we && (gate_waddr == open_addr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    open_last <= open_wdata;
+    gate_last <= gate_wdata;
+  end
+
+  // OPEN LANE
+  // The open lane takes only the fields of a send open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  win_ev_t lane_ev;
+  /* verilator lint_on UNUSEDSIGNAL */
+  open_row_t lane_cur;
+  open_row_t lane_upd;
+  gate_t lane_gate;
+  logic [GEN_W-1:0] lane_gap;
+  logic lane_live;
+  logic lane_apply;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_valid <= 1'b0;
+    end else begin
+      lane_valid <= open_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_take) begin
+      lane_ev <= cnt_data;
+    end
+  end
+
+  assign lane_cur = open_hit ? open_last : open_lane_rdata;
+  assign lane_gate = gate_hit ? gate_last : gate_rdata;
+  assign lane_gap = lane_gate.gen - lane_ev.gen;
+  assign lane_live = (lane_gate.state == WS_LIVE) || (lane_gate.state == WS_FLUSH);
+  assign lane_apply = lane_valid && lane_live && ((lane_gate.gen == lane_ev.gen) ||
+      ((lane_gate.state == WS_FLUSH) && (lane_gap != '0) && !lane_gap[GEN_W-1]));
+
+  always_comb begin
+    lane_upd                      = lane_cur;
+    lane_upd.opened[lane_ev.slot] = !lane_cur.opened[lane_ev.slot];
+    lane_upd.data[lane_ev.slot]   = lane_ev.data;
+    lane_upd.cqe[lane_ev.slot]    = lane_ev.cqe;
+    lane_upd.err[lane_ev.slot]    = lane_ev.err;
+    lane_upd.status[lane_ev.slot] = lane_ev.err ? 3'(lane_ev.status) : 3'(ST_OK);
+    lane_upd.chunk                = lane_ev.chunk;
+  end
+
+  assign kick_push   = lane_apply && (lane_gate.state == WS_FLUSH);
+  assign kick_in.qpn = lane_ev.qpn;
+  assign kick_in.dir = DIR_SEND;
+
+  always_comb begin
+    if (sweeping) begin
+      open_we    = 1'b1;
+      open_waddr = QAW'(sweep_addr);
+      open_wdata = '0;
+    end else begin
+      open_we    = lane_apply;
+      open_waddr = QAW'(lane_ev.qpn);
+      open_wdata = lane_upd;
+    end
+  end
+
   // MODIFY STAGE
   logic [WAW-1:0] s1_addr;
+  win_t raw;
+  open_row_t open_row;
+  logic send_row;
   win_t cur;
   win_t upd;
+  win_t stored;
   win_t ev_applied;
   logic live;
   logic gen_ok;
@@ -350,7 +535,28 @@ module jsl_cmpl_win
   logic cq_full_start;
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
-  assign cur = last_hit ? last_wdata : win_rdata;
+  assign raw = last_hit ? last_wdata : win_rdata;
+  assign open_row = open_main_hit ? open_last : open_main_rdata;
+  assign send_row = s1_ev.dir == DIR_SEND;
+
+  // A send slot is open while its two toggles differ. The open table's error
+  // counts as an acknowledgment, and an error of the main lane's own events
+  // goes ahead of the open's.
+  always_comb begin
+    cur = raw;
+    if (send_row) begin
+      cur.open  = raw.open ^ open_row.opened;
+      cur.ack   = raw.ack | open_row.err;
+      cur.data  = raw.data | open_row.data;
+      cur.cqe   = open_row.cqe;
+      cur.chunk = open_row.chunk;
+      for (int slot = 0; slot < 8; slot++) begin
+        if ((raw.status[slot] == 3'(ST_OK)) && open_row.err[slot]) begin
+          cur.status[slot] = open_row.status[slot];
+        end
+      end
+    end
+  end
   assign live = (cur.state == WS_LIVE) || (cur.state == WS_FLUSH);
   assign gen_ok = cur.gen == s1_ev.gen;
   // WQEs fetched before QP_MODIFY to ERROR or QP_DESTROY open with an earlier generation, once
@@ -517,6 +723,22 @@ module jsl_cmpl_win
   assign posted_push = retire && next_ready && need_cqe;
   assign ck_in.qpn = s1_ev.qpn;
   assign ck_in.dir = s1_ev.dir;
+  // A send slot that closes clears its own bits, because its next open sets
+  // only the open table's.
+  always_comb begin
+    stored = upd;
+    if (send_row) begin
+      stored.open = upd.open ^ open_row.opened;
+      stored.ack  = upd.ack & upd.open;
+      stored.data = upd.data & upd.open;
+      for (int slot = 0; slot < 8; slot++) begin
+        if (!upd.open[slot]) begin
+          stored.status[slot] = 3'(ST_OK);
+        end
+      end
+    end
+  end
+
   assign wt_hold = blocked && (!cur.waiting || s1_ev.from_wait);
   // A held retirement stays waiting until a replay takes it, so only the pass
   // that starts the wait counts. The count is registered to keep the modify
@@ -560,7 +782,20 @@ module jsl_cmpl_win
     end else begin
       win_we    = s1_valid;
       win_waddr = s1_addr;
-      win_wdata = upd;
+      win_wdata = stored;
+    end
+  end
+
+  always_comb begin
+    if (sweeping) begin
+      gate_we    = 1'b1;
+      gate_waddr = QAW'(sweep_addr);
+      gate_wdata = '0;
+    end else begin
+      gate_we          = s1_valid && send_row;
+      gate_waddr       = QAW'(s1_ev.qpn);
+      gate_wdata.state = ev_applied.state;
+      gate_wdata.gen   = ev_applied.gen;
     end
   end
 
