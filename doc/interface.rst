@@ -1193,7 +1193,9 @@ cycles, and its peer sends at most one ACK per accepted packet (ACK
 coalescing makes ACKs rarer), so one QP needs at most two events every 8
 cycles and the tracker keeps up with every QP at full rate. A sent packet
 is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
-one another.
+one another. Over all QPs together, a peer that ACKs every packet holds one
+instance to one packet every two cycles, because each packet then takes two
+of the tracker's events.
 
 Commands and Read retirements are taken first. Timer expiries, ACKs and sent
 packets are then taken in turn, and the kind just taken goes behind the
