@@ -1217,7 +1217,9 @@ cycles, and its peer sends at most one ACK per accepted packet (ACK
 coalescing makes ACKs rarer), so one QP needs at most two events every 8
 cycles and the tracker keeps up with every QP at full rate. A sent packet
 is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
-one another.
+one another. Over all QPs together, a peer that ACKs every packet holds one
+instance to one packet every two cycles, because each packet then takes two
+of the tracker's events.
 
 Commands and Read retirements are taken first. Timer expiries, ACKs and sent
 packets are then taken in turn, and the kind just taken goes behind the
@@ -1228,6 +1230,14 @@ expiries get at most every second event, and every third when both wait,
 so a mass timeout slows the ACK and sent streams by at most a half and
 never stops them. The one exception is the order stated under Lost NACK
 against the timeout: an expiry goes ahead of an ACK of its own QP.
+
+The completion tracker takes a send open and one other event per cycle (a
+command, receive open, byte count, acknowledgment or recheck). A send
+message needs its open and its acknowledgment, and a retirement takes no
+further event unless its successor is already done, so one-packet messages
+retire at up to one per cycle. An acknowledgment waits while a send open is
+queued ahead of it that is not taken in the same cycle, and it is not taken
+in the cycle of an open of its own QP.
 
 Read retirements wait in a queue of 8. When it is full, the completion
 tracker holds the next Read retirement and every retirement behind it
