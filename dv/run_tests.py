@@ -19,6 +19,8 @@ PASS_LINE = "TEST PASSED"
 # the four eval groups of a unit at up to 0.7 GB, with coverage at four compiler jobs.
 TOP_COMPILER_MEMORY = 3 << 29
 UNIT_COMPILER_MEMORY = 3 << 28
+# builds of the top-level testbench, each with a file list of its own in dv/tb
+TOP_BUILDS = ("tb", "tb_macros", "tb_reduced")
 
 
 def read_tests(path):
@@ -45,7 +47,7 @@ def read_known(path):
 
 
 def build_paths(build):
-    if build in ("tb", "tb_macros"):
+    if build in TOP_BUILDS:
         return f"dv/tb/{build}.f", "tb_top"
     kind, name = build.split("/", 1)
     if kind == "formal":
@@ -125,11 +127,11 @@ def verilator_build(build, outdir, timeout, coverage=False, build_jobs=4, added=
     # level takes 150 processor seconds instead of 26.
     opt_fast = ""
     if coverage:
-        opt_fast = "-O1" if build in ("tb", "tb_macros") else "-O0"
+        opt_fast = "-O1" if build in TOP_BUILDS else "-O0"
     # Verilator concatenates its generated files into as many groups as compiler jobs, and at
     # four the files of the testbench's initial processes share one compile of five minutes.
     # At 16 groups every large file of the top level compiles in a process of its own.
-    if build in ("tb", "tb_macros"):
+    if build in TOP_BUILDS:
         extra += "--output-groups 16 "
     # Verilation and the compile run as two commands, so the run-time library can be taken from
     # an earlier build in between.
@@ -190,7 +192,7 @@ def keep_runtime_objects(mdir, shared):
 
 def build_memory(build, build_jobs):
     """Memory a Verilator build may hold at once, from the peaks of its compiler processes."""
-    return build_jobs * (TOP_COMPILER_MEMORY if build in ("tb", "tb_macros") else UNIT_COMPILER_MEMORY)
+    return build_jobs * (TOP_COMPILER_MEMORY if build in TOP_BUILDS else UNIT_COMPILER_MEMORY)
 
 
 def memory_budget():
@@ -286,7 +288,7 @@ def main():
         log = os.path.join(outdir, f"{test['name']}.verilator.log")
         if not args.no_verilator:
             runs.append((test, "verilator", f"+verilator+seed+{seed} {random_init}{plusargs}", log, None))
-        top_level = test["build"] in ("tb", "tb_macros")
+        top_level = test["build"] in TOP_BUILDS
         if args.second == "ci" and top_level and not both:
             continue
         for spec in args.sim:
@@ -314,7 +316,7 @@ def main():
     # one or two compiler processes.
     hosts, extra = verilator_hosts({t["build"] for t in tests})
     # the top-level builds take longest, so they start first
-    builds = sorted(set(hosts.values()), key=lambda b: (b not in ("tb", "tb_macros"), b))
+    builds = sorted(set(hosts.values()), key=lambda b: (b not in TOP_BUILDS, b))
     builds = builds if not args.no_verilator else []
     build_times = []
     results = [None] * len(runs)
