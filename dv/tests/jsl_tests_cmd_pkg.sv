@@ -1,0 +1,639 @@
+package jsl_tests_cmd_pkg;
+  import jsl_pkg::*;
+  import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
+  import jsl_tests_pkg::*;
+  import jsl_tests_loss_pkg::*;
+
+  // ARGUMENTS BEHIND A HARDWARE ERROR
+  localparam int HELD_QPN = 20;  // first QP whose fatal NACK keeps A's engine busy, one per round
+  localparam int ARGS_QPN = 40;  // first QP taken to RTS behind the error
+  localparam int MR_QPN = 60;  // first pair that writes into the MR entries under test
+  localparam int MR_ENTRY = 30;  // first MR index of A under test
+  localparam int MR_SIZE = 65536;
+  localparam int MR_OTHER_LEN = 4096;
+  localparam int RQPN_TAKEN = 'hA00;  // peer QPN written before CMD, plus the round
+  localparam int RQPN_LATE = 'hB00;  // peer QPN written while the command is busy
+  localparam int HOLD_RESPONSE = 1500;  // cycles added to A's write responses while the error waits
+  localparam int ARGS_LAG = 30;  // arguments written this long after the bad packet reached A
+  localparam int MODIFY_ROUNDS = 4;
+  localparam int MR_ROUNDS = 2;
+  localparam bit [31:0] BAD_RKEY = {18'h3FFFF, 14'(MR_DATA)};
+
+  // TABLE INDEXES OF THE REDUCED BUILD
+  localparam addr_t RANGE_CQ_BASE = 64'h680_0000;
+  localparam int RANGE_CQ_LOG2 = 4;
+  localparam addr_t RANGE_LATE_BASE = 64'h690_0000;
+  localparam int RANGE_QPN = 3;
+  localparam int RANGE_MR_QPN = 5;
+  localparam int RANGE_MR_TAG = 'h155;
+
+  // RECEIVE RESERVE
+  localparam int RESERVE_LEN = 65536;
+  localparam int RESERVE_MTU_LOG2 = 8;
+  localparam int RESERVE_MSG_LEN = 2 << RESERVE_MTU_LOG2;  // two packets
+  localparam int RESERVE_WAVE = 128;  // B's senders that hold a send chunk at once
+  localparam int RESERVE_SETTLE = 4000;
+  localparam int unsigned HOLD_FOREVER = 1 << 30;
+
+  // OBSERVER IN FRONT OF THE MODEL
+  // Fails at once, with the cause named, where the model would only see a stray write or packet.
+  class guard_obs extends jsl_tb_observer;
+    jsl_tb_model model;
+    string who;
+    addr_t bad_lo = '1;  // host writes of A in [bad_lo, bad_hi) fail the test
+    addr_t bad_hi = '0;
+    string bad_what;
+    int want_dqpn[int];  // by bits 8:0 of the sending QP of A, from its UDP source port
+    int late_dqpn[int];  // the peer QPN written after CMD
+    bit plain_ip4;  // every frame of A goes to peer 0, IPv4 without a tag
+
+    virtual function void on_wbeat(int side, addr_t beat_addr, logic [AXI_DW-1:0] data, logic [AXI_SW-1:0] strb);
+      if (side == 0 && strb != '0 && beat_addr >= bad_lo && beat_addr < bad_hi)
+        tb_fail(who, $sformatf("A wrote to 0x%0h, %s", beat_addr, bad_what));
+      model.on_wbeat(side, beat_addr, data, strb);
+    endfunction
+
+    virtual function void on_bresp(int side, jsl_tb_wburst burst);
+      model.on_bresp(side, burst);
+    endfunction
+
+    virtual function void on_egress(int side, jsl_tb_frame f);
+      int q = (f.sport >> 5) & 'h1FF;
+      if (side == 0 && want_dqpn.exists(q) && f.dqpn != want_dqpn[q])
+        tb_fail(who, $sformatf("QP %0d of A sent opcode %0d to dqpn 0x%03x, expected 0x%03x%s", q, f.opcode, f.dqpn,
+                               want_dqpn[q], (f.dqpn == late_dqpn[q]) ? ", the peer QPN written after CMD" : ""));
+      if (side == 0 && plain_ip4 && (f.ipv6 || f.vlan))
+        tb_fail(who, $sformatf("A sent a frame with IPv6 %0d and tag %0d, so its peer 0 was replaced: %s", f.ipv6,
+                               f.vlan, f.describe()));
+      model.on_egress(side, f);
+    endfunction
+
+    virtual function int sender_qpn(int side, int dqpn);
+      return model.sender_qpn(side, dqpn);
+    endfunction
+  endclass
+
+  function automatic guard_obs add_guard(jsl_tb_env env, string who);
+    guard_obs g = new();
+    g.model = env.model;
+    g.who = who;
+    foreach (env.axi[p]) env.axi[p].obs = g;
+    foreach (env.fabric[s]) env.fabric[s].obs = g;
+    return g;
+  endfunction
+
+  // HOOKS
+  // cycle at which the first packet under the bad key of one QP reached A
+  class bad_key_watch extends jsl_tb_hook;
+    int qpn = -1;
+    longint unsigned t_bad;
+
+    virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side != 1 || f.dqpn != qpn || t_bad != 0) return;
+      if (f.opcode == OP_WRITE && f.get32(f.th + TH_OFF_RKEY) == BAD_RKEY) t_bad = tb_cycle;
+    endfunction
+  endclass
+
+  // Holds the second packet of each receiver's message from B, drops B's ACKs to A's QP 0, and counts A's
+  // data packets of QP 0 and its resource NACKs.
+  class reserve_hook extends jsl_tb_hook;
+    bit receiver[int];
+    bit drop_acks = 1;
+    int first_seen[int];
+    jsl_tb_frame held[$];
+    int held_qps[int];
+    int qp0_sent;
+    int resource_nacks;
+    int acks_dropped;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side == 0) begin
+        if (f.opcode <= OP_READ_RESP && f.dqpn == 0) qp0_sent++;
+        if (f.opcode == OP_ACK && f.data[f.th+TH_OFF_ACK_NACK] == 8'(NACK_RESOURCE)) resource_nacks++;
+        return;
+      end
+      if (f.opcode == OP_ACK && f.dqpn == 0 && drop_acks) begin
+        f.drop = 1;
+        acks_dropped++;
+        return;
+      end
+      if (f.opcode > OP_READ_RESP || !receiver.exists(f.dqpn) || f.moff == 0) return;
+      f.extra_delay = HOLD_FOREVER;
+      held.push_back(f);
+      held_qps[f.dqpn] = 1;
+    endfunction
+
+    virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side != 1 || f.opcode > OP_READ_RESP || !receiver.exists(f.dqpn) || f.moff != 0) return;
+      first_seen[f.dqpn] = 1;
+    endfunction
+
+    function void release_all();
+      foreach (held[i]) held[i].t_ready = tb_cycle + longint'(i);
+      held.delete();
+    endfunction
+  endclass
+
+  // COMMON STEPS
+  function automatic void count_finding(ref int findings, input string who, input string text);
+    $display("%s: finding: %s", who, text);
+    findings++;
+  endfunction
+
+  task automatic wait_for(jsl_tb_env env, ref longint unsigned t, input longint unsigned limit, input string who,
+                          input string what);
+    longint unsigned deadline = tb_cycle + limit;
+    while (t == 0) begin
+      if (tb_cycle >= deadline) tb_fail(who, $sformatf("%s never came", what));
+      env.cycles(4);
+    end
+  endtask
+
+  // CQs, create and RTR on both sides of a pair, with the generations each will have in RTS as rgen
+  task automatic pair_to_rtr(jsl_tb_env env, jsl_tb_qp q[2], output bit [7:0] start_gen[2]);
+    bit [7:0] gen;
+    int state;
+    for (int s = 0; s < 2; s++) begin
+      jsl_tb_cq scq = env.new_cq(s);
+      jsl_tb_cq rcq = env.new_cq(s);
+      env.sw[s].cq_write(scq);
+      env.sw[s].cq_write(rcq);
+      env.sw[s].cq_list.push_back(scq.index);
+      env.sw[s].cq_list.push_back(rcq.index);
+      q[s].send_cq = scq.index;
+      q[s].recv_cq = rcq.index;
+      env.sw[s].qp_query(q[s].qpn, state, start_gen[s]);
+      if (state != QPS_NONE) tb_fail(env.sw[s].who(), $sformatf("QP %0d in state %0d before create", q[s].qpn, state));
+    end
+    for (int s = 0; s < 2; s++) q[s].gen = start_gen[1-s] + 8'd3;
+    for (int s = 0; s < 2; s++) begin
+      env.sw[s].qp_args(q[s], QPS_RESET);
+      env.sw[s].command_ok(CMD_QP_CREATE, q[s].qpn, 13, gen);
+      env.sw[s].qp_args(q[s], QPS_RTR);
+      env.sw[s].command_ok(CMD_QP_MODIFY, q[s].qpn, 13, gen);
+      env.sw[s].apb.write(R_RQ_DB, {4'd0, 12'(q[s].qpn), 16'(1 << q[s].rq_log2)});
+      q[s].rq_pi = 1 << q[s].rq_log2;
+    end
+  endtask
+
+  // ARGUMENTS BEHIND A HARDWARE ERROR
+  // B sends a Write to A's held QP, whose placement write A's host answers late, and then a Write under a bad
+  // key. Its fatal NACK moves the QP to ERROR at A, and that QP_ERROR is done only after the late write
+  // response, so the engine stays busy. Returns once the bad packet has reached A and ARGS_LAG has passed.
+  task automatic arm_error(jsl_tb_env env, bad_key_watch watch, int qpn, string who);
+    jsl_tb_msg m;
+    longint unsigned deadline;
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = HOLD_RESPONSE;
+    env.post(m, 1, qpn, OP_WRITE, 256, 0, 0);
+    deadline = tb_cycle + 20000;
+    while (m.bytes_seen != m.len) begin
+      if (tb_cycle >= deadline) tb_fail(who, $sformatf("the placement write of QP %0d never came", qpn));
+      env.cycles(1);
+    end
+    watch.qpn = qpn;
+    watch.t_bad = 0;
+    env.post(m, 1, qpn, OP_WRITE, 64, 0, 0, 1, 0, PREDICT_NONE, BAD_RKEY);
+    env.model.may_fail_sends(1, qpn, ST_REMOTE_PROT);
+    wait_for(env, watch.t_bad, 20000, who, $sformatf("the packet under the bad key of QP %0d", qpn));
+    while (tb_cycle < watch.t_bad + ARGS_LAG) env.cycles(1);
+  endtask
+
+  // CMD written, then the later arguments while busy; the round shows nothing unless busy is still seen after them
+  task automatic race_command(jsl_tb_env env, cmd_op_e op, int index, bit [31:0] first[$], bit [31:0] late[$],
+                              string who, output int result, output bit [7:0] gen, output longint unsigned took);
+    bit [31:0] value;
+    longint unsigned t_cmd;
+    jsl_tb_sw sw = env.sw[0];
+    foreach (first[i]) sw.apb.write(R_CMD_ARG0 + 16'(4 * i), first[i]);
+    sw.apb.write(R_CMD, {2'b00, 14'(index), 12'd0, 4'(op)});
+    t_cmd = tb_cycle;
+    foreach (late[i]) sw.apb.write(R_CMD_ARG0 + 16'(4 * i), late[i]);
+    sw.forget_args();
+    sw.apb.read(R_CMD_STATUS, value);
+    if (!value[0])
+      tb_fail(who, $sformatf("%s on %0d done within %0d cycles, before its arguments were rewritten, so nothing waited in the engine",
+                             op.name(), index, tb_cycle - t_cmd));
+    while (value[0]) begin
+      if (tb_cycle - t_cmd > 40000) tb_fail(who, $sformatf("%s on %0d still busy", op.name(), index));
+      sw.apb.read(R_CMD_STATUS, value);
+    end
+    took = tb_cycle - t_cmd;
+    result = int'(value[7:4]);
+    gen = value[15:8];
+  endtask
+
+  // QP_MODIFY of A's QP to RTS with one peer QPN, rewritten to another while the command waits behind the error
+  task automatic modify_round(jsl_tb_env env, guard_obs guard, bad_key_watch watch, int round, string who);
+    jsl_tb_qp q[2];
+    bit [7:0] start_gen[2];
+    bit [7:0] gen;
+    bit [31:0] first[$];
+    bit [31:0] late[$];
+    jsl_tb_msg list[$];
+    jsl_tb_msg m;
+    int result;
+    longint unsigned took;
+    int qpn = ARGS_QPN + round;
+    int taken = RQPN_TAKEN + round;
+    int held = HELD_QPN + round;
+    jsl_tb_qp xa;
+    jsl_tb_qp xb;
+    env.connect_pair(held, 24'h010000 + 24'(round * 'h100), 24'h020000, xa, xb);
+    q[0] = env.new_qp(0, qpn, taken, 24'h030000 + 24'(round * 'h100), 24'h040000);
+    q[1] = env.new_qp(1, taken, qpn, 24'h040000, 24'h030000 + 24'(round * 'h100));
+    pair_to_rtr(env, q, start_gen);
+    env.sw[1].qp_args(q[1], QPS_RTS);
+    env.sw[1].command_ok(CMD_QP_MODIFY, taken, 13, gen);
+
+    arm_error(env, watch, held, who);
+    env.sw[0].qp_args(q[0], QPS_RTS);
+    foreach (env.sw[0].args[i]) if (i < 13) first.push_back(env.sw[0].args[i]);
+    late = first;
+    late[2] = {q[0].gen, 24'(RQPN_LATE + round)};
+    race_command(env, CMD_QP_MODIFY, qpn, first, late, who, result, gen, took);
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
+    $display("%s: round %0d, QP_MODIFY of QP %0d to RTS busy for %0d cycles behind the error of QP %0d", who, round,
+             qpn, took, held);
+    if (result != 0) tb_fail(who, $sformatf("QP_MODIFY of QP %0d to RTS returned result %0d", qpn, result));
+    if (gen != start_gen[0] + 8'd3)
+      tb_fail(who, $sformatf("QP_MODIFY of QP %0d to RTS gave generation %0d, expected %0d", qpn, gen,
+                             start_gen[0] + 8'd3));
+    for (int s = 0; s < 2; s++) begin
+      q[s].gen = start_gen[s] + 8'd3;
+      env.model.qps[s][q[s].qpn] = q[s];
+    end
+    guard.want_dqpn[qpn & 'h1FF] = taken;
+    guard.late_dqpn[qpn & 'h1FF] = RQPN_LATE + round;
+    env.sw[0].expect_state(held, QPS_ERROR, 256);
+
+    // Writes both ways, so A's QP sends data and ACKs to its peer
+    env.post(m, 0, qpn, OP_WRITE, 2000, 0, 0);
+    list.push_back(m);
+    env.post(m, 1, taken, OP_WRITE, 2000, 0, 0);
+    list.push_back(m);
+    wait_sends(env, list, 100000, who);
+  endtask
+
+  function automatic void mr_arg_list(addr_t base, addr_t len, int rights, int tag, ref bit [31:0] out[$]);
+    out = '{{25'd0, 3'(rights), 4'd1}, 32'(tag) & 32'h3FFFF, 32'(MR_PD), base[31:0], base[63:32], len[31:0],
+            {16'd0, len[47:32]}};
+  endfunction
+
+  // MR_WRITE of one entry, its arguments rewritten for another entry while it waits behind the error
+  task automatic mr_round(jsl_tb_env env, bad_key_watch watch, int round, string who);
+    jsl_tb_qp xa;
+    jsl_tb_qp xb;
+    jsl_tb_qp ok_a;
+    jsl_tb_qp ok_b;
+    jsl_tb_qp bad_a;
+    jsl_tb_qp bad_b;
+    jsl_tb_msg good;
+    jsl_tb_msg bad;
+    jsl_tb_msg list[$];
+    bit [31:0] first[$];
+    bit [31:0] late[$];
+    bit [7:0] gen;
+    int result;
+    longint unsigned took;
+    int entry = MR_ENTRY + round;
+    int held = HELD_QPN + MODIFY_ROUNDS + round;
+    int tag = 'h200 + round;
+    int other_tag = 'h300 + round;
+    bit [31:0] key = {18'(tag), 14'(entry)};
+    addr_t base = env.sw[0].alloc(MR_SIZE, 0);
+    addr_t other_base = env.sw[0].alloc(MR_SIZE, 0);
+    env.connect_pair(held, 24'h050000 + 24'(round * 'h100), 24'h060000, xa, xb);
+    env.connect_pair(MR_QPN + 2 * round, 24'h070000, 24'h080000 + 24'(round * 'h100), ok_a, ok_b);
+    env.connect_pair(MR_QPN + 2 * round + 1, 24'h090000, 24'h0A0000 + 24'(round * 'h100), bad_a, bad_b);
+
+    arm_error(env, watch, held, who);
+    mr_arg_list(base, MR_SIZE, 3'b111, tag, first);
+    mr_arg_list(other_base, MR_OTHER_LEN, 3'b101, other_tag, late);
+    race_command(env, CMD_MR_WRITE, entry, first, late, who, result, gen, took);
+    for (int p = 0; p < 2; p++) env.axi[p].wr_extra = 0;
+    $display("%s: round %0d, MR_WRITE of entry %0d busy for %0d cycles behind the error of QP %0d", who, round, entry,
+             took, held);
+    if (result != 0) tb_fail(who, $sformatf("MR_WRITE of entry %0d returned result %0d", entry, result));
+    env.sw[0].expect_state(held, QPS_ERROR, 256);
+
+    // a Write into the region written before CMD is placed, one into the later region is refused
+    env.post(good, 1, ok_b.qpn, OP_WRITE, 3000, 0, 0, 1, base + addr_t'(512), PREDICT_ALLOW, key);
+    good.any_end = 1;
+    env.model.qps[1][ok_b.qpn].fail_status = ST_REMOTE_PROT;
+    env.post(bad, 1, bad_b.qpn, OP_WRITE, 300, 0, 0, 1, other_base + addr_t'(512), PREDICT_NONE, key);
+    bad.send_status = ST_REMOTE_PROT;
+    bad.any_end = 1;
+    env.model.qps[1][bad_b.qpn].fail_status = ST_REMOTE_PROT;
+    list.push_back(good);
+    list.push_back(bad);
+    wait_sends(env, list, 100000, who);
+    if (good.cqe_status[0] != int'(ST_OK) || good.bytes_seen != good.len)
+      tb_fail(who, $sformatf("a Write under key 0x%08x into the region written before CMD completed with status %0d and placed %0d of %0d bytes, so entry %0d took the arguments written while it was busy",
+                             key, good.cqe_status[0], good.bytes_seen, good.len, entry));
+    if (bad.cqe_status[0] != int'(ST_REMOTE_PROT) || bad.bytes_seen != 0)
+      tb_fail(who, $sformatf("a Write under key 0x%08x into the region written while busy completed with status %0d and placed %0d bytes",
+                             key, bad.cqe_status[0], bad.bytes_seen));
+  endtask
+
+  // The arguments of a command are taken with its CMD write, so software may write the next ones while it is
+  // busy. Here the command waits in A's engine behind a hardware error, and the arguments rewritten meanwhile
+  // must not be used: the QP keeps the peer QPN written first, and the MR entry the region, length, rights
+  // and tag written first.
+  task automatic test_cmd_args_held(jsl_tb_env env);
+    bad_key_watch watch = new();
+    guard_obs guard;
+    bit [31:0] errors0;
+    bit [31:0] errors1;
+    string who = "cmd_args_held";
+    start(env);
+    guard = add_guard(env, who);
+    env.fabric[1].hooks.push_back(watch);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors0);
+    for (int round = 0; round < MODIFY_ROUNDS; round++) modify_round(env, guard, watch, round, who);
+    for (int round = 0; round < MR_ROUNDS; round++) mr_round(env, watch, round, who);
+    env.wait_done(200000);
+    env.sw[0].read_counter(int'(CNT_QP_ERRORS), errors1);
+    // the held QPs, and the QPs whose Writes into the later region were refused
+    if (errors1 - errors0 != MODIFY_ROUNDS + 2 * MR_ROUNDS)
+      tb_fail(who, $sformatf("A counts %0d QP errors, expected %0d", errors1 - errors0, MODIFY_ROUNDS + 2 * MR_ROUNDS));
+    env.finish();
+  endtask
+
+  // TABLE INDEXES OF THE REDUCED BUILD
+  // A CQ_WRITE, MR_WRITE and PEER_WRITE one past the last entry of A's tables get result 3 and change no entry.
+  // CQ 0 of A holds the send CQEs of one QP, MR entry 0 is invalid, and peer 0 is B over IPv4 without a tag;
+  // the commands carry another CQ base, a valid MR entry and B's IPv6 address with a tag, which an entry they
+  // wrapped onto would take.
+  task automatic test_cmd_index_range(jsl_tb_env env);
+    shared_cqs cqs = new();
+    guard_obs guard;
+    jsl_tb_cq cq0 = new();
+    jsl_tb_cq cq;
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp mr_a;
+    jsl_tb_qp mr_b;
+    jsl_tb_msg list[$];
+    jsl_tb_msg m;
+    jsl_tb_msg probe;
+    bit [7:0] gen;
+    int result;
+    int findings = 0;
+    addr_t region;
+    bit [31:0] full0;
+    bit [31:0] full1;
+    longint unsigned deadline;
+    string who = "cmd_index_range";
+    if (CQ_NUM_P == CQ_NUM || MR_NUM_P == MR_NUM || PEER_NUM_P == PEER_NUM)
+      tb_fail(who, "runs at the reduced table sizes only (tb_reduced.f)");
+    start(env);
+    guard = add_guard(env, who);
+
+    // CQ 0 OF A AT ITS OWN BASE
+    cq0.side = 0;
+    cq0.index = 0;
+    cq0.base = RANGE_CQ_BASE;
+    cq0.log2 = RANGE_CQ_LOG2;
+    env.model.cqs[0][0] = cq0;
+    env.model.mark_cq(0, cq0);
+    env.next_cq[0] = 1;
+    env.sw[0].cq_write(cq0);
+    env.sw[0].cq_list.push_back(0);
+    cqs.send_cq[0].push_back(0);
+    for (int s = 0; s < 2; s++) begin
+      for (int k = (s == 0) ? 1 : 0; k < 2; k++) begin
+        cq = make_cq(env, s, 7);
+        env.sw[s].cq_write(cq);
+        env.sw[s].cq_list.push_back(cq.index);
+        if (k == 0) cqs.send_cq[s].push_back(cq.index);
+        else cqs.recv_cq[s].push_back(cq.index);
+      end
+    end
+    a = env.new_qp(0, RANGE_QPN, RANGE_QPN, 24'h00C000, 24'h00D000);
+    b = env.new_qp(1, RANGE_QPN, RANGE_QPN, 24'h00D000, 24'h00C000);
+    connect_shared(env, cqs, a, b);
+    mr_a = env.new_qp(0, RANGE_MR_QPN, RANGE_MR_QPN, 24'h00E000, 24'h00F000);
+    mr_b = env.new_qp(1, RANGE_MR_QPN, RANGE_MR_QPN, 24'h00F000, 24'h00E000);
+    connect_shared(env, cqs, mr_a, mr_b);
+
+    // slots 0 and 1
+    for (int n = 0; n < 2; n++) begin
+      env.post(m, 0, RANGE_QPN, OP_WRITE_IMM, 100 + 50 * n, 0, 0);
+      list.push_back(m);
+    end
+    wait_sends(env, list, 100000, who);
+    if (cq0.wr_count != 2) tb_fail(who, $sformatf("CQ 0 of A holds %0d CQEs, expected 2", cq0.wr_count));
+
+    // ONE PAST THE LAST ENTRY OF EACH TABLE
+    env.sw[0].args[0] = {19'd0, 5'd0, 6'd0, 1'b0, 1'b1};
+    env.sw[0].args[1] = RANGE_LATE_BASE[31:0];
+    env.sw[0].args[2] = RANGE_LATE_BASE[63:32];
+    env.sw[0].command(CMD_CQ_WRITE, CQ_NUM_P, 3, result, gen);
+    if (result != 3)
+      count_finding(findings, who, $sformatf("CQ_WRITE of index %0d returned result %0d, expected 3", CQ_NUM_P, result));
+
+    // entry 0 is written invalid first, so a write that wraps onto it shows
+    region = env.sw[0].alloc(MR_SIZE, 0);
+    begin
+      bit [31:0] entry[$];
+      mr_arg_list(region, MR_SIZE, 3'b111, RANGE_MR_TAG, entry);
+      foreach (entry[i]) env.sw[0].args[i] = entry[i];
+    end
+    env.sw[0].args[0][0] = 1'b0;
+    env.sw[0].command(CMD_MR_WRITE, 0, 7, result, gen);
+    if (result != 0) tb_fail(who, $sformatf("MR_WRITE of entry 0 as invalid returned result %0d", result));
+    env.sw[0].args[0][0] = 1'b1;
+    env.sw[0].command(CMD_MR_WRITE, MR_NUM_P, 7, result, gen);
+    if (result != 3)
+      count_finding(findings, who, $sformatf("MR_WRITE of index %0d returned result %0d, expected 3", MR_NUM_P, result));
+
+    env.sw[0].args[0] = {29'd0, 1'b1, 1'b1, 1'b1};
+    env.sw[0].args[1] = env.sw[1].mac[31:0];
+    env.sw[0].args[2] = {16'd0, env.sw[1].mac[47:32]};
+    env.sw[0].args[3] = 32'h0000_0064;
+    for (int i = 0; i < 4; i++) env.sw[0].args[4+i] = env.sw[1].ip6[32*i+:32];
+    env.sw[0].command(CMD_PEER_WRITE, PEER_NUM_P, 8, result, gen);
+    if (result != 3)
+      count_finding(findings, who, $sformatf("PEER_WRITE of index %0d returned result %0d, expected 3", PEER_NUM_P,
+                                             result));
+
+    // CQ 0 GOES ON AT SLOT 2, FROM PEER 0
+    guard.bad_lo = RANGE_LATE_BASE;
+    guard.bad_hi = RANGE_LATE_BASE + 64'h1000;
+    guard.bad_what = $sformatf("the base given to the CQ_WRITE of index %0d, which replaced CQ 0 (%0d findings above)",
+                               CQ_NUM_P, findings);
+    guard.plain_ip4 = 1;
+    env.sw[0].read_counter(int'(CNT_CQ_FULL), full0);
+    for (int n = 0; n < 3; n++) env.post(m, 0, RANGE_QPN, OP_WRITE_IMM, 200 + 10 * n, 0, 0);
+    deadline = tb_cycle + 100000;
+    while (cq0.wr_count < 5) begin
+      if (tb_cycle >= deadline) begin
+        env.sw[0].read_counter(int'(CNT_CQ_FULL), full1);
+        tb_fail(who, $sformatf({"CQ 0 of A took %0d of the 3 later CQEs, and %0d retirements were held by a full CQ, ",
+                                "so the CQ_WRITE of index %0d reached CQ 0 (%0d findings above)"}, cq0.wr_count - 2,
+                               full1 - full0, CQ_NUM_P, findings));
+      end
+      env.cycles(64);
+    end
+
+    // ENTRY 0 STILL INVALID
+    env.post(probe, 1, RANGE_MR_QPN, OP_WRITE, 128, 0, 0, 1, region + addr_t'(256), PREDICT_ALLOW,
+             {18'(RANGE_MR_TAG), 14'd0});
+    probe.any_end = 1;
+    env.model.qps[1][RANGE_MR_QPN].fail_status = ST_REMOTE_PROT;
+    list.delete();
+    list.push_back(probe);
+    wait_sends(env, list, 100000, who);
+    if (probe.cqe_status[0] != int'(ST_REMOTE_PROT) || probe.bytes_seen != 0)
+      count_finding(findings, who, $sformatf({"a Write under the key of MR entry 0 completed with status %0d and ",
+                                              "placed %0d bytes, so the MR_WRITE of index %0d reached entry 0"},
+                                             probe.cqe_status[0], probe.bytes_seen, MR_NUM_P));
+    env.wait_done(200000);
+    if (findings != 0) tb_fail(who, $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
+  // RECEIVE RESERVE
+  // A keeps every chunk of its pool for receive windows (RX_RESERVE at or above the pool, +RESERVE), so its
+  // QP 0 must wait with a 64 KB Write it cannot start, while one receiver for each chunk gets the first
+  // packet of a two-packet Write from B and keeps its window open. B can hold fewer send chunks than A
+  // has receivers, so B's senders go in waves, and each wave but the last is destroyed at B once both its
+  // packets have left. Afterwards the reserve is lowered, the second packets go on, and QP 0 is served
+  // from the chunks that the receivers give back.
+  task automatic test_rx_reserve_full(jsl_tb_env env);
+    reserve_hook hook = new();
+    shared_cqs cqs = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_msg write0;
+    bit [31:0] drops0;
+    bit [31:0] drops1;
+    bit [31:0] waits0;
+    bit [31:0] waits1;
+    bit [7:0] gen;
+    int reserve = CHUNK_NUM_P;
+    int receivers = (CHUNK_NUM_P < QP_NUM_P - 1) ? CHUNK_NUM_P : QP_NUM_P - 1;
+    int findings = 0;
+    longint unsigned deadline;
+    string who = "rx_reserve_full";
+    void'($value$plusargs("RESERVE=%d", reserve));
+    start(env);
+    env.sw[0].apb.write(R_RX_RESERVE, reserve);
+    for (int s = 0; s < 2; s++) env.fabric[s].hooks.push_back(hook);
+    make_shared_cqs(env, cqs, (CQ_NUM_P / 2 < 32) ? CQ_NUM_P / 2 : 32);
+
+    // QP 0 IN RTS, THE RECEIVERS OF A IN RTR
+    a = env.new_qp(0, 0, 0, 24'h100000, 24'h200000);
+    b = env.new_qp(1, 0, 0, 24'h200000, 24'h100000);
+    a.timeout_us = 1000;
+    b.timeout_us = 1000;
+    connect_shared(env, cqs, a, b);
+    for (int i = 1; i <= receivers; i++) begin
+      jsl_tb_qp q[2];
+      bit [7:0] start_gen[2];
+      int state;
+      q[0] = env.new_qp(0, i, i, 24'($urandom), 24'($urandom));
+      q[1] = env.new_qp(1, i, i, q[0].recv_psn, q[0].send_psn);
+      for (int s = 0; s < 2; s++) begin
+        q[s].mtu_log2 = RESERVE_MTU_LOG2;
+        q[s].timeout_us = 1000;
+      end
+      cqs.pick(q);
+      for (int s = 0; s < 2; s++) env.sw[s].qp_query(i, state, start_gen[s]);
+      q[1].gen = start_gen[0] + 8'd2;
+      q[0].gen = start_gen[1] + 8'd3;
+      fork
+        begin
+          env.sw[0].qp_args(q[0], QPS_RESET);
+          env.sw[0].command_lazy(CMD_QP_CREATE, i, 13, gen);
+          env.sw[0].qp_args(q[0], QPS_RTR);
+          env.sw[0].command_lazy(CMD_QP_MODIFY, i, 13, gen);
+        end
+        bring_side(env, q[1], 1, 0);
+      join
+      q[0].gen = start_gen[0] + 8'd2;
+      q[1].gen = start_gen[1] + 8'd3;
+      for (int s = 0; s < 2; s++) env.model.qps[s][i] = q[s];
+      hook.receiver[i] = 1;
+      qps.push_back(q[1]);
+    end
+    $display("%s: RX_RESERVE %0d over %0d chunks, QP 0 and %0d receivers up at cycle %0d", who, reserve, CHUNK_NUM_P,
+             receivers, tb_cycle);
+
+    // QP 0 ASKS FOR A SEND CHUNK
+    env.sw[0].read_counter(int'(DROP_MSG_WINDOW), drops0);
+    env.sw[0].read_counter(int'(CNT_CHUNK_WAITS), waits0);
+    env.post(write0, 0, 0, OP_WRITE, RESERVE_LEN, 0, 0);
+    deadline = tb_cycle + 20000;
+    do begin
+      env.cycles(64);
+      env.sw[0].read_counter(int'(CNT_CHUNK_WAITS), waits1);
+    end while (waits1 == waits0 && hook.qp0_sent == 0 && tb_cycle < deadline);
+    $display("%s: QP 0 joined the send queue %0d times and sent %0d packets by cycle %0d", who, waits1 - waits0,
+             hook.qp0_sent, tb_cycle);
+
+    // ONE FIRST PACKET FOR EACH RECEIVER, B'S SENDERS IN WAVES
+    for (int first = 0; first < receivers; first += RESERVE_WAVE) begin
+      int last = (first + RESERVE_WAVE < receivers) ? first + RESERVE_WAVE : receivers;
+      for (int i = first; i < last; i++) env.post(m, 1, qps[i].qpn, OP_WRITE, RESERVE_MSG_LEN, 0, 0);
+      deadline = tb_cycle + 200000;
+      forever begin
+        int opened = 0;
+        for (int i = first; i < last; i++) if (hook.first_seen.exists(qps[i].qpn) && hook.held_qps.exists(qps[i].qpn)) opened++;
+        if (opened == last - first) break;
+        if (tb_cycle >= deadline)
+          tb_fail(who, $sformatf("%0d of the %0d senders from QP %0d had both packets out", opened, last - first,
+                                 qps[first].qpn));
+        env.cycles(64);
+      end
+      if (last == receivers) break;
+      for (int i = first; i < last; i++) begin
+        jsl_tb_qp sender = env.model.qps[1][qps[i].qpn];
+        env.model.pending_cqes -= sender.exp_send.size();
+        sender.exp_send.delete();
+        env.sw[1].destroy(sender.qpn);
+        env.model.qps[1].delete(sender.qpn);
+      end
+    end
+    env.cycles(RESERVE_SETTLE);
+
+    // EVERY RECEIVER HAS ITS CHUNK, QP 0 WAITS
+    env.sw[0].read_counter(int'(DROP_MSG_WINDOW), drops1);
+    env.sw[0].read_counter(int'(CNT_CHUNK_WAITS), waits1);
+    $display("%s: A dropped %0d packets MSG_WINDOW, sent %0d resource NACKs, counted %0d chunk waits; QP 0 sent %0d packets",
+             who, drops1 - drops0, hook.resource_nacks, waits1 - waits0, hook.qp0_sent);
+    if (drops1 != drops0)
+      count_finding(findings, who, $sformatf("A refused %0d receive packets a chunk (MSG_WINDOW)", drops1 - drops0));
+    if (hook.resource_nacks != 0)
+      count_finding(findings, who, $sformatf("A sent %0d NACKs RESOURCE", hook.resource_nacks));
+    if (hook.qp0_sent != 0)
+      count_finding(findings, who, $sformatf("QP 0 sent %0d data packets with RX_RESERVE %0d over %0d chunks",
+                                             hook.qp0_sent, reserve, CHUNK_NUM_P));
+    if (waits1 - waits0 != 1)
+      count_finding(findings, who, $sformatf("A counted %0d chunk waits, expected 1 for QP 0", waits1 - waits0));
+    if (findings != 0) tb_fail(who, $sformatf("%0d findings, listed above", findings));
+
+    // RESERVE LOWERED, EVERY MESSAGE COMPLETES
+    env.sw[0].apb.write(R_RX_RESERVE, 0);
+    hook.drop_acks = 0;
+    hook.release_all();
+    env.wait_done();
+    $display("%s: every message done at cycle %0d, QP 0 sent %0d packets", who, tb_cycle, hook.qp0_sent);
+    env.finish();
+  endtask
+
+  // DISPATCH
+  task automatic run_test(jsl_tb_env env, string name, output bit found);
+    found = 1;
+    case (name)
+      "cmd_args_held": test_cmd_args_held(env);
+      "cmd_index_range": test_cmd_index_range(env);
+      "rx_reserve_full": test_rx_reserve_full(env);
+      default: found = 0;
+    endcase
+  endtask
+
+endpackage
