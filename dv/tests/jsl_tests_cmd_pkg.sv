@@ -328,6 +328,7 @@ package jsl_tests_cmd_pkg;
     list.push_back(good);
     list.push_back(bad);
     wait_sends(env, list, 100000, who);
+    env.sw[0].expect_state(bad_a.qpn, QPS_ERROR, 256);
     if (good.cqe_status[0] != int'(ST_OK) || good.bytes_seen != good.len)
       tb_fail(who, $sformatf("a Write under key 0x%08x into the region written before CMD completed with status %0d and placed %0d of %0d bytes, so entry %0d took the arguments written while it was busy",
                              key, good.cqe_status[0], good.bytes_seen, good.len, entry));
