@@ -604,6 +604,24 @@ and 30,147 cycles.
   over 30 or more defect classes, from scapy-made outer frames, damaged
   copies of live frames and forged packets to single-use QPs, and matches
   every drop counter against the fabric's own tally cause by cause.
+* ``cmd_args_held`` makes a QP_ERROR wait in A's command engine for a
+  placement write that the host answers 1,500 cycles late, and writes a
+  QP_MODIFY to RTS (four rounds) and an MR_WRITE (two rounds) behind it.
+  Their arguments are rewritten as soon as ``CMD`` is written, and the QP
+  must keep the peer QPN, and the MR entry the region, rights and tag, that
+  were written first. A round in which ``busy`` has cleared before the
+  rewrite shows nothing, so the test fails there too.
+* ``cmd_index_range`` runs at the reduced sizes (build ``tb_reduced``) and
+  writes CQ 8, MR entry 16 and peer 8. Each command must get result 3, and
+  CQ 0, MR entry 0 and peer 0 must keep their entries, which the later CQEs
+  of CQ 0, a Write under the key of entry 0 and A's egress frames show.
+* ``rx_reserve_full`` sets ``RX_RESERVE`` to the whole pool of 512 chunks
+  (``rx_reserve_517`` to 517, ``rx_reserve_reduced`` to 37 over 32 chunks).
+  QP 0 must wait with its Write while one receiver per chunk opens a window.
+  B can hold fewer send chunks than A has receivers, so B's senders go in
+  waves of 128, and each wave but the last is destroyed at B once both its
+  packets have left. A's windows stay open until the held second packets go
+  on.
 * The ``cmpl`` unit test checks the CQE latency bound on every CQE outside
   a full CQ, and counts the cycles in which its host model holds ``awready``
   or ``wready`` low, which the specification leaves out. ``make test

@@ -141,15 +141,6 @@ package jsl_tests_cmd_pkg;
     findings++;
   endfunction
 
-  task automatic wait_for(jsl_tb_env env, ref longint unsigned t, input longint unsigned limit, input string who,
-                          input string what);
-    longint unsigned deadline = tb_cycle + limit;
-    while (t == 0) begin
-      if (tb_cycle >= deadline) tb_fail(who, $sformatf("%s never came", what));
-      env.cycles(4);
-    end
-  endtask
-
   // CQs, create and RTR on both sides of a pair, with the generations each will have in RTS as rgen
   task automatic pair_to_rtr(jsl_tb_env env, jsl_tb_qp q[2], output bit [7:0] start_gen[2]);
     bit [7:0] gen;
@@ -195,7 +186,11 @@ package jsl_tests_cmd_pkg;
     watch.t_bad = 0;
     env.post(m, 1, qpn, OP_WRITE, 64, 0, 0, 1, 0, PREDICT_NONE, BAD_RKEY);
     env.model.may_fail_sends(1, qpn, ST_REMOTE_PROT);
-    wait_for(env, watch.t_bad, 20000, who, $sformatf("the packet under the bad key of QP %0d", qpn));
+    deadline = tb_cycle + 20000;
+    while (watch.t_bad == 0) begin
+      if (tb_cycle >= deadline) tb_fail(who, $sformatf("the packet under the bad key of QP %0d never reached A", qpn));
+      env.cycles(4);
+    end
     while (tb_cycle < watch.t_bad + ARGS_LAG) env.cycles(1);
   endtask
 
