@@ -619,7 +619,7 @@ and 30,147 cycles.
   (``rx_reserve_517`` to 517, ``rx_reserve_reduced`` to 37 over 32 chunks).
   QP 0 must wait with its Write while one receiver per chunk opens a window.
   B can hold fewer send chunks than A has receivers, so B's senders go in
-  waves of 128, and each wave but the last is destroyed at B once both its
+  waves of 64, and each wave but the last is destroyed at B once both its
   packets have left. A's windows stay open until the held second packets go
   on.
 * The ``cmpl`` unit test checks the CQE latency bound on every CQE outside

@@ -32,7 +32,10 @@ package jsl_tests_cmd_pkg;
   localparam int RESERVE_LEN = 65536;
   localparam int RESERVE_MTU_LOG2 = 8;
   localparam int RESERVE_MSG_LEN = 2 << RESERVE_MTU_LOG2;  // two packets
-  localparam int RESERVE_WAVE = 128;  // B's senders that hold a send chunk at once
+  localparam int RESERVE_WAVE = 64;  // B's senders that hold a send chunk at once
+  // Held packets go on one per RESERVE_GAP cycles, below the rate at which A's 112 payload write IDs turn over
+  // at the host latency, so none is dropped for want of receive buffer room.
+  localparam int RESERVE_GAP = 16;
   localparam int RESERVE_SETTLE = 4000;
   localparam int unsigned HOLD_FOREVER = 1 << 30;
 
@@ -99,6 +102,7 @@ package jsl_tests_cmd_pkg;
   // data packets of QP 0 and its resource NACKs.
   class reserve_hook extends jsl_tb_hook;
     bit receiver[int];
+    bit hold = 1;
     bit drop_acks = 1;
     int first_seen[int];
     jsl_tb_frame held[$];
@@ -118,7 +122,7 @@ package jsl_tests_cmd_pkg;
         acks_dropped++;
         return;
       end
-      if (f.opcode > OP_READ_RESP || !receiver.exists(f.dqpn) || f.moff == 0) return;
+      if (!hold || f.opcode > OP_READ_RESP || !receiver.exists(f.dqpn) || f.moff == 0) return;
       f.extra_delay = HOLD_FOREVER;
       held.push_back(f);
       held_qps[f.dqpn] = 1;
@@ -129,9 +133,10 @@ package jsl_tests_cmd_pkg;
       first_seen[f.dqpn] = 1;
     endfunction
 
-    function void release_all();
-      foreach (held[i]) held[i].t_ready = tb_cycle + longint'(i);
+    function void release_all(int gap);
+      foreach (held[i]) held[i].t_ready = tb_cycle + longint'(gap * i);
       held.delete();
+      hold = 0;
     endfunction
   endclass
 
@@ -203,7 +208,7 @@ package jsl_tests_cmd_pkg;
     foreach (first[i]) sw.apb.write(R_CMD_ARG0 + 16'(4 * i), first[i]);
     sw.apb.write(R_CMD, {2'b00, 14'(index), 12'd0, 4'(op)});
     t_cmd = tb_cycle;
-    foreach (late[i]) sw.apb.write(R_CMD_ARG0 + 16'(4 * i), late[i]);
+    foreach (late[i]) if (late[i] != first[i]) sw.apb.write(R_CMD_ARG0 + 16'(4 * i), late[i]);
     sw.forget_args();
     sw.apb.read(R_CMD_STATUS, value);
     if (!value[0])
@@ -509,6 +514,8 @@ package jsl_tests_cmd_pkg;
     bit [31:0] drops1;
     bit [31:0] waits0;
     bit [31:0] waits1;
+    bit [31:0] no_buf0;
+    bit [31:0] no_buf1;
     bit [7:0] gen;
     int reserve = CHUNK_NUM_P;
     int receivers = (CHUNK_NUM_P < QP_NUM_P - 1) ? CHUNK_NUM_P : QP_NUM_P - 1;
@@ -562,6 +569,7 @@ package jsl_tests_cmd_pkg;
     // QP 0 ASKS FOR A SEND CHUNK
     env.sw[0].read_counter(int'(DROP_MSG_WINDOW), drops0);
     env.sw[0].read_counter(int'(CNT_CHUNK_WAITS), waits0);
+    env.sw[0].read_counter(int'(DROP_NO_BUF), no_buf0);
     env.post(write0, 0, 0, OP_WRITE, RESERVE_LEN, 0, 0);
     deadline = tb_cycle + 20000;
     do begin
@@ -599,6 +607,10 @@ package jsl_tests_cmd_pkg;
     // EVERY RECEIVER HAS ITS CHUNK, QP 0 WAITS
     env.sw[0].read_counter(int'(DROP_MSG_WINDOW), drops1);
     env.sw[0].read_counter(int'(CNT_CHUNK_WAITS), waits1);
+    env.sw[0].read_counter(int'(DROP_NO_BUF), no_buf1);
+    // a first packet lost for buffer room leaves its receiver without a window, and its sender may be gone
+    if (no_buf1 != no_buf0)
+      tb_fail(who, $sformatf("A dropped %0d packets NO_BUF while the receivers opened their windows", no_buf1 - no_buf0));
     $display("%s: A dropped %0d packets MSG_WINDOW, sent %0d resource NACKs, counted %0d chunk waits; QP 0 sent %0d packets",
              who, drops1 - drops0, hook.resource_nacks, waits1 - waits0, hook.qp0_sent);
     if (drops1 != drops0)
@@ -615,7 +627,7 @@ package jsl_tests_cmd_pkg;
     // RESERVE LOWERED, EVERY MESSAGE COMPLETES
     env.sw[0].apb.write(R_RX_RESERVE, 0);
     hook.drop_acks = 0;
-    hook.release_all();
+    hook.release_all(RESERVE_GAP);
     env.wait_done();
     $display("%s: every message done at cycle %0d, QP 0 sent %0d packets", who, tb_cycle, hook.qp0_sent);
     env.finish();
