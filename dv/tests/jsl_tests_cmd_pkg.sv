@@ -87,10 +87,18 @@ package jsl_tests_cmd_pkg;
   endfunction
 
   // HOOKS
-  // cycle at which the first packet under the bad key of one QP reached A
+  // Holds the packet under the bad key of one QP until the test lets it go, and notes when it reached A.
   class bad_key_watch extends jsl_tb_hook;
     int qpn = -1;
+    jsl_tb_frame kept;
     longint unsigned t_bad;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side != 1 || f.dqpn != qpn || kept != null) return;
+      if (f.opcode != OP_WRITE || f.get32(f.th + TH_OFF_RKEY) != BAD_RKEY) return;
+      f.extra_delay = HOLD_FOREVER;
+      kept = f;
+    endfunction
 
     virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
       if (fabric.src_side != 1 || f.dqpn != qpn || t_bad != 0) return;
@@ -176,21 +184,28 @@ package jsl_tests_cmd_pkg;
   // ARGUMENTS BEHIND A HARDWARE ERROR
   // B sends a Write to A's held QP, whose placement write A's host answers late, and then a Write under a bad
   // key. Its fatal NACK moves the QP to ERROR at A, and that QP_ERROR is done only after the late write
-  // response, so the engine stays busy. Returns once the bad packet has reached A and ARGS_LAG has passed.
+  // response, so the engine stays busy. The bad packet is held in the fabric until A has taken the placement
+  // write's data, so the wait does not depend on the host latency. Returns ARGS_LAG cycles after the bad
+  // packet reached A.
   task automatic arm_error(jsl_tb_env env, bad_key_watch watch, int qpn, string who);
-    jsl_tb_msg m;
+    jsl_tb_msg good;
+    jsl_tb_msg bad;
     longint unsigned deadline;
     for (int p = 0; p < 2; p++) env.axi[p].wr_extra = HOLD_RESPONSE;
-    env.post(m, 1, qpn, OP_WRITE, 256, 0, 0);
+    watch.qpn = qpn;
+    watch.kept = null;
+    watch.t_bad = 0;
+    env.post(good, 1, qpn, OP_WRITE, 256, 0, 0, 0);
+    env.post(bad, 1, qpn, OP_WRITE, 64, 0, 0, 1, 0, PREDICT_NONE, BAD_RKEY);
+    env.model.may_fail_sends(1, qpn, ST_REMOTE_PROT);
     deadline = tb_cycle + 20000;
-    while (m.bytes_seen != m.len) begin
-      if (tb_cycle >= deadline) tb_fail(who, $sformatf("the placement write of QP %0d never came", qpn));
+    while (good.bytes_seen != good.len || watch.kept == null) begin
+      if (tb_cycle >= deadline)
+        tb_fail(who, $sformatf("QP %0d: %0d of %0d bytes of the placement write taken at A, bad packet %s", qpn,
+                               good.bytes_seen, good.len, (watch.kept == null) ? "not sent" : "held"));
       env.cycles(1);
     end
-    watch.qpn = qpn;
-    watch.t_bad = 0;
-    env.post(m, 1, qpn, OP_WRITE, 64, 0, 0, 1, 0, PREDICT_NONE, BAD_RKEY);
-    env.model.may_fail_sends(1, qpn, ST_REMOTE_PROT);
+    watch.kept.t_ready = tb_cycle;
     deadline = tb_cycle + 20000;
     while (watch.t_bad == 0) begin
       if (tb_cycle >= deadline) tb_fail(who, $sformatf("the packet under the bad key of QP %0d never reached A", qpn));
