@@ -214,7 +214,7 @@ package jsl_tests_cmd_pkg;
     while (tb_cycle < watch.t_bad + ARGS_LAG) env.cycles(1);
   endtask
 
-  // CMD written, then the later arguments while busy; the round shows nothing unless busy is still seen after them
+  // CMD, then the later arguments while busy. A round in which busy has cleared by then shows nothing.
   task automatic race_command(jsl_tb_env env, cmd_op_e op, int index, bit [31:0] first[$], bit [31:0] late[$],
                               string who, output int result, output bit [7:0] gen, output longint unsigned took);
     bit [31:0] value;
@@ -378,8 +378,8 @@ package jsl_tests_cmd_pkg;
 
   // TABLE INDEXES OF THE REDUCED BUILD
   // A CQ_WRITE, MR_WRITE and PEER_WRITE one past the last entry of A's tables get result 3 and change no entry.
-  // CQ 0 of A holds the send CQEs of one QP, MR entry 0 is invalid, and peer 0 is B over IPv4 without a tag;
-  // the commands carry another CQ base, a valid MR entry and B's IPv6 address with a tag, which an entry they
+  // CQ 0 of A holds the send CQEs of one QP, MR entry 0 is invalid, and peer 0 is B over IPv4 without a tag.
+  // The commands carry another CQ base, a valid MR entry and B's IPv6 address with a tag, which an entry they
   // wrapped onto would take.
   task automatic test_cmd_index_range(jsl_tb_env env);
     shared_cqs cqs = new();
