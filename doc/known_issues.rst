@@ -12,11 +12,6 @@ Tests
 - test ``tx_sched_rate_6`` in verilator: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``fail_blackhole`` in verilator: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
 - test ``path_exclude`` in verilator: QP 75 sent a data packet on the excluded path among its last packets before the repair, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
-- test ``cmd_args_held``: a QP_MODIFY written while A's command engine runs the QP_ERROR of another QP takes the peer QPN rewritten after its CMD write, so the QP sends to dqpn 0xB00 instead of 0xA00. The engine reads the arguments when the command starts, not with the CMD write.
-- test ``cmd_index_range``: at the reduced sizes, CQ_WRITE of index 8, MR_WRITE of index 16 and PEER_WRITE of index 8 return result 0 instead of 3, and the CQ_WRITE replaces CQ 0, whose next CQE is held as if the CQ were full.
-- test ``rx_reserve_full``: with RX_RESERVE at the 512 chunks of the pool, QP 0 takes a send chunk and sends its 16 packets, and one of the 512 receive windows is refused (MSG_WINDOW and a NACK RESOURCE).
-- test ``rx_reserve_517``: as ``rx_reserve_full``, at RX_RESERVE 517.
-- test ``rx_reserve_reduced``: with RX_RESERVE at 37 over the 32 chunks of the reduced pool, QP 0 sends its 16 packets and no chunk wait is counted.
 
 Targets
 -------
