@@ -1492,7 +1492,8 @@ Each QP direction needs one chunk of 8 counters from a pool of 512 while it
 has open messages. The chunk is taken by the first message that opens an
 empty window and returned when the window empties again. A send allocation
 never takes the free count below ``RX_RESERVE``, so that many chunks are
-always left for receive windows.
+always left for receive windows. The whole register value is compared, so a
+reserve at or above the pool size gives no send chunk.
 
 When a QP direction needs a chunk and none can be given, it is refused and
 joins the waiter queue of its direction, once, however often it is refused
@@ -1523,7 +1524,9 @@ their chunks back:
   queue and rejoins at the tail when it is refused again.
 
 When no chunk is free in the lists and no send waiter holds the chunk offered
-to the send side, a receive window takes that chunk over.
+to the send side, a receive window takes that chunk over. It also takes over
+a chunk granted to a send waiter once the free count has fallen to
+``RX_RESERVE``, and that waiter rejoins at the tail when it is refused again.
 
 A chunk held for a waiting QP direction is refused to every other QP
 direction, which joins its queue. A receive message is refused only when
