@@ -1,17 +1,27 @@
 Known issues
 ============
 
-Each line names a failing test, a missed target or a feature not yet built,
-with its reason. The test runner reads the lines that start with "- test" and
-does not fail CI on them.
+Each entry names a failing test, a missed target or a feature not yet built,
+with its reason. A failing test has one line under Tests, which names the
+test, the simulator and a text from its failure message::
+
+  - test ``name`` in verilator, failing with ``text``: reason
+
+The test runner takes the first failure report of the test's log as its
+message (a testbench's ``FAIL`` or ``ERROR`` line, or the simulator's error or
+fatal line). It reports the failure as known and does not fail CI on it only
+when that message contains the text, so any other failure of the test fails
+CI. A line that starts with "- test" in another form stops the runner. In CI a
+top-level test listed for Verilator also runs in the other simulator, whether
+or not it is marked ``@both``.
 
 Tests
 -----
 
-- test ``tx_sched_rate`` in verilator: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
-- test ``tx_sched_rate_6`` in verilator: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
-- test ``fail_blackhole`` in verilator: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
-- test ``path_exclude`` in verilator: QP 75 sent a data packet on the excluded path among its last packets before the repair, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
+- test ``tx_sched_rate`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
+- test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
+- test ``fail_blackhole`` in verilator, failing with ``retry 2 came 598 cycles after retry 1``: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
+- test ``path_exclude`` in verilator, failing with ``1 findings, listed above``: QP 75 sent a data packet on the excluded path among its last packets before the repair, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
 
 Targets
 -------

@@ -415,6 +415,8 @@ In CI, Verilator runs every test with coverage, and the team's simulator runs
 every unit test and proof checker and the top-level tests marked ``@both``:
 the two reset tests from a random initial state, the CQE latency and
 corrupted-ingress figures, the hostile frames and four short transfer tests.
+A top-level test listed in the known issues as failing in Verilator runs in
+the team's simulator as well, so every test can fail CI in one simulator.
 ``make test-full`` runs every test in both simulators and is run before a
 release. A top-level Verilator build takes tens of minutes where the team's
 simulator compiles the same testbench in under a minute, so the split keeps

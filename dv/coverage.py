@@ -129,7 +129,7 @@ def main():
     for name, path in zip(names, files):
         if os.path.exists(path):
             continue
-        if (name, "verilator") in known or (name, None) in known:
+        if (name, "verilator") in known:
             left_out.append(name)
         else:
             absent.append(name)

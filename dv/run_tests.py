@@ -15,6 +15,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PASS_LINE = "TEST PASSED"
+FAILURE = re.compile(r"%Error|%Fatal|^ERROR|^FATAL|^FAIL |wall-clock limit")
 # Memory held per compiler process of a build. The top-level files peak at 0.3 to 1.8 GB and
 # the four eval groups of a unit at up to 0.7 GB, with coverage at four compiler jobs.
 TOP_COMPILER_MEMORY = 3 << 29
@@ -35,12 +36,16 @@ def read_tests(path):
 
 
 def read_known(path):
+    """Waivers by test and simulator, each with the text its failure must contain and the reason."""
     known = {}
-    pattern = re.compile(r"^- test ``([^`]+)``(?: in (\w+))?: (.+)$")
-    for line in open(path):
+    pattern = re.compile(r"^- test ``([^`]+)`` in (\w+), failing with ``(.+?)``: (.+)$")
+    for number, line in enumerate(open(path), 1):
+        if not line.startswith("- test"):
+            continue
         match = pattern.match(line.strip())
-        if match:
-            known[(match.group(1), match.group(2))] = match.group(3)
+        if not match:
+            sys.exit(f"{path}:{number}: expected '- test ``name`` in SIM, failing with ``TEXT``: reason'")
+        known[(match.group(1), match.group(2))] = (match.group(3), match.group(4))
     return known
 
 
@@ -215,12 +220,11 @@ def result_of(code, log, build=""):
         if idle:
             return "fail", idle
         return "pass", ""
-    figures = ""
-    for line in text.splitlines()[::-1]:
-        if "Error" in line or "FATAL" in line or "fatal" in line or "limit" in line:
-            figures = line.strip()[:160]
-            break
-    return "fail", figures or f"exit {code}, no '{PASS_LINE}'"
+    # The first report names the cause, and the simulators' stop notices follow it.
+    for line in text.splitlines():
+        if FAILURE.search(line):
+            return "fail", line.strip()[:200]
+    return "fail", f"exit {code}, no '{PASS_LINE}'"
 
 
 def main():
@@ -287,7 +291,8 @@ def main():
         if not args.no_verilator:
             runs.append((test, "verilator", f"+verilator+seed+{seed} {random_init}{plusargs}", log, None))
         top_level = test["build"] in ("tb", "tb_macros")
-        if args.second == "ci" and top_level and not both:
+        # a test waived in Verilator runs in the other simulators too
+        if args.second == "ci" and top_level and not both and (test["name"], "verilator") not in known:
             continue
         for spec in args.sim:
             name, template = spec.split("=", 1)
@@ -368,7 +373,7 @@ def main():
     passed = failed = known_failed = 0
     for (test, sim, cmd, log, binary), verdict, why, seconds, cpu, memory in results:
         total_cpu += cpu
-        reason = known.get((test["name"], sim)) or known.get((test["name"], None))
+        text, reason = known.get((test["name"], sim), (None, None))
         figures = ""
         if os.path.exists(log):
             figures = " ".join(l.strip() for l in open(log, errors="replace") if l.startswith("FIGURE"))
@@ -377,12 +382,13 @@ def main():
             note = "  (listed as a known issue, now passes)" if reason else ""
             print(f"PASS  {test['name']:<32} {sim:<10} {seconds:7.1f} s {cpu:8.1f} s cpu {memory:6.0f} MB "
                   f"{figures}{note}")
-        elif reason:
+        elif reason and text in why:
             known_failed += 1
             print(f"KNOWN {test['name']:<32} {sim:<10} {why}  [{reason}]")
         else:
             failed += 1
-            print(f"FAIL  {test['name']:<32} {sim:<10} {why}  log {os.path.relpath(log, ROOT)}")
+            note = f"  (the known issue waives only '{text}')" if reason else ""
+            print(f"FAIL  {test['name']:<32} {sim:<10} {why}  log {os.path.relpath(log, ROOT)}{note}")
     print(f"{total_cpu / 60:.1f} processor minutes in builds and runs")
     print(f"{known_failed} listed known issues failed as listed")
     print(f"{passed} passed, {failed} failed")

@@ -84,7 +84,7 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 | `make ci` | the CI checks: `lint`, `elab`, `test COVERAGE=1` with `formal` beside it, `coverage`, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array |
-| `make test` | every unit and top-level test in Verilator, and the unit tests and the top-level tests marked `@both` in `dv/tests.txt` in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
+| `make test` | every unit and top-level test in Verilator, and the unit tests, the top-level tests marked `@both` in `dv/tests.txt` and those listed as failing in Verilator in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
 | `make test-full` | every test in both simulators, run before a release (outside CI) |
 | `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % |
 | `make formal` | proofs at small sizes |
