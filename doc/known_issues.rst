@@ -21,7 +21,6 @@ Tests
 - test ``tx_sched_rate`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``fail_blackhole`` in verilator, failing with ``retry 2 came 598 cycles after retry 1``: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
-- test ``path_exclude`` in verilator, failing with ``1 findings, listed above``: QP 75 sent a data packet on the excluded path among its last packets before the repair, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
 
 Targets
 -------
@@ -192,8 +191,13 @@ Open faults and limits
   with a smaller reorder time that opens a gap before the old entry is due
   has its first hole probed only at the old due tick, so that loss is
   repaired by the sender's timeout, as a retry (Design review, review of the
-  hole timer). A QP_ATTR that changes the reorder time while a hole waits
-  leaves the timer due by the old value, as the specification states.
+  hole timer). A QP_ATTR that lowers the reorder time likewise leaves an
+  armed timer due by the old value, as the specification states, even when
+  its hole has since been filled. Until then a new hole of the QP is NACKed
+  only when a later packet of the QP arrives, so the last holes of a burst
+  wait for the sender's timeout. ``path_exclude`` lowers the reorder time
+  after its loss-free round and waits out the old one before the path goes
+  down.
 - A QP_MODIFY from RTR to RTS keeps the receive window, while the
   specification clears the hole tick at every QP_MODIFY. A hole open at that
   move may be NACKed early, which costs a spurious resend. This was found by

@@ -269,6 +269,9 @@ package jsl_tests_path_pkg;
       findings++;
     end
     jsl_tests_loss_pkg::set_reorder_time(env, qps, reorder_us);
+    // A hole timer armed in the loss-free round stays due by the measuring reorder time, and until then the last
+    // holes of a round wait for the sender's timeout. The path goes down once every such timer is due.
+    env.cycles((MEASURE_US + 2) * US_CYCLES);
     black_hole(env, HOLE, holes);
     t_start = tb_cycle;
 
