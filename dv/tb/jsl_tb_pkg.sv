@@ -830,6 +830,7 @@ package jsl_tb_pkg;
     logic [MAC_KW-1:0] tx_prev_keep;
     logic tx_prev_last;
     longint unsigned tx_frames;
+    longint unsigned tx_idle_t;  // last cycle without a transmit beat offered
     longint tx_credit;  // millibytes of line time, negative while a beat is being paid off
     longint unsigned rx_frames;
     bit live;  // software saw the init sweep done
@@ -879,6 +880,7 @@ package jsl_tb_pkg;
       int count;
       string who = $sformatf("MAC %s transmit", side_name(side));
       if (tx_hold && !vif.tx_tvalid) tb_fail(who, "tvalid dropped before tready");
+      if (!vif.tx_tvalid) tx_idle_t = tb_cycle;
       if (tx_hold && (vif.tx_tdata !== tx_prev_data || vif.tx_tkeep !== tx_prev_keep || vif.tx_tlast !== tx_prev_last))
         tb_fail(who, "beat changed while waiting for tready");
       if (vif.tx_tvalid && vif.tx_tready) begin

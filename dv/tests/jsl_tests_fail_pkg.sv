@@ -19,8 +19,12 @@ package jsl_tests_fail_pkg;
     int drop_opcode = -1;
     bit enable = 1;
     int unsigned burst_gap = 2 * FAST_US;
+    jsl_tb_mac mac;  // transmit port of the watched side
     longint unsigned t_ack_req[$];
     longint unsigned t_retx[$];  // first resend of each burst
+    // first cycle of the transmit port's busy run that each of these left in
+    longint unsigned t_ack_req_from[$];
+    longint unsigned t_retx_from[$];
     longint unsigned t_last_retx;
     int data_pkts;
     int retx_pkts;
@@ -28,17 +32,24 @@ package jsl_tests_fail_pkg;
     jsl_tb_frame last;
 
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      longint unsigned from = mac.tx_idle_t + 1;
       if (f.dqpn != qpn) return;
       last = f;
       if (f.opcode <= OP_READ_RESP) begin
         data_pkts++;
         if (f.flags[FLAG_RETX]) begin
-          if (retx_pkts == 0 || tb_cycle - t_last_retx > burst_gap) t_retx.push_back(tb_cycle);
+          if (retx_pkts == 0 || tb_cycle - t_last_retx > burst_gap) begin
+            t_retx.push_back(tb_cycle);
+            t_retx_from.push_back(from);
+          end
           t_last_retx = tb_cycle;
           retx_pkts++;
         end
       end
-      if (f.opcode == OP_ACK_REQ) t_ack_req.push_back(tb_cycle);
+      if (f.opcode == OP_ACK_REQ) begin
+        t_ack_req.push_back(tb_cycle);
+        t_ack_req_from.push_back(from);
+      end
       if (enable && (drop_all || f.opcode == drop_opcode)) begin
         f.drop = 1;
         dropped++;
@@ -48,6 +59,8 @@ package jsl_tests_fail_pkg;
     function void restart();
       t_ack_req.delete();
       t_retx.delete();
+      t_ack_req_from.delete();
+      t_retx_from.delete();
       retx_pkts = 0;
     endfunction
   endclass
@@ -79,6 +92,7 @@ package jsl_tests_fail_pkg;
 
   function automatic void add_watch(jsl_tb_env env, int side, qp_watch watch, int qpn);
     watch.qpn = qpn;
+    watch.mac = env.mac[side];
     env.fabric[side].hooks.push_back(watch);
   endfunction
 
@@ -107,23 +121,30 @@ package jsl_tests_fail_pkg;
     return n;
   endfunction
 
-  // the last seven retries and the move to ERROR follow the doubling timeout from its initial value
+  // The last seven retries and the move to ERROR follow the doubling timeout from its initial value. A retry
+  // that left at the end of a busy run of the transmit port waited behind packets queued before it, so it may
+  // have been ready in any cycle of that run.
   function automatic void check_retry_times(jsl_tb_env env, string who, longint unsigned t_retry[$],
-                                            longint unsigned t_error, int timeout_us);
+                                            longint unsigned t_from[$], longint unsigned t_error, int timeout_us);
     longint unsigned want;
     longint unsigned gap;
+    longint longest;
+    longint shortest;
     int base = t_retry.size() - SPEC_RETRIES;
     if (t_retry.size() < SPEC_RETRIES)
       tb_fail(who, $sformatf("%0d retries seen before ERROR, expected %0d", t_retry.size(), SPEC_RETRIES));
     for (int k = 1; k < SPEC_RETRIES; k++) begin
       gap = t_retry[base+k] - t_retry[base+k-1];
+      longest = longint'(t_retry[base+k] - t_from[base+k-1]);
+      shortest = longint'(t_from[base+k]) - longint'(t_retry[base+k-1]);
       want = env.model.timeout_cycles(timeout_us, k + 1, FAST_US);
-      if (gap + EARLY < want || gap > want + LATE)
+      if (longest + EARLY < want || shortest > longint'(want + LATE))
         tb_fail(who, $sformatf("retry %0d came %0d cycles after retry %0d, expected %0d", k + 1, gap, k, want));
     end
     gap = t_error - t_retry[base+SPEC_RETRIES-1];
+    longest = longint'(t_error - t_from[base+SPEC_RETRIES-1]);
     want = env.model.timeout_cycles(timeout_us, SPEC_RETRIES + 1, FAST_US);
-    if (gap + EARLY < want || gap > want + LATE + ERROR_SLACK)
+    if (longest + EARLY < want || gap > want + LATE + ERROR_SLACK)
       tb_fail(who, $sformatf("ERROR CQE %0d cycles after the last retry, expected %0d", gap, want));
     $display("%s: %0d retries, ERROR %0d cycles after the last", who, t_retry.size(), gap);
   endfunction
@@ -137,7 +158,7 @@ package jsl_tests_fail_pkg;
   // A reaches the retry limit on ACK_REQs, which B answered until then
   task automatic expect_ack_req_limit(jsl_tb_env env, qp_watch watch, longint unsigned t_error, string who);
     expect_error(env, 0, watch.qpn, ST_RETRY);
-    check_retry_times(env, who, watch.t_ack_req, t_error, MIN_TIMEOUT_US);
+    check_retry_times(env, who, watch.t_ack_req, watch.t_ack_req_from, t_error, MIN_TIMEOUT_US);
     want_retry_limit(env, 0, 0, ack_reqs_since(env, 0, watch), 0);
   endtask
 
@@ -359,7 +380,7 @@ package jsl_tests_fail_pkg;
       expect_error(env, s, QPN, ST_RETRY);
       foreach (healthy[i]) env.sw[s].expect_state(healthy[i].qpn, QPS_RTS);
       expect_resend_bursts(watch[s], who);
-      check_retry_times(env, who, watch[s].t_retx, lost[s][0].t_cqe[0], MIN_TIMEOUT_US);
+      check_retry_times(env, who, watch[s].t_retx, watch[s].t_retx_from, lost[s][0].t_cqe[0], MIN_TIMEOUT_US);
     end
     check_counters(env);
     env.finish();
