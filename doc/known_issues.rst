@@ -20,7 +20,6 @@ Tests
 
 - test ``tx_sched_rate`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
-- test ``fail_blackhole`` in verilator, failing with ``retry 2 came 598 cycles after retry 1``: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
 
 Targets
 -------

@@ -153,9 +153,8 @@ Other checks of this revision:
   checkers and ten top-level tests). In `.ci/run` of the integrated revision (14d33d1, whose RTL
   is this revision's) 170 runs passed, `tx_sched_rate` and `tx_sched_rate_6` failed in Verilator
   as listed, and `fail_blackhole`, `path_exclude` and `forged_causes` failed in Verilator; all
-  three pass in the simulator. The first two are listed in the Known issues document, and
-  `forged_causes` had a fault of its own reference that a later commit mends (it then passed in
-  Verilator and the simulator).
+  three pass in the simulator. Later commits mend a fault in each of the three tests, and each
+  then passed in Verilator and the simulator.
 - `make netlist` was not run on this revision. It passed on the revision before.
 - `make mutants`: 30 rows, run in the simulator. In `.ci/run` of 14d33d1 29 were killed and row
   32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
