@@ -85,7 +85,7 @@ team's simulator and synthesis tools (see the Tools notes in `tools/`). CI insta
 | `make ci` | the CI checks: `lint`, `elab`, `test COVERAGE=1` with `formal` beside it, `coverage`, `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and the C header |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net, and no read that can pass the end of an array |
-| `make test` | every unit and top-level test in Verilator, and the unit tests and the top-level tests marked `@both` in `dv/tests.txt` in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
+| `make test` | every unit and top-level test in Verilator, and the unit tests, the top-level tests marked `@both` in `dv/tests.txt` and those listed as failing in Verilator in the simulator (`ONLY=<regex>` selects, `COVERAGE=1` instruments the Verilator builds) |
 | `make test-full` | every test in both simulators, run before a release (outside CI) |
 | `make coverage` | line, branch and cover points from the data of `make test COVERAGE=1`, against 90 % |
 | `make formal` | proofs at small sizes |
@@ -154,9 +154,8 @@ Other checks of this revision:
   checkers and ten top-level tests). In `.ci/run` of the integrated revision (14d33d1, whose RTL
   is this revision's) 170 runs passed, `tx_sched_rate` and `tx_sched_rate_6` failed in Verilator
   as listed, and `fail_blackhole`, `path_exclude` and `forged_causes` failed in Verilator; all
-  three pass in the simulator. The first two are listed in the Known issues document, and
-  `forged_causes` had a fault of its own reference that a later commit mends (it then passed in
-  Verilator and the simulator).
+  three pass in the simulator. Later commits mend a fault in each of the three tests, and each
+  then passed in Verilator and the simulator.
 - `make netlist` was not run on this revision. It passed on the revision before.
 - `make mutants`: 30 rows, run in the simulator. In `.ci/run` of 14d33d1 29 were killed and row
   32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
