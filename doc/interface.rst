@@ -983,11 +983,24 @@ from its cumulative point ``c``, the next PSN expected.
   protection check.
 
 An ACK carries ``c``, the MSN credit and, while the QP has out-of-order
-packets, the SACK bitmap. ACKs are sent after ``ACK_COUNT`` accepted packets,
-for a packet with the ACK request flag, for ACK_REQ, when ``ACK_DELAY``
-cycles have passed since an unacknowledged packet, and whenever the credit
-moves. A NACK is sent at once with one of these codes, and the requester
-acts as follows.
+packets, the SACK bitmap. An ACK is sent whenever the credit moves, for
+ACK_REQ and for a duplicate. Other ACKs are drawn from the QP's spare ACKs.
+Every accepted data packet except the first of its message adds one spare
+ACK (every READ_RESP adds one), and the ACK of a message's first packet is
+the one sent when the message retires and moves the credit. While the QP has
+a spare ACK, an ACK is sent after ``ACK_COUNT`` accepted packets, for a
+packet with the ACK request flag, and when ``ACK_DELAY`` cycles have passed
+since the QP began to owe an ACK. A QP owes an ACK while it has an
+unacknowledged packet and a spare ACK. Every ACK other than that of a
+retirement uses one spare ACK if there is one. A trigger that finds none
+waits, and its packet is acknowledged by the next ACK of the QP, at the
+latest when the credit moves past its message. A one-packet message is therefore
+answered once, when it retires, whether it carries the flag or not. Apart
+from NACKs, ECN echoes and the answers to duplicates and ACK_REQ, a QP never
+sends more ACKs than it accepted packets.
+
+A NACK is sent at once with one of these codes, and the requester acts as
+follows.
 
 ====== ============= ===================================== ==========================================
 code   name          sent when                             requester action
