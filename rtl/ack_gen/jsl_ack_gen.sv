@@ -26,6 +26,7 @@ module jsl_ack_gen
 
   typedef struct packed {
     logic [7:0]        count;       // accepted packets not yet acknowledged
+    logic [7:0]        spare;       // ACKs left to the count, the flag and the timer
     logic              armed;       // entry in the timer queue
     logic              hole_armed;  // entry in the hole timer queue
     logic              ecn;
@@ -39,6 +40,7 @@ module jsl_ack_gen
     decision_e             decision;
     opcode_e               opcode;
     logic                  ackreq;
+    logic                  msg_open;
     logic                  ecn_ce;
     logic [PATH_W-1:0]     path;
     logic [QPN_W-1:0]      qpn;
@@ -132,6 +134,7 @@ module jsl_ack_gen
     vq_in.decision = vd.decision;
     vq_in.opcode = vd.desc.th.opcode;
     vq_in.ackreq = vd.desc.th.flags[FLAG_ACKREQ];
+    vq_in.msg_open = vd.msg_open;
     vq_in.ecn_ce = vd.desc.ecn_ce && (vd.kind == CTX_PKT) && (vd.decision == VD_ACCEPT) &&
         is_data(vd.desc.th.opcode);
     vq_in.path = vd.desc.th.path;
@@ -275,6 +278,7 @@ module jsl_ack_gen
   ack_state_t upd;
   ack_state_t counted;
   logic trigger;
+  logic have_spare;
   logic urgent;
   logic send;
   logic discard;
@@ -286,6 +290,19 @@ module jsl_ack_gen
   logic [TIME_W-1:0] now;
 
   assign cur = (last_we && (last_waddr == QAW'(s1_ev.qpn))) ? last_wdata : st_rdata;
+
+  // SPARE ACKS
+  // The first packet of a message leaves its ACK to the retirement that moves the
+  // credit. Every other accepted packet adds one spare ACK, and only a spare ACK
+  // answers the count, the flag or the timer, so a one-packet message is answered
+  // once, with its credit.
+  logic s1_data;
+  logic adds_spare;
+
+  assign s1_data = is_data(s1_ev.opcode);
+  assign adds_spare = s1_data && (s1_ev.kind == CTX_PKT) && (s1_ev.decision == VD_ACCEPT) &&
+      !s1_ev.is_cmd && !s1_ev.msg_open;
+  assign have_spare = (cur.spare != '0) || adds_spare;
 
   always_comb begin
     counted  = cur;
@@ -302,11 +319,14 @@ module jsl_ack_gen
           ack_path          = s1_ev.path;
           if ((s1_ev.decision == VD_ACCEPT) && is_data(s1_ev.opcode)) begin
             counted.count = (cur.count == 8'hFF) ? cur.count : cur.count + 1'b1;
+            if (adds_spare && (cur.spare != 8'hFF)) begin
+              counted.spare = cur.spare + 1'b1;
+            end
             if (s1_ev.ecn_ce) begin
               counted.ecn      = 1'b1;
               counted.ecn_path = s1_ev.path;
             end
-            trigger = (counted.count >= cfg.ack_count) || s1_ev.ackreq ||
+            trigger = (((counted.count >= cfg.ack_count) || s1_ev.ackreq) && have_spare) ||
                 (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce;
           end else begin
             trigger = (s1_ev.decision == VD_DUP) || (s1_ev.nack != NACK_NONE) ||
@@ -319,7 +339,7 @@ module jsl_ack_gen
           end else begin
             counted.armed = 1'b0;
           end
-          trigger = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0)) ||
+          trigger = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0) && have_spare) ||
               (s1_ev.nack != NACK_NONE);
         end
         default: trigger = 1'b1;
@@ -327,10 +347,10 @@ module jsl_ack_gen
     end
   end
 
-  // An ACK that finds the output queue full is left pending, and the timer
-  // sends it later with the state of that moment. A NACK or CE echo only
-  // finds it full when it was let through while disabled, and it is dropped
-  // with its echo so that a later ACK does not repeat it.
+  // An ACK that finds the output queue full is left pending with a spare ACK,
+  // and the timer sends it later with the state of that moment. A NACK or CE
+  // echo only finds it full when it was let through while disabled, and it is
+  // dropped with its echo so that a later ACK does not repeat it.
   assign urgent = (s1_ev.nack != NACK_NONE) || s1_ev.ecn_ce;
   assign send = s1_valid && trigger && out_push_ready;
   assign discard = s1_valid && trigger && urgent && !out_push_ready;
@@ -340,13 +360,21 @@ module jsl_ack_gen
     if (send) begin
       upd.count = '0;
       upd.ecn   = 1'b0;
-    end else if (trigger && (counted.count == '0)) begin
-      upd.count = 8'd1;
+      if ((s1_ev.kind != CTX_RETIRE) && (counted.spare != '0)) begin
+        upd.spare = counted.spare - 1'b1;
+      end
+    end else if (trigger) begin
+      if (counted.count == '0) begin
+        upd.count = 8'd1;
+      end
+      if (counted.spare == '0) begin
+        upd.spare = 8'd1;
+      end
     end
     if (discard) begin
       upd.ecn = 1'b0;
     end
-    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed;
+    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && (upd.spare != '0) && !upd.armed;
     if (arm) begin
       upd.armed = 1'b1;
     end

@@ -17,6 +17,14 @@ module jsl_ack_gen_chk
     input tx_pkt_t ack_data,
     input logic ack_push,
     input logic ack_push_ready,
+    input logic ev_valid,  // event in the modify stage
+    input logic ev_cmd,
+    input logic [QAW-1:0] ev_qp,
+    input ctx_kind_e ev_kind,
+    input decision_e ev_decision,
+    input opcode_e ev_opcode,
+    input nack_e ev_nack,
+    input logic ev_ecn,
     input logic enable,
     input logic discard,
     input logic cnt_valid,
@@ -113,6 +121,59 @@ module jsl_ack_gen_chk
   a_hole_probe_bound :
   assert property (hole_take |-> (credit[hole_qp] != '0) || (hole_start && (hole_start_qp == hole_qp)) ||
                    (attr_take && (attr_qp == hole_qp)));
+
+  // ACK ALLOWANCE
+  // Each accepted data packet or ACK_REQ, duplicate, NACK and ECN echo allows its QP
+  // one ACK, and a QP command starts the count again. Timer answers are paid for by
+  // the packets they acknowledge. The count follows the events in the order of the
+  // modify stage, where commands overtake queued verdicts.
+  logic [15:0] allowance[QPS];
+  logic [1:0] allow_add;
+  logic [16:0] allow_sum;
+  logic accepted;
+  logic accepted_data;
+
+  assign accepted = (ev_kind == CTX_PKT) && (ev_decision == VD_ACCEPT);
+  assign accepted_data = accepted && (ev_opcode inside
+      {OP_WRITE, OP_WRITE_IMM, OP_SEND, OP_READ_REQ, OP_READ_RESP});
+
+  always_comb begin
+    allow_add = '0;
+    if (accepted_data || (accepted && (ev_opcode == OP_ACK_REQ))) begin
+      allow_add = allow_add + 2'd1;
+    end
+    if ((ev_kind == CTX_PKT) && (ev_decision == VD_DUP)) begin
+      allow_add = allow_add + 2'd1;
+    end
+    if (ev_nack != NACK_NONE) begin
+      allow_add = allow_add + 2'd1;
+    end
+    if (accepted_data && ev_ecn) begin
+      allow_add = allow_add + 2'd1;
+    end
+    allow_sum = {1'b0, allowance[ev_qp]} + 17'(allow_add);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QPS; q++) begin
+        allowance[q] <= '0;
+      end
+    end else if (ev_valid && ev_cmd) begin
+      allowance[ev_qp] <= '0;
+    end else if (ev_valid) begin
+      if (allow_sum[16]) begin
+        allowance[ev_qp] <= 16'hFFFF;
+      end else if (ack_push && (allow_sum != '0)) begin
+        allowance[ev_qp] <= allow_sum[15:0] - 16'd1;
+      end else begin
+        allowance[ev_qp] <= allow_sum[15:0];
+      end
+    end
+  end
+
+  a_ack_allowance :
+  assert property (ack_push |-> ev_valid && !ev_cmd && (allow_sum != '0));
 
   // COVER POINTS
   c_drop_ack_full :

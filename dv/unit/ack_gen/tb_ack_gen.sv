@@ -45,6 +45,8 @@ module tb_ack_gen;
   // MODEL
   typedef struct {
     int count;
+    int spare;  // ACKs left to the count, the flag and the timer
+    int open;  // messages opened and not yet retired
     bit armed;
     bit ecn;
     int ecn_path;
@@ -79,6 +81,9 @@ module tb_ack_gen;
   tx_pkt_t nack_q        [  $];  // NACKs that must all appear, in order
   probe_t  probe_q       [  $];
   int      last_ack_psn  [NQP];
+  int      last_ack_credit[NQP];
+  int      acks_of       [NQP];
+  int      modelled_of   [NQP];  // ACKs the model sends
   bit      exact;
   bit      traffic;
   int      acks;
@@ -106,6 +111,8 @@ module tb_ack_gen;
   function automatic void clear_model();
     for (int q = 0; q < NQP; q++) begin
       qp[q].count = 0;
+      qp[q].spare = 0;
+      qp[q].open = 0;
       qp[q].armed = 0;
       qp[q].ecn = 0;
       qp[q].ecn_path = 0;
@@ -167,7 +174,10 @@ module tb_ack_gen;
     return p;
   endfunction
 
-  // Coalescing rules applied to one verdict in the order of the stream.
+  // Coalescing rules applied to one verdict in the order of the stream. The
+  // count, the flag and the timer are answered only while the QP has a spare
+  // ACK, which every accepted packet but the first of a message adds. The
+  // retirement that moves the credit is always answered.
   function automatic void model(verdict_t v);
     int q;
     bit trigger;
@@ -182,12 +192,13 @@ module tb_ack_gen;
         path = int'(v.desc.th.path);
         if (v.decision == VD_ACCEPT && is_data(v.desc.th.opcode)) begin
           if (qp[q].count < 255) qp[q].count++;
+          if (!v.msg_open && qp[q].spare < 255) qp[q].spare++;
           if (v.desc.ecn_ce) begin
             qp[q].ecn = 1;
             qp[q].ecn_path = int'(v.desc.th.path);
             ce_marks++;
           end
-          trigger = (qp[q].count >= ACK_COUNT) || v.desc.th.flags[FLAG_ACKREQ] ||
+          trigger = ((qp[q].count >= ACK_COUNT || v.desc.th.flags[FLAG_ACKREQ]) && qp[q].spare != 0) ||
               (v.nack != NACK_NONE) || v.desc.ecn_ce;
         end else begin
           trigger = 1;
@@ -196,7 +207,8 @@ module tb_ack_gen;
       CTX_PROBE: begin
         if (v.hole_probe) qp[q].hole_armed = 0;
         else qp[q].armed = 0;
-        trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0)) || (v.nack != NACK_NONE);
+        trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0) && (qp[q].spare != 0)) ||
+            (v.nack != NACK_NONE);
       end
       default: trigger = 1;
     endcase
@@ -206,10 +218,12 @@ module tb_ack_gen;
       if (v.nack != NACK_NONE || qp[q].ecn) urgent_expected++;
       if (exact) expect_q.push_back(p);
       if (v.nack != NACK_NONE) nack_q.push_back(p);
+      modelled_of[q]++;
       qp[q].count = 0;
       qp[q].ecn   = 0;
+      if (v.kind != CTX_RETIRE && qp[q].spare != 0) qp[q].spare--;
     end
-    if (qp[q].count != 0 && !qp[q].armed) begin
+    if (qp[q].count != 0 && qp[q].spare != 0 && !qp[q].armed) begin
       qp[q].armed = 1;
       qp[q].arm_time = cycle;
     end
@@ -279,6 +293,10 @@ module tb_ack_gen;
     if (r < 60) begin
       v.desc.th.opcode = opcode_e'($urandom_range(0, 4));
       v.desc.th.flags[FLAG_ACKREQ] = ($urandom_range(0, 19) == 0);
+      if (v.desc.th.opcode != OP_READ_RESP && $urandom_range(0, 3) == 0) begin
+        v.msg_open = 1'b1;
+        qp[q].open++;
+      end
       v.desc.ecn_ce = ($urandom_range(0, 9) == 0);
       if ($urandom_range(0, 24) == 0) begin
         v.nack = NACK_GAP;
@@ -311,7 +329,8 @@ module tb_ack_gen;
       v.desc.th.opcode = OP_ACK_REQ;
     end else if (r < 85) begin
       v.desc.th.opcode = ($urandom_range(0, 1) == 0) ? OP_ACK : OP_PROBE;
-    end else if (r < 92) begin
+    end else if (r < 92 && qp[q].open > 0) begin
+      qp[q].open--;
       v.kind = CTX_RETIRE;
       v.credit_moved = ($urandom_range(0, 1) == 0);
       if (v.credit_moved) begin
@@ -392,7 +411,11 @@ module tb_ack_gen;
           nacks++;
         end
         if (got.th.opcode != OP_ACK || got.has_payload) fail("ACK packet fields");
-        if (q >= 0 && q < NQP) last_ack_psn[q] = int'(got.th.ack_psn);
+        if (q >= 0 && q < NQP) begin
+          last_ack_psn[q] = int'(got.th.ack_psn);
+          last_ack_credit[q] = int'(got.th.ack_credit);
+          acks_of[q]++;
+        end
       end
 
       if (cnt.valid) begin
@@ -480,6 +503,8 @@ module tb_ack_gen;
       if (qp[q].hole_armed) qp[q].holes++;
       qp[q].gap_wait = 0;
       qp[q].count = 0;
+      qp[q].spare = 0;
+      qp[q].open = 0;
       qp[q].ecn = 0;
       qp[q].ecn_path = 0;
       qp[q].last_path = 0;
@@ -515,6 +540,116 @@ module tb_ack_gen;
     end while (busy);
     repeat (30) @(posedge clk);
     if (exact && expect_q.size() != 0) fail("expected ACKs missing");
+  endtask
+
+  // One verdict between the random ones, at a negative edge.
+  verdict_t put_data;
+
+  task automatic put(verdict_t v);
+    @(negedge clk);
+    while (verdict.hold) @(negedge clk);
+    put_data = v;
+    force verdict.valid = 1'b1;
+    force verdict.data = put_data;
+    @(negedge clk);
+    release verdict.valid;
+    release verdict.data;
+    verdict.valid = 1'b0;
+    model(v);
+  endtask
+
+  // One accepted packet of a Write, in order.
+  task automatic put_packet(int q, bit first, bit last, bit flag);
+    verdict_t v;
+    qp[q].cum_psn = (qp[q].cum_psn + 1) & 32'hFFFFFF;
+    v = base_verdict(q);
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.desc.th.opcode = OP_WRITE;
+    v.desc.th.flags[FLAG_LAST] = last;
+    v.desc.th.flags[FLAG_ACKREQ] = flag;
+    v.msg_open = first;
+    if (first) qp[q].open++;
+    put(v);
+  endtask
+
+  task automatic put_retire(int q);
+    verdict_t v;
+    qp[q].open--;
+    qp[q].credit = (qp[q].credit + 1) & 32'hFFFFFF;
+    v = base_verdict(q);
+    v.kind = CTX_RETIRE;
+    v.credit_moved = 1'b1;
+    put(v);
+  endtask
+
+  // Write messages of one QP, the ACK request flag on the last packet of every
+  // flag_every-th message, each retired some time after its last packet. The
+  // ACKs drawn must match the model and never outnumber the packets, and the
+  // last one carries the latest state.
+  task automatic run_messages(int q, int count, int packets, int spacing, int flag_every,
+                              output int drawn);
+    int acks_before;
+    int modelled_before;
+    acks_before = acks_of[q];
+    modelled_before = modelled_of[q];
+    for (int m = 0; m < count; m++) begin
+      int start;
+      start = cycle;
+      for (int k = 0; k < packets; k++) begin
+        put_packet(q, k == 0, k == packets - 1, (k == packets - 1) && (m % flag_every == 0));
+      end
+      repeat ($urandom_range(20, 3 * ACK_DELAY / 2)) @(posedge clk);
+      put_retire(q);
+      while (cycle < start + spacing) @(posedge clk);
+    end
+    drain(4 * ACK_DELAY);
+    check_drawn(q, acks_before, modelled_before, count * packets, drawn);
+  endtask
+
+  task automatic check_drawn(int q, int acks_before, int modelled_before, int packets, output int drawn);
+    drawn = acks_of[q] - acks_before;
+    if (drawn != modelled_of[q] - modelled_before)
+      fail($sformatf("QP %0d: %0d ACKs, the model sends %0d", q, drawn, modelled_of[q] - modelled_before));
+    if (drawn > packets) fail($sformatf("QP %0d: %0d ACKs for %0d packets", q, drawn, packets));
+    if (last_ack_credit[q] != qp[q].credit)
+      fail($sformatf("QP %0d: last ACK carries credit %0d, the credit is %0d", q, last_ack_credit[q],
+                     qp[q].credit));
+    if (last_ack_psn[q] != qp[q].cum_psn) fail($sformatf("QP %0d: last ACK behind", q));
+  endtask
+
+  // A sender stopped by credit after eight one-packet messages. Each retirement
+  // is answered with its credit, and so is the ACK_REQ of the sender's timer.
+  task automatic run_credit_stop(int q);
+    int acks_before;
+    int modelled_before;
+    int drawn;
+    verdict_t v;
+    acks_before = acks_of[q];
+    modelled_before = modelled_of[q];
+    for (int m = 0; m < 8; m++) begin
+      put_packet(q, 1'b1, 1'b1, 1'b1);
+      repeat (2) @(posedge clk);
+    end
+    repeat (2 * ACK_DELAY) @(posedge clk);
+    if (acks_of[q] != acks_before) fail("one-packet message answered before its retirement");
+    for (int m = 0; m < 8; m++) begin
+      int acks_then;
+      acks_then = acks_of[q];
+      put_retire(q);
+      repeat (30) @(posedge clk);
+      if (acks_of[q] != acks_then + 1 || last_ack_credit[q] != qp[q].credit)
+        fail($sformatf("retirement %0d of a stopped sender not answered with its credit", m));
+    end
+    v = base_verdict(q);
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.desc.th.opcode = OP_ACK_REQ;
+    put(v);
+    repeat (30) @(posedge clk);
+    if (acks_of[q] != acks_before + 9) fail("ACK_REQ of a stopped sender not answered");
+    drain(4 * ACK_DELAY);
+    check_drawn(q, acks_before, modelled_before, 9, drawn);
   endtask
 
   initial begin
@@ -575,6 +710,20 @@ module tb_ack_gen;
     // every CE mark is echoed by an ACK of its own while the ACK port keeps up
     if (ce_marks == 0 || ecn_echoes != ce_marks)
       fail($sformatf("%0d ECN echoes for %0d CE marks", ecn_echoes, ce_marks));
+
+    // one-packet and longer Writes of one QP, then a sender stopped by credit
+    begin
+      int drawn;
+      traffic = 0;
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_messages(4, 12, 1, 400, 2, drawn);
+      $display("[%0d] 12 one-packet Writes, every second flagged: %0d ACKs", cycle, drawn);
+      run_messages(4, 6, 5, 600, 1, drawn);
+      $display("[%0d] 6 Writes of 5 packets: %0d ACKs", cycle, drawn);
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_credit_stop(4);
+      $display("[%0d] stopped sender: 8 retirements and an ACK_REQ answered with the credit", cycle);
+    end
 
     // A hole with no later arrival waits three ACK delays and more. Its hole
     // timer entry comes round without probing, and the one probe finds it old
