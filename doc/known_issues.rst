@@ -235,12 +235,11 @@ Open faults and limits
   ones used (seen in ``mr_write_args``, MR 102 took MR 103's arguments).
   Software must not write the argument registers while ``busy`` is set; the
   specification does not yet say so.
-- One-packet Writes draw two ACKs from the responder (the packet's own and
-  the credit's), against the specification's at most one ACK per packet. At
-  a frame a cycle the requester then dropped ACK frames with ``NO_BUF``,
-  fatal NACKs among them, so ``mr_write_load`` thins the load QPs' ACKs in
-  the fabric. What a requester does after dropping a fatal NACK was not
-  traced.
+- ``mr_write_load`` thins the load QPs' ACKs in the fabric, which it no
+  longer needs now that a one-packet Write draws one ACK. Without the
+  thinning it passes in the simulator at seed 1 with no ``NO_BUF`` drop at
+  either instance. What a requester does after it drops a fatal NACK for
+  lack of receive buffer room was not traced.
 - The steering bit cannot be set below 12.
 
 Verification not complete
