@@ -984,19 +984,23 @@ from its cumulative point ``c``, the next PSN expected.
 
 An ACK carries ``c``, the MSN credit and, while the QP has out-of-order
 packets, the SACK bitmap. An ACK is sent whenever the credit moves, for
-ACK_REQ and for a duplicate. Other ACKs are drawn from the QP's spare ACKs.
-Every accepted data packet except the first of its message adds one spare
-ACK (every READ_RESP adds one), and the ACK of a message's first packet is
-the one sent when the message retires and moves the credit. While the QP has
-a spare ACK, an ACK is sent after ``ACK_COUNT`` accepted packets, for a
-packet with the ACK request flag, and when ``ACK_DELAY`` cycles have passed
-since the QP began to owe an ACK. A QP owes an ACK while it has an
-unacknowledged packet and a spare ACK. Every ACK other than that of a
-retirement uses one spare ACK if there is one. A trigger that finds none
-waits, and its packet is acknowledged by the next ACK of the QP, at the
-latest when the credit moves past its message. A one-packet message is therefore
-answered once, when it retires, whether it carries the flag or not. Apart
-from NACKs, ECN echoes and the answers to duplicates and ACK_REQ, a QP never
+ACK_REQ and for a duplicate. Every accepted data packet except the first of
+its message adds one spare ACK to its QP (every READ_RESP adds one), and the
+ACK of a message's first packet is left to the retirement of that message,
+which moves the credit. While the QP has a spare ACK, an ACK is sent after
+``ACK_COUNT`` accepted packets and for a packet with the ACK request flag.
+Every ACK other than that of a retirement uses one spare ACK if there is
+one. A trigger that finds none waits for the next ACK of the QP.
+
+A QP owes an ACK while it has an unacknowledged packet, and its ACK timer
+runs while it owes one. The timer expires ``ACK_DELAY`` cycles after it
+starts. The QP then sends an ACK if it has a spare ACK or if no packet has
+arrived since the timer started, and otherwise the timer starts again. A
+one-packet message that retires within ``ACK_DELAY`` cycles of its packet is
+therefore answered once, with its credit, whether it carries the flag or
+not, and one that retires later draws a timer ACK as well. Apart from NACKs,
+ECN echoes, the answers to duplicates and ACK_REQ, and the ACK timer's
+answers, which come at most once every ``ACK_DELAY`` cycles, a QP never
 sends more ACKs than it accepted packets.
 
 A NACK is sent at once with one of these codes, and the requester acts as
@@ -1046,7 +1050,8 @@ QP holds an out-of-order bitmap, it keeps the tick at which the hole at
 * The age is checked at every packet of the QP that reaches the PSN check
   and whose verdict carries no other NACK (a verdict carries one NACK), and
   at every probe of the QP. A probe whose hole is not yet old sends nothing
-  unless the QP owes an ACK.
+  unless the QP owes an ACK, and a hole probe then sends one only if the QP
+  has a spare ACK.
 * Ticks are 16 bits wide. A waiting hole is probed within the bound below,
   far less than 2^16 ticks, so its age never wraps before it is NACKed.
 
@@ -1203,8 +1208,9 @@ The retransmission tracker takes one event per cycle over all QPs (ACKs,
 sent packets, timer expiries and Read retirements together) and at most one
 event of one QP every three cycles. A QP sends a packet at most every 8
 cycles, and its peer sends at most one ACK per accepted packet (ACK
-coalescing makes ACKs rarer), so one QP needs at most two events every 8
-cycles and the tracker keeps up with every QP at full rate. A sent packet
+coalescing makes ACKs rarer) and one ACK timer answer every ``ACK_DELAY``
+cycles, so one QP needs little more than two events every 8 cycles and the
+tracker keeps up with every QP at full rate. A sent packet
 is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
 one another.
 
