@@ -993,7 +993,9 @@ Every ACK other than that of a retirement uses one spare ACK if there is
 one. A trigger that finds none waits for the next ACK of the QP.
 
 A QP owes an ACK while it has an unacknowledged packet, and its ACK timer
-runs while it owes one. The timer expires ``ACK_DELAY`` cycles after it
+runs while it owes one. The timer is not started while the QP has no spare
+ACK and a hole waits for its GAP NACK (see Loss decision), because the NACK
+acknowledges the QP's packets. The timer expires ``ACK_DELAY`` cycles after it
 starts. The QP then sends an ACK if it has a spare ACK or if no packet has
 arrived since the timer started, and otherwise the timer starts again. A
 one-packet message that retires within ``ACK_DELAY`` cycles of its packet is
@@ -1081,7 +1083,8 @@ keeps per QP a hole timer beside its ACK timer.
   again at once if the verdict still leaves a hole waiting. This happens
   when ``c`` has moved on to a further hole since the timer was armed.
 * The ACK timer probes a QP only while it owes an ACK, as it does for a QP
-  without a hole. Such a probe checks the hole like any other.
+  without a hole, and it is not started for a waiting hole while the QP has
+  no spare ACK. Such a probe checks the hole like any other.
 
 A hole at ``c`` therefore costs one hole probe. When ``c`` moves on to a
 further hole before that probe, the probe finds the new hole young and the
