@@ -276,13 +276,17 @@ have ``hole`` clear and hole probes have it set. The checker
 QP_ATTR commands, less the hole probes sent, and asserts that no hole probe
 is sent while that count is zero (``a_hole_probe_bound``).
 
-The ACK state of a QP also holds its spare ACKs (8 bits, held at 255). The
-verdict queue carries ``msg_open``, so the modify stage can tell the first
-packet of a message, whose ACK is left to the retirement. The checker counts
-per QP, in the order of the modify stage and from the QP's last command on,
-the accepted data packets and ACK_REQs, duplicates, NACKs and ECN echoes, less
-the ACKs sent, and asserts that no ACK is sent while that count is zero
-(``a_ack_allowance``).
+The ACK state of a QP also holds its spare ACKs (8 bits, held at 255) and a
+flag that a packet came after the ACK timer started, which the timer's probe
+clears. The ACK timer is not armed for a QP without spare ACKs while its hole
+timer is armed. The verdict queue carries ``msg_open``, so the modify stage can tell
+the first packet of a message, whose ACK is left to the retirement. The
+checker counts per QP, in the order of the modify stage, the accepted data
+packets and ACK_REQs, duplicates, NACKs, ECN echoes and ACK timer probes,
+less the ACKs sent, and asserts that no ACK is sent while that count is zero
+(``a_ack_allowance``). The count is kept across commands, because a command
+overtakes the verdicts queued before it, and a retirement among them still
+sends its ACK.
 
 The sender keeps ``una``, ``next``, a retransmit cursor, a retry count and the
 current timeout per QP. A SACK bitmap is merged into the QP's scoreboard. A gap

@@ -22,6 +22,7 @@ bind jsl_ack_gen jsl_ack_gen_chk #(
     .ev_opcode          (s1_ev.opcode),
     .ev_nack            (s1_ev.nack),
     .ev_ecn             (s1_ev.ecn_ce),
+    .ev_hole            (s1_ev.hole_probe),
     .enable             (cfg.enable),
     .discard            (discard),
     .cnt_valid          (cnt.valid),

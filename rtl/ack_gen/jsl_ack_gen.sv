@@ -28,6 +28,7 @@ module jsl_ack_gen
     logic [7:0]        count;       // accepted packets not yet acknowledged
     logic [7:0]        spare;       // ACKs left to the count, the flag and the timer
     logic              armed;       // entry in the timer queue
+    logic              fresh;       // a packet came after the timer started
     logic              hole_armed;  // entry in the hole timer queue
     logic              ecn;
     logic [PATH_W-1:0] ecn_path;
@@ -294,8 +295,9 @@ module jsl_ack_gen
   // SPARE ACKS
   // The first packet of a message leaves its ACK to the retirement that moves the
   // credit. Every other accepted packet adds one spare ACK, and only a spare ACK
-  // answers the count, the flag or the timer, so a one-packet message is answered
-  // once, with its credit.
+  // answers the count or the flag, so a one-packet message that retires within the
+  // ACK delay is answered once, with its credit. Without a spare ACK the ACK timer
+  // answers only when no packet came since it started, and starts again otherwise.
   logic s1_data;
   logic adds_spare;
 
@@ -319,6 +321,7 @@ module jsl_ack_gen
           ack_path          = s1_ev.path;
           if ((s1_ev.decision == VD_ACCEPT) && is_data(s1_ev.opcode)) begin
             counted.count = (cur.count == 8'hFF) ? cur.count : cur.count + 1'b1;
+            counted.fresh = cur.armed;
             if (adds_spare && (cur.spare != 8'hFF)) begin
               counted.spare = cur.spare + 1'b1;
             end
@@ -338,8 +341,10 @@ module jsl_ack_gen
             counted.hole_armed = 1'b0;
           end else begin
             counted.armed = 1'b0;
+            counted.fresh = 1'b0;
           end
-          trigger = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0) && have_spare) ||
+          trigger = ((s1_ev.decision == VD_ACCEPT) && (cur.count != '0) &&
+                     (have_spare || (!s1_ev.hole_probe && !cur.fresh))) ||
               (s1_ev.nack != NACK_NONE);
         end
         default: trigger = 1'b1;
@@ -359,6 +364,7 @@ module jsl_ack_gen
     upd = counted;
     if (send) begin
       upd.count = '0;
+      upd.fresh = 1'b0;
       upd.ecn   = 1'b0;
       if ((s1_ev.kind != CTX_RETIRE) && (counted.spare != '0)) begin
         upd.spare = counted.spare - 1'b1;
@@ -374,7 +380,10 @@ module jsl_ack_gen
     if (discard) begin
       upd.ecn = 1'b0;
     end
-    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && (upd.spare != '0) && !upd.armed;
+    // A waiting hole leaves the packets of a QP without spare ACKs to its GAP
+    // NACK, so the hole costs no ACK timer probe.
+    arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed &&
+        ((upd.spare != '0) || !(upd.hole_armed || s1_ev.gap_wait));
     if (arm) begin
       upd.armed = 1'b1;
     end

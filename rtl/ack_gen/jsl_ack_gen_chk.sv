@@ -25,6 +25,7 @@ module jsl_ack_gen_chk
     input opcode_e ev_opcode,
     input nack_e ev_nack,
     input logic ev_ecn,
+    input logic ev_hole,
     input logic enable,
     input logic discard,
     input logic cnt_valid,
@@ -123,10 +124,10 @@ module jsl_ack_gen_chk
                    (attr_take && (attr_qp == hole_qp)));
 
   // ACK ALLOWANCE
-  // Each accepted data packet or ACK_REQ, duplicate, NACK and ECN echo allows its QP
-  // one ACK, and a QP command starts the count again. Timer answers are paid for by
-  // the packets they acknowledge. The count follows the events in the order of the
-  // modify stage, where commands overtake queued verdicts.
+  // Each accepted data packet or ACK_REQ, duplicate, NACK, ECN echo and ACK timer
+  // probe allows its QP one ACK. Commands
+  // leave the count alone, because a command overtakes the verdicts queued before it
+  // and a retirement among them still sends its ACK.
   logic [15:0] allowance[QPS];
   logic [1:0] allow_add;
   logic [16:0] allow_sum;
@@ -151,6 +152,9 @@ module jsl_ack_gen_chk
     if (accepted_data && ev_ecn) begin
       allow_add = allow_add + 2'd1;
     end
+    if ((ev_kind == CTX_PROBE) && (ev_decision == VD_ACCEPT) && !ev_hole) begin
+      allow_add = allow_add + 2'd1;
+    end
     allow_sum = {1'b0, allowance[ev_qp]} + 17'(allow_add);
   end
 
@@ -159,9 +163,7 @@ module jsl_ack_gen_chk
       for (int q = 0; q < QPS; q++) begin
         allowance[q] <= '0;
       end
-    end else if (ev_valid && ev_cmd) begin
-      allowance[ev_qp] <= '0;
-    end else if (ev_valid) begin
+    end else if (ev_valid && !ev_cmd) begin
       if (allow_sum[16]) begin
         allowance[ev_qp] <= 16'hFFFF;
       end else if (ack_push && (allow_sum != '0)) begin

@@ -48,6 +48,7 @@ module tb_ack_gen;
     int spare;  // ACKs left to the count, the flag and the timer
     int open;  // messages opened and not yet retired
     bit armed;
+    bit fresh;  // a packet came after the timer started
     bit ecn;
     int ecn_path;
     int last_path;
@@ -76,33 +77,33 @@ module tb_ack_gen;
     bit hole;
   } probe_t;
 
-  qp_t     qp            [NQP];
-  tx_pkt_t expect_q      [  $];  // exact model, no backpressure
-  tx_pkt_t nack_q        [  $];  // NACKs that must all appear, in order
-  probe_t  probe_q       [  $];
-  int      last_ack_psn  [NQP];
-  int      last_ack_credit[NQP];
-  int      acks_of       [NQP];
-  int      modelled_of   [NQP];  // ACKs the model sends
-  bit      exact;
-  bit      traffic;
-  int      acks;
-  int      nacks;
-  int      probes;
-  int      coalesced;
-  int      ecn_echoes;
-  int      ce_marks = 0;
-  int      ack_ready_pct;
-  int      stall_until;
-  bit      cmd_quiet;
-  bit      probe_drops;  // probes may find their QP out of service
-  bit      lossy;  // NACKs and echoes may be dropped, while disabled
-  int      urgent_expected = 0;  // NACKs and echoes the model triggers
-  int      urgent_seen = 0;
-  int      dropped = 0;
-  int      disabled_hold = 0;
-  int      gap_probes = 0;  // probes that found a hole waiting
-  int      probe_nacks = 0;
+  qp_t qp[NQP];
+  tx_pkt_t expect_q[$];  // exact model, no backpressure
+  tx_pkt_t nack_q[$];  // NACKs that must all appear, in order
+  probe_t probe_q[$];
+  int last_ack_psn[NQP];
+  int last_ack_credit[NQP];
+  int acks_of[NQP];
+  int modelled_of[NQP];  // ACKs the model sends
+  bit exact;
+  bit traffic;
+  int acks;
+  int nacks;
+  int probes;
+  int coalesced;
+  int ecn_echoes;
+  int ce_marks = 0;
+  int ack_ready_pct;
+  int stall_until;
+  bit cmd_quiet;
+  bit probe_drops;  // probes may find their QP out of service
+  bit lossy;  // NACKs and echoes may be dropped, while disabled
+  int urgent_expected = 0;  // NACKs and echoes the model triggers
+  int urgent_seen = 0;
+  int dropped = 0;
+  int disabled_hold = 0;
+  int gap_probes = 0;  // probes that found a hole waiting
+  int probe_nacks = 0;
 
   function automatic void fail(string text);
     $fatal(1, "[%0d] %s", cycle, text);
@@ -114,6 +115,7 @@ module tb_ack_gen;
       qp[q].spare = 0;
       qp[q].open = 0;
       qp[q].armed = 0;
+      qp[q].fresh = 0;
       qp[q].ecn = 0;
       qp[q].ecn_path = 0;
       qp[q].last_path = 0;
@@ -175,8 +177,9 @@ module tb_ack_gen;
   endfunction
 
   // Coalescing rules applied to one verdict in the order of the stream. The
-  // count, the flag and the timer are answered only while the QP has a spare
-  // ACK, which every accepted packet but the first of a message adds. The
+  // count and the flag are answered only while the QP has a spare ACK, which
+  // every accepted packet but the first of a message adds. The timer answers
+  // with a spare ACK, or without one when no packet came since it started. The
   // retirement that moves the credit is always answered.
   function automatic void model(verdict_t v);
     int q;
@@ -193,6 +196,7 @@ module tb_ack_gen;
         if (v.decision == VD_ACCEPT && is_data(v.desc.th.opcode)) begin
           if (qp[q].count < 255) qp[q].count++;
           if (!v.msg_open && qp[q].spare < 255) qp[q].spare++;
+          qp[q].fresh = qp[q].armed;
           if (v.desc.ecn_ce) begin
             qp[q].ecn = 1;
             qp[q].ecn_path = int'(v.desc.th.path);
@@ -205,10 +209,13 @@ module tb_ack_gen;
         end
       end
       CTX_PROBE: begin
+        trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0) &&
+                   (qp[q].spare != 0 || (!v.hole_probe && !qp[q].fresh))) || (v.nack != NACK_NONE);
         if (v.hole_probe) qp[q].hole_armed = 0;
-        else qp[q].armed = 0;
-        trigger = ((v.decision == VD_ACCEPT) && (qp[q].count != 0) && (qp[q].spare != 0)) ||
-            (v.nack != NACK_NONE);
+        else begin
+          qp[q].armed = 0;
+          qp[q].fresh = 0;
+        end
       end
       default: trigger = 1;
     endcase
@@ -220,10 +227,12 @@ module tb_ack_gen;
       if (v.nack != NACK_NONE) nack_q.push_back(p);
       modelled_of[q]++;
       qp[q].count = 0;
+      qp[q].fresh = 0;
       qp[q].ecn   = 0;
       if (v.kind != CTX_RETIRE && qp[q].spare != 0) qp[q].spare--;
     end
-    if (qp[q].count != 0 && qp[q].spare != 0 && !qp[q].armed) begin
+    if (qp[q].count != 0 && !qp[q].armed && (qp[q].spare != 0 || !(qp[q].hole_armed || v.gap_wait)))
+    begin
       qp[q].armed = 1;
       qp[q].arm_time = cycle;
     end
@@ -248,8 +257,8 @@ module tb_ack_gen;
     qp[q].old_tick = int'(dut.tick_now) + $urandom_range(0, 6);
     qp[q].holes++;
     v.gap_start = 1'b1;
-    v.gap_wait = 1'b1;
-    v.gap_left = LEFT_W'(ticks_left(q));
+    v.gap_wait  = 1'b1;
+    v.gap_left  = LEFT_W'(ticks_left(q));
   endfunction
 
   function automatic verdict_t base_verdict(int q);
@@ -362,14 +371,16 @@ module tb_ack_gen;
         // under backpressure the generator may hold an ACK back, so the
         // timer is only timed against the model when the port is ready
         if (probe.data.hole) begin
-          if (!qp[q].hole_armed) fail($sformatf("hole probe for QP %0d without an armed hole timer", q));
+          if (!qp[q].hole_armed)
+            fail($sformatf("hole probe for QP %0d without an armed hole timer", q));
           if (int'(dut.tick_now) < qp[q].hole_due) fail("hole probe before its hole is old");
           if (cycle < qp[q].hole_arm_time + ACK_DELAY) fail("hole probe before the ACK delay");
           if (exact && cycle > qp[q].hole_arm_time + (qp[q].hole_left + 1) * US + 2 * ACK_DELAY + 40)
             fail("hole probe late");
           qp[q].hole_probes++;
           if (qp[q].hole_probes > qp[q].holes)
-            fail($sformatf("QP %0d: %0d hole probes for %0d holes", q, qp[q].hole_probes, qp[q].holes));
+            fail($sformatf(
+                 "QP %0d: %0d hole probes for %0d holes", q, qp[q].hole_probes, qp[q].holes));
         end else if (exact) begin
           if (!qp[q].armed) fail($sformatf("probe for QP %0d that has no pending ACK", q));
           if (cycle < qp[q].arm_time + ACK_DELAY) fail("probe before the ACK delay");
@@ -378,9 +389,9 @@ module tb_ack_gen;
         // a probe armed before a command carries the old generation
         if (int'(probe.data.gen) != qp[q].gen && int'(probe.data.gen) != qp[q].old_gen)
           fail("probe generation");
-        p.qpn = q;
-        p.gen = int'(probe.data.gen);
-        p.due = cycle + $urandom_range(2, 10);
+        p.qpn  = q;
+        p.gen  = int'(probe.data.gen);
+        p.due  = cycle + $urandom_range(2, 10);
         p.hole = probe.data.hole;
         probe_q.push_back(p);
         probes++;
@@ -405,7 +416,10 @@ module tb_ack_gen;
         end
         if (got.th.nack != NACK_NONE) begin
           // the ECN echo of a NACK depends on ACKs held back, so it is left out
-          while (lossy && nack_q.size() > 0 && !same_nack(got, nack_q[0])) void'(nack_q.pop_front());
+          while (lossy && nack_q.size() > 0 && !same_nack(
+              got, nack_q[0]
+          ))
+          void'(nack_q.pop_front());
           if (nack_q.size() == 0 || !same_nack(got, nack_q[0])) fail("NACK lost or out of order");
           void'(nack_q.pop_front());
           nacks++;
@@ -542,10 +556,15 @@ module tb_ack_gen;
     if (exact && expect_q.size() != 0) fail("expected ACKs missing");
   endtask
 
-  // One verdict between the random ones, at a negative edge.
+  // One verdict between the random ones, at a negative edge. Probe verdicts are
+  // held back for a cycle first, so the force never hides one from the generator.
   verdict_t put_data;
 
   task automatic put(verdict_t v);
+    bit quiet;
+    quiet = cmd_quiet;
+    @(negedge clk);
+    cmd_quiet = 1;
     @(negedge clk);
     while (verdict.hold) @(negedge clk);
     put_data = v;
@@ -555,6 +574,7 @@ module tb_ack_gen;
     release verdict.valid;
     release verdict.data;
     verdict.valid = 1'b0;
+    cmd_quiet = quiet;
     model(v);
   endtask
 
@@ -584,11 +604,11 @@ module tb_ack_gen;
   endtask
 
   // Write messages of one QP, the ACK request flag on the last packet of every
-  // flag_every-th message, each retired some time after its last packet. The
-  // ACKs drawn must match the model and never outnumber the packets, and the
-  // last one carries the latest state.
+  // flag_every-th message, each retired retire_min to retire_max cycles after its
+  // last packet. The ACKs drawn must match the model and stay within the bound,
+  // and the last one carries the latest state.
   task automatic run_messages(int q, int count, int packets, int spacing, int flag_every,
-                              output int drawn);
+                              int retire_min, int retire_max, int bound, output int drawn);
     int acks_before;
     int modelled_before;
     acks_before = acks_of[q];
@@ -599,26 +619,33 @@ module tb_ack_gen;
       for (int k = 0; k < packets; k++) begin
         put_packet(q, k == 0, k == packets - 1, (k == packets - 1) && (m % flag_every == 0));
       end
-      repeat ($urandom_range(20, 3 * ACK_DELAY / 2)) @(posedge clk);
+      repeat ($urandom_range(retire_min, retire_max)) @(posedge clk);
       put_retire(q);
       while (cycle < start + spacing) @(posedge clk);
     end
     drain(4 * ACK_DELAY);
-    check_drawn(q, acks_before, modelled_before, count * packets, drawn);
+    check_drawn(q, acks_before, modelled_before, bound, drawn);
   endtask
 
-  task automatic check_drawn(int q, int acks_before, int modelled_before, int packets, output int drawn);
+  task automatic check_drawn(int q, int acks_before, int modelled_before, int bound,
+                             output int drawn);
     drawn = acks_of[q] - acks_before;
     if (drawn != modelled_of[q] - modelled_before)
-      fail($sformatf("QP %0d: %0d ACKs, the model sends %0d", q, drawn, modelled_of[q] - modelled_before));
-    if (drawn > packets) fail($sformatf("QP %0d: %0d ACKs for %0d packets", q, drawn, packets));
+      fail($sformatf(
+           "QP %0d: %0d ACKs, the model sends %0d", q, drawn, modelled_of[q] - modelled_before));
+    if (drawn > bound) fail($sformatf("QP %0d: %0d ACKs, at most %0d allowed", q, drawn, bound));
     if (last_ack_credit[q] != qp[q].credit)
-      fail($sformatf("QP %0d: last ACK carries credit %0d, the credit is %0d", q, last_ack_credit[q],
-                     qp[q].credit));
+      fail($sformatf(
+           "QP %0d: last ACK carries credit %0d, the credit is %0d",
+           q,
+           last_ack_credit[q],
+           qp[q].credit
+           ));
     if (last_ack_psn[q] != qp[q].cum_psn) fail($sformatf("QP %0d: last ACK behind", q));
   endtask
 
-  // A sender stopped by credit after eight one-packet messages. Each retirement
+  // A sender stopped by credit after eight one-packet messages. The ACK timer
+  // answers them once, when no packet came for a whole ACK delay, each retirement
   // is answered with its credit, and so is the ACK_REQ of the sender's timer.
   task automatic run_credit_stop(int q);
     int acks_before;
@@ -631,8 +658,15 @@ module tb_ack_gen;
       put_packet(q, 1'b1, 1'b1, 1'b1);
       repeat (2) @(posedge clk);
     end
-    repeat (2 * ACK_DELAY) @(posedge clk);
-    if (acks_of[q] != acks_before) fail("one-packet message answered before its retirement");
+    repeat (3 * ACK_DELAY) @(posedge clk);
+    if (acks_of[q] - acks_before != modelled_of[q] - modelled_before || acks_of[q] - acks_before > 1)
+      fail($sformatf(
+           "%0d ACKs before the retirements, the model sends %0d",
+           acks_of[q] - acks_before,
+           modelled_of[q] - modelled_before
+           ));
+    acks_before = acks_of[q];
+    modelled_before = modelled_of[q];
     for (int m = 0; m < 8; m++) begin
       int acks_then;
       acks_then = acks_of[q];
@@ -702,6 +736,25 @@ module tb_ack_gen;
     if (acks != 1) fail("verdict from the first cycle after reset was lost");
     $display("[%0d] first verdict after reset acknowledged", cycle);
 
+    // one-packet and longer Writes of one QP, then a sender stopped by credit, on a
+    // QP that has seen no traffic, so the checker's count starts from zero
+    begin
+      int drawn;
+      traffic = 0;
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_messages(4, 12, 1, 400, 2, 20, ACK_DELAY - 20, 12, drawn);
+      $display("[%0d] 12 one-packet Writes, every second flagged: %0d ACKs", cycle, drawn);
+      run_messages(4, 6, 5, 600, 1, 20, 3 * ACK_DELAY / 2, 30, drawn);
+      $display("[%0d] 6 Writes of 5 packets: %0d ACKs", cycle, drawn);
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_messages(4, 6, 1, 800, 1, 3 * ACK_DELAY, 4 * ACK_DELAY, 12, drawn);
+      $display("[%0d] 6 one-packet Writes retired after the ACK delay: %0d ACKs", cycle, drawn);
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_credit_stop(4);
+      $display("[%0d] stopped sender: 8 retirements and an ACK_REQ answered with the credit",
+               cycle);
+    end
+
     // exact model, ACK port always ready
     traffic = 1;
     repeat (6000) @(posedge clk);
@@ -710,20 +763,6 @@ module tb_ack_gen;
     // every CE mark is echoed by an ACK of its own while the ACK port keeps up
     if (ce_marks == 0 || ecn_echoes != ce_marks)
       fail($sformatf("%0d ECN echoes for %0d CE marks", ecn_echoes, ce_marks));
-
-    // one-packet and longer Writes of one QP, then a sender stopped by credit
-    begin
-      int drawn;
-      traffic = 0;
-      run_cmd(CMD_QP_MODIFY, 4);
-      run_messages(4, 12, 1, 400, 2, drawn);
-      $display("[%0d] 12 one-packet Writes, every second flagged: %0d ACKs", cycle, drawn);
-      run_messages(4, 6, 5, 600, 1, drawn);
-      $display("[%0d] 6 Writes of 5 packets: %0d ACKs", cycle, drawn);
-      run_cmd(CMD_QP_MODIFY, 4);
-      run_credit_stop(4);
-      $display("[%0d] stopped sender: 8 retirements and an ACK_REQ answered with the credit", cycle);
-    end
 
     // A hole with no later arrival waits three ACK delays and more. Its hole
     // timer entry comes round without probing, and the one probe finds it old
@@ -856,7 +895,8 @@ module tb_ack_gen;
       repeat (3000) @(posedge clk);
       traffic = 0;
       repeat (10 * ACK_DELAY) @(posedge clk);
-      if (disabled_hold != 0) fail($sformatf("hold raised for %0d cycles while disabled", disabled_hold));
+      if (disabled_hold != 0)
+        fail($sformatf("hold raised for %0d cycles while disabled", disabled_hold));
       if (dropped == 0) fail("no NACK or echo was dropped while disabled");
       @(negedge clk);
       cfg.enable = 1'b1;
@@ -865,29 +905,41 @@ module tb_ack_gen;
       drain(5000);
       lossy = 0;
       if (urgent_expected - expected_before != urgent_seen - seen_before + dropped)
-        fail($sformatf("%0d NACKs and echoes triggered, %0d sent, %0d dropped", urgent_expected - expected_before,
-                       urgent_seen - seen_before, dropped));
+        fail($sformatf(
+             "%0d NACKs and echoes triggered, %0d sent, %0d dropped",
+             urgent_expected - expected_before,
+             urgent_seen - seen_before,
+             dropped
+             ));
       if (ce_marks - ce_before < ecn_echoes - echoes_before) fail("more echoes than CE marks");
       // every QP gets an ACK of its latest state once the port opens
       for (int q = 0; q < NQP; q++) begin
         if (last_ack_psn[q] != qp[q].cum_psn) begin
-          fail($sformatf("QP %0d last ACK %0d after the drops, latest state %0d", q, last_ack_psn[q],
-                         qp[q].cum_psn));
+          fail($sformatf(
+               "QP %0d last ACK %0d after the drops, latest state %0d",
+               q,
+               last_ack_psn[q],
+               qp[q].cum_psn
+               ));
         end
       end
       nack_q.delete();
-      $display("[%0d] disabled: %0d NACKs and echoes dropped, %0d sent, verdicts never held", cycle, dropped,
-               urgent_seen - seen_before);
+      $display("[%0d] disabled: %0d NACKs and echoes dropped, %0d sent, verdicts never held",
+               cycle, dropped, urgent_seen - seen_before);
     end
 
-    // reset in mid-traffic, then the exact model again
-    exact = 1;
+    // Reset in mid-traffic with ACKs held in the output queue, then the exact
+    // model again. The model has no room for ACKs left pending by a full output
+    // queue, so it runs with the ACK port always ready.
+    exact = 0;
     ack_ready_pct = 80;
     traffic = 1;
     repeat (700) @(posedge clk);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     clear_model();
+    exact = 1;
+    ack_ready_pct = 100;
     traffic = 0;
     rst_n <= 1'b1;
     @(posedge clk);
@@ -900,8 +952,8 @@ module tb_ack_gen;
 
     if (acks < 500 || nacks < 20 || probes < 20 || ecn_echoes < 10 || gap_probes < 20 || probe_nacks < 10)
       fail("too little was covered");
-    $display("ACKs %0d, NACKs %0d, probes %0d (%0d of waiting holes, %0d NACKed), ECN echoes %0d", acks, nacks,
-             probes, gap_probes, probe_nacks, ecn_echoes);
+    $display("ACKs %0d, NACKs %0d, probes %0d (%0d of waiting holes, %0d NACKed), ECN echoes %0d",
+             acks, nacks, probes, gap_probes, probe_nacks, ecn_echoes);
     $display("TEST PASSED");
     $finish;
   end
