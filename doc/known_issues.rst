@@ -235,6 +235,12 @@ Open faults and limits
   ones used (seen in ``mr_write_args``, MR 102 took MR 103's arguments).
   Software must not write the argument registers while ``busy`` is set; the
   specification does not yet say so.
+- A one-packet message starts the responder's ACK timer while its ACK waits
+  for the retirement, so such traffic costs the context pipeline one ACK
+  timer probe per ``ACK_DELAY`` and QP, and a second one when another packet
+  came after the timer started. In the simulator at seed 1
+  ``mr_write_done_max`` of ``mr_write_load`` rose from 339 to 399 cycles
+  (bound 465) and ``cqe_latency_max`` from 26 to 28 cycles.
 - ``mr_write_load`` thins the load QPs' ACKs in the fabric, which it no
   longer needs now that a one-packet Write draws one ACK. Without the
   thinning it passes in the simulator at seed 1 with no ``NO_BUF`` drop at
