@@ -242,13 +242,17 @@ Open faults and limits
   timeouts.
 - A loss is charged to the path of the PSN's first transmission, even when the
   lost copy was a resend on another path.
-- One-packet Writes draw two ACKs from the responder (the packet's own and
-  the credit's), against the specification's at most one ACK per packet. At
-  a frame a cycle the requester then dropped ACK frames with ``NO_BUF``,
-  fatal NACKs among them, so ``mr_write_load`` thins the load QPs' ACKs in
-  the fabric. What a requester does after dropping a fatal NACK was not
-  traced.
-- The steering bit cannot be set below 12.
+- A one-packet message starts the responder's ACK timer while its ACK waits
+  for the retirement, so such traffic costs the context pipeline one ACK
+  timer probe per ``ACK_DELAY`` and QP, and a second one when another packet
+  came after the timer started. In the simulator at seed 1
+  ``mr_write_done_max`` of ``mr_write_load`` rose from 339 to 399 cycles
+  (bound 465) and ``cqe_latency_max`` from 26 to 28 cycles.
+- ``mr_write_load`` thins the load QPs' ACKs in the fabric, which it no
+  longer needs now that a one-packet Write draws one ACK. Without the
+  thinning it passes in the simulator at seed 1 with no ``NO_BUF`` drop at
+  either instance. What a requester does after it drops a fatal NACK for
+  lack of receive buffer room was not traced.
 
 Verification not complete
 -------------------------
