@@ -200,6 +200,7 @@ package jsl_tb_pkg;
     int unsigned extra_delay;
     bit drop;
     bit mac_err;  // rx_tuser on the last beat
+    bit user_early;  // rx_tuser on every beat before the last
     jsl_tb_copy copy_rec;  // fate of a data copy, kept while the fabric audits resends
     longint unsigned t_accept;
     int seq;  // order of the data packets of one QP at the egress check
@@ -946,7 +947,7 @@ package jsl_tb_pkg;
       vif.rx_tdata <= data;
       vif.rx_tkeep <= keep;
       vif.rx_tlast <= (base + count == rx_cur.data.size());
-      vif.rx_tuser <= (base + count == rx_cur.data.size()) && rx_cur.mac_err;
+      vif.rx_tuser <= (base + count == rx_cur.data.size()) ? rx_cur.mac_err : rx_cur.user_early;
     endfunction
   endclass
 

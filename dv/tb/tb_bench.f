@@ -13,4 +13,5 @@ dv/tests/jsl_tests_path_pkg.sv
 dv/tests/jsl_tests_review_pkg.sv
 dv/tests/jsl_tests_load_pkg.sv
 dv/tests/jsl_tests_cause_pkg.sv
+dv/tests/jsl_tests_port_pkg.sv
 dv/tb/tb_top.sv

@@ -1,0 +1,542 @@
+package jsl_tests_port_pkg;
+  import jsl_pkg::*;
+  import jsl_tb_pkg::*;
+  import jsl_tb_sizes_pkg::*;
+  import jsl_tests_pkg::*;
+
+  // RESET OUTPUTS
+  localparam int RESET_QPS = 4;
+  localparam int RESET_CYCLES = 8;  // rst_n low this long at each reset
+  localparam int RESET_SEND_LEN = 8192;  // Writes from A
+  localparam int RESET_PLACE_LEN = 4096;  // Writes from B, placed at A
+  localparam int RESET_MSGS = 3;
+  localparam int RESET_POINT_LIMIT = 100000;  // cycles to wait for the traffic to reach a reset point
+  localparam int STRAY_BYTES = 300;  // frame offered in the first cycle after reset
+  localparam int SWEEP_LIMIT = 40000;
+  localparam int FAULT_LINES = 40;
+
+  // MAC ERROR FLAG
+  localparam int USER_CLEAN = 0;  // rx_tuser low throughout
+  localparam int USER_EARLY = 1;  // high on every beat but the last
+  localparam int USER_LAST = 2;  // high on the last beat
+  localparam int USER_QPS = 12;
+  localparam int USER_EARLY_QPS = 6;
+  localparam int USER_LAST_QPS = 3;
+  localparam int USER_FRAME_MIN = 400;
+  localparam int USER_FRAME_MAX = 3300;
+  localparam int WRITE_FRAME_BYTES = 82;  // Ethernet, IPv4, UDP, WRITE header and CRC around the payload
+  localparam int USER_TIMEOUT_US = 50;  // resends come well after the counters are read
+  localparam int USER_SETTLE = 4000;
+
+  // ACKS PER PACKET
+  localparam int ACK_QPN = 120;
+  localparam int ACK_SPACED = 12;
+  localparam int ACK_SPACING = 400;
+  localparam int ACK_BURST = 24;  // three times the message credit
+  localparam int ACK_DELAY_RESET = 768;
+  localparam int ACK_BURST_LIMIT = 30000;  // well inside the 200 us timeout, so no ACK_REQ is needed
+
+  // SMALL-MESSAGE RATE
+  localparam int RATE_QPS = 10;
+  localparam int RATE_MSGS = 160;
+  localparam int RATE_LEN = 64;
+  localparam int RATE_STRIDE = 128;  // one host beat per buffer
+  localparam int RATE_HOST_LAT = 2;
+  localparam real RATE_MIN = 0.9;
+
+  // OUTPUTS THAT MUST BE LOW IN RESET
+  function automatic void add_high(ref string names[$], input string name, input logic value);
+    if (value !== 1'b0) names.push_back(name);
+  endfunction
+
+  function automatic void high_outputs(jsl_tb_env env, int side, ref string names[$]);
+    virtual jsl_tb_mac_if mac = env.mac_vif[side];
+    virtual jsl_tb_apb_if apb = env.apb_vif[side];
+    add_high(names, "rx_tready", mac.rx_tready);
+    add_high(names, "tx_tvalid", mac.tx_tvalid);
+    add_high(names, "pready", apb.pready);
+    add_high(names, "rate_valid", apb.rate_valid);
+    for (int port = 0; port < 2; port++) begin
+      virtual jsl_tb_axi_if axi = env.axi_vif[2*side+port];
+      string m = $sformatf("m%0d_", port);
+      add_high(names, {m, "awvalid"}, axi.awvalid);
+      add_high(names, {m, "wvalid"}, axi.wvalid);
+      add_high(names, {m, "bready"}, axi.bready);
+      add_high(names, {m, "arvalid"}, axi.arvalid);
+      add_high(names, {m, "rready"}, axi.rready);
+    end
+  endfunction
+
+  // Samples both instances on the falling edge, half a cycle from every change, so the first cycle of a
+  // reset is the one right after the edge that drove rst_n low.
+  class reset_watch;
+    jsl_tb_env env;
+    string round = "power-on reset";
+    longint unsigned cycle;
+    longint unsigned low_cycles[2];
+    int low_run[2];  // cycles of the present reset so far
+    longint unsigned ready_rise[2];  // first cycle with rx_tready high since the last reset, 0 before
+    int high_cycles[string];  // reset cycles in which each output of either instance was high
+    int high_first[string];  // of those, first cycles of a reset
+    string faults[$];
+    int fault_count;
+
+    function new(jsl_tb_env env);
+      this.env = env;
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge env.apb_vif[0].clk);
+        cycle++;
+        for (int s = 0; s < 2; s++) sample(s);
+      end
+    endtask
+
+    function void sample(int s);
+      string names[$];
+      string list = "";
+      if (env.apb_vif[s].rst_n !== 1'b0) begin
+        low_run[s] = 0;
+        if (ready_rise[s] == 0 && env.mac_vif[s].rx_tready === 1'b1) ready_rise[s] = cycle;
+        return;
+      end
+      low_run[s]++;
+      low_cycles[s]++;
+      ready_rise[s] = 0;
+      high_outputs(env, s, names);
+      if (names.size() == 0) return;
+      fault_count++;
+      foreach (names[i]) begin
+        string name = {side_name(s), " ", names[i]};
+        high_cycles[name] = high_cycles.exists(name) ? high_cycles[name] + 1 : 1;
+        if (!high_first.exists(name)) high_first[name] = 0;
+        if (low_run[s] == 1) high_first[name]++;
+        list = {list, " ", names[i]};
+      end
+      if (faults.size() < FAULT_LINES)
+        faults.push_back($sformatf("%s, instance %s, reset cycle %0d of %0d:%s", round, side_name(s), low_run[s],
+                                   RESET_CYCLES, list));
+    endfunction
+
+    function string summary();
+      string text = "";
+      foreach (high_cycles[name])
+        text = {text, $sformatf("\n    %s high in %0d reset cycles, %0d of them first cycles", name, high_cycles[name],
+                                high_first[name])};
+      return text;
+    endfunction
+  endclass
+
+  // TRAFFIC FOR THE RESET POINTS
+  // Software returns no CQE while a reset point is awaited, so the APB port is idle when rst_n falls.
+  task automatic reset_traffic(jsl_tb_env env, ref jsl_tb_qp qps[$]);
+    jsl_tb_msg m;
+    qps.delete();
+    connect_many(env, RESET_QPS, 24'h000800, 0, qps);
+    for (int s = 0; s < 2; s++) foreach (env.sw[s].cq_list[i]) env.sw[s].hold_cq[env.sw[s].cq_list[i]] = 1;
+    for (int n = 0; n < RESET_MSGS; n++) begin
+      foreach (qps[i]) begin
+        env.post(m, 0, qps[i].qpn, OP_WRITE, RESET_SEND_LEN, 0, 0, 0);
+        env.post(m, 1, qps[i].qpn, OP_WRITE, RESET_PLACE_LEN, 0, 0, 0);
+      end
+    end
+    foreach (qps[i]) begin
+      env.ring(0, qps[i].qpn);
+      env.ring(1, qps[i].qpn);
+    end
+  endtask
+
+  // Returns on the rising edge after the cycle in which the point was seen, so the reset that starts there
+  // meets the transfer still under way.
+  task automatic await_point(jsl_tb_env env, int point, output string seen);
+    longint unsigned deadline = tb_cycle + RESET_POINT_LIMIT;
+    seen = "";
+    if (point == 2) begin
+      env.cycles(500 + rnd(3000));
+      seen = "a random cycle of the traffic";
+      return;
+    end
+    while (seen == "") begin
+      @(negedge env.apb_vif[0].clk);
+      if (tb_cycle > deadline) tb_fail("reset_outputs", $sformatf("traffic never reached reset point %0d", point));
+      if (point == 0) begin
+        for (int port = 0; port < 2; port++) begin
+          virtual jsl_tb_axi_if axi = env.axi_vif[port];
+          if (axi.wvalid === 1'b1 && axi.wlast === 1'b0 && seen == "")
+            seen = $sformatf("A's m%0d_wvalid inside a payload burst", port);
+        end
+      end else if (env.mac_vif[0].tx_tvalid === 1'b1 && env.mac_vif[0].tx_tlast === 1'b0 &&
+                   env.mac[0].tx_bytes.size() > 0) begin
+        seen = $sformatf("A's tx_tvalid after %0d bytes of a frame", env.mac[0].tx_bytes.size());
+      end
+    end
+    @(posedge env.apb_vif[0].clk);
+  endtask
+
+  // A frame to the instance, whatever its content, since it must be dropped DISABLED.
+  function automatic jsl_tb_frame stray_frame(jsl_tb_env env, int side);
+    jsl_tb_frame f = new();
+    f.data = new[STRAY_BYTES];
+    foreach (f.data[i]) f.data[i] = 8'($urandom);
+    for (int i = 0; i < 6; i++) begin
+      f.data[i] = env.sw[side].mac[47-8*i-:8];
+      f.data[6+i] = env.sw[1-side].mac[47-8*i-:8];
+    end
+    f.data[12] = 8'h08;
+    f.data[13] = 8'h00;
+    f.src_side = 1 - side;
+    return f;
+  endfunction
+
+  // RESET AND THE FIRST CYCLE AFTER IT
+  // rst_n is low for RESET_CYCLES. A frame waits at each MAC from the last reset cycle, so its first beat
+  // is offered in the first cycle after reset, and an APB read of ID has its setup phase in that cycle.
+  task automatic reset_and_release(jsl_tb_env env);
+    env.reset_both(RESET_CYCLES - 2);
+    for (int s = 0; s < 2; s++) env.mac[s].rx_q.push_back(stray_frame(env, s));
+    @(posedge env.apb_vif[0].clk);
+    for (int s = 0; s < 2; s++) begin
+      env.apb_vif[s].rst_n <= 1'b1;
+      env.apb_vif[s].psel <= 1'b1;
+      env.apb_vif[s].penable <= 1'b0;
+      env.apb_vif[s].pwrite <= 1'b0;
+      env.apb_vif[s].paddr <= R_ID;
+    end
+    @(posedge env.apb_vif[0].clk);
+    for (int s = 0; s < 2; s++) env.apb_vif[s].penable <= 1'b1;
+    @(posedge env.apb_vif[0].clk);
+    for (int s = 0; s < 2; s++) begin
+      if (env.apb_vif[s].pready !== 1'b1)
+        tb_fail("reset_outputs", $sformatf("%s: pready %b in the access phase of the first APB read after reset",
+                                           side_name(s), env.apb_vif[s].pready));
+      if (env.apb_vif[s].pslverr !== 1'b0 || env.apb_vif[s].prdata !== ID_VALUE)
+        tb_fail("reset_outputs", $sformatf("%s: first APB read after reset gave 0x%08x with pslverr %b",
+                                           side_name(s), env.apb_vif[s].prdata, env.apb_vif[s].pslverr));
+      env.apb_vif[s].psel <= 1'b0;
+      env.apb_vif[s].penable <= 1'b0;
+    end
+    for (int s = 0; s < 2; s++) begin
+      env.apb[s].lock.put();
+      env.sw[s].hold_cq.delete();
+    end
+  endtask
+
+  // rx_tready stays low while STATUS[0] reads 0 and rises with it. Two cycles are allowed between the two,
+  // for a read whose data is taken in its setup phase.
+  task automatic await_sweep(jsl_tb_env env, reset_watch watch, int side);
+    bit [31:0] value;
+    for (int tries = 0;; tries++) begin
+      env.sw[side].apb.read(R_STATUS, value);
+      if (value[0]) break;
+      if (watch.ready_rise[side] != 0 && watch.cycle - watch.ready_rise[side] > 2)
+        tb_fail("reset_outputs", $sformatf("%s: rx_tready high %0d cycles before STATUS[0] after reset", side_name(side),
+                                           watch.cycle - watch.ready_rise[side]));
+      if (tries * 8 > SWEEP_LIMIT) tb_fail("reset_outputs", $sformatf("%s: STATUS[0] still clear", side_name(side)));
+      env.cycles(8);
+    end
+    for (int i = 0; watch.ready_rise[side] == 0; i++) begin
+      if (i > 64) tb_fail("reset_outputs", $sformatf("%s: rx_tready still low 64 cycles after STATUS[0]", side_name(side)));
+      env.cycles(1);
+    end
+  endtask
+
+  // The frame offered at once is taken when rx_tready rises, before software sets CTRL.enable.
+  task automatic expect_stray_dropped(jsl_tb_env env, int side);
+    bit [31:0] value;
+    for (int i = 0; i < 64; i++) begin
+      env.sw[side].read_counter(int'(DROP_DISABLED), value);
+      if (value != 0) break;
+      env.cycles(64);
+    end
+    if (value != 1)
+      tb_fail("reset_outputs", $sformatf("%s counts %0d DISABLED drops after reset, expected the one frame offered in the first cycle",
+                                         side_name(side), value));
+  endtask
+
+  // TESTS
+  // Traffic both ways (A sends 8 KB Writes and places B's 4 KB Writes), then a reset of both instances
+  // inside a payload burst's W beats at A, in the middle of a frame on A's transmit stream, and at a random
+  // point. Every valid and ready output must be low in every reset cycle, the first included.
+  task automatic test_reset_outputs(jsl_tb_env env);
+    reset_watch watch = new(env);
+    string point_name[3] = '{"W beats", "transmit frame", "random point"};
+    jsl_tb_qp qps[$];
+    jsl_tb_msg m;
+    string seen;
+    fork
+      watch.run();
+    join_none
+    start(env);
+    for (int point = 0; point < 3; point++) begin
+      reset_traffic(env, qps);
+      await_point(env, point, seen);
+      watch.round = $sformatf("reset at %s (%s)", point_name[point], seen);
+      $display("reset_outputs: reset at cycle %0d, %s", tb_cycle, watch.round);
+      reset_and_release(env);
+      fork
+        await_sweep(env, watch, 0);
+        await_sweep(env, watch, 1);
+      join
+      env.bring_up();
+      for (int s = 0; s < 2; s++) expect_stray_dropped(env, s);
+    end
+
+    foreach (watch.faults[i]) $display("reset_outputs: %s", watch.faults[i]);
+    for (int s = 0; s < 2; s++) begin
+      if (watch.low_cycles[s] < 3 * RESET_CYCLES)
+        tb_fail("reset_outputs", $sformatf("only %0d reset cycles of %s were checked", watch.low_cycles[s],
+                                           side_name(s)));
+    end
+    if (watch.fault_count != 0)
+      tb_fail("reset_outputs", $sformatf("%0d reset cycles with a valid or ready output high, expected none:%s",
+                                         watch.fault_count, watch.summary()));
+    $display("reset_outputs: %0d and %0d reset cycles checked", watch.low_cycles[0], watch.low_cycles[1]);
+
+    // clean run after the last reset
+    qps.delete();
+    connect_many(env, RESET_QPS, 24'h000900, 0, qps);
+    foreach (qps[i]) begin
+      env.post(m, 0, qps[i].qpn, OP_WRITE, RESET_SEND_LEN, 0, 0);
+      env.post(m, 1, qps[i].qpn, OP_WRITE, RESET_PLACE_LEN, 0, 0);
+    end
+    env.wait_done();
+    env.finish();
+  endtask
+
+  // Marks the first copy of each watched QP's WRITE with its rx_tuser pattern.
+  class user_hook extends jsl_tb_hook;
+    int kind[int];  // by QP
+    int frames[3];
+    int beats_min = 1 << 30;
+    int beats_max;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      int beats;
+      if (fabric.src_side != 0 || f.opcode != OP_WRITE || f.flags[FLAG_RETX] || !kind.exists(f.dqpn)) return;
+      beats = (f.data.size() + MAC_KW - 1) / MAC_KW;
+      if (beats < beats_min) beats_min = beats;
+      if (beats > beats_max) beats_max = beats;
+      if (kind[f.dqpn] == USER_EARLY) f.user_early = 1;
+      if (kind[f.dqpn] == USER_LAST) f.mac_err = 1;
+      frames[kind[f.dqpn]]++;
+    endfunction
+  endclass
+
+  // Twelve one-packet Writes of 2 to 14 beats, one per QP: six with rx_tuser high on every beat but the
+  // last, three with it low throughout and three with it high on the last beat. Only those three are
+  // MAC_ERR drops. The counters are read before the timeout resends the dropped ones.
+  task automatic test_mac_user_last(jsl_tb_env env);
+    user_hook hook = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_msg msgs[$];
+    jsl_tb_msg m;
+    int kinds[$];
+    longint unsigned deadline;
+    bit placed;
+    int mac_err;
+    int accepted;
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    connect_many(env, USER_QPS, 24'h000600, 0, qps, USER_TIMEOUT_US);
+    for (int i = 0; i < USER_QPS; i++)
+      kinds.push_back(i < USER_EARLY_QPS ? USER_EARLY : (i < USER_EARLY_QPS + USER_LAST_QPS ? USER_LAST : USER_CLEAN));
+    kinds.shuffle();
+    foreach (qps[i]) hook.kind[qps[i].qpn] = kinds[i];
+    env.sw[1].snapshot_counters();
+
+    foreach (qps[i]) begin
+      int len = USER_FRAME_MIN - WRITE_FRAME_BYTES + rnd(USER_FRAME_MAX - USER_FRAME_MIN + 1);
+      env.post(m, 0, qps[i].qpn, OP_WRITE, len, rnd(AXI_SW), rnd(AXI_SW), 0);
+      msgs.push_back(m);
+    end
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+
+    // first copies delivered and the nine placed
+    deadline = tb_cycle + 40000;
+    while (hook.frames[USER_CLEAN] + hook.frames[USER_EARLY] + hook.frames[USER_LAST] < USER_QPS) begin
+      if (tb_cycle > deadline) tb_fail("mac_user_last", "not every Write left A");
+      env.cycles(16);
+    end
+    wait_delivered(env, 1);
+    deadline = tb_cycle + USER_SETTLE;
+    do begin
+      env.cycles(16);
+      placed = 1;
+      foreach (msgs[i]) if (kinds[i] != USER_LAST && msgs[i].bytes_acked != msgs[i].len) placed = 0;
+    end while (!placed && tb_cycle < deadline);
+    $display("mac_user_last: frames of %0d to %0d beats, %0d clean, %0d with rx_tuser before the last beat, %0d on the last",
+             hook.beats_min, hook.beats_max, hook.frames[USER_CLEAN], hook.frames[USER_EARLY], hook.frames[USER_LAST]);
+    if (hook.beats_min < 2) tb_fail("mac_user_last", "a watched frame has a single beat");
+    env.sw[1].counter_moves(int'(DROP_MAC_ERR), mac_err);
+    env.sw[1].counter_moves(int'(CNT_RX_PKTS), accepted);
+    $display("mac_user_last: B counted %0d MAC_ERR drops and %0d accepted packets", mac_err, accepted);
+    if (mac_err != USER_LAST_QPS || accepted != USER_QPS - USER_LAST_QPS)
+      tb_fail("mac_user_last", $sformatf("B counted MAC_ERR %0d and RX_PKTS %0d, expected %0d and %0d", mac_err, accepted,
+                                         USER_LAST_QPS, USER_QPS - USER_LAST_QPS));
+    foreach (msgs[i]) begin
+      if (kinds[i] == USER_LAST && msgs[i].bytes_seen != 0)
+        tb_fail("mac_user_last", $sformatf("%0d bytes of %s placed from a frame with rx_tuser on its last beat",
+                                           msgs[i].bytes_seen, msgs[i].describe()));
+      if (kinds[i] != USER_LAST && msgs[i].bytes_acked != msgs[i].len)
+        tb_fail("mac_user_last", $sformatf("%0d of %0d bytes of %s placed within %0d cycles of delivery (rx_tuser %s)",
+                                           msgs[i].bytes_acked, msgs[i].len, msgs[i].describe(), USER_SETTLE,
+                                           kinds[i] == USER_EARLY ? "before the last beat" : "low"));
+    end
+
+    // the three dropped Writes are resent at the timeout
+    env.wait_done();
+    env.finish();
+  endtask
+
+  // Sets the ACK request flag on every second data packet of one QP and clears it on the others, and counts
+  // the ACKs of the QP from B.
+  class ack_request_hook extends jsl_tb_hook;
+    int qpn;
+    int data_packets;
+    int flagged;
+    int acks;
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (f.dqpn != qpn) return;
+      if (fabric.src_side == 1) begin
+        if (f.opcode == OP_ACK) acks++;
+        return;
+      end
+      if (f.opcode > OP_READ_RESP) return;
+      data_packets++;
+      if (data_packets % 2 == 0) begin
+        f.data[f.th+TH_OFF_FLAGS][FLAG_ACKREQ] = 1'b1;
+        flagged++;
+      end else begin
+        f.data[f.th+TH_OFF_FLAGS][FLAG_ACKREQ] = 1'b0;
+      end
+      f.fix_crc();
+      void'(f.parse());
+    endfunction
+  endclass
+
+  task automatic ack_check(jsl_tb_env env, ack_request_hook hook, int packets, int acks_before, string phase);
+    int acks;
+    env.cycles(4 * ACK_DELAY_RESET);
+    acks = hook.acks - acks_before;
+    $display("ack_per_packet: %s, %0d data packets, %0d with the ACK request flag, %0d ACKs from B", phase, packets,
+             hook.flagged, acks);
+    if (acks > packets)
+      tb_fail("ack_per_packet", $sformatf("%s: B sent %0d ACKs for %0d accepted one-packet Writes, at most one per packet",
+                                          phase, acks, packets));
+    if (acks == 0) tb_fail("ack_per_packet", $sformatf("%s: B sent no ACK", phase));
+  endtask
+
+  // One-packet Writes 400 cycles apart, every second with the ACK request flag, then three times the message
+  // credit posted at once. B sends at most one ACK per accepted packet, and its credit still reaches A, so
+  // the burst completes without an ACK_REQ.
+  task automatic test_ack_per_packet(jsl_tb_env env);
+    ack_request_hook hook = new();
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    int packets;
+    int acks_before;
+    hook.qpn = ACK_QPN;
+    hooked_pair(env, 0, hook, ACK_QPN, 24'h00C000, 24'h00D000, a, b);
+    env.fabric[1].hooks.push_back(hook);
+    env.sw[1].snapshot_counters();
+    env.sw[1].want_counter(int'(CNT_RX_PKTS), ACK_SPACED);
+
+    // SPACED WRITES
+    for (int n = 0; n < ACK_SPACED; n++) begin
+      env.post(m, 0, ACK_QPN, OP_WRITE, 1 + rnd(4096), rnd(AXI_SW), rnd(AXI_SW));
+      env.cycles(ACK_SPACING);
+    end
+    env.wait_done(100000);
+    ack_check(env, hook, hook.data_packets, 0, "spaced Writes");
+    if (hook.data_packets != ACK_SPACED)
+      tb_fail("ack_per_packet", $sformatf("%0d data packets for %0d one-packet Writes", hook.data_packets, ACK_SPACED));
+    env.sw[1].check_counters();
+
+    // BURST BEYOND THE CREDIT
+    packets = hook.data_packets;
+    acks_before = hook.acks;
+    env.sw[0].snapshot_counters();
+    env.sw[0].want_counter(int'(CNT_ACK_REQ), 0);
+    env.sw[0].want_counter(int'(CNT_TIMEOUTS), 0);
+    for (int n = 0; n < ACK_BURST; n++) env.post(m, 0, ACK_QPN, OP_WRITE, 1 + rnd(4096), rnd(AXI_SW), rnd(AXI_SW), 0);
+    env.ring(0, ACK_QPN);
+    env.wait_done(ACK_BURST_LIMIT);
+    ack_check(env, hook, hook.data_packets - packets, acks_before, "Writes beyond the credit");
+    env.sw[0].check_counters();
+    if (env.fabric[0].data_retx != 0) tb_fail("ack_per_packet", $sformatf("A resent %0d packets", env.fabric[0].data_retx));
+    env.finish();
+  endtask
+
+  // First sends from A, in the order they leave its MAC.
+  class send_times extends jsl_tb_hook;
+    longint unsigned t[$];
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side == 0 && f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX]) t.push_back(tb_cycle);
+    endfunction
+  endclass
+
+  // Ten QPs with 160 one-beat Writes each, posted at once. The host answers in 2 cycles and tx_tready stays
+  // high. The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a
+  // cycle are above the 400 Gb/s line, and a line-rate fabric would hold back B's ACKs and so A's credit.
+  task automatic test_small_msg_rate(jsl_tb_env env);
+    send_times hook = new();
+    jsl_tb_qp qps[$];
+    jsl_tb_msg m;
+    addr_t src;
+    addr_t dst;
+    int total = RATE_QPS * RATE_MSGS;
+    int lo;
+    int hi;
+    real rate;
+    env.cfg.host_lat = RATE_HOST_LAT;
+    env.cfg.host_jitter = 0;
+    env.cfg.tx_pace = 0;
+    env.cfg.path_delay = 0;
+    env.cfg.path_jitter = 0;
+    env.cfg.reorder_depth = 1;
+    env.cfg.line_millibytes = 1000 * MAC_KW;
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    connect_many(env, RATE_QPS, 24'h000A00, 0, qps);
+
+    // buffers packed one host beat apart, so consecutive pages alternate between the managers
+    src = env.sw[0].alloc(total * RATE_STRIDE, 0);
+    dst = env.sw[1].alloc(total * RATE_STRIDE, 0);
+    for (int n = 0; n < RATE_MSGS; n++) begin
+      foreach (qps[i]) begin
+        addr_t off = addr_t'((n * RATE_QPS + i) * RATE_STRIDE);
+        env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, PREDICT_PLACE, RKEY_DATA, src + off);
+      end
+    end
+    foreach (qps[i]) env.ring(0, qps[i].qpn);
+    env.wait_done();
+
+    if (hook.t.size() != total)
+      tb_fail("small_msg_rate", $sformatf("%0d first sends for %0d one-packet Writes", hook.t.size(), total));
+    lo = total / 10;
+    hi = total - total / 10 - 1;
+    rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
+    $display("FIGURE small_msg_rate=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=small_msg_rate)",
+             rate, lo, hi, RATE_QPS, RATE_MIN);
+    if (rate < RATE_MIN)
+      tb_fail("small_msg_rate", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
+    env.finish();
+  endtask
+
+  // DISPATCH
+  task automatic run_test(jsl_tb_env env, string name, output bit found);
+    found = 1;
+    case (name)
+      "reset_outputs": test_reset_outputs(env);
+      "mac_user_last": test_mac_user_last(env);
+      "ack_per_packet": test_ack_per_packet(env);
+      "small_msg_rate": test_small_msg_rate(env);
+      default: found = 0;
+    endcase
+  endtask
+
+endpackage
