@@ -626,6 +626,45 @@ run                        Verilator   simulator    worst seed
 ``cqe_latency``, 1 to 20   not run     30 cycles    10 and 16
 =========================  ==========  ===========  ===================================
 
+* ``reset_outputs``, ``mac_user_last``, ``ack_per_packet`` and
+  ``small_msg_rate`` check four rules as seen at the ports. ``reset_outputs``
+  resets both instances inside a payload burst's W beats, in the middle of a
+  transmitted frame and at a random point, samples every valid and ready
+  output on the falling edge of every reset cycle, and then checks an APB
+  read and a MAC beat offered in the first cycle after reset.
+  ``mac_user_last`` raises ``rx_tuser`` on every beat but the last, on none
+  or on the last beat of one-packet Writes and reads ``MAC_ERR`` and
+  ``RX_PKTS`` before the timeout resends the dropped frames.
+  ``ack_per_packet`` sets the ACK request flag on every second packet in the
+  fabric and counts the responder's ACKs, first for Writes 400 cycles apart
+  and then for three times the message credit at once. ``small_msg_rate``
+  measures first sends per cycle over the middle 80 % of 1,600 one-beat
+  Writes on ten QPs, with a host that answers in 2 cycles, an unpaced
+  transmit MAC and a fabric without delay, reordering or line limit, because
+  146-byte frames at 0.9 a cycle are above the 400 Gb/s line.
+
+The four tests were run in the simulator on this revision at seeds 1 to 4.
+
+====================  ======  ================================================
+Test                  Result  Figures and notes
+====================  ======  ================================================
+``reset_outputs``     fail    ``rx_tready`` high in the first cycle of every
+                              reset, ``tx_tvalid`` in the first cycle of a
+                              reset in a frame, ``m0_wvalid`` in one inside a
+                              payload burst, ``bready`` and ``rready`` in
+                              every reset cycle
+``mac_user_last``     fail    ``MAC_ERR`` 9 and ``RX_PKTS`` 3, against 3 and 9
+``ack_per_packet``    fail    19 or 20 ACKs for 12 spaced Writes, 36 for 24
+                              Writes beyond the credit, the credit delivered
+                              without an ACK_REQ
+``small_msg_rate``    fail    0.273 to 0.278 packets per cycle against 0.9,
+                              two ACK frames from B per Write
+====================  ======  ================================================
+
+Scratch copies of the tests passed on this revision with the early
+``rx_tuser`` frames sent clean, with the reset verdict left out and with twice
+the ACK bound, so the other checks of each test hold there.
+
 Netlist simulation
 ------------------
 

@@ -230,13 +230,14 @@ package jsl_tests_port_pkg;
       env.sw[side].apb.read(R_STATUS, value);
       if (value[0]) break;
       if (watch.ready_rise[side] != 0 && watch.cycle - watch.ready_rise[side] > 2)
-        tb_fail("reset_outputs", $sformatf("%s: rx_tready high %0d cycles before STATUS[0] after reset", side_name(side),
-                                           watch.cycle - watch.ready_rise[side]));
+        tb_fail("reset_outputs", $sformatf("%s: rx_tready high %0d cycles before STATUS[0] after reset",
+                                           side_name(side), watch.cycle - watch.ready_rise[side]));
       if (tries * 8 > SWEEP_LIMIT) tb_fail("reset_outputs", $sformatf("%s: STATUS[0] still clear", side_name(side)));
       env.cycles(8);
     end
     for (int i = 0; watch.ready_rise[side] == 0; i++) begin
-      if (i > 64) tb_fail("reset_outputs", $sformatf("%s: rx_tready still low 64 cycles after STATUS[0]", side_name(side)));
+      if (i > 64)
+        tb_fail("reset_outputs", $sformatf("%s: rx_tready still low 64 cycles after STATUS[0]", side_name(side)));
       env.cycles(1);
     end
   endtask
@@ -250,8 +251,8 @@ package jsl_tests_port_pkg;
       env.cycles(64);
     end
     if (value != 1)
-      tb_fail("reset_outputs", $sformatf("%s counts %0d DISABLED drops after reset, expected the one frame offered in the first cycle",
-                                         side_name(side), value));
+      tb_fail("reset_outputs", $sformatf("%s counts %0d DISABLED drops after reset, expected 1 for the frame %s",
+                                         side_name(side), value, "offered in the first cycle"));
   endtask
 
   // TESTS
@@ -323,7 +324,7 @@ package jsl_tests_port_pkg;
     endfunction
   endclass
 
-  // Twelve one-packet Writes of 2 to 14 beats, one per QP: six with rx_tuser high on every beat but the
+  // Twelve one-packet Writes of 2 to 13 beats, one per QP: six with rx_tuser high on every beat but the
   // last, three with it low throughout and three with it high on the last beat. Only those three are
   // MAC_ERR drops. The counters are read before the timeout resends the dropped ones.
   task automatic test_mac_user_last(jsl_tb_env env);
@@ -365,15 +366,16 @@ package jsl_tests_port_pkg;
       placed = 1;
       foreach (msgs[i]) if (kinds[i] != USER_LAST && msgs[i].bytes_acked != msgs[i].len) placed = 0;
     end while (!placed && tb_cycle < deadline);
-    $display("mac_user_last: frames of %0d to %0d beats, %0d clean, %0d with rx_tuser before the last beat, %0d on the last",
-             hook.beats_min, hook.beats_max, hook.frames[USER_CLEAN], hook.frames[USER_EARLY], hook.frames[USER_LAST]);
+    $display("mac_user_last: frames of %0d to %0d beats, %0d clean, %0d with rx_tuser before the last beat, %0d %s",
+             hook.beats_min, hook.beats_max, hook.frames[USER_CLEAN], hook.frames[USER_EARLY], hook.frames[USER_LAST],
+             "on the last");
     if (hook.beats_min < 2) tb_fail("mac_user_last", "a watched frame has a single beat");
     env.sw[1].counter_moves(int'(DROP_MAC_ERR), mac_err);
     env.sw[1].counter_moves(int'(CNT_RX_PKTS), accepted);
     $display("mac_user_last: B counted %0d MAC_ERR drops and %0d accepted packets", mac_err, accepted);
     if (mac_err != USER_LAST_QPS || accepted != USER_QPS - USER_LAST_QPS)
-      tb_fail("mac_user_last", $sformatf("B counted MAC_ERR %0d and RX_PKTS %0d, expected %0d and %0d", mac_err, accepted,
-                                         USER_LAST_QPS, USER_QPS - USER_LAST_QPS));
+      tb_fail("mac_user_last", $sformatf("B counted MAC_ERR %0d and RX_PKTS %0d, expected %0d and %0d", mac_err,
+                                         accepted, USER_LAST_QPS, USER_QPS - USER_LAST_QPS));
     foreach (msgs[i]) begin
       if (kinds[i] == USER_LAST && msgs[i].bytes_seen != 0)
         tb_fail("mac_user_last", $sformatf("%0d bytes of %s placed from a frame with rx_tuser on its last beat",
@@ -423,8 +425,8 @@ package jsl_tests_port_pkg;
     $display("ack_per_packet: %s, %0d data packets, %0d with the ACK request flag, %0d ACKs from B", phase, packets,
              hook.flagged, acks);
     if (acks > packets)
-      tb_fail("ack_per_packet", $sformatf("%s: B sent %0d ACKs for %0d accepted one-packet Writes, at most one per packet",
-                                          phase, acks, packets));
+      tb_fail("ack_per_packet", $sformatf("%s: B sent %0d ACKs for %0d accepted one-packet Writes, %s", phase, acks,
+                                          packets, "at most one per packet"));
     if (acks == 0) tb_fail("ack_per_packet", $sformatf("%s: B sent no ACK", phase));
   endtask
 
@@ -466,7 +468,8 @@ package jsl_tests_port_pkg;
     env.wait_done(ACK_BURST_LIMIT);
     ack_check(env, hook, hook.data_packets - packets, acks_before, "Writes beyond the credit");
     env.sw[0].check_counters();
-    if (env.fabric[0].data_retx != 0) tb_fail("ack_per_packet", $sformatf("A resent %0d packets", env.fabric[0].data_retx));
+    if (env.fabric[0].data_retx != 0)
+      tb_fail("ack_per_packet", $sformatf("A resent %0d packets", env.fabric[0].data_retx));
     env.finish();
   endtask
 
@@ -522,6 +525,8 @@ package jsl_tests_port_pkg;
     rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
     $display("FIGURE small_msg_rate=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=small_msg_rate)",
              rate, lo, hi, RATE_QPS, RATE_MIN);
+    $display("small_msg_rate: %0d frames from B for %0d Writes, first sends from cycle %0d to %0d",
+             env.fabric[1].frames, total, hook.t[0], hook.t[total-1]);
     if (rate < RATE_MIN)
       tb_fail("small_msg_rate", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
     env.finish();
