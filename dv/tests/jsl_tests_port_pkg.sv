@@ -71,6 +71,7 @@ package jsl_tests_port_pkg;
   // reset is the one right after the edge that drove rst_n low.
   class reset_watch;
     jsl_tb_env env;
+    virtual jsl_tb_apb_if vif;  // clock of both instances
     string round = "power-on reset";
     longint unsigned cycle;
     longint unsigned low_cycles[2];
@@ -83,11 +84,18 @@ package jsl_tests_port_pkg;
 
     function new(jsl_tb_env env);
       this.env = env;
+      vif = env.apb_vif[0];
     endfunction
+
+    // Clock events stay in class methods on the class's own interface handle, because Verilator evaluates
+    // an event on a task argument's members before the argument exists.
+    task fall();
+      @(negedge vif.clk);
+    endtask
 
     task run();
       forever begin
-        @(negedge env.apb_vif[0].clk);
+        fall();
         cycle++;
         for (int s = 0; s < 2; s++) sample(s);
       end
@@ -149,7 +157,7 @@ package jsl_tests_port_pkg;
 
   // Returns on the rising edge after the cycle in which the point was seen, so the reset that starts there
   // meets the transfer still under way.
-  task automatic await_point(jsl_tb_env env, int point, output string seen);
+  task automatic await_point(jsl_tb_env env, reset_watch watch, int point, output string seen);
     longint unsigned deadline = tb_cycle + RESET_POINT_LIMIT;
     seen = "";
     if (point == 2) begin
@@ -158,7 +166,7 @@ package jsl_tests_port_pkg;
       return;
     end
     while (seen == "") begin
-      @(negedge env.apb_vif[0].clk);
+      watch.fall();
       if (tb_cycle > deadline) tb_fail("reset_outputs", $sformatf("traffic never reached reset point %0d", point));
       if (point == 0) begin
         for (int port = 0; port < 2; port++) begin
@@ -171,7 +179,7 @@ package jsl_tests_port_pkg;
         seen = $sformatf("A's tx_tvalid after %0d bytes of a frame", env.mac[0].tx_bytes.size());
       end
     end
-    @(posedge env.apb_vif[0].clk);
+    env.cycles(1);
   endtask
 
   // A frame to the instance, whatever its content, since it must be dropped DISABLED.
@@ -195,7 +203,7 @@ package jsl_tests_port_pkg;
   task automatic reset_and_release(jsl_tb_env env);
     env.reset_both(RESET_CYCLES - 2);
     for (int s = 0; s < 2; s++) env.mac[s].rx_q.push_back(stray_frame(env, s));
-    @(posedge env.apb_vif[0].clk);
+    env.cycles(1);
     for (int s = 0; s < 2; s++) begin
       env.apb_vif[s].rst_n <= 1'b1;
       env.apb_vif[s].psel <= 1'b1;
@@ -203,9 +211,9 @@ package jsl_tests_port_pkg;
       env.apb_vif[s].pwrite <= 1'b0;
       env.apb_vif[s].paddr <= R_ID;
     end
-    @(posedge env.apb_vif[0].clk);
+    env.cycles(1);
     for (int s = 0; s < 2; s++) env.apb_vif[s].penable <= 1'b1;
-    @(posedge env.apb_vif[0].clk);
+    env.cycles(1);
     for (int s = 0; s < 2; s++) begin
       if (env.apb_vif[s].pready !== 1'b1)
         tb_fail("reset_outputs", $sformatf("%s: pready %b in the access phase of the first APB read after reset",
@@ -271,7 +279,7 @@ package jsl_tests_port_pkg;
     start(env);
     for (int point = 0; point < 3; point++) begin
       reset_traffic(env, qps);
-      await_point(env, point, seen);
+      await_point(env, watch, point, seen);
       watch.round = $sformatf("reset at %s (%s)", point_name[point], seen);
       $display("reset_outputs: reset at cycle %0d, %s", tb_cycle, watch.round);
       reset_and_release(env);
