@@ -7,6 +7,8 @@ test, the simulator and a text from its failure message::
 
   - test ``name`` in verilator, failing with ``text``: reason
 
+The other simulator is named ``simulator`` in such a line.
+
 The test runner takes the first failure report of the test's log as its
 message (a testbench's ``FAIL`` or ``ERROR`` line, or the simulator's error or
 fatal line). It reports the failure as known and does not fail CI on it only
@@ -20,6 +22,8 @@ Tests
 
 - test ``tx_sched_rate`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
+- test ``small_msg_rate`` in verilator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of one-beat Writes send 0.451 first packets per cycle at seed 1 in the simulator, against the specification's 0.9, because the retransmission tracker takes one event per cycle and each packet needs two (its sent event and its ACK), see Targets.
+- test ``small_msg_rate`` in simulator, failing with ``packets per cycle, at least 0.9 required``: as in Verilator.
 
 Targets
 -------

@@ -375,7 +375,8 @@ def main():
     passed = failed = known_failed = 0
     for (test, sim, cmd, log, binary), verdict, why, seconds, cpu, memory in results:
         total_cpu += cpu
-        text, reason = known.get((test["name"], sim), (None, None))
+        # the known issues name the other simulator "simulator", whatever the tool
+        text, reason = known.get((test["name"], sim if sim == "verilator" else "simulator"), (None, None))
         figures = ""
         if os.path.exists(log):
             figures = " ".join(l.strip() for l in open(log, errors="replace") if l.startswith("FIGURE"))
