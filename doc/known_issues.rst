@@ -145,6 +145,21 @@ Targets
   to 12, outside the suite, gave 0.834 to 0.935, and at the lowest seed QPs
   spent 175 decisions polling for a send chunk (14 QPs over 10 chunks). This
   was the second attempt at the rate.
+- The send rate of one instance with one-packet messages at the top level
+  (``make test ONLY=small_msg_rate``, ten QPs of 160 one-beat Writes, a host
+  answering in 2 cycles, an unpaced transmit MAC and the real ACK path) is
+  0.451 first packets per cycle at seed 1 in the simulator, against the
+  specification's 0.9; it was 0.277 before the changes below. The completion
+  tracker's window now takes send opens on a lane of their own, so a send
+  message costs it one main-lane event, and a one-packet message now draws
+  one ACK instead of two. The remaining limit is the retransmission
+  tracker's window, which takes one event per cycle over all QPs while each
+  packet needs two (its sent event and its ACK): counters in a scratch copy
+  showed about 1,400 ACKs and 1,700 sent packets held there in 2,000 cycles.
+  Taking both in one cycle needs a second window pipeline over the per-QP
+  window state, which sits in 1R1W register files at 4,096 QPs, and was not
+  built. The completion lane was the first attempt and the study of the
+  retransmission window the second, so the figure stays a miss.
 - CI time. ``.ci/run`` on a clean clone of the integrated revision (14d33d1)
   took 2,582 s (43.0 minutes) on six cores (``taskset -c 2-7``), beside a
   two-core run and other simulations, against the half hour it aims at on
