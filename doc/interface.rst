@@ -1233,13 +1233,13 @@ Tracker event rate
 
 The retransmission tracker takes one event per cycle over all QPs (ACKs,
 sent packets, timer expiries and Read retirements together) and at most one
-event of one QP every three cycles. A QP sends a packet at most every 8
-cycles, and its peer sends at most one ACK per accepted packet (ACK
-coalescing makes ACKs rarer) and one ACK timer answer every ``ACK_DELAY``
-cycles, so one QP needs little more than two events every 8 cycles and the
-tracker keeps up with every QP at full rate. A sent packet
-is taken within 3 cycles, and ACK verdicts of such a QP never wait behind
-one another. Over all QPs together, a peer that ACKs every packet holds one
+event of one QP every three cycles. A QP gets a scheduler decision at most
+every 3 cycles (Scheduling), so it sends at most one packet every 3 cycles.
+Its peer sends at most one ACK per accepted packet (ACK coalescing makes
+ACKs rarer) and one ACK timer answer every ``ACK_DELAY`` cycles. Each sent
+packet and each ACK costs the QP one tracker event, so a QP whose peer ACKs
+every packet sends at most one packet every 6 cycles, and one whose peer
+ACKs every fourth packet at most four every 15 cycles. Over all QPs together, a peer that ACKs every packet holds one
 instance to one packet every two cycles, because each packet then takes two
 of the tracker's events.
 
@@ -1595,7 +1595,7 @@ waiting for window, credit or send records, on its next ACK or retirement.
 * Across QPs the scheduler decides up to one packet per cycle. With ten or
   more QPs ready, one-beat payloads and a host, builder and ACK path that keep
   up, it must send at least 0.9 packets per cycle. This figure is not yet
-  met at every seed (see Limitations).
+  met (see Limitations).
 * Which ready QP goes next is free. Within a QP, read responses go before a
   new message only between messages, and packets leave in the order they are
   decided, so first sends leave in PSN order. Packets of different QPs may
@@ -1825,10 +1825,14 @@ Where requests meet on one address or resource, the outcome is as follows.
 Limitations
 -----------
 
-* Across ten QPs with one-packet messages the scheduler sends 0.892 to
-  0.931 packets per cycle in Verilator over seeds 1 to 6, below the 0.9
-  stated under Scheduling at seeds 1 and 6, and 0.908 to 0.930 in the
-  simulator (``make test ONLY=tx_sched_rate``). Each QP is held to its eight
+* Across ten QPs with one-packet messages one instance sends 0.451 packets
+  per cycle at the top level (``make test ONLY=small_msg_rate``), below the
+  0.9 stated under Scheduling, because the retransmission tracker takes one
+  event per cycle and each packet needs two (Tracker event rate). With
+  acknowledgments fed to it directly, the scheduler alone sends 0.892 to
+  0.931 packets per cycle in Verilator over seeds 1 to 6, below 0.9 at seeds
+  1 and 6, and 0.908 to 0.930 in the simulator (``make test
+  ONLY=tx_sched_rate``). Each QP is held to its eight
   send records, which stay in use from the WQE fetch until the message
   retires. A QP that has sent all it holds still spends a decision on its
   next fetch, and one that waits for a send chunk polls for it.
