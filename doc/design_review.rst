@@ -830,3 +830,70 @@ table.
        is taken. The same holds for the RETRY run at the retry limit.
      - top-level ``prot_nack_status`` (3 of 64 ended FLUSH before the fix in
        the simulator) and ``mr_write_args``
+
+Faults seen at the ports
+------------------------
+
+These faults were seen at the ports of ``jsl_top`` under legal input, each
+against a rule of the interface specification. Each is mended at its cause
+and has a test that fails on the RTL before the mend.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A reset in mid-traffic: in its first cycle ``rx_tready``, a W channel
+       valid in a burst and ``tx_tvalid`` in a frame were still high, and
+       ``bready`` and ``rready`` stayed high through the reset, so a
+       handshake could complete at the edge that resets the logic.
+     - major
+     - Every valid and ready output is gated with ``rst_n`` at the top.
+     - top-level ``reset_outputs``; checker ``jsl_top_chk``
+   * - ``rx_tuser`` high on a beat before the last dropped the frame as
+       ``MAC_ERR``.
+     - major
+     - The MAC error is taken from the last beat only.
+     - top-level ``mac_user_last``; unit test ``rx_parse``
+   * - A command that waited in the engine behind a hardware QP_ERROR took
+       arguments rewritten after its ``CMD`` write, so a QP got another
+       command's peer.
+     - critical
+     - The arguments are taken with the ``CMD`` write.
+     - top-level ``cmd_args_held``; unit test ``csr``; checker assertion
+       ``a_cmd_args_at_write``
+   * - At reduced table sizes CQ_WRITE, MR_WRITE and PEER_WRITE one past the
+       last entry answered result 0, and the CQ_WRITE replaced CQ 0.
+     - critical
+     - Every table index is checked against the build's table size.
+     - top-level ``cmd_index_range``; unit test ``csr``; checker assertion
+       ``a_cmd_index_fits``
+   * - With ``RX_RESERVE`` at or above the pool, a send QP still got a chunk
+       from the pool's output register and a receive window was refused. A
+       reserve wider than the pool's count was cut to its width.
+     - major
+     - A send chunk is given only while the chunks not given out, the output
+       registers included, are above the whole reserve value.
+     - top-level ``rx_reserve_full``, ``rx_reserve_517`` and
+       ``rx_reserve_reduced``; unit test ``cmpl``; checker assertion
+       ``a_tx_reserve``
+   * - A one-packet message drew two ACKs, one for the flag at its verdict
+       and one at its retirement for the credit.
+     - major
+     - A QP counts spare ACKs, one per accepted packet but the first of its
+       message, whose ACK is left to the retirement. The count and the flag
+       send an ACK only from a spare (Interface specification, Reliability).
+     - top-level ``ack_per_packet``; unit test ``ack_gen``; checker
+       assertion ``a_ack_allowance``
+   * - Ten QPs of one-packet messages sent 0.277 packets per cycle at the top
+       level, against the 0.9 of the specification, because the completion
+       window and the retransmission window each take one event per cycle
+       and each message or packet needs two there.
+     - major
+     - The completion window takes send opens on a lane of their own. The
+       retransmission window is unchanged, so the rate is 0.451 and stays a
+       miss (Known issues).
+     - top-level ``small_msg_rate`` (listed as failing)
