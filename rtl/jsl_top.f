@@ -33,6 +33,7 @@ rtl/place/jsl_place.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
 rtl/cmpl/jsl_cmpl_pool.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
+rtl/cmpl/jsl_cmpl_open.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv
 rtl/cmpl/jsl_cmpl.sv

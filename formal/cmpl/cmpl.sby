@@ -18,7 +18,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang --top jsl_cmpl_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_cmd_if.sv jsl_axi_wr_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_fifo.sv jsl_ram_fifo.sv jsl_cmpl_pkg.sv jsl_cmpl_pool.sv jsl_cmpl_cnt.sv jsl_cmpl_win.sv jsl_cmpl_ret.sv jsl_cmpl.sv jsl_cmpl_formal.sv
+read_slang --top jsl_cmpl_formal jsl_pkg.sv jsl_stream_if.sv jsl_event_if.sv jsl_bcast_if.sv jsl_cmd_if.sv jsl_axi_wr_if.sv jsl_ram_1r1w.sv jsl_ram_1rw.sv jsl_fifo.sv jsl_ram_fifo.sv jsl_cmpl_pkg.sv jsl_cmpl_pool.sv jsl_cmpl_cnt.sv jsl_cmpl_open.sv jsl_cmpl_win.sv jsl_cmpl_ret.sv jsl_cmpl.sv jsl_cmpl_formal.sv
 flatten
 prep -top jsl_cmpl_formal
 memory_map
@@ -38,6 +38,7 @@ opt -fast
 ../../rtl/cmpl/jsl_cmpl_pkg.sv
 ../../rtl/cmpl/jsl_cmpl_pool.sv
 ../../rtl/cmpl/jsl_cmpl_cnt.sv
+../../rtl/cmpl/jsl_cmpl_open.sv
 ../../rtl/cmpl/jsl_cmpl_win.sv
 ../../rtl/cmpl/jsl_cmpl_ret.sv
 ../../rtl/cmpl/jsl_cmpl.sv

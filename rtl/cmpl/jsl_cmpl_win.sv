@@ -57,8 +57,6 @@ module jsl_cmpl_win
   localparam int WT_DEPTH = 2 * QPS;
   localparam int WT_CW = $clog2(WT_DEPTH + 5);
   localparam int RC_W = $clog2(RECV_EVENTS + 1);
-  localparam int KICK_DEPTH = 4;
-  localparam int KICK_CW = $clog2(KICK_DEPTH + 1);
 
   // INIT SWEEP
   logic [WAW:0] sweep_addr;
@@ -137,32 +135,10 @@ module jsl_cmpl_win
       .count     (posted_count)
   );
 
-  // Only the main lane retires, so a send open taken by a flushing window
-  // queues a recheck of its QP here.
-  logic kick_push;
+  // rechecks after late send opens
   logic kick_valid;
   logic kick_pop;
   wait_t kick_head;
-  wait_t kick_in;
-  logic [KICK_CW-1:0] kick_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic kick_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  jsl_fifo #(
-      .T    (wait_t),
-      .DEPTH(KICK_DEPTH)
-  ) u_kick (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(kick_push),
-      .push_ready(kick_push_ready),
-      .push_data (kick_in),
-      .pop_valid (kick_valid),
-      .pop_ready (kick_pop),
-      .pop_data  (kick_head),
-      .count     (kick_count)
-  );
 
   logic wt_hold;
   logic wt_push;
@@ -232,7 +208,6 @@ module jsl_cmpl_win
   logic cnt_main;  // the counter event goes to the main lane
   logic open_take;
   logic open_room;
-  logic lane_valid;
 
   // Urgent rechecks go first, then rechecks after late send opens. New events
   // (replays, counter events and acknowledgments) go ahead of posted
@@ -259,7 +234,6 @@ module jsl_cmpl_win
 
   // A send open takes its own lane, except beside a command, which reads and
   // writes the state copy that the open checks.
-  assign open_room = KICK_CW'(kick_count) + KICK_CW'(lane_valid) < KICK_CW'(KICK_DEPTH);
   assign open_take = go && !sweeping && cnt_valid && !cnt_main && open_room &&
       !(cmd_valid && cmd_ready);
   assign cnt_ready = open_take || (cnt_main && other_ok && !replay_pick);
@@ -370,141 +344,6 @@ module jsl_cmpl_win
     last_wdata <= win_wdata;
   end
 
-  // OPEN TABLE AND STATE COPY
-  // The open table has one copy per reader, and both copies take every write.
-  logic open_we;
-  logic [QAW-1:0] open_waddr;
-  open_row_t open_wdata;
-  open_row_t open_last;
-  open_row_t open_main_rdata;
-  open_row_t open_lane_rdata;
-  logic open_main_hit;
-  logic gate_we;
-  logic [QAW-1:0] gate_waddr;
-  gate_t gate_wdata;
-  gate_t gate_last;
-  gate_t gate_rdata;
-  logic gate_hit;
-  logic open_hit;
-  logic [QAW-1:0] open_addr;
-
-  assign open_addr = QAW'(cnt_data.qpn);
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH($bits(open_row_t))
-  ) u_open_main (
-      .clk  (clk),
-      .re   (issue),
-      .raddr(QAW'(issue_ev.qpn)),
-      .rdata(open_main_rdata),
-      .we   (open_we),
-      .waddr(open_waddr),
-      .wdata(open_wdata)
-  );
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH($bits(open_row_t))
-  ) u_open_lane (
-      .clk  (clk),
-      .re   (open_take),
-      .raddr(open_addr),
-      .rdata(open_lane_rdata),
-      .we   (open_we),
-      .waddr(open_waddr),
-      .wdata(open_wdata)
-  );
-
-  jsl_ram_1r1w #(
-      .DEPTH(QPS),
-      .WIDTH($bits(gate_t))
-  ) u_gate (
-      .clk  (clk),
-      .re   (open_take),
-      .raddr(open_addr),
-      .rdata(gate_rdata),
-      .we   (gate_we),
-      .waddr(gate_waddr),
-      .wdata(gate_wdata)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      open_main_hit <= 1'b0;
-      open_hit      <= 1'b0;
-      gate_hit      <= 1'b0;
-    end else begin
-      open_main_hit <= open_we && (open_waddr == QAW'(issue_ev.qpn));
-      open_hit      <= open_we && (open_waddr == open_addr);
-      gate_hit      <= gate_we && (gate_waddr == open_addr);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    open_last <= open_wdata;
-    gate_last <= gate_wdata;
-  end
-
-  // OPEN LANE
-  // The open lane takes only the fields of a send open.
-  /* verilator lint_off UNUSEDSIGNAL */
-  win_ev_t lane_ev;
-  /* verilator lint_on UNUSEDSIGNAL */
-  open_row_t lane_cur;
-  open_row_t lane_upd;
-  gate_t lane_gate;
-  logic [GEN_W-1:0] lane_gap;
-  logic lane_live;
-  logic lane_apply;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_valid <= 1'b0;
-    end else begin
-      lane_valid <= open_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (open_take) begin
-      lane_ev <= cnt_data;
-    end
-  end
-
-  assign lane_cur = open_hit ? open_last : open_lane_rdata;
-  assign lane_gate = gate_hit ? gate_last : gate_rdata;
-  assign lane_gap = lane_gate.gen - lane_ev.gen;
-  assign lane_live = (lane_gate.state == WS_LIVE) || (lane_gate.state == WS_FLUSH);
-  assign lane_apply = lane_valid && lane_live && ((lane_gate.gen == lane_ev.gen) ||
-      ((lane_gate.state == WS_FLUSH) && (lane_gap != '0) && !lane_gap[GEN_W-1]));
-
-  always_comb begin
-    lane_upd                      = lane_cur;
-    lane_upd.opened[lane_ev.slot] = !lane_cur.opened[lane_ev.slot];
-    lane_upd.data[lane_ev.slot]   = lane_ev.data;
-    lane_upd.cqe[lane_ev.slot]    = lane_ev.cqe;
-    lane_upd.err[lane_ev.slot]    = lane_ev.err;
-    lane_upd.status[lane_ev.slot] = lane_ev.err ? 3'(lane_ev.status) : 3'(ST_OK);
-    lane_upd.chunk                = lane_ev.chunk;
-  end
-
-  assign kick_push   = lane_apply && (lane_gate.state == WS_FLUSH);
-  assign kick_in.qpn = lane_ev.qpn;
-  assign kick_in.dir = DIR_SEND;
-
-  always_comb begin
-    if (sweeping) begin
-      open_we    = 1'b1;
-      open_waddr = QAW'(sweep_addr);
-      open_wdata = '0;
-    end else begin
-      open_we    = lane_apply;
-      open_waddr = QAW'(lane_ev.qpn);
-      open_wdata = lane_upd;
-    end
-  end
-
   // MODIFY STAGE
   logic [WAW-1:0] s1_addr;
   win_t raw;
@@ -536,7 +375,6 @@ module jsl_cmpl_win
 
   assign s1_addr = {s1_ev.dir, QAW'(s1_ev.qpn)};
   assign raw = last_hit ? last_wdata : win_rdata;
-  assign open_row = open_main_hit ? open_last : open_main_rdata;
   assign send_row = s1_ev.dir == DIR_SEND;
 
   // A send slot is open while its two toggles differ. The open table's error
@@ -786,18 +624,28 @@ module jsl_cmpl_win
     end
   end
 
-  always_comb begin
-    if (sweeping) begin
-      gate_we    = 1'b1;
-      gate_waddr = QAW'(sweep_addr);
-      gate_wdata = '0;
-    end else begin
-      gate_we          = s1_valid && send_row;
-      gate_waddr       = QAW'(s1_ev.qpn);
-      gate_wdata.state = ev_applied.state;
-      gate_wdata.gen   = ev_applied.gen;
-    end
-  end
+  // OPEN LANE
+  jsl_cmpl_open #(
+      .QPS(QPS)
+  ) u_open (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sweeping  (sweeping),
+      .sweep_qpn (QAW'(sweep_addr)),
+      .open_take (open_take),
+      .open_room (open_room),
+      .cnt_data  (cnt_data),
+      .issue     (issue),
+      .issue_qpn (QAW'(issue_ev.qpn)),
+      .open_row  (open_row),
+      .gate_write(s1_valid && send_row),
+      .gate_qpn  (QAW'(s1_ev.qpn)),
+      .gate_state(ev_applied.state),
+      .gate_gen  (ev_applied.gen),
+      .kick_valid(kick_valid),
+      .kick_pop  (kick_pop),
+      .kick_head (kick_head)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,6 +12,7 @@ rtl/common/jsl_fifo_chk.sv
 rtl/cmpl/jsl_cmpl_pkg.sv
 rtl/cmpl/jsl_cmpl_pool.sv
 rtl/cmpl/jsl_cmpl_cnt.sv
+rtl/cmpl/jsl_cmpl_open.sv
 rtl/cmpl/jsl_cmpl_win.sv
 rtl/cmpl/jsl_cmpl_ret.sv
 rtl/cmpl/jsl_cmpl.sv
