@@ -380,6 +380,9 @@ queue is searched.
   flushing window queues a recheck, because only the main lane retires.
   A command is never issued beside an open, and an acknowledgment is never
   issued beside an open of its own QP or ahead of a waiting open.
+  In the RTL the open lane is a module of its own, ``jsl_cmpl_open``, which
+  holds the open table, the state copy and the recheck queue of late opens.
+  The window ``jsl_cmpl_win`` keeps the main lane and its arbitration.
 * The main lane takes one event per cycle. A retirement whose
   successor is ready queues a recheck of its QP and direction. A recheck
   after a retirement without a CQE goes ahead of new events, because the

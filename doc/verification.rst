@@ -1377,6 +1377,17 @@ no behaviour:
   9 and 12 of the timer wheel are killed before and after the split.
 - The formal job ``retx``, whose expiry harness runs the split window, passes.
 
+The completion window was later over the same limit once send opens took a
+lane of their own, so the open lane moved to ``jsl_cmpl_open`` unchanged:
+
+- The unit tests ``cmpl``, ``cmpl_init`` and ``cmpl_props`` wrote the same
+  log before and after the split, in the simulator and in Verilator.
+- The top-level tests ``write_single``, ``cqe_latency``,
+  ``cqe_latency_storm`` and ``goodput`` wrote the same log in the simulator at
+  seed 1, with the same figures.
+- The formal job ``cmpl`` passes, and reaches its cover in the same step.
+- Mutant row 16 stays on the window, because the replay budget did not move.
+
 Mutants
 -------
 
