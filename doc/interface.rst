@@ -268,7 +268,7 @@ so every burst goes whole to one manager.
   payload writes, and a manager never has more than one payload burst's W
   beats committed ahead of a waiting CQE.
 * CQE writes on different managers may be accepted in any order, and each
-  takes the ring slot of its MSN order.
+  takes the ring slot of its place in the CQ's completion order.
 * Write clients are payload placement and CQE writes. Read clients are WQE
   fetch and payload reads (for sends, retransmissions and read responses).
 
@@ -431,7 +431,7 @@ address      name           access fields and reset
 0x0028       IP6_2          RW     local IPv6 address [95:64], reset 0
 0x002C       IP6_3          RW     local IPv6 address [127:96], reset 0
 0x0030       IP_TTL         RW     [7:0] TTL and hop limit, reset 64
-0x0034       STEER_BIT      RW     [5:0] address bit that picks the host manager, 12 to 63, reset 12
+0x0034       STEER_BIT      RW     [5:0] address bit that picks the host manager, software writes 12 to 63, reset 12
 0x0038       ACK_COUNT      RW     [7:0] accepted packets per coalesced ACK, reset 8
 0x003C       ACK_DELAY      RW     [15:0] cycles before a timer ACK, reset 768
 0x0040       US_CYCLES      RW     [9:0] cycles per microsecond, reset 384
@@ -1515,7 +1515,9 @@ has open messages. The chunk is taken by the first message that opens an
 empty window and returned when the window empties again. A send allocation
 never takes the free count below ``RX_RESERVE``, so that many chunks are
 always left for receive windows. The whole register value is compared, so a
-reserve at or above the pool size gives no send chunk.
+reserve at or above the pool size gives no send chunk, so software must keep
+``RX_RESERVE`` below the pool size, or no send message of a QP without a
+chunk ever starts.
 
 When a QP direction needs a chunk and none can be given, it is refused and
 joins the waiter queue of its direction, once, however often it is refused
@@ -1560,7 +1562,9 @@ whose peer keeps resending is served after the waiters ahead of it in its
 queue, one grant at a time. Each of those grants waits for a free chunk,
 which takes at most one window lifetime of the holders, and is then taken
 or withdrawn within 2,000 microsecond ticks, so a QP with ``k`` waiters
-ahead of it waits at most ``k + 1`` such rounds. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
+ahead of it waits at most ``k + 1`` such rounds. This bound holds while no
+grant is taken over by a receive window at the reserve, because a send
+waiter whose grant is taken over rejoins at the tail. Resource refusals are counted under ``MSG_WINDOW`` (drops) and
 ``CHUNK_WAITS`` (joins), and they are never counted as retries.
 
 A QP command takes a waiting QP direction out of its queue. QP_CREATE,

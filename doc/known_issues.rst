@@ -272,6 +272,18 @@ Open faults and limits
   thinning it passes in the simulator at seed 1 with no ``NO_BUF`` drop at
   either instance. What a requester does after it drops a fatal NACK for
   lack of receive buffer room was not traced.
+- A send waiter whose chunk grant a receive window takes over at the
+  reserve rejoins its queue at the tail, so while receive windows keep the
+  free count at ``RX_RESERVE`` the send waiters are never served. The bound
+  on how long a refused QP waits holds only while no grant is taken over.
+- One grant per direction is held for a waiter at a time, and chunks freed
+  meanwhile stay free, so with many receive waiters whose peers resend only
+  at long timeouts the shortage, with its frozen credit and held send
+  messages, can last for many timeouts while chunks are free.
+- A recheck queue of four entries takes the send opens that reach a
+  flushing completion window. What an open does when that queue is full,
+  and whether a waiting command holds the open lane, is not stated in the
+  specification and was not tested at its limit.
 
 Verification not complete
 -------------------------
