@@ -277,9 +277,13 @@ QP_ATTR commands, less the hole probes sent, and asserts that no hole probe
 is sent while that count is zero (``a_hole_probe_bound``).
 
 The ACK state of a QP also holds its spare ACKs (8 bits, held at 255) and a
-flag that a packet came after the ACK timer started, which the timer's probe
-clears. The ACK timer is not armed for a QP without spare ACKs while its hole
-timer is armed. The verdict queue carries ``msg_open``, so the modify stage can tell
+flag that every unacknowledged packet came after the ACK timer started. A
+data packet that finds the timer armed and no packet unacknowledged sets the
+flag, and an ACK or the timer's probe clears it. A probe that finds the flag
+set and no spare ACK arms the timer again, so the next expiry answers. The
+ACK timer is not armed for a QP without spare ACKs while the verdict at hand
+has ``gap_wait`` set. An armed hole timer does not hold it back, so the first
+verdict after a fill arms it. The verdict queue carries ``msg_open``, so the modify stage can tell
 the first packet of a message, whose ACK is left to the retirement. The
 checker counts per QP, in the order of the modify stage, the accepted data
 packets and ACK_REQs, duplicates, NACKs, ECN echoes and ACK timer probes,

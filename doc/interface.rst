@@ -1010,15 +1010,23 @@ one. A trigger that finds none waits for the next ACK of the QP.
 A QP owes an ACK while it has an unacknowledged packet, and its ACK timer
 runs while it owes one. The timer is not started while the QP has no spare
 ACK and a hole waits for its GAP NACK (see Loss decision), because the NACK
-acknowledges the QP's packets. The timer expires ``ACK_DELAY`` cycles after it
-starts. The QP then sends an ACK if it has a spare ACK or if no packet has
-arrived since the timer started, and otherwise the timer starts again. A
-one-packet message that retires within ``ACK_DELAY`` cycles of its packet is
-therefore answered once, with its credit, whether it carries the flag or
-not, and one that retires later draws a timer ACK as well. Apart from NACKs,
-ECN echoes, the answers to duplicates and ACK_REQ, and the ACK timer's
-answers, which come at most once every ``ACK_DELAY`` cycles, a QP never
-sends more ACKs than it accepted packets.
+acknowledges the QP's packets. The first verdict that leaves no hole waiting
+starts it. The timer expires ``ACK_DELAY`` cycles after it starts. The QP
+then sends an ACK if it has a spare ACK or if one of its unacknowledged
+packets arrived before the timer started. When all of them arrived later,
+the timer starts again and its next expiry sends the ACK. An accepted packet
+is therefore acknowledged within two ``ACK_DELAY`` periods and the probes'
+loops through the context pipeline, unless a hole waits for its NACK. On a QP
+without spare ACKs, a one-packet message that retires within ``ACK_DELAY``
+cycles of its packet is answered once, with its credit, whether it carries
+the flag or not, and one that retires later can draw a timer ACK as well. On a
+QP with a spare ACK, the flag or the count can draw an ACK of its own ahead
+of the retirement's. Apart from NACKs, ECN echoes, the answers to duplicates
+and ACK_REQ, and the ACK timer's answers, which come at most once every
+``ACK_DELAY`` cycles, a QP never sends more ACKs than it accepted packets.
+QP_CREATE, QP_MODIFY, QP_DESTROY and QP_ERROR clear the QP's unacknowledged
+count, spare ACKs, timer flag and pending ECN echo. A timer armed before the command
+stays armed, and its probe finds nothing owed.
 
 A NACK is sent at once with one of these codes, and the requester acts as
 follows.
@@ -1241,7 +1249,10 @@ packet and each ACK costs the QP one tracker event, so a QP whose peer ACKs
 every packet sends at most one packet every 6 cycles, and one whose peer
 ACKs every fourth packet at most four every 15 cycles. Over all QPs together, a peer that ACKs every packet holds one
 instance to one packet every two cycles, because each packet then takes two
-of the tracker's events.
+of the tracker's events. These figures assume an ``ACK_DELAY`` of 8 cycles
+or more. With a shorter delay, a one-packet message that retires after its
+timer ACK draws a second ACK, so a packet can take three events and the ACK
+verdicts of one QP can wait behind one another.
 
 Commands and Read retirements are taken first. Timer expiries, ACKs and sent
 packets are then taken in turn, and the kind just taken goes behind the
