@@ -263,10 +263,15 @@ Open faults and limits
   lost copy was a resend on another path.
 - A one-packet message starts the responder's ACK timer while its ACK waits
   for the retirement, so such traffic costs the context pipeline one ACK
-  timer probe per ``ACK_DELAY`` and QP, and a second one when another packet
-  came after the timer started. In the simulator at seed 1
-  ``mr_write_done_max`` of ``mr_write_load`` rose from 339 to 399 cycles
-  (bound 465) and ``cqe_latency_max`` from 26 to 28 cycles.
+  timer probe per ``ACK_DELAY`` and QP, and a second one when every
+  unacknowledged packet came after the timer started. In the simulator at
+  seed 1 ``mr_write_done_max`` of ``mr_write_load`` rose from 339 to 345 cycles
+  (bound 465) and ``cqe_latency_max`` from 26 to 27 cycles.
+- On a QP without spare ACKs, the packets behind a waiting hole are left to
+  its GAP NACK, and the ACK timer does not run meanwhile. When that NACK is
+  lost, none of those packets was SACKed, so the requester's timeout resends
+  all of them and not only the lost PSN. The figure tests lose data packets
+  only and do not cover this case.
 - ``mr_write_load`` thins the load QPs' ACKs in the fabric, which it no
   longer needs now that a one-packet Write draws one ACK. Without the
   thinning it passes in the simulator at seed 1 with no ``NO_BUF`` drop at

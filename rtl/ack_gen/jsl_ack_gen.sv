@@ -28,7 +28,7 @@ module jsl_ack_gen
     logic [7:0]        count;       // accepted packets not yet acknowledged
     logic [7:0]        spare;       // ACKs left to the count, the flag and the timer
     logic              armed;       // entry in the timer queue
-    logic              fresh;       // a packet came after the timer started
+    logic              fresh;       // every unacknowledged packet came after the timer started
     logic              hole_armed;  // entry in the hole timer queue
     logic              ecn;
     logic [PATH_W-1:0] ecn_path;
@@ -297,7 +297,8 @@ module jsl_ack_gen
   // credit. Every other accepted packet adds one spare ACK, and only a spare ACK
   // answers the count or the flag, so a one-packet message that retires within the
   // ACK delay is answered once, with its credit. Without a spare ACK the ACK timer
-  // answers only when no packet came since it started, and starts again otherwise.
+  // starts again when every unacknowledged packet came after it started, and
+  // answers otherwise, so a packet waits at most two ACK delays.
   logic s1_data;
   logic adds_spare;
 
@@ -321,7 +322,7 @@ module jsl_ack_gen
           ack_path          = s1_ev.path;
           if ((s1_ev.decision == VD_ACCEPT) && is_data(s1_ev.opcode)) begin
             counted.count = (cur.count == 8'hFF) ? cur.count : cur.count + 1'b1;
-            counted.fresh = cur.armed;
+            counted.fresh = (cur.count == '0) ? cur.armed : cur.fresh;
             if (adds_spare && (cur.spare != 8'hFF)) begin
               counted.spare = cur.spare + 1'b1;
             end
@@ -381,9 +382,10 @@ module jsl_ack_gen
       upd.ecn = 1'b0;
     end
     // A waiting hole leaves the packets of a QP without spare ACKs to its GAP
-    // NACK, so the hole costs no ACK timer probe.
+    // NACK, so the hole costs no ACK timer probe. The hole timer can stay armed
+    // after a fill, so only the verdict's own gap_wait holds the arm back.
     arm = s1_valid && !s1_ev.is_cmd && (upd.count != '0) && !upd.armed &&
-        ((upd.spare != '0) || !(upd.hole_armed || s1_ev.gap_wait));
+        ((upd.spare != '0) || !s1_ev.gap_wait);
     if (arm) begin
       upd.armed = 1'b1;
     end

@@ -48,7 +48,7 @@ module tb_ack_gen;
     int spare;  // ACKs left to the count, the flag and the timer
     int open;  // messages opened and not yet retired
     bit armed;
-    bit fresh;  // a packet came after the timer started
+    bit fresh;  // every unacknowledged packet came after the timer started
     bit ecn;
     int ecn_path;
     int last_path;
@@ -104,6 +104,15 @@ module tb_ack_gen;
   int disabled_hold = 0;
   int gap_probes = 0;  // probes that found a hole waiting
   int probe_nacks = 0;
+
+  // Every accepted packet of a timed case must be acknowledged within the ACK
+  // delay and a margin for the probe's handshake, its loop through the context
+  // pipeline and the ACK port.
+  localparam int ACK_MARGIN = 60;
+
+  int ack_due_qp;
+  int ack_due_psn  [$];
+  int ack_due_cycle[$];
 
   function automatic void fail(string text);
     $fatal(1, "[%0d] %s", cycle, text);
@@ -179,8 +188,10 @@ module tb_ack_gen;
   // Coalescing rules applied to one verdict in the order of the stream. The
   // count and the flag are answered only while the QP has a spare ACK, which
   // every accepted packet but the first of a message adds. The timer answers
-  // with a spare ACK, or without one when no packet came since it started. The
-  // retirement that moves the credit is always answered.
+  // with a spare ACK, or without one when a packet has waited since it started,
+  // and starts again otherwise. The retirement that moves the credit is always
+  // answered. A verdict that leaves a hole waiting holds the timer back on a QP
+  // without a spare ACK.
   function automatic void model(verdict_t v);
     int q;
     bit trigger;
@@ -194,9 +205,9 @@ module tb_ack_gen;
         qp[q].last_path = int'(v.desc.th.path);
         path = int'(v.desc.th.path);
         if (v.decision == VD_ACCEPT && is_data(v.desc.th.opcode)) begin
+          if (qp[q].count == 0) qp[q].fresh = qp[q].armed;
           if (qp[q].count < 255) qp[q].count++;
           if (!v.msg_open && qp[q].spare < 255) qp[q].spare++;
-          qp[q].fresh = qp[q].armed;
           if (v.desc.ecn_ce) begin
             qp[q].ecn = 1;
             qp[q].ecn_path = int'(v.desc.th.path);
@@ -231,8 +242,7 @@ module tb_ack_gen;
       qp[q].ecn   = 0;
       if (v.kind != CTX_RETIRE && qp[q].spare != 0) qp[q].spare--;
     end
-    if (qp[q].count != 0 && !qp[q].armed && (qp[q].spare != 0 || !(qp[q].hole_armed || v.gap_wait)))
-    begin
+    if (qp[q].count != 0 && !qp[q].armed && (qp[q].spare != 0 || !v.gap_wait)) begin
       qp[q].armed = 1;
       qp[q].arm_time = cycle;
     end
@@ -431,6 +441,18 @@ module tb_ack_gen;
           acks_of[q]++;
         end
       end
+
+      while (ack_due_psn.size() > 0 && last_ack_psn[ack_due_qp] >= ack_due_psn[0]) begin
+        void'(ack_due_psn.pop_front());
+        void'(ack_due_cycle.pop_front());
+      end
+      if (ack_due_cycle.size() > 0 && cycle > ack_due_cycle[0])
+        fail($sformatf(
+             "QP %0d: PSN %0d not acknowledged within %0d cycles",
+             ack_due_qp,
+             ack_due_psn[0],
+             ACK_DELAY + ACK_MARGIN
+             ));
 
       if (cnt.valid) begin
         if (cnt.data != cnt_id_t'(DROP_ACK_FULL)) fail("drop counted under another cause");
@@ -645,7 +667,7 @@ module tb_ack_gen;
   endtask
 
   // A sender stopped by credit after eight one-packet messages. The ACK timer
-  // answers them once, when no packet came for a whole ACK delay, each retirement
+  // answers them once, at its first expiry, each retirement
   // is answered with its credit, and so is the ACK_REQ of the sender's timer.
   task automatic run_credit_stop(int q);
     int acks_before;
@@ -684,6 +706,81 @@ module tb_ack_gen;
     if (acks_of[q] != acks_before + 9) fail("ACK_REQ of a stopped sender not answered");
     drain(4 * ACK_DELAY);
     check_drawn(q, acks_before, modelled_before, 9, drawn);
+  endtask
+
+  task automatic expect_ack(int q, int psn);
+    ack_due_qp = q;
+    ack_due_psn.push_back(psn);
+    ack_due_cycle.push_back(cycle + ACK_DELAY + ACK_MARGIN);
+  endtask
+
+  // One-packet flagged Writes every 19/20 of the ACK delay on a QP without spare
+  // ACKs, with every retirement held back. Only the timer's own answers clear
+  // the count, so each packet must be answered within one ACK delay, although
+  // another packet always came since the timer started.
+  task automatic run_held_retirements(int q);
+    int acks_before;
+    int modelled_before;
+    int drawn;
+    acks_before = acks_of[q];
+    modelled_before = modelled_of[q];
+    for (int m = 0; m < 8; m++) begin
+      int start;
+      start = cycle;
+      put_packet(q, 1'b1, 1'b1, 1'b1);
+      expect_ack(q, qp[q].cum_psn);
+      while (cycle < start + ACK_DELAY * 19 / 20) @(posedge clk);
+    end
+    while (ack_due_psn.size() > 0) @(posedge clk);
+    for (int m = 0; m < 8; m++) put_retire(q);
+    drain(4 * ACK_DELAY);
+    check_drawn(q, acks_before, modelled_before, 16, drawn);
+  endtask
+
+  // A one-packet Write overtakes the one before it on a QP without spare ACKs.
+  // The hole waits long, and the Write behind it fills it soon after. Both
+  // packets must be acknowledged within the ACK delay of the fill, although the
+  // hole timer stays armed until its probe.
+  task automatic run_filled_hole(int q);
+    int acks_before;
+    int modelled_before;
+    int drawn;
+    int left;
+    verdict_t v;
+    acks_before = acks_of[q];
+    modelled_before = modelled_of[q];
+    left = 3 * ACK_DELAY / US + 5;
+    v = base_verdict(q);
+    v.kind = CTX_PKT;
+    v.decision = VD_ACCEPT;
+    v.desc.th.opcode = OP_WRITE;
+    v.desc.th.flags[FLAG_LAST] = 1'b1;
+    v.desc.th.flags[FLAG_ACKREQ] = 1'b1;
+    v.msg_open = 1'b1;
+    qp[q].open++;
+    @(negedge clk);
+    while (verdict.hold) @(negedge clk);
+    start_hole(q, v);
+    qp[q].old_tick = int'(dut.tick_now) + left;
+    v.gap_left = LEFT_W'(left);
+    force verdict.valid = 1'b1;
+    put_data = v;
+    force verdict.data = put_data;
+    @(negedge clk);
+    release verdict.valid;
+    release verdict.data;
+    verdict.valid = 1'b0;
+    model(v);
+    repeat (ACK_DELAY / 5) @(posedge clk);
+    qp[q].gap_wait = 0;
+    qp[q].cum_psn  = (qp[q].cum_psn + 1) & 32'hFFFFFF;
+    put_packet(q, 1'b1, 1'b1, 1'b1);
+    expect_ack(q, qp[q].cum_psn);
+    while (ack_due_psn.size() > 0) @(posedge clk);
+    put_retire(q);
+    put_retire(q);
+    drain(8 * ACK_DELAY);
+    check_drawn(q, acks_before, modelled_before, 3, drawn);
   endtask
 
   initial begin
@@ -753,6 +850,14 @@ module tb_ack_gen;
       run_credit_stop(4);
       $display("[%0d] stopped sender: 8 retirements and an ACK_REQ answered with the credit",
                cycle);
+      probe_drops = 0;
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_held_retirements(4);
+      $display("[%0d] 8 one-packet Writes with held retirements acknowledged in time", cycle);
+      run_cmd(CMD_QP_MODIFY, 4);
+      run_filled_hole(4);
+      $display("[%0d] a filled hole acknowledged within the ACK delay of the fill", cycle);
+      probe_drops = 1;
     end
 
     // exact model, ACK port always ready
