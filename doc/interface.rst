@@ -136,8 +136,8 @@ cycle where valid and ready are both high.
 * ACK output: the ACK generator queues at most four packets for the
   builder. While ``enable`` is clear, a NACK or an ECN echo that finds this
   queue full is discarded and counted under ``ACK_FULL`` (37). Its QP
-  then owes an ACK as after a coalesced one: at the QP's next ACK timer
-  expiry, at most ``ACK_DELAY`` cycles later, an ACK with the cumulative
+  then owes an ACK as after a coalesced one: at an ACK timer expiry within
+  two ``ACK_DELAY`` periods (Reliability), an ACK with the cumulative
   PSN, credit and SACK bitmap of that moment is queued if there is room,
   and otherwise the QP waits for the following expiry. That ACK carries no
   ECN echo for the discarded one, and a discarded echo gives no rate hook
