@@ -897,3 +897,96 @@ and has a test that fails on the RTL before the mend.
        retransmission window is unchanged, so the rate is 0.451 and stays a
        miss (Known issues).
      - top-level ``small_msg_rate`` (listed as failing)
+
+Review of the ACK rule, the completion lanes and the chunk grants
+-----------------------------------------------------------------
+
+Three changes were read by a reviewer who had no part in them, with only the
+interface specification, the architecture notes and the change in hand: the
+ACK rule that leaves a message's first ACK to its retirement, the completion
+window's lane for send opens, and the chunk grants with the reserve compared
+at its whole width. The reviewer found that a send open and an acknowledgment
+of one QP cannot meet in a cycle, and that a requester stopped by credit
+always gets a trigger. The findings and what became of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One-packet messages every 1.9 us to a QP without spare ACKs whose
+       retirements are held: the ACK timer started again at every expiry
+       because a packet had come since it started, so the first ACK left
+       after 16 us, past the requester's ``T0`` of 8 us, and a healthy path
+       took a timeout strike.
+     - major
+     - The timer starts again at most once, so every accepted packet is
+       acknowledged within two ``ACK_DELAY`` periods (Reliability).
+     - unit test ``ack_gen`` (directed case, fails on the earlier RTL)
+   * - A hole filled 1 us after it opened on a QP without spares: the ACK
+       timer stayed held until the hole timer's probe, 11 to 13 us later,
+       and that probe sent nothing.
+     - major
+     - The timer is held back only by a verdict whose hole still waits, and
+       the first verdict that leaves none starts it.
+     - unit test ``ack_gen`` (directed case, fails on the earlier RTL)
+   * - The sentence that a one-packet message is answered once held only
+       for a QP without spare ACKs.
+     - minor
+     - The specification says so.
+     - top-level ``ack_per_packet``
+   * - With ``ACK_DELAY`` below 8 a packet can cost three tracker events,
+       against the Tracker event rate figures.
+     - minor
+     - The figures are stated for ``ACK_DELAY`` of 8 or more.
+     - none (a statement of the specification)
+   * - Receive windows that hold the free count at ``RX_RESERVE`` take over
+       each send waiter's grant in turn, and each waiter rejoins at the
+       tail, so no send waiter is served while the churn lasts.
+     - major
+     - Not mended. The waiting bound is stated only while no grant is taken
+       over, and the case is listed in the Known issues document.
+     - none
+   * - ``RX_RESERVE`` at or above the pool: a send QP without a chunk is
+       refused for ever and its WQEs never complete.
+     - minor
+     - The specification requires software to keep the reserve below the
+       pool size.
+     - top-level ``rx_reserve_full`` (no send chunk given)
+   * - One grant per direction at a time: many receive waiters whose peers
+       resend only at long timeouts keep the pool short for many timeouts
+       while chunks are free.
+     - minor
+     - Not mended, listed in the Known issues document.
+     - none
+   * - A payload read that fails after the message's open: the window's
+       events as described carry no failure status, so the message would
+       retire with FLUSH.
+     - minor
+     - No change. The status reaches the completion tracker with the
+       message's acknowledgment, which the specification does not describe.
+     - top-level ``fail_axi_req_read_p0`` and ``fail_axi_req_read_p1``
+       (LOCAL_HOST expected and seen)
+   * - On a QP without spares a lost GAP NACK leaves the packets behind the
+       hole without SACK, so the timeout resends all of them.
+     - minor
+     - Not mended, listed in the Known issues document.
+     - none
+   * - Whether the QP commands clear the spare count was not stated.
+     - note
+     - The four QP commands clear it (Reliability).
+     - unit test ``ack_gen``
+   * - What a send open does when the recheck queue is full, and whether a
+       waiting command holds the open lane, is not stated.
+     - note
+     - Not answered, listed in the Known issues document.
+     - none
+   * - CQE slots of a shared CQ are not in MSN order, and ``STEER_BIT``
+       writes below 12 were not covered.
+     - note
+     - The slot is the CQE's place in the CQ's completion order, and
+       software writes 12 to 63.
+     - none (statements of the specification)
