@@ -966,8 +966,8 @@ always gets a trigger. The findings and what became of them:
        events as described carry no failure status, so the message would
        retire with FLUSH.
      - minor
-     - No change. The status reaches the completion tracker with the
-       message's acknowledgment, which the specification does not describe.
+     - No change. The tests below see LOCAL_HOST. How the status reaches
+       the completion tracker was not traced against the specification.
      - top-level ``fail_axi_req_read_p0`` and ``fail_axi_req_read_p1``
        (LOCAL_HOST expected and seen)
    * - On a QP without spares a lost GAP NACK leaves the packets behind the
@@ -978,7 +978,7 @@ always gets a trigger. The findings and what became of them:
    * - Whether the QP commands clear the spare count was not stated.
      - note
      - The four QP commands clear it (Reliability).
-     - unit test ``ack_gen``
+     - none (a statement of the specification)
    * - What a send open does when the recheck queue is full, and whether a
        waiting command holds the open lane, is not stated.
      - note
