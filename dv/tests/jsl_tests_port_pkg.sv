@@ -200,7 +200,8 @@ package jsl_tests_port_pkg;
   // RESET AND THE FIRST CYCLE AFTER IT
   // rst_n is low for RESET_CYCLES. A frame waits at each MAC from the last reset cycle, so its first beat
   // is offered in the first cycle after reset, and an APB read of ID has its setup phase in that cycle.
-  task automatic reset_and_release(jsl_tb_env env);
+  // pready is sampled on the falling edge of the access phase, which both simulators see alike.
+  task automatic reset_and_release(jsl_tb_env env, reset_watch watch);
     env.reset_both(RESET_CYCLES - 2);
     for (int s = 0; s < 2; s++) env.mac[s].rx_q.push_back(stray_frame(env, s));
     env.cycles(1);
@@ -213,7 +214,7 @@ package jsl_tests_port_pkg;
     end
     env.cycles(1);
     for (int s = 0; s < 2; s++) env.apb_vif[s].penable <= 1'b1;
-    env.cycles(1);
+    watch.fall();
     for (int s = 0; s < 2; s++) begin
       if (env.apb_vif[s].pready !== 1'b1)
         tb_fail("reset_outputs", $sformatf("%s: pready %b in the access phase of the first APB read after reset",
@@ -221,6 +222,9 @@ package jsl_tests_port_pkg;
       if (env.apb_vif[s].pslverr !== 1'b0 || env.apb_vif[s].prdata !== ID_VALUE)
         tb_fail("reset_outputs", $sformatf("%s: first APB read after reset gave 0x%08x with pslverr %b",
                                            side_name(s), env.apb_vif[s].prdata, env.apb_vif[s].pslverr));
+    end
+    env.cycles(1);
+    for (int s = 0; s < 2; s++) begin
       env.apb_vif[s].psel <= 1'b0;
       env.apb_vif[s].penable <= 1'b0;
     end
@@ -282,7 +286,7 @@ package jsl_tests_port_pkg;
       await_point(env, watch, point, seen);
       watch.round = $sformatf("reset at %s (%s)", point_name[point], seen);
       $display("reset_outputs: reset at cycle %0d, %s", tb_cycle, watch.round);
-      reset_and_release(env);
+      reset_and_release(env, watch);
       fork
         await_sweep(env, watch, 0);
         await_sweep(env, watch, 1);
