@@ -661,9 +661,11 @@ Test                  Result  Figures and notes
                               two ACK frames from B per Write
 ====================  ======  ================================================
 
-At seed 1 in Verilator ``mac_user_last`` gave the same counts,
-``ack_per_packet`` 18 ACKs for the spaced Writes and ``small_msg_rate`` 0.274
-packets per cycle.
+At seed 1 in Verilator ``reset_outputs`` stopped at its first reset, with
+``pready`` low in the access phase of the APB read set up in the first cycle
+after it, which the simulator sees high. ``mac_user_last`` gave the same
+counts, ``ack_per_packet`` 18 ACKs for the spaced Writes and
+``small_msg_rate`` 0.274 packets per cycle.
 
 Scratch copies of the tests passed on this revision with the early
 ``rx_tuser`` frames sent clean, with the reset verdict left out and with twice
