@@ -216,6 +216,8 @@ package jsl_tests_port_pkg;
     for (int s = 0; s < 2; s++) env.apb_vif[s].penable <= 1'b1;
     watch.fall();
     for (int s = 0; s < 2; s++) begin
+      $display("reset_outputs: %s in the access phase after reset: rst_n %b psel %b penable %b pready %b",
+               side_name(s), env.apb_vif[s].rst_n, env.apb_vif[s].psel, env.apb_vif[s].penable, env.apb_vif[s].pready);
       if (env.apb_vif[s].pready !== 1'b1)
         tb_fail("reset_outputs", $sformatf("%s: pready %b in the access phase of the first APB read after reset",
                                            side_name(s), env.apb_vif[s].pready));
