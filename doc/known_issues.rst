@@ -12,7 +12,7 @@ Tests
 - test ``tx_sched_rate_6`` in verilator: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``fail_blackhole`` in verilator: a resend burst at the second timeout came 598 cycles after the first against the 768 of the doubled timeout, past the test's allowance of 144, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
 - test ``path_exclude`` in verilator: QP 75 sent a data packet on the excluded path among its last packets before the repair, after this revision's merges; it passes in the simulator, and in Verilator on the revision before with each of the scheduler change, the module splits, the hole timer, the held error event and the MR write alone, so the cause lies in their combination or in a change not tried alone, and is not traced.
-- test ``reset_outputs``: in the first cycle of a reset ``rx_tready`` is high, ``tx_tvalid`` is high when the reset falls in the middle of a frame and ``m0_wvalid`` when it falls inside a payload burst, and ``bready`` and ``rready`` of both managers stay high in every reset cycle, where every valid and ready output must be low. In Verilator the test stops earlier, because the access phase of the APB read that starts in the first cycle after reset sees ``pready`` low there, while the simulator sees it high. The cause of that difference is not traced.
+- test ``reset_outputs``: in the first cycle of a reset ``rx_tready`` is high, ``tx_tvalid`` is high when the reset falls in the middle of a frame and ``m0_wvalid`` when it falls inside a payload burst, and ``bready`` and ``rready`` of both managers stay high in every reset cycle, where every valid and ready output must be low. In Verilator the test stops earlier, at its check of the first APB read after reset, because the falling edge it samples still shows ``rst_n`` and ``psel`` low, so the test's own waits run early there. This fault of the test in Verilator is not yet mended.
 - test ``mac_user_last``: a frame with ``rx_tuser`` high on any beat is dropped as ``MAC_ERR``, not only one with it high on the last beat, so B counted 9 ``MAC_ERR`` drops and 3 accepted packets against 3 and 9.
 - test ``ack_per_packet``: the responder sent 18 to 20 ACKs for twelve one-packet Writes 400 cycles apart and 36 for 24 sent at once, against at most one ACK per accepted packet (Interface specification, Tracker event rate).
 - test ``small_msg_rate``: ten QPs of one-beat Writes sent 0.277 first packets per cycle at seed 1 in the simulator and 0.274 in Verilator, with two ACK frames from the responder per Write, against at least 0.9 (Interface specification, Scheduling).

@@ -661,9 +661,10 @@ Test                  Result  Figures and notes
                               two ACK frames from B per Write
 ====================  ======  ================================================
 
-At seed 1 in Verilator ``reset_outputs`` stopped at its first reset, with
-``pready`` low in the access phase of the APB read set up in the first cycle
-after it, which the simulator sees high. ``mac_user_last`` gave the same
+At seed 1 in Verilator ``reset_outputs`` stopped at its first reset, at
+the check of the first APB read, because the falling edge it sampled still
+showed ``rst_n`` and ``psel`` low. The test's waits run early in Verilator,
+which is not yet mended. ``mac_user_last`` gave the same
 counts, ``ack_per_packet`` 18 ACKs for the spaced Writes and
 ``small_msg_rate`` 0.274 packets per cycle.
 
