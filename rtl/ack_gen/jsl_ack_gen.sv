@@ -243,17 +243,37 @@ module jsl_ack_gen
   logic [QAW-1:0] last_waddr;
   ack_state_t last_wdata;
 
+  // The row is kept in two halves of at most 16 bits, so each half folds four
+  // QPs into a macro word. One folded array of the whole row drove every word's
+  // write mask to 481 macro pins, a net the layout could not buffer.
+  localparam int STATE_W = $bits(ack_state_t);
+  localparam int STATE_LOW_W = STATE_W / 2;
+  localparam int STATE_HIGH_W = STATE_W - STATE_LOW_W;
+
   jsl_ram_1r1w #(
       .DEPTH(QPS),
-      .WIDTH($bits(ack_state_t))
-  ) u_state (
+      .WIDTH(STATE_LOW_W)
+  ) u_state_low (
       .clk  (clk),
       .re   (issue),
       .raddr(QAW'(issue_ev.qpn)),
-      .rdata(st_rdata),
+      .rdata(st_rdata[STATE_LOW_W-1:0]),
       .we   (st_we),
       .waddr(st_waddr),
-      .wdata(st_wdata)
+      .wdata(st_wdata[STATE_LOW_W-1:0])
+  );
+
+  jsl_ram_1r1w #(
+      .DEPTH(QPS),
+      .WIDTH(STATE_HIGH_W)
+  ) u_state_high (
+      .clk  (clk),
+      .re   (issue),
+      .raddr(QAW'(issue_ev.qpn)),
+      .rdata(st_rdata[STATE_W-1:STATE_LOW_W]),
+      .we   (st_we),
+      .waddr(st_waddr),
+      .wdata(st_wdata[STATE_W-1:STATE_LOW_W])
   );
 
   always_ff @(posedge clk) begin
