@@ -1059,6 +1059,29 @@ machine at a load of 50 to 60, named no unmatched object but ran out of its
 wall budget at 1,800 s and again at 3,600 s. The layout with the kept
 macros was stopped in global placement to free the machine for
 ``path_sel``, so no routed netlist of it was proved.
+The units whose RTL changed for the faults seen at the ports and for the
+completion window's open lane were laid out again, each with the script of
+``make pnr`` on the unit alone, at the flow's own limit of router iterations,
+on a machine shared with simulations: ``csr`` and ``csr_cmd`` (arguments
+taken with the ``CMD`` write, table indexes against the build's sizes),
+``rx_parse`` (MAC error from the last beat), ``cmpl`` (the receive reserve,
+the open lane and its module split) and ``ack_gen`` (spare ACKs). Each
+routed with no violation, met setup and hold at both corners and was proved
+equal to its RTL (figures in the README). ``cmpl`` was also laid out before
+the split of its window, with the same result within a few ps. ``ack_gen``
+first missed setup by 2,551 ps and, after the timer changes, by 2,691 ps, on
+the write mask of its state table: with the spare ACK count the row grew
+from 21 to 30 bits, and the RAM wrapper folds such a row two QPs to a word
+and drives each word's mask bits from one net, here 481 macro pins, which
+the repair left unbuffered with a slew of about 2 ns. A run with a fanout
+limit of 64 in the constraints made it worse (-7,444 ps, not kept). The
+state row is now held in two RAMs of 15 bits, each folded four QPs to a
+word, so each mask net drives 120 pins, and the unit passes with 501.2 ps of
+setup slack. Synthesized alone at full size through its flat wrapper, the
+completion tracker with the open lane (before its split) met the clock in
+synthesis's estimate of the layout by 12 ps, from the window's stage-1
+event to a CQ producer index.
+
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 

@@ -183,7 +183,8 @@ set there. A unit is taken whole while synthesis gives it under 40,000 cells. `c
 the sizes that gave the fewest cells and `place` whole at full size (the sizes tried are in the
 Verification notes). Each row below was measured by the script of `make pnr` run on that unit
 alone (`make pnr PNR_UNITS=<unit>`), with the router's iterations capped at 16 (at 8 for
-`path_sel`, and at the flow's own limit for `crc32c`).
+`path_sel`, and at the flow's own limit for `crc32c`, `ack_gen`, `cmpl`, `csr`, `csr_cmd` and
+`rx_parse`).
 Cells are counted after layout, with the hold and port buffers, and without fill and tap cells.
 Slacks are in ps.
 
@@ -192,8 +193,8 @@ Slacks are in ps.
 | `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
 | `axi_port` | full | 46,129 | 0 | 601.9 | 34.3 | 717.7 | 16.5 | 0 | proved |
 | `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
-| `ack_gen` | full | 26,153 | 22 | 590.4 | 26.2 | 1168.9 | 10.7 | 0 | proved |
-| `cmpl` | 256 counters, 8 CQs, 16 QPs | 91,048 | 16 | 304.7 | 26.7 | 576.2 | 13.5 | 0 | proved |
+| `ack_gen` | full | 24,160 | 26 | 501.2 | 40.8 | 1072.5 | 16.1 | 0 | proved |
+| `cmpl` | 256 counters, 8 CQs, 16 QPs | 74,818 | 16 | 288.7 | 17.6 | 567.8 | 15.1 | 0 | proved |
 | `retx` | 1,024 QPs, 128 boards | 141,589 | 88 | 147.1 | 48.1 | 549.4 | 13.8 | 0 | proved |
 | `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 92,924 | 28 | 79.3 | 13.5 | 460.6 | 7.5 | 0 | proved |
 | `place` | full | 293,844 | 128 | 164.0 | 18.5 | 429.8 | 4.0 | 0 | proved |
@@ -202,10 +203,10 @@ Slacks are in ps.
 | `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed), without the macro blockage | proved |
 | `path_sel` | 256 QPs, core at 20 %, with the macro blockage | 35,792 | 27 | 89.6 | 43.9 | 533.9 | 16.9 | 0 | proved |
 | `path_sel` | 1,024 QPs, core at 20 %, with the macro blockage | 41,649 | 108 | 123.9 | 38.5 | 535.8 | 14.6 | 0 | proved |
-| `csr` | 32 QPs | 57,544 | 0 | 214.1 | 77.3 | 519.3 | 15.9 | 0 | proved |
-| `csr_cmd` | 1,024 QPs | 41,068 | 22 | 375.6 | 58.8 | 692.8 | 12.4 | 0 | proved |
+| `csr` | 32 QPs | 46,434 | 0 | 160.0 | 43.1 | 493.1 | 18.9 | 0 | proved |
+| `csr_cmd` | 1,024 QPs | 31,704 | 22 | 344.6 | 15.7 | 659.8 | 9.6 | 0 | proved |
 | `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
-| `rx_parse` | full | 162,692 | 72 | 909.2 | 66.1 | 1299.5 | 4.8 | 0 | proved |
+| `rx_parse` | full | 120,350 | 72 | 915.8 | 17.5 | 1284.4 | 11.9 | 0 | proved |
 | `rx_parse_hdr` | full | 17,214 | 0 | 1186.7 | 44.5 | 1474.0 | 17.6 | 0 | proved |
 | `tx_build_hdr` | full | 14,967 | 0 | 741.2 | 45.7 | 1233.1 | 18.3 | 0 | proved |
 | `tx_build` | full | 226,069 | 49 | 453.0 | 7.4 | 636.6 | 1.7 | 0 | proved |
@@ -248,8 +249,14 @@ global routing. From clock tree synthesis on, the clock carries 20 ps of hold un
 of 50 ps, because jitter does not apply to a same-edge check and the skew is then propagated
 (the reason is in the SDC). With it `axi_port` and the two header stages pass, where they had
 missed hold at the fast corner by 6.7, 8.0 and 3.1 ps. The units laid out before that change
-kept 50 ps and were not run again. These rows and the `path_sel` row at 1,024 QPs were measured
-on the RTL of revision 0258d06, before the module splits of this revision.
+kept 50 ps and were not run again.
+
+The units whose RTL this revision changes, `ack_gen`, `cmpl`, `csr`, `csr_cmd` and `rx_parse`,
+were laid out again on this revision's RTL of each unit, with 20 ps of hold uncertainty after the
+clock tree, and their rows above are from that run. The fixes at the top (valid and ready outputs
+held low in reset) lie outside every unit and run in `make netlist`. The other rows and the
+`path_sel` row at 1,024 QPs were measured on the RTL of revision 0258d06, before the module
+splits of the revision before this one. No earlier layout was patched, so no ECO script is kept.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
 tool steps are described in the Tools notes in `tools/`.
