@@ -100,24 +100,25 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from `.ci/run` of the integrated tests and RTL of this revision (Verilator, seed 1) unless the
-simulator is named.
+They come from `.ci/run` of f97cf09, whose RTL and tests are this revision's (Verilator, seed 1),
+unless the simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
 | CQE latency from the last write response | at most 48 cycles | 28 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 30 cycles, 28 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (42 lost, 42 resent, 41 on a GAP NACK and 1 by timeout) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 99.99 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.06 % of frames over 28 classes, no stray write, every cause matched | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 92.98 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles, 26 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (39 lost, 39 resent, 37 on a GAP NACK and 2 by timeout) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.96 % of frames over 30 classes, no stray write, every cause matched (10.94 % in the simulator) | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 92.42 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | context pipeline probes per waiting hole, 256 holes at a reorder time of 16 us | one per hole (specification) | 0.99 on average, at most 1 | `make test ONLY=hole_probe_load` |
-| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.21 % of 400 Gb/s (89.79 % required) | `make test ONLY=hole_probe_load` |
-| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 342 cycles | `make test ONLY=mr_write_load` |
-| scheduler packets per cycle over ten QPs, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
-| line and branch coverage | at least 90 % each | 98.9 % lines, 98.0 % branches, 69 of 69 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
+| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.70 % of 400 Gb/s (89.96 % required) | `make test ONLY=hole_probe_load` |
+| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 414 cycles (bound 465) | `make test ONLY=mr_write_load` |
+| scheduler alone, packets per cycle over ten QPs with acknowledgments fed directly, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
+| one instance, packets per cycle over ten QPs of one-beat Writes with the real ACK and completion path | at least 0.9 (specification) | 0.454, 0.451 in the simulator (missed) | `make test ONLY=small_msg_rate` |
+| line and branch coverage | at least 90 % each | 99.0 % lines, 97.9 % branches, 69 of 69 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318, on the revision before (0258d06); its layout estimate missed by 223 ps in the completion window, whose path this revision reworks; not run on this revision | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
@@ -150,28 +151,32 @@ Longest path per unit before placement at the slow corner on the revision before
 
 Other checks of this revision:
 
-- `make test`: 126 tests in Verilator and 49 of them in the simulator (the unit tests, the proof
-  checkers and ten top-level tests). In `.ci/run` of the integrated revision (14d33d1, whose RTL
-  is this revision's) 170 runs passed, `tx_sched_rate` and `tx_sched_rate_6` failed in Verilator
-  as listed, and `fail_blackhole`, `path_exclude` and `forged_causes` failed in Verilator; all
-  three pass in the simulator. Later commits mend a fault in each of the three tests, and each
-  then passed in Verilator and the simulator.
-- `make netlist` was not run on this revision. It passed on the revision before.
-- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of 14d33d1 29 were killed and row
+- `make test`: 135 tests in Verilator and 57 of them in the simulator (the unit tests, the proof
+  checkers, the top-level tests marked `@both` and those listed as failing in Verilator). In
+  `.ci/run` of f97cf09 187 runs passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs`
+  (Verilator) and `small_msg_rate` (both simulators) failed as listed in the Known issues
+  document, each with the failure text its line names. `fail_blackhole` and `path_exclude` pass
+  in both simulators. Every top-level test also passed in the simulator alone on the revision
+  before the last ACK generator changes (134 runs, `small_msg_rate` failing as listed).
+- `make netlist` passes on f97cf09: `write_single` on the RTL, on the netlist from drawn start
+  values, and on the netlist from x with every control output known after reset (3,691 cycles
+  of each instance).
+- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of f97cf09 29 were killed and row
   32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
-- `make formal`: seven jobs pass in `.ci/run` of 14d33d1, the protection check (bounded, 12 cycles), the PSN tracker
+- `make formal`: seven jobs pass in `.ci/run` of f97cf09, the protection check (bounded, 12 cycles), the PSN tracker
   (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
   resend path (bounded, 5 and 12 cycles), the context pipeline against a serial copy (bounded, 30
   cycles, three operations), the arbiter's wait bounds (unbounded, PDR) and the egress beat
   queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
-- `make model`: the pipeline model's two configurations, with the hole timer, pass (`pipe_loss` in
-  238 s and `pipe_base` in 293 s with eight threads at load averages of 46 and 81). The four
-  retry configurations were not run again on this revision, as the retry model did not change;
-  they passed on the revision before.
-- `.ci/run` on a clean clone of 14d33d1 took 43.0 minutes on six cores (`taskset -c 2-7`, beside
-  a two-core run and other simulations) and failed on the three tests above, on the missing
-  coverage data of those tests and on one bind file out of the formatter's layout, which later
-  commits mend. See the Known issues document for the two-core run.
+- `make model` was not run on this revision. The pipeline model passed on the revision before.
+  The retry model is unchanged; a copy of it with an ACK held until the retirement gave the same
+  state counts for `retry_credit` and `retry_base`, and `retry_fail` and `retry_recreate` were not
+  run with it.
+- `make synth` was not run on this revision. The completion tracker alone, synthesized at full
+  size with its open lane, meets the clock in synthesis's estimate of the layout by 12 ps.
+- `.ci/run` on a clean clone of f97cf09 with an empty HOME took 30.4 minutes on eight cores,
+  beside `make netlist`. A two-core run (`taskset -c 0,1`) was started after it; see the Known
+  issues document.
 
 ### Layout of the units
 
