@@ -1374,6 +1374,13 @@ the error order checker, passed ``.ci/run`` on four cores (``taskset -c
 2-5``) in 2,858 s with a test step of 126.2 processor minutes, beside layout
 runs, and was not run on two cores.
 
+With the port tests, the command, index and reserve tests and the reduced
+build added (135 tests in Verilator, 57 runs in the simulator, and three
+instrumented top-level builds), ``.ci/run`` of f97cf09 on a clean clone with
+an empty HOME passed on eight cores in 1,822 s (30.4 minutes), beside
+``make netlist``, with 191.8 processor minutes in builds and runs. Its
+two-core run is recorded in the Known issues document.
+
 Protocol models
 ---------------
 
