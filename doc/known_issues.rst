@@ -161,16 +161,14 @@ Targets
   window state, which sits in 1R1W register files at 4,096 QPs, and was not
   built. The completion lane was the first attempt and the study of the
   retransmission window the second, so the figure stays a miss.
-- CI time. ``.ci/run`` on a clean clone of the integrated revision (14d33d1)
-  took 2,582 s (43.0 minutes) on six cores (``taskset -c 2-7``), beside a
-  two-core run and other simulations, against the half hour it aims at on
-  eight cores; its test step counted 202.0 processor minutes (126.2 on the
-  revision before, which had fewer tests and ran on a quieter machine). The
-  two-core run of the same revision (``taskset -c 0,1``), started four
-  minutes later, had written 87 of its 175 test logs after 58 minutes and had
-  not finished when this revision was submitted, so the 100 minutes allowed
-  on two cores are not shown for it. The revision before took 79.7 minutes on
-  two cores in an earlier run. Neither run was made on eight idle cores.
+- CI time. ``.ci/run`` on a clean clone of f97cf09 with an empty HOME took
+  1,822 s (30.4 minutes) on eight cores, beside ``make netlist``, with 191.8
+  processor minutes in builds and runs, against the half hour it aims at.
+  The two-core run of the same revision (``taskset -c 0,1``), started right
+  after it, had written 120 of its 192 test logs after 54 minutes and had not
+  finished when this revision was submitted, so the 100 minutes allowed on
+  two cores are not shown for it. The last two-core run that finished took
+  79.7 minutes, on an earlier revision with fewer tests.
 
 Open faults and limits
 ----------------------
