@@ -589,6 +589,7 @@ for 4,096 cycles, so it meets an open message as the test intends.
 figure, because the receive pipeline of the top level leaves cycles without a
 check (retirements and other internal operations), so the 16-cycle table wait
 is shown only by the placement unit test.
+
 * ``bcast_fill`` and ``bcast_fill_place_port`` run traffic to completion
   while B's placement holds the verdict broadcast, and ``bcast_fill_cmpl``,
   ``bcast_fill_ack``, ``bcast_fill_retx`` and ``bcast_fill_path`` do the same
