@@ -136,7 +136,7 @@ retransmission     ACK queue of 32 near full,   the tracker pipeline, which need
                                                 scheduler's retransmission intake (its packet queue, emptied by
                                                 payload reads and the MAC), the completion window's
                                                 acknowledgment input, the egress builder and the path selector.
-                                                Read retirements need only timer link room.
+                                                Read retirements and sent runs need only timer link room.
 path selector      verdict queue of 32 near     its own pipeline. A probe reply waits for the probe queue to
                    full, QP table sweep         the egress builder, and a PROBE_REPLY behind commands and loss
                                                 events, which never wait on the context pipeline.
@@ -320,6 +320,35 @@ the boundary is exact. A third set is not kept, and a loss of a PSN sent before
 two changes is reported on the rate hook but strikes nothing, which stops one
 wrong strike from spreading to further paths. The scan drops the older set
 once 256 PSNs have been sent since the change.
+
+The send window takes one operation per cycle, and an operation can carry
+several events of one QP. Two queues in front of it merge events that wait:
+
+* The sent queue ``jsl_retx_sentq`` holds 16 runs in flops. Each entry keeps
+  the QP, generation, opcode and ``last`` of its first packet, its first PSN
+  and MSN, the packet count and the PSN and MSN that a packet must have to
+  merge. A merge compares only equalities against the open entry of the QP,
+  and the incremented PSN and MSN are computed once at the input. The queue
+  drops resends, because the window changes nothing for them. It never merges
+  into the head while the window takes it.
+* The ACK queue merges a plain ACK into the queued plain ACK of its QP and
+  generation, keeping the later PSN and the newer credit, and discards a
+  stale one with the ``ACK_WINDOW`` count.
+
+The window works a run out in closed form instead of looping over its
+packets. With ``d`` the distance of the first PSN from ``una``, the span is
+constant up to the first packet that extends it, and from that packet on
+every packet extends while it lies inside the 256-PSN window, so packet
+``i`` extends exactly when ``next - una <= d + i <= 255``. The first packet
+that opens a message is ``i = top - m`` (``m`` the first MSN), and the
+packets after it open while fewer than 8 messages are open. A run of at most
+8 packets writes each of the 8 message slots at most once, so stage 1 gives
+stage 2 a per-slot mask of opens and marks and the PSN each marked slot
+records, and stage 2 only selects. Because ``next - una`` is at most 256 and
+``top - head`` at most 8, the distances are reduced to short signed values
+after the one 24-bit subtraction of each, and the run adds no long carry
+chain to stage 1. The timer decision is the one of a single sent packet
+taken on the state after the run, with the span after the run as its mark.
 
 Both units are split along their pipeline stages in the RTL. The send window
 ``jsl_retx_win`` keeps the admission, the pipeline registers and the window

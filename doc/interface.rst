@@ -1161,7 +1161,9 @@ The sender keeps per QP ``una`` (the oldest unacknowledged PSN), ``next``
 ``[una, next)`` that the peer has SACKed. The responder keeps the same state
 for its READ_RESP packets, which use its own send sequence, and the
 requester NACKs their holes by the same rule. Every ACK is processed as
-below, NACKs included, in the order the tracker takes them.
+below, NACKs included, in the order the tracker takes them. Plain ACKs that
+the tracker's ACK queue has merged are processed as the one ACK they became
+(see Tracker event rate).
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
   (``ACK_WINDOW``) and changes nothing but its ECN echo, which is still
@@ -1239,30 +1241,93 @@ packets), both directions of the fabric are counted over the whole run.
 Tracker event rate
 ~~~~~~~~~~~~~~~~~~
 
-The retransmission tracker takes one event per cycle over all QPs (ACKs,
-sent packets, timer expiries and Read retirements together) and at most one
-event of one QP every three cycles. A QP gets a scheduler decision at most
-every 3 cycles (Scheduling), so it sends at most one packet every 3 cycles.
-Its peer sends at most one ACK per accepted packet (ACK coalescing makes
-ACKs rarer) and one ACK timer answer every ``ACK_DELAY`` cycles. Each sent
-packet and each ACK costs the QP one tracker event, so a QP whose peer ACKs
-every packet sends at most one packet every 6 cycles, and one whose peer
-ACKs every fourth packet at most four every 15 cycles. Over all QPs together, a peer that ACKs every packet holds one
-instance to one packet every two cycles, because each packet then takes two
-of the tracker's events. These figures assume an ``ACK_DELAY`` of 8 cycles
-or more. With a shorter delay, a one-packet message that retires after its
-timer ACK draws a second ACK, so a packet can take three events and the ACK
-verdicts of one QP can wait behind one another.
+The retransmission tracker takes one operation per cycle over all QPs and at
+most one operation of one QP every three cycles. An operation is a command, a
+Read retirement, a timer expiry, an ACK or a run of sent packets. Sent
+packets and ACKs wait in two queues in front of the tracker, and both queues
+merge events of one QP while they wait, so one operation can stand for
+several events.
+
+Sent packets wait in a sent queue of 16 entries. Resends are discarded at
+its input, because the tracker takes nothing from them. The youngest entry
+of a QP is its open entry, and an entry is closed when a later one of its QP
+is allocated. A new sent packet is merged into the open entry of its QP when
+all of these hold:
+
+* the entry has the packet's generation and holds fewer than 8 packets,
+* the packet's PSN is the entry's first PSN plus its packet count,
+* either both the entry and the packet are read responses, or the entry
+  holds messages whose last packet has ``last`` set and the packet is a
+  whole one-packet message (``last`` set, not a read response, not a
+  READ_REQ) whose MSN is the entry's first MSN plus its packet count,
+* the entry does not leave the queue in the same cycle.
+
+Otherwise the packet takes a new entry. The queue takes a packet in every
+cycle in which it has a free entry or the packet merges, and holds the
+scheduler's sent stream otherwise.
+
+ACKs wait in the ACK queue of 32 entries. A plain ACK carries no NACK
+(``nack`` 0), no SACK bitmap and no ECN echo. A plain ACK is merged into the
+queued plain ACK of the same QP and generation, so at most one such entry is
+queued and at most one matches. When the new ACK's cumulative PSN is at or
+after the queued one (modulo 2^24, within half the space), the entry takes
+the new PSN and the newer of the two credits. When it is before, the new ACK
+is stale and is discarded, and it counts ``ACK_WINDOW`` once, as the tracker
+counts an ACK that a later one has overtaken. An ACK that is not plain is
+never merged into and keeps its place. Merging does not change when the
+tracker holds the verdict stream.
+
+A run of ``k`` sent packets with first PSN ``p`` and first MSN ``m`` is
+applied in one operation exactly as its packets would be one after another:
+the first packet as it was sent, and packet ``i`` (``i`` from 1 to
+``k - 1``) with PSN ``p + i``, MSN ``m + i`` and ``last`` set. ``next``, the
+highest MSN sent, the message slots, the credit wait and the timer come out
+as they would after the last of them. The one difference is the timer's
+mark: a timer that the run starts records every PSN of the run as
+outstanding, because all of them were sent before the tracker took the run.
+A run changes the timer's link at most once. A merged ACK is processed as
+one ACK, as under Reliability.
+
+A QP gets a scheduler decision at most every 3 cycles (Scheduling), so it
+sends at most one packet every 3 cycles, and its peer sends at most one ACK
+per accepted packet. A run carries up to 8 sent packets and a merged ACK any
+number of plain ACKs, so one run and one ACK of the QP, two operations in 6
+cycles, cover up to 8 of its packets. The tracker then does not hold a QP
+below the scheduler's rate while the peer's ACKs are plain. An ACK that
+carries a NACK, a SACK bitmap or an ECN echo takes an operation of its own.
+
+Over all QPs, with the peer ACKing every one-packet message, an instance
+sends at most ``1 / (1/S + 1/A)`` packets per cycle, where ``S`` is the
+average number of packets in a run and ``A`` the average number of ACKs
+that an ACK operation stands for. Without merging both are 1 and the bound
+is one packet every two cycles. The 0.9 packets per cycle of Scheduling needs
+1.8 events per cycle, which one operation per cycle covers once ``S`` and
+``A`` average 1.8 or more. Events merge only while they wait, so the
+averages grow with the load. Commands, Read retirements and expiries take
+operations from the same cycles. These figures assume an ``ACK_DELAY`` of 8
+cycles or more. With a shorter delay, a one-packet message that retires
+after its timer ACK draws a second ACK, so a packet can take three events and
+the ACK verdicts of one QP can wait behind one another.
 
 Commands and Read retirements are taken first. Timer expiries, ACKs and sent
-packets are then taken in turn, and the kind just taken goes behind the
-other two. An event that the tracker can take (its QP has no event in the
+runs are then taken in turn, and the kind just taken goes behind the other
+two. An operation that the tracker can take (its QP has no operation in the
 last two cycles and its results have room) is therefore passed over by at
-most two events of the other kinds. While ACKs or sent packets wait,
-expiries get at most every second event, and every third when both wait,
-so a mass timeout slows the ACK and sent streams by at most a half and
+most two operations of the other kinds. While ACKs or sent runs wait,
+expiries get at most every second operation, and every third when both
+wait, so a mass timeout slows the ACK and sent streams by at most a half and
 never stops them. The one exception is the order stated under Lost NACK
 against the timeout: an expiry goes ahead of an ACK of its own QP.
+
+An ACK never overtakes the sent events of its PSNs. A packet's sent event
+enters the sent queue when the packet leaves the scheduler, and the queue is
+served in order, so an entry is taken after at most the 15 entries ahead of
+it, each within three operations once its QP is free. That is a few tens of
+cycles while no burst of commands holds the tracker, and the packet's ACK
+needs longer, because it crosses two egress builders, the fabric twice and
+the peer's receive pipeline first. Were an ACK to arrive first, its
+cumulative PSN would lie beyond ``next`` and the ACK would be dropped as
+``ACK_WINDOW``.
 
 The completion tracker takes a send open and one other event per cycle (a
 command, receive open, byte count, acknowledgment or recheck). A send
@@ -1331,7 +1396,7 @@ eighth expiry moves it to ERROR. That expiry comes
 example 5,500 us for ``T0`` = 100 and 1,020 us for ``T0`` = 4. Each interval
 may end up to 1 us early, because deadlines are kept in whole slots, and up
 to 64 cycles late while few timers expire together. Timers that expire
-together are taken in turn with ACKs and sent packets (see Tracker event
+together are taken in turn with ACKs and sent runs (see Tracker event
 rate), so the last of many timers due in one slot can end later than that.
 The wheel's walk and the moves of deadlines take turns, so deadlines that
 keep moving never hold back an expiry.
@@ -1842,8 +1907,8 @@ Limitations
 
 * Across ten QPs with one-packet messages one instance sends 0.451 packets
   per cycle at the top level (``make test ONLY=small_msg_rate``), below the
-  0.9 stated under Scheduling, because the retransmission tracker takes one
-  event per cycle and each packet needs two (Tracker event rate). With
+  0.9 stated under Scheduling (see Tracker event rate for the tracker's
+  share). With
   acknowledgments fed to it directly, the scheduler alone sends 0.892 to
   0.931 packets per cycle in Verilator over seeds 1 to 6, below 0.9 at seeds
   1 and 6, and 0.908 to 0.930 in the simulator (``make test
