@@ -58,6 +58,7 @@ rtl/retx/jsl_retx_rtq.sv
 rtl/retx/jsl_retx_win_stage1.sv
 rtl/retx/jsl_retx_win_stage2.sv
 rtl/retx/jsl_retx_win.sv
+rtl/retx/jsl_retx_sentq.sv
 rtl/retx/jsl_retx.sv
 rtl/path_sel/jsl_path_sel_probe.sv
 rtl/path_sel/jsl_path_sel_rate.sv

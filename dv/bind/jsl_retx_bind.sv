@@ -57,5 +57,19 @@ bind jsl_retx jsl_retx_chk #(
     .take_exp(u_win.take_exp),
     .take_ack(u_win.take_ack),
     .take_sent(u_win.take_sent),
-    .pool_free(int'(u_pool.list_count) + int'(u_pool.pf_count) + int'(u_pool.fetch_q))
+    .pool_free(int'(u_pool.list_count) + int'(u_pool.pf_count) + int'(u_pool.fetch_q)),
+    .sentq_live(u_sent_q.live),
+    .sentq_take(u_sent_q.take),
+    .sentq_merge(u_sent_q.merge),
+    .sentq_alloc(u_sent_q.alloc),
+    .sentq_hit(u_sent_q.hit),
+    .sentq_valid(u_sent_q.valid),
+    .sentq_open(u_sent_q.open),
+    .sentq_run(u_sent_q.run),
+    .sentq_next(u_sent_q.next_psn),
+    .sentq_head(u_sent_q.head),
+    .sentq_count(u_sent_q.count),
+    .sentq_out_valid(u_sent_q.out_valid),
+    .sentq_out_ready(u_sent_q.out_ready),
+    .sentq_out_data(u_sent_q.out_data)
 );

@@ -29,7 +29,7 @@ module jsl_retx_expiry_formal
     input logic             ack_ecn,
     input logic             ack_sack_present,
     input logic [      7:0] ack_sack,
-    // sent packets
+    // sent runs
     input logic             sent_in,
     input logic             sent_qpn,
     input logic             sent_gen,
@@ -37,7 +37,7 @@ module jsl_retx_expiry_formal
     input logic [      2:0] sent_msn,
     input logic [      1:0] sent_opcode,
     input logic             sent_last,
-    input logic             sent_resend,
+    input logic [      2:0] sent_more,         // packets in the run after the first
     // expiry queue head
     input logic             exp_in,
     input logic             exp_qpn,
@@ -95,7 +95,7 @@ module jsl_retx_expiry_formal
   ack_item_t ack_data;
   logic sent_valid;
   logic sent_ready;
-  sent_t sent_data;
+  sent_run_t sent_data;
   logic exp_valid;
   logic exp_ready;
   expiry_t exp_data;
@@ -265,15 +265,15 @@ module jsl_retx_expiry_formal
     end
   end
 
-  // QUEUE HEADS AND THE SENT STREAM
+  // QUEUE HEADS
   // Each holds its item until taken.
-  sent_t sent_word;
+  sent_run_t sent_word;
   ack_item_t ack_word;
   expiry_t exp_word;
   logic sent_held;
   logic ack_held;
   logic exp_held;
-  sent_t sent_q;
+  sent_run_t sent_q;
   ack_item_t ack_q;
   expiry_t exp_q;
 
@@ -286,7 +286,7 @@ module jsl_retx_expiry_formal
     sent_word.opcode = (sent_opcode == 2'd0) ? OP_WRITE : (sent_opcode == 2'd1) ? OP_SEND :
         (sent_opcode == 2'd2) ? OP_READ_REQ : OP_WRITE_IMM;
     sent_word.last = sent_last;
-    sent_word.resend = sent_resend;
+    sent_word.count = RUN_W'(sent_more) + 1'b1;
 
     ack_word = '0;
     ack_word.qpn = QPN_W'(ack_qpn);

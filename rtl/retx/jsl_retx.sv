@@ -153,6 +153,26 @@ module jsl_retx
       .count     (retire_count)
   );
 
+  // SENT RUNS
+  logic      sent_valid;
+  logic      sent_ready;
+  sent_run_t sent_data;
+
+  jsl_retx_sentq u_sent_q (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .sweep    (sweep),
+      .in_valid (sent.valid),
+      .in_ready (sent.ready),
+      .in_data  (sent.data),
+      .out_valid(sent_valid),
+      .out_ready(sent_ready),
+      .out_data (sent_data),
+      /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   // SEND WINDOW
   cmd_fields_t cmd_fields;
 
@@ -222,9 +242,9 @@ module jsl_retx
       .ack_valid      (ack_valid),
       .ack_ready      (ack_ready),
       .ack_data       (ack_data),
-      .sent_valid     (sent.valid),
-      .sent_ready     (sent.ready),
-      .sent_data      (sent.data),
+      .sent_valid     (sent_valid),
+      .sent_ready     (sent_ready),
+      .sent_data      (sent_data),
       .exp_valid      (exp_valid),
       .exp_ready      (exp_ready),
       .exp_data       (exp_data),

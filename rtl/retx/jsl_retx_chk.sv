@@ -1,66 +1,84 @@
 // Handshake and queue checks for the retransmission tracker.
 module jsl_retx_chk
   import jsl_pkg::*;
+  import jsl_retx_pkg::*;
 #(
-    parameter int BOARDS = BMP_NUM
+    parameter int BOARDS = BMP_NUM,
+    parameter int DEPTH = SENTQ_DEPTH,
+    localparam int AW = $clog2(DEPTH)
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    sweep,
-    input logic    cmd_valid,
-    input logic    cmd_ready,
-    input logic    cmd_done,
-    input logic    sent_ready,
-    input logic    retire_in_valid,
-    input logic    retire_in_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic sweep,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic cmd_done,
+    input logic sent_ready,
+    input logic retire_in_valid,
+    input logic retire_in_ready,
     input retire_t retire_in_data,
-    input logic    retire_out_valid,
-    input logic    retire_out_ready,
+    input logic retire_out_valid,
+    input logic retire_out_ready,
     input retire_t retire_out_data,
-    input logic    rtq_valid,
-    input logic    rtq_ready,
-    input rtq_t    rtq_data,
-    input logic    msgack_valid,
-    input logic    msgack_ready,
+    input logic rtq_valid,
+    input logic rtq_ready,
+    input rtq_t rtq_data,
+    input logic msgack_valid,
+    input logic msgack_ready,
     input msgack_t msgack_data,
-    input logic    loss_valid,
-    input logic    loss_ready,
-    input loss_t   loss_data,
-    input logic    ctl_valid,
-    input logic    ctl_ready,
+    input logic loss_valid,
+    input logic loss_ready,
+    input loss_t loss_data,
+    input logic ctl_valid,
+    input logic ctl_ready,
     input tx_pkt_t ctl_data,
-    input logic    ack_push,
-    input logic    ack_push_ready,
-    input logic    resend_push,
-    input logic    resend_push_ready,
-    input logic    batch_push,
-    input logic    batch_push_ready,
-    input logic    ctl_push,
-    input logic    ctl_push_ready,
-    input logic    event_push,
-    input logic    event_push_ready,
-    input logic    link_push,
-    input logic    link_push_ready,
-    input logic    retire_push,
-    input logic    retire_push_ready,
-    input logic    gap_nack_taken,
-    input logic    gap_behind_cursor,
-    input logic    expiry_meets_ack,   // expiry and ACK of one QP offered together
-    input nack_e   ack_nack,
-    input logic    retry_limit,
-    input logic    window_cmd,
+    input logic ack_push,
+    input logic ack_push_ready,
+    input logic resend_push,
+    input logic resend_push_ready,
+    input logic batch_push,
+    input logic batch_push_ready,
+    input logic ctl_push,
+    input logic ctl_push_ready,
+    input logic event_push,
+    input logic event_push_ready,
+    input logic link_push,
+    input logic link_push_ready,
+    input logic retire_push,
+    input logic retire_push_ready,
+    input logic gap_nack_taken,
+    input logic gap_behind_cursor,
+    input logic expiry_meets_ack,  // expiry and ACK of one QP offered together
+    input nack_e ack_nack,
+    input logic retry_limit,
+    input logic window_cmd,
     input cmd_op_e window_cmd_op,
-    input logic    cmd_to_reset,
-    input logic    window_busy,        // PSNs sent and not acknowledged
-    input logic    ack_window_drop,
-    input logic    take_first,         // a command or a Read retirement
-    input logic    ok_exp,
-    input logic    ok_ack,
-    input logic    ok_sent,
-    input logic    take_exp,
-    input logic    take_ack,
-    input logic    take_sent,
-    input int      pool_free           // scoreboards free, queued or prefetched
+    input logic cmd_to_reset,
+    input logic window_busy,  // PSNs sent and not acknowledged
+    input logic ack_window_drop,
+    input logic take_first,  // a command or a Read retirement
+    input logic ok_exp,
+    input logic ok_ack,
+    input logic ok_sent,
+    input logic take_exp,
+    input logic take_ack,
+    input logic take_sent,
+    input int pool_free,  // scoreboards free, queued or prefetched
+    // sent queue
+    input logic sentq_live,  // a first send offered
+    input logic sentq_take,
+    input logic sentq_merge,
+    input logic sentq_alloc,
+    input logic [DEPTH-1:0] sentq_hit,
+    input logic [DEPTH-1:0] sentq_valid,
+    input logic [DEPTH-1:0] sentq_open,
+    input sent_run_t sentq_run[DEPTH],
+    input logic [PSN_W-1:0] sentq_next[DEPTH],
+    input logic [AW-1:0] sentq_head,
+    input logic [AW:0] sentq_count,
+    input logic sentq_out_valid,
+    input logic sentq_out_ready,
+    input sent_run_t sentq_out_data
 );
 
   // OUTPUT STREAMS HOLD UNTIL TAKEN
@@ -115,6 +133,100 @@ module jsl_retx_chk
       not (ok_sent && !take_sent && !take_first) [* 3]);
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take_exp, take_ack, take_sent}));
+
+  // SENT QUEUE
+  // Runs of a QP stay in PSN order and only the youngest entry of a QP is
+  // merged into. No packet is lost: those taken less those passed on are the
+  // packets held.
+  logic sentq_order_ok;
+  logic sentq_open_ok;
+  int   sentq_held;
+  int   sentq_in_total;
+  int   sentq_out_total;
+
+  always_comb begin
+    sentq_order_ok = 1'b1;
+    sentq_open_ok  = 1'b1;
+    sentq_held     = 0;
+    for (int e = 0; e < DEPTH; e++) begin
+      logic younger;
+      younger = 1'b0;
+      if (sentq_valid[e]) begin
+        sentq_held += int'(sentq_run[e].count);
+      end
+      for (int f = 0; f < DEPTH; f++) begin
+        logic [AW-1:0] age_e;
+        logic [AW-1:0] age_f;
+        logic [PSN_W-1:0] gap;
+        age_e = AW'(e) - sentq_head;
+        age_f = AW'(f) - sentq_head;
+        gap   = sentq_run[f].psn - sentq_next[e];
+        if (sentq_valid[e] && sentq_valid[f] && age_e < age_f &&
+            sentq_run[e].qpn == sentq_run[f].qpn) begin
+          younger = 1'b1;
+          if (sentq_run[e].gen == sentq_run[f].gen && gap >= (PSN_W'(1) << (PSN_W - 1))) begin
+            sentq_order_ok = 1'b0;
+          end
+        end
+      end
+      if (sentq_open[e] != (sentq_valid[e] && !younger)) begin
+        sentq_open_ok = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sentq_in_total  <= 0;
+      sentq_out_total <= 0;
+    end else begin
+      sentq_in_total <= sentq_in_total + int'(sentq_live && sentq_take);
+      if (sentq_out_valid && sentq_out_ready) begin
+        sentq_out_total <= sentq_out_total + int'(sentq_out_data.count);
+      end
+    end
+  end
+
+  a_sentq_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(sentq_count) <= DEPTH) && (int'(sentq_count) == $countones(
+      sentq_valid
+  )));
+  a_sentq_one_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sentq_hit));
+  a_sentq_merge_or_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sentq_live && sentq_take |-> (sentq_merge != sentq_alloc));
+  a_sentq_refuse_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sentq_live && !sentq_take && !sweep |-> (int'(sentq_count) == DEPTH) && !sentq_merge);
+  a_sentq_run_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sentq_out_valid |-> (sentq_out_data.count != '0) && (sentq_out_data.count <= RUN_W'(RUN_MAX)));
+
+  // merging into a waiting head raises only its count
+  sent_run_t sentq_head_fixed;
+
+  always_comb begin
+    sentq_head_fixed       = sentq_out_data;
+    sentq_head_fixed.count = '0;
+  end
+
+  a_sentq_head_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sentq_out_valid && !sentq_out_ready |=> sentq_out_valid && $stable(
+      sentq_head_fixed
+  ) && (sentq_out_data.count >= $past(
+      sentq_out_data.count
+  )));
+
+  a_sentq_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sentq_order_ok);
+  a_sentq_open :
+  assert property (@(posedge clk) disable iff (!rst_n) sentq_open_ok);
+  a_sentq_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sentq_held == sentq_in_total - sentq_out_total);
 
   // RUN LENGTHS
   a_rtq_count :
@@ -184,6 +296,14 @@ module jsl_retx_chk
   c_reset_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
       window_cmd && window_cmd_op == CMD_QP_MODIFY && cmd_to_reset && window_busy);
+  c_sentq_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(sentq_count) == DEPTH);
+  c_sentq_long_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sentq_out_valid && sentq_out_ready && sentq_out_data.count == RUN_W'(RUN_MAX));
+  c_sentq_read_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sentq_out_valid && sentq_out_ready && sentq_out_data.read_resp && sentq_out_data.count > 1);
   c_destroy_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
       window_cmd && window_cmd_op == CMD_QP_DESTROY && window_busy);

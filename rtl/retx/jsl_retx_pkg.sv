@@ -8,6 +8,9 @@ package jsl_retx_pkg;
   localparam int OFFSET_W = 8;  // PSN offset inside the send window
   localparam int COUNT_W = 9;  // PSNs in one run, 1 to 256
   localparam int READS_W = 4;  // acknowledged Reads not yet retired
+  localparam int RUN_MAX = 8;  // sent packets in one run
+  localparam int RUN_W = 4;
+  localparam int SENTQ_DEPTH = 16;
 
   // scoreboard entry, both bitmaps relative to una
   typedef struct packed {
@@ -28,6 +31,18 @@ package jsl_retx_pkg;
     logic              sack_present;
     logic [WIN-1:0]    sack;
   } ack_item_t;
+
+  // run of sent packets of one QP, packet i with PSN psn + i and MSN msn + i
+  typedef struct packed {
+    logic [QPN_W-1:0] qpn;
+    logic [GEN_W-1:0] gen;
+    logic [PSN_W-1:0] psn;
+    logic [MSN_W-1:0] msn;
+    opcode_e          opcode;     // of the first packet
+    logic             last;       // of the first packet, set in every later one
+    logic             read_resp;
+    logic [RUN_W-1:0] count;      // 1 to RUN_MAX
+  } sent_run_t;
 
   // Read retirement from the completion tracker
   typedef struct packed {
@@ -143,49 +158,56 @@ package jsl_retx_pkg;
     logic [MSN_W-1:0]      msn;   // of a Read retirement
     cmd_fields_t           cmd;
     ack_item_t             ack;
-    sent_t                 sent;
+    sent_run_t             sent;
     logic [SLOT_IDX_W-1:0] slot;
   } win_op_t;
 
   // sequence arithmetic done in stage 1, one stage ahead of its use
   typedef struct packed {
-    logic                span_zero;      // next == una
-    logic [OFFSET_W-1:0] span_last;      // next - una - 1
-    logic [OFFSET_W:0]   span_full;      // next - una
-    logic [OFFSET_W:0]   span_ack;       // next - ack_psn
-    logic [OFFSET_W:0]   span_sent;      // next - una after the sent packet
-    logic [OFFSET_W:0]   mark_low;       // mark, at least una + 1
-    logic                mark_ahead;     // mark beyond the cursor
-    logic [PSN_W-1:0]    mark_psn;
-    logic [MSN_W-1:0]    open_old;       // top - head
-    logic [OFFSET_W:0]   ack_adv;        // ack_psn - una
-    logic                ack_in_window;
-    logic                ack_all;        // ack_psn == next
-    logic                sack_ok;
-    logic                credit_newer;
-    logic                blocked_old;
-    logic                blocked_ack;
-    logic [OFFSET_W:0]   cursor_off;
-    logic                cursor_behind;
-    logic                pend_acked;
-    logic                pend_in;
-    logic [OFFSET_W-1:0] pend_off;
-    logic                nack_refused;
-    logic [OFFSET_W-1:0] nack_off;
-    logic                late_refused;   // refusal in a NACK overtaken by a later ACK
-    logic [OFFSET_W-1:0] late_off;       // its PSN from una
-    logic                gap_in;         // gap NACK naming a PSN in [ack_psn, next)
-    logic [PSN_W-1:0]    gap_next;       // PSN after the one named
-    logic [3:0]          done_count;
-    logic [READS_W-1:0]  done_reads;
-    logic                hold_found;
-    logic [2:0]          hold_index;
-    logic [3:0]          read_back;      // head - oldest unretired Read below it
-    logic                retire_near;    // retired MSN still has its row slot
-    logic                sent_extends;
-    logic                sent_opens;
-    logic                sent_marks;
-    logic                blocked_sent;
+    logic                    span_zero;      // next == una
+    logic [OFFSET_W-1:0]     span_last;      // next - una - 1
+    logic [OFFSET_W:0]       span_full;      // next - una
+    logic [OFFSET_W:0]       span_ack;       // next - ack_psn
+    logic [OFFSET_W:0]       span_run;       // next - una after the sent run
+    logic [OFFSET_W:0]       mark_low;       // mark, at least una + 1
+    logic                    mark_ahead;     // mark beyond the cursor
+    logic [PSN_W-1:0]        mark_psn;
+    logic [MSN_W-1:0]        open_old;       // top - head
+    logic [OFFSET_W:0]       ack_adv;        // ack_psn - una
+    logic                    ack_in_window;
+    logic                    ack_all;        // ack_psn == next
+    logic                    sack_ok;
+    logic                    credit_newer;
+    logic                    blocked_old;
+    logic                    blocked_ack;
+    logic [OFFSET_W:0]       cursor_off;
+    logic                    cursor_behind;
+    logic                    pend_acked;
+    logic                    pend_in;
+    logic [OFFSET_W-1:0]     pend_off;
+    logic                    nack_refused;
+    logic [OFFSET_W-1:0]     nack_off;
+    logic                    late_refused;   // refusal in a NACK overtaken by a later ACK
+    logic [OFFSET_W-1:0]     late_off;       // its PSN from una
+    logic                    gap_in;         // gap NACK naming a PSN in [ack_psn, next)
+    logic [PSN_W-1:0]        gap_next;       // PSN after the one named
+    logic [3:0]              done_count;
+    logic [READS_W-1:0]      done_reads;
+    logic                    hold_found;
+    logic [2:0]              hold_index;
+    logic [3:0]              read_back;      // head - oldest unretired Read below it
+    logic                    retire_near;    // retired MSN still has its row slot
+    logic                    run_extends;
+    logic [PSN_W-1:0]        run_next;
+    logic                    run_opens;
+    logic [MSN_W-1:0]        run_top;
+    logic                    blocked_run;
+    logic [MSG_WIN-1:0]      slot_open;
+    logic [MSG_WIN-1:0]      slot_read;
+    logic [MSG_WIN-1:0]      slot_mark;
+    logic [MSG_WIN-1:0]      slot_carry;     // last PSN of the slot in the upper block
+    logic [MSG_WIN-1:0][2:0] slot_low;       // its three low bits
+    logic [PSN_W-4:0]        psn_up;         // upper PSN bits of the run's first PSN plus one
   } win_pre_t;
 
 endpackage

@@ -24,7 +24,7 @@ module jsl_retx_win
     input  ack_item_t                    ack_data,
     input  logic                         sent_valid,
     output logic                         sent_ready,
-    input  sent_t                        sent_data,
+    input  sent_run_t                    sent_data,
     input  logic                         exp_valid,
     output logic                         exp_ready,
     input  expiry_t                      exp_data,

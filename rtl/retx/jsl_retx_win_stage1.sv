@@ -42,7 +42,7 @@ module jsl_retx_win_stage1
   /* verilator lint_off UNUSEDSIGNAL */
   window_t   w1;
   ack_item_t a1;
-  sent_t     t1;
+  sent_run_t t1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign w1 = win_rdata;
@@ -57,10 +57,27 @@ module jsl_retx_win_stage1
     logic [PSN_W-1:0] late_dist;
     logic [PSN_W-1:0] pend_dist;
     logic [PSN_W-1:0] sent_dist;
+    logic [MSN_W-1:0] msn_dist;
+    logic [MSN_W-1:0] credit_lead;
     logic [OFFSET_W-1:0] sack_top;
-    logic [MSN_W-1:0] top_new;
     logic [MSG_WIN-1:0] msg_done;
     logic [MSG_WIN-1:0] msg_hold;
+    logic dist_near;
+    logic msn_near;
+    logic run_capped;
+    logic signed [11:0] dist_short;
+    logic signed [11:0] span_short;
+    logic signed [11:0] end_short;
+    logic signed [7:0] msn_short;
+    logic signed [7:0] open_short;
+    logic signed [7:0] first_open;
+    logic signed [7:0] end_open;
+    logic signed [7:0] top_short;
+    logic signed [7:0] lead_short;
+    logic signed [7:0] count_short;
+    logic signed [7:0] opens_short;
+    logic [3:0] opens;
+    logic [3:0] top_low;
 
     span_old = w1.next - w1.una;
     span_new = w1.next - a1.ack_psn;
@@ -69,6 +86,8 @@ module jsl_retx_win_stage1
     late_dist = a1.nack_psn - w1.una;
     pend_dist = w1.pend_psn - ((s1_op.kind == OK_ACK) ? a1.ack_psn : w1.una);
     sent_dist = t1.psn - w1.una;
+    msn_dist = t1.msn - w1.head;
+    credit_lead = w1.top - w1.credit;
 
     pre = '0;
     pre.span_zero = (span_old == '0);
@@ -136,14 +155,63 @@ module jsl_retx_win_stage1
     end
     pre.retire_near = (w1.top - s1_op.msn - MSN_W'(1)) < MSN_W'(MSG_WIN);
 
-    // sent packet
-    pre.sent_extends = (sent_dist >= span_old) && (sent_dist < PSN_W'(WIN));
-    pre.span_sent = pre.sent_extends ? (OFFSET_W + 1)'(sent_dist + PSN_W'(1)) : pre.span_full;
-    pre.sent_opens = (t1.msn == w1.top) && (pre.open_old < MSN_W'(MSG_WIN));
-    top_new = pre.sent_opens ? t1.msn + MSN_W'(1) : w1.top;
-    pre.sent_marks = (t1.msn - w1.head < top_new - w1.head) &&
-        (t1.last || t1.opcode == OP_READ_REQ);
-    pre.blocked_sent = over_credit(top_new - w1.credit);
+    // sent run
+    // Every distance of a run is cut to a short signed value once its 24-bit
+    // subtraction is done. A distance outside that range cannot reach the
+    // window or the message slots within 8 packets, because next - una is at
+    // most 256 and top - head at most 8.
+    dist_near = (sent_dist[PSN_W-1:9] == '0) || (sent_dist[PSN_W-1:9] == '1);
+    dist_short = {{2{sent_dist[9]}}, sent_dist[9:0]};
+    span_short = 12'(span_old[OFFSET_W:0]);
+    end_short = dist_short + 12'(t1.count);
+    pre.run_extends = dist_near && (end_short > span_short) && (dist_short < 12'sd256) &&
+        (span_short < 12'sd256);
+    run_capped = (end_short > 12'sd256);
+    pre.span_run = !pre.run_extends ? pre.span_full :
+        run_capped ? (OFFSET_W + 1)'(WIN) : (OFFSET_W + 1)'(end_short);
+    pre.run_next = run_capped ? {w1.una[PSN_W-1:OFFSET_W] + 1'b1, w1.una[OFFSET_W-1:0]} :
+        t1.psn + PSN_W'(t1.count);
+
+    // messages of the run, offsets from head
+    msn_near = (msn_dist[MSN_W-1:5] == '0) || (msn_dist[MSN_W-1:5] == '1);
+    msn_short = {{2{msn_dist[5]}}, msn_dist[5:0]};
+    count_short = {4'b0, t1.count};
+    open_short = (pre.open_old < MSN_W'(MSG_WIN)) ? 8'(pre.open_old) : 8'(MSG_WIN);
+    first_open = open_short - msn_short;
+    pre.run_opens = msn_near && (open_short < 8'sd8) && (first_open >= 8'sd0) &&
+        (first_open < count_short);
+    end_open = msn_short + count_short;
+    top_short = (end_open > 8'sd8) ? 8'sd8 : end_open;
+    opens_short = top_short - open_short;
+    opens = 4'(opens_short);
+    top_low = {1'b0, w1.top[2:0]} + opens;
+    pre.run_top = {top_low[3] ? w1.top[MSN_W-1:3] + 1'b1 : w1.top[MSN_W-1:3], top_low[2:0]};
+
+    // Only a lead within 16 of zero can reach the credit limit in one run.
+    lead_short = {{3{credit_lead[4]}}, credit_lead[4:0]};
+    pre.blocked_run = ((credit_lead[MSN_W-1:4] == '0) || (credit_lead[MSN_W-1:4] == '1)) ?
+        (lead_short + opens_short >= 8'sd8) : pre.blocked_old;
+
+    // each slot is written by at most one packet of the run
+    pre.psn_up = t1.psn[PSN_W-1:3] + 1'b1;
+    for (int s = 0; s < MSG_WIN; s++) begin
+      logic [2:0] idx;
+      logic signed [7:0] offset;
+      logic [3:0] psn_low;
+      logic in_run;
+      logic may_mark;
+      idx = 3'(s) - t1.msn[2:0];
+      offset = msn_short + $signed({5'b0, idx});
+      in_run = (4'(idx) < t1.count);
+      may_mark = (idx != '0) || t1.last || (t1.opcode == OP_READ_REQ);
+      pre.slot_open[s] = pre.run_opens && in_run && (offset >= open_short) && (offset < 8'sd8);
+      pre.slot_read[s] = (idx == '0) && (t1.opcode == OP_READ_REQ);
+      pre.slot_mark[s] = in_run && may_mark &&
+          (pre.slot_open[s] || (msn_near && (offset >= 8'sd0) && (offset < open_short)));
+      psn_low = {1'b0, t1.psn[2:0]} + 4'(idx);
+      pre.slot_low[s] = psn_low[2:0];
+      pre.slot_carry[s] = psn_low[3];
+    end
   end
 
 endmodule

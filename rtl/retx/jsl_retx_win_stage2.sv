@@ -69,10 +69,10 @@ module jsl_retx_win_stage2
   window_t                     nw;
   win_pre_t                    p;
   // The QPN of an operation travels in its header, so the copies inside
-  // the ACK and sent fields stay unread, as does the send counter index.
+  // the ACK and sent fields stay unread.
   /* verilator lint_off UNUSEDSIGNAL */
   ack_item_t                   a;
-  sent_t                       snt;
+  sent_run_t                   snt;
   cmd_fields_t                 c;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        live;
@@ -102,7 +102,6 @@ module jsl_retx_win_stage2
   logic                        to_error;
   logic        [  TIMEOUT_W:0] doubled;
   logic        [TIMEOUT_W-1:0] backed_off;
-  logic        [          2:0] slot_index;
 
   assign w = s2_win;
   assign p = s2_pre;
@@ -112,7 +111,6 @@ module jsl_retx_win_stage2
   assign board_old = w.board_valid ? board_rd_data : '0;
   assign doubled = {w.timeout, 1'b0};
   assign backed_off = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : TIMEOUT_W'(doubled);
-  assign slot_index = 3'(snt.msn);
 
   // scoreboard after the ACK
   assign shifted = board_old.sacked >> p.ack_adv;
@@ -240,24 +238,28 @@ module jsl_retx_win_stage2
 
         OK_SENT: begin
           live = (w.state == QPS_RTS) && (w.gen == snt.gen);
-          if (live && !snt.resend) begin
+          if (live) begin
             win_we = 1'b1;
-            if (p.sent_extends) begin
-              nw.next     = snt.psn + PSN_W'(1);
+            if (p.run_extends) begin
+              nw.next     = p.run_next;
               outstanding = 1'b1;
-              span_now    = p.span_sent;
+              span_now    = p.span_run;
             end
             if (!snt.read_resp) begin
               msg_we = 1'b1;
-              if (p.sent_opens) begin
-                nw.top = snt.msn + MSN_W'(1);
-                nm[slot_index].known = 1'b0;
-                nm[slot_index].read = (snt.opcode == OP_READ_REQ);
-                blocked = p.blocked_sent;
+              if (p.run_opens) begin
+                nw.top  = p.run_top;
+                blocked = p.blocked_run;
               end
-              if (p.sent_marks) begin
-                nm[slot_index].known = 1'b1;
-                nm[slot_index].last  = snt.psn;
+              for (int i = 0; i < MSG_WIN; i++) begin
+                if (p.slot_open[i]) begin
+                  nm[i].known = 1'b0;
+                  nm[i].read  = p.slot_read[i];
+                end
+                if (p.slot_mark[i]) begin
+                  nm[i].known = 1'b1;
+                  nm[i].last  = {p.slot_carry[i] ? p.psn_up : snt.psn[PSN_W-1:3], p.slot_low[i]};
+                end
               end
             end
             restart_timer = p.span_zero;

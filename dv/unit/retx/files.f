@@ -12,6 +12,7 @@ rtl/retx/jsl_retx_rtq.sv
 rtl/retx/jsl_retx_win_stage1.sv
 rtl/retx/jsl_retx_win_stage2.sv
 rtl/retx/jsl_retx_win.sv
+rtl/retx/jsl_retx_sentq.sv
 rtl/retx/jsl_retx.sv
 rtl/retx/jsl_retx_chk.sv
 dv/bind/jsl_retx_bind.sv
