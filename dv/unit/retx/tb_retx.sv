@@ -1,6 +1,8 @@
 // Unit testbench of the retransmission tracker.
 module tb_retx;
   import jsl_pkg::*;
+  import jsl_retx_pkg::SENTQ_DEPTH;
+  import jsl_retx_pkg::sent_run_t;
 
   localparam int QPS = 16;
   localparam int BOARDS = 4;
@@ -101,6 +103,11 @@ module tb_retx;
   bit                m_armed      [QPS];
   longint            m_arm_cycle  [QPS];
   int                m_arm_us     [QPS];
+  bit                m_sent_armed [QPS];  // timer last started by a sent packet
+  logic      [ 23:0] m_armed_psn  [QPS];  // that packet's PSN
+  int                m_span_after [QPS] [logic [23:0]];  // next - una after each sent PSN
+  bit                arming_sent;
+  logic      [ 23:0] arming_psn;
   int                boards_used;
   int                gap_resends = 0;  // PSNs resent on a gap NACK
   bit                timing_check;
@@ -159,6 +166,8 @@ module tb_retx;
       m_arm_cycle[q] = cycle;
       m_arm_us[q] = m_timeout[q];
       m_mark[q] = int'(24'(m_next[q] - m_una[q]));
+      m_sent_armed[q] = arming_sent;
+      m_armed_psn[q] = arming_psn;
     end
   endfunction
 
@@ -205,6 +214,8 @@ module tb_retx;
     for (int i = 0; i < 8; i++) begin
       m_known[q][i] = 0;
     end
+    m_sent_armed[q] = 0;
+    m_span_after[q].delete();
     m_timer(q, 0);
   endfunction
 
@@ -267,7 +278,25 @@ module tb_retx;
         m_last[q][slot]  = s.psn;
       end
     end
+    arming_sent = 1;
+    arming_psn = s.psn;
     m_timer(q, was_empty);
+    arming_sent = 0;
+    m_span_after[q][s.psn] = int'(24'(m_next[q] - m_una[q]));
+  endfunction
+
+  // A run is taken as its packets one after another, except that a timer
+  // started by one of them marks every PSN of the run as sent before it.
+  function automatic void m_run_taken(sent_run_t r);
+    int q;
+    logic [23:0] end_psn;
+    q = int'(r.qpn);
+    end_psn = 24'(r.psn + 24'(r.count) - 24'd1);
+    if (r.count == 0 || r.count > 8) fail($sformatf("run of %0d packets", r.count));
+    if (m_armed[q] && m_sent_armed[q] && 24'(m_armed_psn[q] - r.psn) < 24'(r.count) &&
+        m_span_after[q].exists(end_psn)) begin
+      m_mark[q] = m_span_after[q][end_psn];
+    end
   endfunction
 
   function automatic int highest(logic [255:0] v);
@@ -572,6 +601,16 @@ module tb_retx;
     end
   end
 
+  // runs as the window takes them
+  sent_run_t runs_taken[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.take_sent) begin
+      runs_taken.push_back(dut.u_win.sent_data);
+      if (!model_off) m_run_taken(dut.u_win.sent_data);
+    end
+  end
+
   // a timer that misses its deadline stops the test at once
   always @(posedge clk) begin
     if (rst_n && timing_check) begin
@@ -626,6 +665,20 @@ module tb_retx;
     end
   endtask
 
+  // sent packets of the QP still waiting in the sent queue
+  function automatic bit sent_waiting(int q);
+    for (int e = 0; e < SENTQ_DEPTH; e++) begin
+      if (dut.u_sent_q.valid[e] && dut.u_sent_q.run[e].qpn == 12'(q)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An ACK follows its packets by a round trip, so it never meets them in
+  // the sent queue, and neither does a command in these tests.
+  task automatic after_sent(int q);
+    while (sent_waiting(q)) @(posedge clk);
+  endtask
+
   task automatic do_cmd(cmd_op_e op, int q, logic [7:0] gen, qp_cfg_t c);
     cmd_t k;
     k = '0;
@@ -633,6 +686,7 @@ module tb_retx;
     k.qpn = 12'(q);
     k.gen = gen;
     k.cfg = c;
+    after_sent(q);
     @(negedge clk);
     cmd.valid = 1'b1;
     cmd.cmd   = k;
@@ -696,6 +750,7 @@ module tb_retx;
     v.desc.th.ecn_path = ecn_path;
     v.desc.th.sack_present = (sack != '0);
     v.desc.th.sack = sack;
+    if (!model_off) after_sent(q);
     if (!model_off) clear_of_deadline(q);
     @(negedge clk);
     #1;
@@ -969,6 +1024,8 @@ module tb_retx;
       m_refused[q] = '0;
       m_reads[q] = 0;
       m_read_msn[q].delete();
+      m_sent_armed[q] = 0;
+      m_span_after[q].delete();
       m_una[q] = '0;
       m_next[q] = '0;
       m_top[q] = '0;
