@@ -3,6 +3,8 @@ module tb_retx;
   import jsl_pkg::*;
   import jsl_retx_pkg::SENTQ_DEPTH;
   import jsl_retx_pkg::sent_run_t;
+  import jsl_retx_pkg::window_t;
+  import jsl_retx_pkg::msg_row_t;
 
   localparam int QPS = 16;
   localparam int BOARDS = 4;
@@ -296,6 +298,7 @@ module tb_retx;
     if (m_armed[q] && m_sent_armed[q] && 24'(m_armed_psn[q] - r.psn) < 24'(r.count) &&
         m_span_after[q].exists(end_psn)) begin
       m_mark[q] = m_span_after[q][end_psn];
+      m_arm_cycle[q] = cycle;
     end
   endfunction
 
@@ -1918,6 +1921,301 @@ module tb_retx;
     if (exp_ahead_max > 1) fail($sformatf("%0d expiries were taken ahead of a waiting ACK", exp_ahead_max));
   endtask
 
+  // SENT RUNS
+  // Harmless commands on QPs 13 to 15, which do not exist, take the window in
+  // every cycle, so sent packets wait and merge. A reference queue built from
+  // the merge rule predicts the runs, and the model takes each run packet by
+  // packet as the window takes it.
+  bit hold_window = 0;
+  int hold_turn = 0;
+  sent_run_t ref_runs[$];
+  int links_seen[QPS];
+  int runs_seen[QPS];
+
+  always @(negedge clk) begin
+    if (hold_window) begin
+      cmd_t k;
+      k = '0;
+      k.op = CMD_QP_ATTR;
+      k.qpn = 12'(13 + hold_turn % 3);
+      k.cfg = base_cfg;
+      cmd.valid = 1'b1;
+      cmd.cmd = k;
+      hold_turn++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.link_push) links_seen[dut.u_win.link_data.qpn]++;
+    if (rst_n && dut.u_win.take_sent) runs_seen[dut.u_win.sent_data.qpn]++;
+  end
+
+  task automatic hold_on();
+    while (dut.u_sent_q.count != 0) @(posedge clk);
+    idle(4);
+    runs_taken.delete();
+    ref_runs.delete();
+    for (int q = 0; q < QPS; q++) begin
+      links_seen[q] = 0;
+      runs_seen[q]  = 0;
+    end
+    hold_window = 1;
+    idle(2);
+  endtask
+
+  function automatic void ref_sent(sent_t t);
+    int e;
+    if (t.resend) return;
+    e = -1;
+    foreach (ref_runs[i]) begin
+      if (ref_runs[i].qpn == t.qpn) e = i;
+    end
+    if (e >= 0 && ref_runs[e].gen == t.gen && ref_runs[e].count < 8 &&
+        t.psn == 24'(ref_runs[e].psn + 24'(ref_runs[e].count)) &&
+        ((ref_runs[e].read_resp && t.read_resp) ||
+         (ref_runs[e].last && !ref_runs[e].read_resp && t.last && !t.read_resp &&
+          t.opcode != OP_READ_REQ && t.msn == 24'(ref_runs[e].msn + 24'(ref_runs[e].count))))) begin
+      ref_runs[e].count++;
+    end else begin
+      sent_run_t r;
+      r = '0;
+      r.qpn = t.qpn;
+      r.gen = t.gen;
+      r.psn = t.psn;
+      r.msn = t.msn;
+      r.opcode = t.opcode;
+      r.last = t.last;
+      r.read_resp = t.read_resp;
+      r.count = 1;
+      ref_runs.push_back(r);
+    end
+  endfunction
+
+  // a packet sent while the window is held
+  task automatic send_held(int q, logic [23:0] psn, logic [23:0] msn, opcode_e opcode, bit last,
+                           bit resend = 0, bit read_resp = 0);
+    sent_t t;
+    t = '0;
+    t.qpn = 12'(q);
+    t.gen = m_gen[q];
+    t.psn = psn;
+    t.msn = msn;
+    t.opcode = opcode;
+    t.last = last;
+    t.resend = resend;
+    t.read_resp = read_resp;
+    ref_sent(t);
+    send(q, psn, msn, opcode, last, resend, read_resp);
+  endtask
+
+  // one-packet message at the QP's next PSN and MSN
+  task automatic send_one(int q, opcode_e opcode = OP_WRITE);
+    send_held(q, m_next[q], m_top[q], opcode, 1);
+  endtask
+
+  function automatic string run_text(sent_run_t r);
+    return $sformatf("qp %0d gen %0d psn %06h msn %0d count %0d%s", r.qpn, r.gen, r.psn, r.msn,
+                     r.count, r.read_resp ? " read responses" : "");
+  endfunction
+
+  // window record and open message slots against the model
+  function automatic void check_window(string name, int q);
+    window_t  w;
+    msg_row_t row;
+    w   = dut.u_win.u_window.g_flops.mem[q];
+    row = dut.u_win.u_msgs.g_flops.mem[q];
+    if (w.next != m_next[q] || w.una != m_una[q] || w.top != m_top[q] || w.head != m_head[q]) begin
+      fail($sformatf("%s: QP %0d una %06h next %06h head %0d top %0d, model %06h %06h %0d %0d",
+                     name, q, w.una, w.next, w.head, w.top, m_una[q], m_next[q], m_head[q],
+                     m_top[q]));
+    end
+    if (w.armed != m_armed[q] || (w.armed && int'(w.mark) != m_mark[q])) begin
+      fail($sformatf("%s: QP %0d timer armed %0d mark %0d, model %0d %0d", name, q, w.armed,
+                     w.mark, m_armed[q], m_mark[q]));
+    end
+    for (logic [23:0] m = m_head[q]; m != m_top[q]; m = 24'(m + 24'd1)) begin
+      int i;
+      i = int'(m[2:0]);
+      if (row[i].known != m_known[q][i] || row[i].read != m_read[q][i] ||
+          (row[i].known && row[i].last != m_last[q][i])) begin
+        fail($sformatf("%s: QP %0d message %0d known %0d read %0d last %06h, model %0d %0d %06h",
+                       name, q, m, row[i].known, row[i].read, row[i].last, m_known[q][i],
+                       m_read[q][i], m_last[q][i]));
+      end
+    end
+  endfunction
+
+  // release the window, then the runs taken must be those predicted
+  task automatic release_runs(string name, int first_qp, int last_qp);
+    hold_window = 0;
+    @(negedge clk);
+    #1;
+    cmd.valid = 1'b0;
+    while (dut.u_sent_q.count != 0) @(posedge clk);
+    idle(6);
+    if (runs_taken.size() != ref_runs.size()) begin
+      fail($sformatf("%s: %0d runs predicted, %0d taken", name, ref_runs.size(),
+                     runs_taken.size()));
+      foreach (ref_runs[i]) $display("  predicted %s", run_text(ref_runs[i]));
+      foreach (runs_taken[i]) $display("  taken     %s", run_text(runs_taken[i]));
+    end else begin
+      foreach (ref_runs[i]) begin
+        if (ref_runs[i] != runs_taken[i]) begin
+          fail($sformatf("%s: run %0d predicted %s, taken %s", name, i, run_text(ref_runs[i]),
+                         run_text(runs_taken[i])));
+        end
+      end
+    end
+    begin
+      int merged;
+      merged = 0;
+      foreach (runs_taken[i]) merged += (runs_taken[i].count > 1);
+      $display("%0t: %s, %0d runs taken, %0d of them merged", $time, name, runs_taken.size(),
+               merged);
+      if (merged == 0) fail($sformatf("%s: no packets merged", name));
+    end
+    for (int q = first_qp; q <= last_qp; q++) begin
+      check_window(name, q);
+      if (links_seen[q] > runs_seen[q]) begin
+        fail($sformatf("%s: QP %0d pushed %0d timer links for %0d runs", name, q, links_seen[q],
+                       runs_seen[q]));
+      end
+    end
+  endtask
+
+  // one-packet messages of six QPs, merged while the window is held, some
+  // runs cut at 8 packets and one QP past its 8 open messages
+  task automatic test_run_merge();
+    opcode_e kinds[3] = '{OP_WRITE, OP_SEND, OP_WRITE_IMM};
+    for (int q = 1; q <= 6; q++) open_qp(q, 24'(q * 24'h1000 + 24'hFFD), 1000);
+    hold_on();
+    for (int m = 0; m < 5; m++) begin
+      for (int q = 1; q <= 6; q++) send_one(q, kinds[(m + q) % 3]);
+    end
+    send_one(1);
+    send_one(1);
+    for (int i = 0; i < 5; i++) send_one(2);
+    release_runs("runs of one-packet messages", 1, 6);
+    for (int q = 1; q <= 6; q++) ack(q, 24'(m_una[q] + 24'd3), 24'd2);
+    for (int q = 1; q <= 6; q++) ack(q, m_next[q], m_top[q]);
+    checkpoint("runs of one-packet messages");
+    for (int q = 1; q <= 6; q++) check_window("runs of one-packet messages acknowledged", q);
+    for (int q = 1; q <= 6; q++) close_qp(q);
+  endtask
+
+  // read response runs, broken by a message and not by resends
+  task automatic test_run_reads();
+    logic [23:0] base;
+    open_qp(4, 24'h7FFFFA, 1000);
+    open_qp(5, 24'h20, 1000);
+    base = m_next[4];
+    hold_on();
+    for (int i = 0; i < 10; i++) begin
+      send_held(4, m_next[4], 24'd0, OP_READ_RESP, i == 9, 0, 1);
+      if (i == 4) send_held(4, base, 24'd0, OP_READ_RESP, 0, 1, 1);
+      if (i % 3 == 0) send_held(5, m_next[5], 24'd0, OP_READ_RESP, 0, 0, 1);
+    end
+    send_one(4);
+    send_held(4, m_next[4], 24'd0, OP_READ_RESP, 0, 0, 1);
+    send_held(4, m_next[4], 24'd0, OP_READ_RESP, 1, 0, 1);
+    release_runs("read response runs", 4, 5);
+    ack(4, m_next[4], 24'd1);
+    ack(5, m_next[5], 24'd0);
+    checkpoint("read response runs");
+    close_qp(4);
+    close_qp(5);
+  endtask
+
+  // runs broken by multi-packet messages and READ_REQs, and runs that a
+  // READ_REQ or the last packet of a longer message starts
+  task automatic test_run_mixed();
+    logic [23:0] first;
+    open_qp(6, 24'hABC0, 1000);
+    open_qp(7, 24'hFFFFFE, 1000);
+    first = m_next[6];
+    hold_on();
+    send_one(6);
+    send_one(7, OP_SEND);
+    send_held(6, m_next[6], m_top[6], OP_WRITE, 0);
+    send_held(6, m_next[6], m_top[6], OP_WRITE, 0);
+    send_held(6, first, 24'd0, OP_WRITE, 1, 1);
+    send_held(6, m_next[6], 24'(m_top[6] - 24'd1), OP_WRITE, 1);
+    send_one(6, OP_SEND);
+    send_one(7);
+    send_held(6, m_next[6], m_top[6], OP_READ_REQ, 1);
+    send_one(6);
+    send_one(6, OP_WRITE_IMM);
+    send_held(6, m_next[6], m_top[6], OP_READ_REQ, 0);
+    send_one(6);
+    send_one(7, OP_WRITE_IMM);
+    release_runs("runs broken by longer messages and Reads", 6, 7);
+    ack(6, 24'(first + 24'd4), 24'd3);
+    ack(7, m_next[7], 24'd3);
+    ack(6, m_next[6], 24'd8);
+    retire(6);
+    retire(6);
+    checkpoint("runs broken by longer messages and Reads");
+    close_qp(6);
+    close_qp(7);
+  endtask
+
+  // runs at the 256-PSN window edge and the 8-message limit, and runs that
+  // begin behind una or behind the message head
+  task automatic test_run_edge();
+    logic [23:0] old_psn;
+    logic [23:0] old_msn;
+    open_qp(8, 24'h3F0, 1000);
+    open_qp(9, 24'h55, 1000);
+    for (int i = 0; i < 249; i++) send(8, m_next[8], 24'd0, OP_WRITE, 0);
+    for (int i = 0; i < 4; i++) send_message(9, 1);
+    ack(9, m_next[9], 24'd4);
+    old_psn = 24'(m_next[9] - 24'd3);
+    old_msn = 24'(m_top[9] - 24'd2);
+    hold_on();
+    // the first ends the long message, the eighth lies past the window and
+    // the ninth past the open messages
+    for (int i = 0; i < 9; i++) send_held(8, 24'(24'h3F0 + 24'(249 + i)), 24'(i), OP_WRITE, 1);
+    for (int i = 0; i < 6; i++) send_held(9, 24'(old_psn + 24'(i)), 24'd0, OP_READ_RESP, 0, 0, 1);
+    for (int i = 0; i < 6; i++) begin
+      send_held(9, 24'(old_psn + 24'(i + 6)), 24'(old_msn + 24'(i)), OP_WRITE, 1);
+    end
+    release_runs("runs at the window edges", 8, 9);
+    ack(8, 24'(m_una[8] + 24'd100), 24'd0);
+    ack(8, 24'(m_una[8] + 24'd156), 24'd8);
+    ack(9, m_next[9], 24'd8);
+    checkpoint("runs at the window edges");
+    for (int q = 8; q <= 9; q++) check_window("runs at the window edges acknowledged", q);
+    close_qp(8);
+    close_qp(9);
+  endtask
+
+  // A timer started by a run marks the whole run, so the first timeout
+  // resends every PSN of it. A run behind an armed timer leaves the mark.
+  task automatic test_run_timeout();
+    int mark_before;
+    timing_check = 1;
+    open_qp(10, 24'hFFFFFC, 3);
+    open_qp(11, 24'h900, 1000);
+    send_message(11, 2);
+    hold_on();
+    mark_before = m_mark[11];
+    for (int i = 0; i < 6; i++) send_one(10);
+    for (int i = 0; i < 3; i++) send_one(11);
+    release_runs("a run starts the timer", 10, 11);
+    if (m_mark[10] != 6) fail($sformatf("model marks %0d PSNs of the run, 6 expected", m_mark[10]));
+    if (m_mark[11] != mark_before) begin
+      fail($sformatf("a run behind an armed timer moved the mark from %0d to %0d", mark_before,
+                     m_mark[11]));
+    end
+    while (m_retries[10] < 1) @(posedge clk);
+    ack(10, m_next[10], 24'd6);
+    ack(11, m_next[11], 24'd4);
+    checkpoint("resends after a run started the timer");
+    timing_check = 0;
+    close_qp(10);
+    close_qp(11);
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -1965,6 +2263,11 @@ module tb_retx;
     end
     test_retire_burst();
     test_mass_expiry();
+    test_run_merge();
+    test_run_reads();
+    test_run_mixed();
+    test_run_edge();
+    test_run_timeout();
     test_burst();
     test_loop();
     test_reset();
