@@ -164,39 +164,41 @@ package jsl_retx_pkg;
 
   // sequence arithmetic done in stage 1, one stage ahead of its use
   typedef struct packed {
-    logic                    span_zero;      // next == una
-    logic [OFFSET_W-1:0]     span_last;      // next - una - 1
-    logic [OFFSET_W:0]       span_full;      // next - una
-    logic [OFFSET_W:0]       span_ack;       // next - ack_psn
-    logic [OFFSET_W:0]       span_run;       // next - una after the sent run
-    logic [OFFSET_W:0]       mark_low;       // mark, at least una + 1
-    logic                    mark_ahead;     // mark beyond the cursor
-    logic [PSN_W-1:0]        mark_psn;
-    logic [MSN_W-1:0]        open_old;       // top - head
-    logic [OFFSET_W:0]       ack_adv;        // ack_psn - una
-    logic                    ack_in_window;
-    logic                    ack_all;        // ack_psn == next
-    logic                    sack_ok;
-    logic                    credit_newer;
-    logic                    blocked_old;
-    logic                    blocked_ack;
-    logic [OFFSET_W:0]       cursor_off;
-    logic                    cursor_behind;
-    logic                    pend_acked;
-    logic                    pend_in;
-    logic [OFFSET_W-1:0]     pend_off;
-    logic                    nack_refused;
-    logic [OFFSET_W-1:0]     nack_off;
-    logic                    late_refused;   // refusal in a NACK overtaken by a later ACK
-    logic [OFFSET_W-1:0]     late_off;       // its PSN from una
-    logic                    gap_in;         // gap NACK naming a PSN in [ack_psn, next)
-    logic [PSN_W-1:0]        gap_next;       // PSN after the one named
-    logic [3:0]              done_count;
-    logic [READS_W-1:0]      done_reads;
-    logic                    hold_found;
-    logic [2:0]              hold_index;
-    logic [3:0]              read_back;      // head - oldest unretired Read below it
-    logic                    retire_near;    // retired MSN still has its row slot
+    logic                span_zero;      // next == una
+    logic [OFFSET_W-1:0] span_last;      // next - una - 1
+    logic [OFFSET_W:0]   span_full;      // next - una
+    logic [OFFSET_W:0]   span_ack;       // next - ack_psn
+    logic [OFFSET_W:0]   span_run;       // next - una after the sent run
+    logic [OFFSET_W:0]   mark_low;       // mark, at least una + 1
+    logic                mark_ahead;     // mark beyond the cursor
+    logic [PSN_W-1:0]    mark_psn;
+    logic [MSN_W-1:0]    open_old;       // top - head
+    logic [OFFSET_W:0]   ack_adv;        // ack_psn - una
+    logic                ack_in_window;
+    logic                ack_all;        // ack_psn == next
+    logic                sack_ok;
+    logic                credit_newer;
+    logic                blocked_old;
+    logic                blocked_ack;
+    logic [OFFSET_W:0]   cursor_off;
+    logic                cursor_behind;
+    logic                pend_acked;
+    logic                pend_in;
+    logic [OFFSET_W-1:0] pend_off;
+    logic                nack_refused;
+    logic [OFFSET_W-1:0] nack_off;
+    logic                late_refused;   // refusal in a NACK overtaken by a later ACK
+    logic [OFFSET_W-1:0] late_off;       // its PSN from una
+    logic                gap_in;         // gap NACK naming a PSN in [ack_psn, next)
+    logic [PSN_W-1:0]    gap_next;       // PSN after the one named
+    logic [3:0]          done_count;
+    logic [READS_W-1:0]  done_reads;
+    logic                hold_found;
+    logic [2:0]          hold_index;
+    logic [3:0]          read_back;      // head - oldest unretired Read below it
+    logic                retire_near;    // retired MSN still has its row slot
+
+    // sent run
     logic                    run_extends;
     logic [PSN_W-1:0]        run_next;
     logic                    run_opens;
@@ -205,9 +207,9 @@ package jsl_retx_pkg;
     logic [MSG_WIN-1:0]      slot_open;
     logic [MSG_WIN-1:0]      slot_read;
     logic [MSG_WIN-1:0]      slot_mark;
-    logic [MSG_WIN-1:0]      slot_carry;     // last PSN of the slot in the upper block
-    logic [MSG_WIN-1:0][2:0] slot_low;       // its three low bits
-    logic [PSN_W-4:0]        psn_up;         // upper PSN bits of the run's first PSN plus one
+    logic [MSG_WIN-1:0]      slot_carry;   // last PSN of the slot in the upper block
+    logic [MSG_WIN-1:0][2:0] slot_low;     // its three low bits
+    logic [PSN_W-4:0]        psn_up;       // upper PSN bits of the first PSN plus one
   } win_pre_t;
 
 endpackage
