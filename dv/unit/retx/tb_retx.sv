@@ -2075,6 +2075,7 @@ module tb_retx;
       if (merged == 0) fail($sformatf("%s: no packets merged", name));
     end
     for (int q = first_qp; q <= last_qp; q++) begin
+      if (m_state[q] != QPS_RTS) continue;
       check_window(name, q);
       if (links_seen[q] > runs_seen[q]) begin
         fail($sformatf("%s: QP %0d pushed %0d timer links for %0d runs", name, q, links_seen[q],
@@ -2166,7 +2167,9 @@ module tb_retx;
     logic [23:0] old_msn;
     open_qp(8, 24'h3F0, 1000);
     open_qp(9, 24'h55, 1000);
+    open_qp(12, 24'hFFFF80, 1000);
     for (int i = 0; i < 249; i++) send(8, m_next[8], 24'd0, OP_WRITE, 0);
+    for (int i = 0; i < 255; i++) send(12, m_next[12], 24'd0, OP_WRITE, 0);
     for (int i = 0; i < 4; i++) send_message(9, 1);
     ack(9, m_next[9], 24'd4);
     old_psn = 24'(m_next[9] - 24'd3);
@@ -2175,18 +2178,24 @@ module tb_retx;
     // the first ends the long message, the eighth lies past the window and
     // the ninth past the open messages
     for (int i = 0; i < 9; i++) send_held(8, 24'(24'h3F0 + 24'(249 + i)), 24'(i), OP_WRITE, 1);
+    // a run from the last PSN of the window
+    for (int i = 0; i < 3; i++) send_held(12, 24'(24'hFFFF80 + 24'(255 + i)), 24'(i), OP_WRITE, 1);
     for (int i = 0; i < 6; i++) send_held(9, 24'(old_psn + 24'(i)), 24'd0, OP_READ_RESP, 0, 0, 1);
     for (int i = 0; i < 6; i++) begin
       send_held(9, 24'(old_psn + 24'(i + 6)), 24'(old_msn + 24'(i)), OP_WRITE, 1);
     end
-    release_runs("runs at the window edges", 8, 9);
+    release_runs("runs at the window edges", 8, 12);
     ack(8, 24'(m_una[8] + 24'd100), 24'd0);
     ack(8, 24'(m_una[8] + 24'd156), 24'd8);
     ack(9, m_next[9], 24'd8);
+    ack(12, m_next[12], 24'd8);
     checkpoint("runs at the window edges");
-    for (int q = 8; q <= 9; q++) check_window("runs at the window edges acknowledged", q);
+    check_window("runs at the window edges acknowledged", 8);
+    check_window("runs at the window edges acknowledged", 9);
+    check_window("runs at the window edges acknowledged", 12);
     close_qp(8);
     close_qp(9);
+    close_qp(12);
   endtask
 
   // A timer started by a run marks the whole run, so the first timeout
