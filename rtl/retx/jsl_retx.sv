@@ -80,6 +80,7 @@ module jsl_retx
   logic                                ack_ready;
   ack_item_t                           ack_data;
   logic      [$clog2(ACK_DEPTH+1)-1:0] ack_count;
+  logic                                ack_stale;
 
   assign ack_push = rst_n && verdict.valid && (verdict.data.kind == CTX_PKT) &&
       (verdict.data.decision == VD_ACCEPT) && (verdict.data.desc.th.opcode == OP_ACK);
@@ -97,8 +98,7 @@ module jsl_retx
       };
   assign verdict.hold = !rst_n || sweep || (32'(ack_count) >= ACK_DEPTH - VERDICT_SLACK - 2);
 
-  jsl_fifo #(
-      .T    (ack_item_t),
+  jsl_retx_ackq #(
       .DEPTH(ACK_DEPTH)
   ) u_ack_q (
       .clk       (clk),
@@ -109,7 +109,8 @@ module jsl_retx
       .pop_valid (ack_valid),
       .pop_ready (ack_ready),
       .pop_data  (ack_data),
-      .count     (ack_count)
+      .count     (ack_count),
+      .stale     (ack_stale)
   );
 
   // READ RETIREMENTS
@@ -558,7 +559,8 @@ module jsl_retx
   assign cnt_ids[3]  = cnt_id_t'(CNT_RETX_NACK);
   assign cnt_ids[4]  = cnt_id_t'(CNT_RETX_TIMEOUT);
 
-  assign pend_add[0] = PEND_W'(drop_ack);
+  // The window and the ACK queue can each drop an ACK in the same cycle.
+  assign pend_add[0] = PEND_W'(drop_ack) + PEND_W'(ack_stale);
   assign pend_add[1] = PEND_W'(timeout_seen);
   assign pend_add[2] = PEND_W'(ack_req_sent);
   assign pend_add[3] = (add_valid && !add_timeout) ? PEND_W'(add_count) : '0;

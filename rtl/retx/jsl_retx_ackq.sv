@@ -1,0 +1,171 @@
+// ACK queue in flops that folds a plain ACK into the queued plain ACK of its QP.
+module jsl_retx_ackq
+  import jsl_pkg::*;
+  import jsl_retx_pkg::*;
+#(
+    parameter int DEPTH = 32,
+    localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CW = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push_valid,
+    output logic               push_ready,
+    input  ack_item_t          push_data,
+    output logic               pop_valid,
+    input  logic               pop_ready,
+    output ack_item_t          pop_data,
+    output logic      [CW-1:0] count,       // entries and the staged ACK
+    output logic               stale        // plain ACK behind its queued one dropped
+);
+
+  localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
+
+  function automatic logic [AW-1:0] next_ptr(logic [AW-1:0] ptr);
+    return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
+  endfunction
+
+  function automatic logic precedes(logic [PSN_W-1:0] earlier, logic [PSN_W-1:0] later);
+    logic [PSN_W-1:0] distance;
+    distance = later - earlier;
+    return (distance != '0) && (distance < HALF);
+  endfunction
+
+  // An open entry is plain and still takes merges.
+  ack_item_t             entry    [DEPTH];
+  logic      [DEPTH-1:0] open;
+  logic      [   AW-1:0] wr_ptr;
+  logic      [   AW-1:0] rd_ptr;
+  logic      [   CW-1:0] stored;
+  logic                  pop;
+
+  // INPUT STAGE
+  // The ACK is registered before the search, so the search starts from a flop
+  // and not from the end of the verdict decode.
+  logic                  in_valid;
+  ack_item_t             in_item;
+  logic                  in_plain;
+
+  assign push_ready = (count != CW'(DEPTH));
+  assign count = stored + CW'(in_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= push_valid && push_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && push_ready) begin
+      in_item  <= push_data;
+      in_plain <= (push_data.nack == NACK_NONE) && !push_data.sack_present && !push_data.ecn_echo;
+    end
+  end
+
+  // SEARCH
+  logic [DEPTH-1:0] same;  // open entry of the staged ACK's QP and generation
+  logic [DEPTH-1:0] leaving;
+  logic [PSN_W-1:0] queued_psn;
+  logic [MSN_W-1:0] queued_credit;
+  logic             merge;
+  logic             alloc;
+  logic             psn_ahead;  // staged PSN at or after the queued one
+  logic             credit_newer;
+
+  // At most one entry is open per QP and generation, so the matches are ORed.
+  always_comb begin
+    queued_psn    = '0;
+    queued_credit = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      same[i] = open[i] && (entry[i].qpn == in_item.qpn) && (entry[i].gen == in_item.gen);
+      leaving[i] = pop && (rd_ptr == AW'(i));
+      if (same[i]) begin
+        queued_psn    = queued_psn | entry[i].ack_psn;
+        queued_credit = queued_credit | entry[i].credit;
+      end
+    end
+  end
+
+  assign psn_ahead = (in_item.ack_psn - queued_psn) < HALF;
+  assign credit_newer = precedes(queued_credit, in_item.credit);
+
+  // The head that leaves in this cycle is never merged into, and the ACK takes
+  // a new entry behind it instead.
+  assign merge = in_valid && in_plain && ((same & ~leaving) != '0);
+  assign alloc = in_valid && !merge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale <= 1'b0;
+    end else begin
+      stale <= merge && !psn_ahead;
+    end
+  end
+
+  // POINTERS
+  assign pop_valid = (stored != '0);
+  assign pop = pop_valid && pop_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr <= '0;
+      rd_ptr <= '0;
+      stored <= '0;
+    end else begin
+      if (alloc) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (pop) begin
+        rd_ptr <= next_ptr(rd_ptr);
+      end
+      stored <= stored + CW'(alloc) - CW'(pop);
+    end
+  end
+
+  // STORAGE
+  // A new entry and a merge write the same fields from the staged ACK, so
+  // only the enables differ.
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    logic take;
+    logic fold;
+
+    assign take = alloc && (wr_ptr == AW'(i));
+    assign fold = merge && same[i] && !leaving[i] && psn_ahead;
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        entry[i] <= in_item;
+      end else if (fold) begin
+        entry[i].ack_psn <= in_item.ack_psn;
+        if (credit_newer) begin
+          entry[i].credit <= in_item.credit;
+        end
+      end
+    end
+
+    // Any other ACK of the QP closes its open entry, so a later plain ACK
+    // never moves ahead of a NACK, SACK or ECN echo of the same QP.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open[i] <= 1'b0;
+      end else if (take) begin
+        open[i] <= in_plain;
+      end else if (leaving[i] || (in_valid && !in_plain && same[i])) begin
+        open[i] <= 1'b0;
+      end
+    end
+  end
+
+  // READ SELECT
+  always_comb begin
+    pop_data = entry[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      if (rd_ptr == AW'(i)) begin
+        pop_data = entry[i];
+      end
+    end
+  end
+
+endmodule
