@@ -1,5 +1,6 @@
 bind jsl_retx jsl_retx_chk #(
-    .BOARDS(BOARDS)
+    .BOARDS(BOARDS),
+    .ACK_DEPTH(ACK_DEPTH)
 ) u_retx_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -28,6 +29,21 @@ bind jsl_retx jsl_retx_chk #(
     .ctl_data(ctl_pkt.data),
     .ack_push(ack_push),
     .ack_push_ready(ack_push_ready),
+    .ack_push_data(ack_push_data),
+    .verdict_hold(verdict.hold),
+    .ack_valid(ack_valid),
+    .ack_ready(ack_ready),
+    .ack_data(ack_data),
+    .ack_count(int'(ack_count)),
+    .ackq_stored(int'(u_ack_q.stored)),
+    .ackq_rd_ptr(int'(u_ack_q.rd_ptr)),
+    .ackq_open(u_ack_q.open),
+    .ackq_entry(u_ack_q.entry),
+    .ackq_merge(u_ack_q.merge),
+    .ackq_met_leaving(u_ack_q.in_valid && u_ack_q.in_plain && ((u_ack_q.same & u_ack_q.leaving) != '0)),
+    .ackq_close(u_ack_q.in_valid && !u_ack_q.in_plain && (u_ack_q.same != '0)),
+    .ack_stale(ack_stale),
+    .drop_ack(drop_ack),
     .resend_push(resend_push),
     .resend_push_ready(resend_push_ready),
     .batch_push(batch_q_push),

@@ -2,7 +2,10 @@
 module jsl_retx_chk
   import jsl_pkg::*;
 #(
-    parameter int BOARDS = BMP_NUM
+    parameter int BOARDS = BMP_NUM,
+    parameter int ACK_DEPTH = 32,
+    localparam type item_t = jsl_retx_pkg::ack_item_t,
+    localparam type mask_t = logic [ACK_DEPTH-1:0]
 ) (
     input logic    clk,
     input logic    rst_n,
@@ -31,6 +34,21 @@ module jsl_retx_chk
     input tx_pkt_t ctl_data,
     input logic    ack_push,
     input logic    ack_push_ready,
+    input item_t   ack_push_data,
+    input logic    verdict_hold,
+    input logic    ack_valid,
+    input logic    ack_ready,
+    input item_t   ack_data,
+    input int      ack_count,
+    input int      ackq_stored,
+    input int      ackq_rd_ptr,
+    input mask_t   ackq_open,
+    input item_t   ackq_entry       [ACK_DEPTH],
+    input logic    ackq_merge,
+    input logic    ackq_met_leaving,
+    input logic    ackq_close,
+    input logic    ack_stale,
+    input logic    drop_ack,
     input logic    resend_push,
     input logic    resend_push_ready,
     input logic    batch_push,
@@ -45,22 +63,22 @@ module jsl_retx_chk
     input logic    retire_push_ready,
     input logic    gap_nack_taken,
     input logic    gap_behind_cursor,
-    input logic    expiry_meets_ack,   // expiry and ACK of one QP offered together
+    input logic    expiry_meets_ack,              // expiry and ACK of one QP offered together
     input nack_e   ack_nack,
     input logic    retry_limit,
     input logic    window_cmd,
     input cmd_op_e window_cmd_op,
     input logic    cmd_to_reset,
-    input logic    window_busy,        // PSNs sent and not acknowledged
+    input logic    window_busy,                   // PSNs sent and not acknowledged
     input logic    ack_window_drop,
-    input logic    take_first,         // a command or a Read retirement
+    input logic    take_first,                    // a command or a Read retirement
     input logic    ok_exp,
     input logic    ok_ack,
     input logic    ok_sent,
     input logic    take_exp,
     input logic    take_ack,
     input logic    take_sent,
-    input int      pool_free           // scoreboards free, queued or prefetched
+    input int      pool_free                      // scoreboards free, queued or prefetched
 );
 
   // OUTPUT STREAMS HOLD UNTIL TAKEN
@@ -150,6 +168,86 @@ module jsl_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n) link_push |-> link_push_ready);
   a_retire_room :
   assert property (@(posedge clk) disable iff (!rst_n) retire_push |-> retire_push_ready);
+
+  // ACK QUEUE
+  function automatic logic plain(nack_e nack, logic sack_present, logic ecn_echo);
+    return (nack == NACK_NONE) && !sack_present && !ecn_echo;
+  endfunction
+
+  logic [ACK_DEPTH-1:0] ack_twin;  // open entry with a later open entry of its QP and generation
+  logic [ACK_DEPTH-1:0] ack_open_bad;  // open entry that is free or not plain
+
+  always_comb begin
+    for (int i = 0; i < ACK_DEPTH; i++) begin
+      int age;
+      age = (i - ackq_rd_ptr + ACK_DEPTH) % ACK_DEPTH;
+      ack_twin[i] = 1'b0;
+      ack_open_bad[i] = ackq_open[i] &&
+          ((age >= ackq_stored) ||
+           !plain(ackq_entry[i].nack, ackq_entry[i].sack_present, ackq_entry[i].ecn_echo));
+      for (int j = i + 1; j < ACK_DEPTH; j++) begin
+        if (ackq_open[i] && ackq_open[j] && (ackq_entry[i].qpn == ackq_entry[j].qpn) &&
+            (ackq_entry[i].gen == ackq_entry[j].gen)) begin
+          ack_twin[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ack_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_twin == '0);
+  a_ack_open_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_open_bad == '0);
+  a_ack_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ack_count <= ACK_DEPTH) && (ackq_stored <= ack_count) && (ackq_stored + 1 >= ack_count));
+  a_ack_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !verdict_hold |-> ack_push_ready);
+
+  // Every ACK that is not plain leaves unchanged and in the order it came.
+  localparam int ORDER_W = $clog2(ACK_DEPTH) + 1;
+
+  item_t               ack_order      [2**ORDER_W];
+  logic  [ORDER_W-1:0] ack_order_in;
+  logic  [ORDER_W-1:0] ack_order_out;
+  logic                ack_push_plain;
+  logic                ack_head_plain;
+
+  assign ack_push_plain = plain(
+      ack_push_data.nack, ack_push_data.sack_present, ack_push_data.ecn_echo
+  );
+  assign ack_head_plain = plain(ack_data.nack, ack_data.sack_present, ack_data.ecn_echo);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_order_in  <= '0;
+      ack_order_out <= '0;
+    end else begin
+      if (ack_push && ack_push_ready && !ack_push_plain) begin
+        ack_order[ack_order_in] <= ack_push_data;
+        ack_order_in <= ack_order_in + ORDER_W'(1);
+      end
+      if (ack_valid && ack_ready && !ack_head_plain) begin
+        ack_order_out <= ack_order_out + ORDER_W'(1);
+      end
+    end
+  end
+
+  a_ack_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_valid && !ack_head_plain |-> (ack_order_in != ack_order_out) &&
+      (ack_data == ack_order[ack_order_out]));
+
+  c_ack_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_merge);
+  c_ack_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_stale);
+  c_ack_met_leaving :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_met_leaving);
+  c_ack_close :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_close);
+  c_ack_two_drops :
+  cover property (@(posedge clk) disable iff (!rst_n) ack_stale && drop_ack);
 
   // SCOREBOARD POOL LOW-WATER MARK
   // The mark spans resets, so it is set once at time zero rather than by a reset.
