@@ -587,12 +587,13 @@ module tb_retx;
   // BACKPRESSURE
   bit bp;
   bit sched_hold;  // the scheduler takes no retirement
+  bit loss_stop;  // the rate hook takes no loss event
 
   always @(negedge clk) begin
     sched_retire.ready <= !sched_hold && (!bp || ($urandom_range(0, 3) != 0));
     rtq.ready     <= !bp || ($urandom_range(0, 3) != 0);
     msgack.ready  <= !bp || ($urandom_range(0, 2) != 0);
-    loss.ready    <= !bp || ($urandom_range(0, 3) != 0);
+    loss.ready    <= !loss_stop && (!bp || ($urandom_range(0, 3) != 0));
     ctl_pkt.ready <= !bp || ($urandom_range(0, 1) != 0);
   end
 
@@ -815,23 +816,32 @@ module tb_retx;
           end
         end
       end
-      if (ei.size() != oi.size()) begin
-        fail($sformatf(
-             "%s: QP %0d expected %0d window updates, saw %0d", name, q, ei.size(), oi.size()));
-      end else begin
-        foreach (ei[i]) begin
-          if (ei[i] != oi[i]) begin
+      // ACKs merged in the queue move the window once, so the updates seen
+      // are the expected ones in order with some left out, and the last agree.
+      begin
+        int k;
+        k = 0;
+        foreach (oi[i]) begin
+          while (k < ei.size() && ei[k] != oi[i]) k++;
+          if (k == ei.size()) begin
             fail($sformatf(
-                 "%s: window update %0d of QP %0d expected una %06h credit %0d saw una %06h credit %0d",
+                 "%s: window update %0d of QP %0d (una %06h credit %0d) not among those expected",
                  name,
                  i,
                  q,
-                 ei[i].una,
-                 ei[i].credit,
                  oi[i].una,
                  oi[i].credit
                  ));
+            break;
           end
+          k++;
+        end
+        if (ei.size() != 0 && (oi.size() == 0 || oi[$] != ei[$])) begin
+          fail($sformatf(
+               "%s: QP %0d ended at una %06h credit %0d, saw %0d window updates", name, q,
+               ei[$].una, ei[$].credit, oi.size()));
+        end else if (ei.size() == 0 && oi.size() != 0) begin
+          fail($sformatf("%s: QP %0d expected no window update, saw %0d", name, q, oi.size()));
         end
       end
     end
@@ -1145,6 +1155,9 @@ module tb_retx;
     send_message(10, 4);
     // progress to 5002 restarts the timer with 5002 and 5003 outstanding
     ack(10, 24'd5002, 0);
+    // The ACK must reach the window ahead of the next packets, as the model
+    // takes it, and the ACK queue holds it a cycle longer than a sent packet.
+    idle(4);
     send_message(10, 3);
     s = '0;
     s[1] = 1'b1;  // 5003
@@ -1290,9 +1303,13 @@ module tb_retx;
       end
     end
     for (int q = 0; q < 4; q++) ack(q, m_next[q], 10);
-    // one QP takes an ACK every third cycle, so a run of them fills the queue
+    // One QP takes an ACK every third cycle, so a run of them fills the queue.
+    // Every other ACK carries a congestion echo, which keeps the plain ones
+    // from merging in the queue.
     for (int i = 0; i < 64; i++) send(0, m_next[0], '0, OP_READ_RESP, 0, 0, 1);
-    for (int i = 0; i < 64; i++) ack(0, m_una[0] + 24'd1, 24'(11 + i / 8));
+    for (int i = 0; i < 64; i++) begin
+      ack(0, m_una[0] + 24'd1, 24'(11 + i / 8), '0, NACK_NONE, '0, i % 2, 5'd3);
+    end
     checkpoint("ACK burst with backpressure");
     if (!hold_seen) fail("the ACK burst never raised hold");
     bp = 0;
@@ -1780,6 +1797,7 @@ module tb_retx;
         sched_hold = 1;
         idle(16);
         sched_hold = 0;
+    loss_stop = 0;
       end
       begin
         foreach (list[i]) begin
@@ -1861,6 +1879,200 @@ module tb_retx;
     if (exp_ahead_max > 1) fail($sformatf("%0d expiries were taken ahead of a waiting ACK", exp_ahead_max));
   endtask
 
+  // ACK MERGING
+  // The model takes every ACK one at a time as it is offered, so it is the
+  // serial reference for the merging ACK queue.
+  localparam int MERGE_QPS = 4;
+  localparam int MERGE_FIRST = 4;  // QPs 4 to 7
+  localparam int MERGE_HOLDER = 8;  // its congestion echoes fill the loss event queue
+
+  int merge_seen;  // plain ACKs merged into a queued one
+  int stale_seen;  // plain ACKs dropped behind a queued one
+  int two_drops;  // cycles with a drop in the window and one in the queue
+  int left_seen;  // plain ACKs that met their QP's entry as it left
+  bit ack_taken;  // the window took an ACK
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_ack_q.merge) merge_seen <= merge_seen + 1;
+      if (dut.ack_stale) stale_seen <= stale_seen + 1;
+      if (dut.ack_stale && dut.drop_ack) two_drops <= two_drops + 1;
+      if (dut.u_ack_q.in_valid && dut.u_ack_q.in_plain &&
+          ((dut.u_ack_q.same & dut.u_ack_q.leaving) != '0)) begin
+        left_seen <= left_seen + 1;
+      end
+      if (dut.ack_valid && dut.ack_ready) ack_taken <= 1'b1;
+    end
+  end
+
+  function automatic logic [23:0] merge_credit(int q);
+    if ($urandom_range(0, 4) == 0) return 24'(m_credit[q] - 24'd1);
+    return 24'(m_credit[q] + 24'($urandom_range(0, 2)));
+  endfunction
+
+  // PSN from una to at most ahead PSNs further, never past next
+  function automatic logic [23:0] merge_psn(int q, int ahead);
+    int span;
+    span = int'(24'(m_next[q] - m_una[q]));
+    return 24'(m_una[q] + 24'($urandom_range(0, (span < ahead) ? span : ahead)));
+  endfunction
+
+  // An ACK that is not plain: a SACK, a gap NACK, a congestion echo, or a
+  // congestion echo overtaken by a later ACK, which the window drops.
+  task automatic ack_other(int q);
+    logic [23:0] psn;
+    logic [255:0] s;
+    int span;
+    int kind;
+    psn  = merge_psn(q, 2);
+    span = int'(24'(m_next[q] - psn));
+    kind = $urandom_range(0, 3);
+    if (kind == 0 && span >= 2) begin
+      s = '0;
+      for (int i = 1; i < span && i < 40; i++) s[i] = ($urandom_range(0, 2) == 0);
+      s[$urandom_range(1, (span - 1 < 39) ? span - 1 : 39)] = 1'b1;
+      ack(q, psn, merge_credit(q), s);
+    end else if (kind == 1 && span >= 1) begin
+      ack(q, psn, merge_credit(q), '0, NACK_GAP, 24'(psn + 24'($urandom_range(0, span - 1))));
+    end else if (kind == 2) begin
+      ack(q, 24'(m_una[q] - 24'($urandom_range(1, 3))), merge_credit(q), '0, NACK_NONE, '0, 1,
+          5'($urandom_range(0, 31)));
+    end else begin
+      ack(q, psn, merge_credit(q), '0, NACK_NONE, '0, 1, 5'($urandom_range(0, 31)));
+    end
+  endtask
+
+  // more packets when a QP has few left to acknowledge
+  task automatic merge_refill();
+    for (int q = MERGE_FIRST; q < MERGE_FIRST + MERGE_QPS; q++) begin
+      while (24'(m_next[q] - m_una[q]) < 24'd12 && 24'(m_top[q] - m_head[q]) < 24'd6) begin
+        send_message(q, $urandom_range(1, 3));
+      end
+    end
+  endtask
+
+  // Two congestion echoes wait at the stopped rate hook, so the window has no
+  // room and takes nothing.
+  task automatic stall_window();
+    loss_stop = 1;
+    ack(MERGE_HOLDER, m_una[MERGE_HOLDER], m_credit[MERGE_HOLDER], '0, NACK_NONE, '0, 1, 5'd1);
+    ack(MERGE_HOLDER, m_una[MERGE_HOLDER], m_credit[MERGE_HOLDER], '0, NACK_NONE, '0, 1, 5'd2);
+    while (dut.event_count < 2) @(posedge clk);
+    idle(8);
+    ack_taken = 0;
+  endtask
+
+  // One burst behind the stalled window. The testbench follows the queue's
+  // rule only to keep the entries below hold and to offer late plain ACKs
+  // while their QP's merged ACK is queued.
+  task automatic ack_burst();
+    bit open[MERGE_QPS];
+    int opened_at[MERGE_QPS];
+    int entries;
+    int last;
+    stall_window();
+    entries = 0;
+    last = -1;
+    for (int i = 0; i < MERGE_QPS; i++) begin
+      open[i] = 0;
+      opened_at[i] = 0;
+    end
+    // overtaken congestion echoes at the head, dropped as the window starts again
+    for (int i = 0; i < MERGE_QPS; i++) begin
+      int q;
+      q = MERGE_FIRST + i;
+      ack(q, 24'(m_una[q] - 24'($urandom_range(1, 3))), m_credit[q], '0, NACK_NONE, '0, 1, 5'(i));
+      entries++;
+    end
+    while (entries < 12) begin
+      int i;
+      int q;
+      int kind;
+      i = $urandom_range(0, MERGE_QPS - 1);
+      q = MERGE_FIRST + i;
+      kind = $urandom_range(0, 9);
+      if (kind < 5) begin
+        ack(q, merge_psn(q, 3), merge_credit(q));
+        if (!open[i]) begin
+          open[i] = 1;
+          entries++;
+          opened_at[i] = entries;
+        end
+      end else if (kind < 7 && open[i]) begin
+        ack(q, 24'(m_una[q] - 24'($urandom_range(1, 4))), merge_credit(q));
+      end else begin
+        ack_other(q);
+        open[i] = 0;
+        entries++;
+      end
+    end
+    if (ack_taken) fail("the window took an ACK while it was stalled");
+
+    // late plain ACKs of the QP opened last, while the window drops the head
+    for (int i = 0; i < MERGE_QPS; i++) begin
+      if (open[i] && opened_at[i] >= 8 && (last < 0 || opened_at[i] > opened_at[last])) last = i;
+    end
+    loss_stop = 0;
+    if (last >= 0) begin
+      for (int k = 0; k < 4; k++) begin
+        ack(MERGE_FIRST + last, 24'(m_una[MERGE_FIRST+last] - 24'($urandom_range(1, 4))),
+            merge_credit(MERGE_FIRST + last));
+      end
+    end
+    checkpoint("ACK burst behind a stalled window");
+  endtask
+
+  // ACKs offered every cycle while the window takes them, with outputs held
+  // at random. No plain ACK is late here, because one could meet an entry
+  // that has already left.
+  task automatic ack_flow(int count);
+    int q;
+    bp = 1;
+    q  = MERGE_FIRST;
+    for (int n = 0; n < count; n++) begin
+      // A packet sent while ACKs wait in the queue would reach the window
+      // ahead of them, where the model has already taken them.
+      if (n % 24 == 0) begin
+        while (dut.ack_count != 0) @(posedge clk);
+        idle(4);
+        merge_refill();
+      end
+      if ($urandom_range(0, 3) == 0) q = MERGE_FIRST + $urandom_range(0, MERGE_QPS - 1);
+      if ($urandom_range(0, 5) == 0) ack_other(q);
+      else ack(q, merge_psn(q, 2), merge_credit(q));
+    end
+    checkpoint("ACK flow into a busy window");
+    bp = 0;
+  endtask
+
+  task automatic test_ack_merge();
+    merge_seen = 0;
+    stale_seen = 0;
+    two_drops  = 0;
+    for (int q = MERGE_FIRST; q < MERGE_FIRST + MERGE_QPS; q++) open_qp(q, 24'(q * 4000 + 3), 1000);
+    open_qp(MERGE_HOLDER, 24'd700, 1000);
+    for (int round = 0; round < 8; round++) begin
+      merge_refill();
+      ack_burst();
+    end
+    $display("%0t: ACK bursts, %0d merged, %0d dropped in the queue, %0d cycles with two drops",
+             $time, merge_seen, stale_seen, two_drops);
+    if (merge_seen == 0) fail("no ACK merged behind the stalled window");
+    if (stale_seen == 0) fail("no late ACK dropped in the queue");
+    if (two_drops == 0) fail("no cycle dropped an ACK in the window and in the queue");
+    merge_seen = 0;
+    left_seen  = 0;
+    ack_flow(400);
+    $display("%0t: ACK flow, %0d merged, %0d met their entry as it left", $time, merge_seen,
+             left_seen);
+    if (merge_seen == 0) fail("no ACK merged in the flow");
+    if (left_seen == 0) fail("no plain ACK met its entry as it left");
+    for (int q = MERGE_FIRST; q < MERGE_FIRST + MERGE_QPS; q++) ack(q, m_next[q], m_top[q]);
+    checkpoint("ACK merging drained");
+    for (int q = MERGE_FIRST; q < MERGE_FIRST + MERGE_QPS; q++) close_qp(q);
+    close_qp(MERGE_HOLDER);
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -1875,6 +2087,7 @@ module tb_retx;
     tx_retire.valid = 1'b0;
     tx_retire.data = '0;
     sched_hold = 0;
+    loss_stop = 0;
     verdict.valid = 1'b0;
     verdict.data = '0;
     bp = 0;
@@ -1910,6 +2123,7 @@ module tb_retx;
     test_mass_expiry();
     test_burst();
     test_loop();
+    test_ack_merge();
     test_reset();
 
     if (errors == 0) begin
