@@ -635,6 +635,21 @@ and 30,147 cycles.
   writes CQ 8, MR entry 16 and peer 8. Each command must get result 3, and
   CQ 0, MR entry 0 and peer 0 must keep their entries, which the later CQEs
   of CQ 0, a Write under the key of entry 0 and A's egress frames show.
+* ``qp_arg_range`` also runs at the reduced sizes. QP_CREATE, and QP_MODIFY
+  to RTR and to RTS of a legal QP, carry recv_cq, send_cq or peer at the
+  table size (8) or at the field's top value, one field at a time. Each must
+  get result 3 and keep the state and generation that ``QP_INFO`` shows. A
+  QP_MODIFY of a QP in NONE may get result 1 instead, because the interface
+  specification (Results) gives no order between the two. A WRITE_IMM from B
+  to the refused QP 5 must be dropped under ``QP_STATE`` with no other drop
+  counter moving, and must write nothing into MR 0 or into the ring of A's
+  CQ 0, which no QP names until the end. The legal QP 4 must take B's
+  messages in RTR on its own receive CQ and answer over its own peer (IPv6
+  with a tag), and a QP on CQ 7 and peer 7 must run both ways. Last, the
+  first CQEs of a QP on CQ 0 must land from slot 0 on.
+* We cannot see a send_cq that a refused QP_MODIFY might leave behind,
+  because the legal QP_MODIFY after it loads the whole configuration again.
+  The test checks that field by result and state only.
 * ``rx_reserve_full`` sets ``RX_RESERVE`` to the whole pool of 512 chunks
   (``rx_reserve_517`` to 517, ``rx_reserve_reduced`` to 37 over 32 chunks).
   QP 0 must wait with its Write while one receiver per chunk opens a window.

@@ -28,6 +28,21 @@ package jsl_tests_cmd_pkg;
   localparam int RANGE_MR_QPN = 5;
   localparam int RANGE_MR_TAG = 'h155;
 
+  // QP ARGUMENTS OF THE REDUCED BUILD
+  localparam int ARG_CQ0_QPN = 3;  // sends into CQ 0 once the refusals are done
+  localparam int ARG_MODIFY_QPN = 4;
+  localparam int ARG_FULL_QPN = 5;
+  localparam int ARG_CREATE_QPN = 6;  // first of the QPs that stay in NONE
+  localparam int ARG_EDGE_QPN = 12;  // created on the last CQ and the last peer
+  localparam int ARG_SEND_CQ = 1;
+  localparam int ARG_MODIFY_SEND_CQ = 2;
+  localparam int ARG_MODIFY_RECV_CQ = 3;
+  localparam int ARG_MR_TAG = 'h2A5;
+  localparam int ARG_MR_LEN = 65536;
+  localparam bit [15:0] ARG_EDGE_TCI = 16'h0007;
+  localparam int ARG_TIMEOUT_US = 20;  // B's resend to A's QP 4 once it has left RESET
+  localparam int ARG_SETTLE = 300;
+
   // RECEIVE RESERVE
   localparam int RESERVE_LEN = 65536;
   localparam int RESERVE_MTU_LOG2 = 8;
@@ -510,6 +525,425 @@ package jsl_tests_cmd_pkg;
     env.finish();
   endtask
 
+  // QP ARGUMENTS OF THE REDUCED BUILD
+  typedef enum {
+    FIELD_RECV_CQ,
+    FIELD_SEND_CQ,
+    FIELD_PEER
+  } qp_field_e;
+
+  typedef struct {
+    qp_field_e field;
+    int value;
+  } arg_case_t;
+
+  // Fails at once on a host write of A into a listed range, and on a frame of a listed QP of A whose
+  // IP version or tag is not that of its own peer.
+  class arg_guard extends guard_obs;
+    addr_t range_lo[$];
+    addr_t range_hi[$];
+    string range_what[$];
+    bit [1:0] family[int];  // {ipv6, tag} by sending QP of A
+    int family_peer[int];
+    int findings;
+
+    function void watch(addr_t lo, addr_t hi, string what);
+      range_lo.push_back(lo);
+      range_hi.push_back(hi);
+      range_what.push_back(what);
+    endfunction
+
+    function void unwatch();
+      range_lo.delete();
+      range_hi.delete();
+      range_what.delete();
+    endfunction
+
+    virtual function void on_wbeat(int side, addr_t beat_addr, logic [AXI_DW-1:0] data, logic [AXI_SW-1:0] strb);
+      if (side == 0 && strb != '0)
+        foreach (range_lo[i])
+          if (beat_addr >= range_lo[i] && beat_addr < range_hi[i])
+            tb_fail(who, $sformatf("A wrote to 0x%0h, %s (%0d findings above)", beat_addr, range_what[i], findings));
+      super.on_wbeat(side, beat_addr, data, strb);
+    endfunction
+
+    virtual function void on_egress(int side, jsl_tb_frame f);
+      int q = (f.sport >> 5) & 'h1FF;
+      if (side == 0 && family.exists(q) && {f.ipv6, f.vlan} != family[q])
+        tb_fail(who, $sformatf("QP %0d of A sent opcode %0d with IPv6 %0d and tag %0d, peer %0d has IPv6 %0d and tag %0d (%0d findings above)",
+                               q, f.opcode, f.ipv6, f.vlan, family_peer[q], family[q][1], family[q][0], findings));
+      super.on_egress(side, f);
+    endfunction
+  endclass
+
+  class dqpn_count extends jsl_tb_hook;
+    int delivered[int];  // frames of B handed to A's MAC, by dqpn
+
+    virtual function void on_deliver(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (fabric.src_side != 1) return;
+      if (delivered.exists(f.dqpn)) delivered[f.dqpn]++;
+      else delivered[f.dqpn] = 1;
+    endfunction
+
+    function int count(int qpn);
+      return delivered.exists(qpn) ? delivered[qpn] : 0;
+    endfunction
+  endclass
+
+  function automatic string case_text(arg_case_t c);
+    case (c.field)
+      FIELD_RECV_CQ: return $sformatf("recv_cq %0d", c.value);
+      FIELD_SEND_CQ: return $sformatf("send_cq %0d", c.value);
+      default: return $sformatf("peer %0d", c.value);
+    endcase
+  endfunction
+
+  // each field at the table size and at the top value of its field
+  function automatic void arg_cases(ref arg_case_t list[$]);
+    list = '{'{FIELD_SEND_CQ, CQ_NUM_P}, '{FIELD_PEER, PEER_NUM_P}, '{FIELD_RECV_CQ, 255}, '{FIELD_SEND_CQ, 255},
+             '{FIELD_PEER, 1023}, '{FIELD_RECV_CQ, CQ_NUM_P}};
+  endfunction
+
+  function automatic void set_field(jsl_tb_sw sw, arg_case_t c);
+    case (c.field)
+      FIELD_RECV_CQ: sw.args[3][31:24] = 8'(c.value);
+      FIELD_SEND_CQ: sw.args[1][23:16] = 8'(c.value);
+      default: sw.args[1][9:0] = 10'(c.value);
+    endcase
+  endfunction
+
+  function automatic jsl_tb_cq index_cq(jsl_tb_env env, int s, int index, addr_t base, int log2);
+    jsl_tb_cq cq = new();
+    cq.side = s;
+    cq.index = index;
+    cq.base = base;
+    cq.log2 = log2;
+    env.model.cqs[s][index] = cq;
+    env.model.mark_cq(s, cq);
+    return cq;
+  endfunction
+
+  task automatic add_cq(jsl_tb_env env, jsl_tb_cq cq);
+    env.sw[cq.side].cq_write(cq);
+    env.sw[cq.side].cq_list.push_back(cq.index);
+  endtask
+
+  // a command of A whose result is counted as a finding, so every case shows before the traffic fails
+  task automatic arg_command(jsl_tb_env env, cmd_op_e op, jsl_tb_qp q, qp_state_e target, int want, bit or_illegal,
+                             ref int findings, input string what, input string who, output bit [7:0] gen);
+    int result;
+    env.sw[0].command(op, q.qpn, 13, result, gen);
+    if (result != want && !(or_illegal && result == 1))
+      count_finding(findings, who, $sformatf("%s of QP %0d to %s with %s returned result %0d, expected %0d%s",
+                                             op.name(), q.qpn, target.name(), what, result, want,
+                                             or_illegal ? " or 1" : ""));
+  endtask
+
+  task automatic expect_qp(jsl_tb_env env, int qpn, qp_state_e want, bit [7:0] want_gen, ref int findings,
+                           input string after, input string who);
+    int state;
+    bit [7:0] gen;
+    env.sw[0].qp_query(qpn, state, gen);
+    if (state != int'(want) || gen != want_gen)
+      count_finding(findings, who, $sformatf("QP %0d in state %0d with generation %0d after %s, expected %s with %0d",
+                                             qpn, state, gen, after, want.name(), want_gen));
+  endtask
+
+  // Each case must get its own result and leave the QP's state and generation as they were.
+  task automatic refuse_cases(jsl_tb_env env, cmd_op_e op, jsl_tb_qp q, qp_state_e target, qp_state_e held,
+                              bit [7:0] held_gen, bit or_illegal, ref int findings, input string who);
+    arg_case_t list[$];
+    bit [7:0] gen;
+    arg_cases(list);
+    foreach (list[i]) begin
+      env.sw[0].qp_args(q, target);
+      set_field(env.sw[0], list[i]);
+      arg_command(env, op, q, target, 3, or_illegal, findings, case_text(list[i]), who, gen);
+      expect_qp(env, q.qpn, held, held_gen, findings, $sformatf("%s with %s", op.name(), case_text(list[i])), who);
+    end
+  endtask
+
+  // every drop counter of A still, but QP_STATE by the frames of B handed to A
+  task automatic expect_state_drops(jsl_tb_env env, int frames, ref int findings, input string what, input string who);
+    int moves;
+    for (int id = 1; id < DROP_CAUSES; id++) begin
+      env.sw[0].counter_moves(id, moves);
+      if (moves != ((id == int'(DROP_QP_STATE)) ? frames : 0))
+        count_finding(findings, who, $sformatf("%s: A's drop counter %0d (%s) moved by %0d, expected %0d", what, id,
+                                               drop_e'(id).name(), moves, (id == int'(DROP_QP_STATE)) ? frames : 0));
+    end
+  endtask
+
+  task automatic wait_frames(jsl_tb_env env, dqpn_count hook, int qpn, string who);
+    longint unsigned deadline = tb_cycle + 20000;
+    while (hook.count(qpn) == 0) begin
+      if (tb_cycle >= deadline) tb_fail(who, $sformatf("B sent nothing to QP %0d of A", qpn));
+      env.cycles(16);
+    end
+    wait_delivered(env, 0);
+    env.cycles(ARG_SETTLE);
+  endtask
+
+  // A QP_CREATE or QP_MODIFY whose recv_cq, send_cq or peer is at or beyond the reduced table size gets
+  // result 3 and changes nothing, so the QP keeps its state and generation. A's CQ 0 has a ring of its own
+  // that no QP names until the end, and its peer 1 is B over IPv6 with a tag, so a CQ index that wrapped
+  // onto CQ 0 or a peer index that wrapped onto peer 0 shows in host memory or on A's egress.
+  task automatic test_qp_arg_range(jsl_tb_env env);
+    arg_guard guard = new();
+    dqpn_count hook = new();
+    arg_case_t list[$];
+    jsl_tb_cq cq0;
+    jsl_tb_cq cq;
+    jsl_tb_qp base_qp;
+    jsl_tb_qp a;
+    jsl_tb_qp a_cmd;  // A's QP 4 as its commands carry it, with B's generation as rgen
+    jsl_tb_qp b;
+    jsl_tb_msg m;
+    jsl_tb_msg probe;
+    jsl_tb_msg sends[$];
+    bit [7:0] gen;
+    bit [7:0] a_gen;
+    bit [7:0] b_gen;
+    int state;
+    int findings = 0;
+    int edge_cq = CQ_NUM_P - 1;
+    int edge_peer = PEER_NUM_P - 1;
+    int a_cqs[4];
+    int b_cq[2];
+    int frames;
+    addr_t region;
+    bit [31:0] key = {18'(ARG_MR_TAG), 14'd0};
+    string who = "qp_arg_range";
+    if (CQ_NUM_P == CQ_NUM || PEER_NUM_P == PEER_NUM)
+      tb_fail(who, "runs at the reduced table sizes only (tb_reduced.f)");
+    start(env);
+    guard.model = env.model;
+    guard.who = who;
+    foreach (env.axi[p]) env.axi[p].obs = guard;
+    foreach (env.fabric[s]) env.fabric[s].obs = guard;
+    env.fabric[1].hooks.push_back(hook);
+
+    // TABLES OF BOTH SIDES
+    cq0 = index_cq(env, 0, 0, RANGE_CQ_BASE, RANGE_CQ_LOG2);
+    add_cq(env, cq0);
+    a_cqs = '{ARG_SEND_CQ, ARG_MODIFY_SEND_CQ, ARG_MODIFY_RECV_CQ, edge_cq};
+    foreach (a_cqs[i]) begin
+      cq = index_cq(env, 0, a_cqs[i], CQ_REGION + addr_t'(a_cqs[i]) * 64'h10_0000, 7);
+      add_cq(env, cq);
+    end
+    for (int k = 0; k < 2; k++) begin
+      cq = make_cq(env, 1, 7);
+      add_cq(env, cq);
+      b_cq[k] = cq.index;
+    end
+    env.sw[0].peer_write(edge_peer, env.sw[1].mac, 0, {96'd0, env.sw[1].ip4}, 1, ARG_EDGE_TCI);
+    region = env.sw[0].alloc(ARG_MR_LEN, 0);
+    env.sw[0].mr_write(0, region, ARG_MR_LEN, MR_PD, 3'b111, ARG_MR_TAG);
+    guard.watch(cq0.base, cq0.base + addr_t'(CQE_BYTES << cq0.log2),
+                $sformatf("the ring of CQ 0, which no QP names, so an index at or beyond %0d wrapped onto it", CQ_NUM_P));
+    guard.watch(region, region + addr_t'(ARG_MR_LEN), "the region of MR 0, which only the Write to QP 5 in NONE targets");
+
+    // QP_CREATE, ONE FIELD AT A TIME
+    base_qp = env.new_qp(0, ARG_CREATE_QPN, ARG_CREATE_QPN, 24'h001000, 24'h002000);
+    base_qp.peer = 0;
+    base_qp.send_cq = ARG_SEND_CQ;
+    base_qp.recv_cq = ARG_SEND_CQ;
+    arg_cases(list);
+    foreach (list[i]) begin
+      base_qp.qpn = ARG_CREATE_QPN + i;
+      env.sw[0].qp_query(base_qp.qpn, state, a_gen);
+      env.sw[0].qp_args(base_qp, QPS_RESET);
+      set_field(env.sw[0], list[i]);
+      arg_command(env, CMD_QP_CREATE, base_qp, QPS_RESET, 3, 0, findings, case_text(list[i]), who, gen);
+      expect_qp(env, base_qp.qpn, QPS_NONE, a_gen, findings, $sformatf("QP_CREATE with %s", case_text(list[i])), who);
+    end
+
+    // QP 5 WITH RECV_CQ AT THE TABLE SIZE, AND A WRITE_IMM TO IT
+    a = env.new_qp(0, ARG_FULL_QPN, ARG_FULL_QPN, 24'h003000, 24'h004000);
+    b = env.new_qp(1, ARG_FULL_QPN, ARG_FULL_QPN, 24'h004000, 24'h003000);
+    a.peer = 0;
+    a.send_cq = ARG_SEND_CQ;
+    a.recv_cq = CQ_NUM_P;
+    b.send_cq = b_cq[0];
+    b.recv_cq = b_cq[1];
+    env.sw[0].qp_query(ARG_FULL_QPN, state, a_gen);
+    env.sw[1].qp_query(ARG_FULL_QPN, state, b_gen);
+    a.gen = b_gen + 8'd3;
+    env.sw[0].qp_args(a, QPS_RESET);
+    arg_command(env, CMD_QP_CREATE, a, QPS_RESET, 3, 0, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
+    // Result 1 is taken as well here, because a QP_MODIFY of a QP in NONE is also an illegal transition.
+    env.sw[0].qp_args(a, QPS_RTR);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTR, 3, 1, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
+    env.sw[0].qp_args(a, QPS_RTS);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTS, 3, 1, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
+    expect_qp(env, ARG_FULL_QPN, QPS_NONE, a_gen, findings, "its QP_CREATE and QP_MODIFY with recv_cq 8", who);
+
+    b.gen = a_gen + 8'd3;
+    bring_side(env, b, 1, 256);
+    a.gen = a_gen + 8'd3;
+    b.gen = b_gen + 8'd3;
+    env.model.qps[0][ARG_FULL_QPN] = a;
+    env.model.qps[1][ARG_FULL_QPN] = b;
+    env.sw[0].snapshot_counters();
+    env.post(m, 1, ARG_FULL_QPN, OP_WRITE_IMM, 8, 0, 0, 0, region + addr_t'(256), PREDICT_NONE, key);
+    env.model.drop_recv(m);
+    m.send_status = ST_FLUSH;
+    guard.findings = findings;
+    env.ring(1, ARG_FULL_QPN);
+    wait_frames(env, hook, ARG_FULL_QPN, who);
+    frames = hook.count(ARG_FULL_QPN);
+    expect_state_drops(env, frames, findings, "Write to QP 5 in NONE", who);
+    env.sw[1].modify_error(b);
+    sends.push_back(m);
+    wait_sends(env, sends, 100000, who);
+    expect_qp(env, ARG_FULL_QPN, QPS_NONE, a_gen, findings, "the Write to it", who);
+    if (cq0.wr_count != 0) tb_fail(who, $sformatf("CQ 0 of A took %0d CQEs, expected none", cq0.wr_count));
+    for (int i = 0; i < CQE_BYTES << cq0.log2; i++)
+      if (env.model.mem[0].rd(cq0.base + addr_t'(i)) != 8'd0)
+        tb_fail(who, $sformatf("byte %0d of CQ 0's ring is 0x%02x, expected 0 as no CQE was written", i,
+                               env.model.mem[0].rd(cq0.base + addr_t'(i))));
+    $display("%s: QP 5 in NONE, %0d frames of B dropped QP_STATE, CQ 0 empty at cycle %0d", who, frames, tb_cycle);
+
+    // QP_MODIFY OF A LEGAL QP, IN RESET AND IN RTR
+    // B is told A's generation in RTR, because A's QP 4 stays there.
+    a = env.new_qp(0, ARG_MODIFY_QPN, ARG_MODIFY_QPN, 24'h005000, 24'h006000);
+    b = env.new_qp(1, ARG_MODIFY_QPN, ARG_MODIFY_QPN, 24'h006000, 24'h005000);
+    a.peer = 1;
+    a.send_cq = ARG_MODIFY_SEND_CQ;
+    a.recv_cq = ARG_MODIFY_RECV_CQ;
+    b.peer = 1;
+    b.send_cq = b_cq[0];
+    b.recv_cq = b_cq[1];
+    b.timeout_us = ARG_TIMEOUT_US;
+    env.sw[0].qp_query(ARG_MODIFY_QPN, state, a_gen);
+    env.sw[1].qp_query(ARG_MODIFY_QPN, state, b_gen);
+    a_cmd = new a;
+    a_cmd.gen = b_gen + 8'd3;
+    env.sw[0].qp_args(a_cmd, QPS_RESET);
+    arg_command(env, CMD_QP_CREATE, a_cmd, QPS_RESET, 0, 0, findings, "legal arguments", who, gen);
+    refuse_cases(env, CMD_QP_MODIFY, a_cmd, QPS_RTR, QPS_RESET, a_gen + 8'd1, 0, findings, who);
+
+    b.gen = a_gen + 8'd2;
+    bring_side(env, b, 1, 256);
+    a.gen = a_gen + 8'd2;
+    b.gen = b_gen + 8'd3;
+    env.model.qps[0][ARG_MODIFY_QPN] = a;
+    env.model.qps[1][ARG_MODIFY_QPN] = b;
+    guard.family[ARG_MODIFY_QPN] = 2'b11;
+    guard.family_peer[ARG_MODIFY_QPN] = 1;
+    env.sw[0].snapshot_counters();
+    guard.findings = findings;
+    env.post(probe, 1, ARG_MODIFY_QPN, OP_WRITE_IMM, 100, 0, 0);
+    wait_frames(env, hook, ARG_MODIFY_QPN, who);
+    frames = hook.count(ARG_MODIFY_QPN);
+    expect_state_drops(env, frames, findings, "Write to QP 4 in RESET", who);
+    if (probe.bytes_seen != 0 || probe.recv_cqe_seen)
+      count_finding(findings, who, $sformatf("the Write to QP 4 in RESET placed %0d bytes", probe.bytes_seen));
+
+    env.sw[0].qp_args(a_cmd, QPS_RTR);
+    arg_command(env, CMD_QP_MODIFY, a_cmd, QPS_RTR, 0, 0, findings, "legal arguments", who, gen);
+    env.sw[0].apb.write(R_RQ_DB, {4'd0, 12'(ARG_MODIFY_QPN), 16'd256});
+    a.rq_pi = 256;
+    refuse_cases(env, CMD_QP_MODIFY, a_cmd, QPS_RTS, QPS_RTR, a_gen + 8'd2, 0, findings, who);
+
+    // B's resend and later messages reach QP 4 in RTR, on its own receive CQ and peer
+    guard.findings = findings;
+    sends.delete();
+    sends.push_back(probe);
+    env.post(m, 1, ARG_MODIFY_QPN, OP_WRITE_IMM, 300, 0, 0);
+    sends.push_back(m);
+    env.post(m, 1, ARG_MODIFY_QPN, OP_SEND, 200, 0, 0);
+    sends.push_back(m);
+    wait_sends(env, sends, 200000, who);
+    foreach (sends[i])
+      if (!sends[i].recv_cqe_seen)
+        count_finding(findings, who, $sformatf("no receive CQE of %s on CQ %0d", sends[i].describe(), a.recv_cq));
+    expect_qp(env, ARG_MODIFY_QPN, QPS_RTR, a_gen + 8'd2, findings, "the traffic", who);
+    $display("%s: QP 4 held RESET and RTR through %0d refused QP_MODIFYs, %0d frames of B dropped QP_STATE in RESET, %0d messages received in RTR at cycle %0d",
+             who, 2 * list.size(), frames, sends.size(), tb_cycle);
+
+    // LAST CQ AND LAST PEER
+    a = env.new_qp(0, ARG_EDGE_QPN, ARG_EDGE_QPN, 24'h007000, 24'h008000);
+    b = env.new_qp(1, ARG_EDGE_QPN, ARG_EDGE_QPN, 24'h008000, 24'h007000);
+    a.peer = edge_peer;
+    a.send_cq = edge_cq;
+    a.recv_cq = edge_cq;
+    b.peer = 0;
+    b.send_cq = b_cq[0];
+    b.recv_cq = b_cq[1];
+    env.sw[0].qp_query(ARG_EDGE_QPN, state, a_gen);
+    env.sw[1].qp_query(ARG_EDGE_QPN, state, b_gen);
+    b.gen = a_gen + 8'd3;
+    bring_side(env, b, 1, 256);
+    a.gen = b_gen + 8'd3;
+    env.sw[0].qp_args(a, QPS_RESET);
+    arg_command(env, CMD_QP_CREATE, a, QPS_RESET, 0, 0, findings, $sformatf("peer, send_cq and recv_cq %0d", edge_cq),
+                who, gen);
+    env.sw[0].qp_args(a, QPS_RTR);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTR, 0, 0, findings, $sformatf("peer, send_cq and recv_cq %0d", edge_cq),
+                who, gen);
+    env.sw[0].apb.write(R_RQ_DB, {4'd0, 12'(ARG_EDGE_QPN), 16'd256});
+    a.rq_pi = 256;
+    env.sw[0].qp_args(a, QPS_RTS);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTS, 0, 0, findings, $sformatf("peer, send_cq and recv_cq %0d", edge_cq),
+                who, gen);
+    expect_qp(env, ARG_EDGE_QPN, QPS_RTS, a_gen + 8'd3, findings, "its QP_CREATE and QP_MODIFY", who);
+    a.gen = a_gen + 8'd3;
+    b.gen = b_gen + 8'd3;
+    env.model.qps[0][ARG_EDGE_QPN] = a;
+    env.model.qps[1][ARG_EDGE_QPN] = b;
+    guard.family[ARG_EDGE_QPN] = 2'b01;
+    guard.family_peer[ARG_EDGE_QPN] = edge_peer;
+    guard.findings = findings;
+    sends.delete();
+    env.post(m, 0, ARG_EDGE_QPN, OP_WRITE_IMM, 500, 0, 0);
+    sends.push_back(m);
+    env.post(m, 0, ARG_EDGE_QPN, OP_WRITE, 5000, 0, 0);
+    sends.push_back(m);
+    env.post(m, 1, ARG_EDGE_QPN, OP_WRITE_IMM, 700, 0, 0);
+    sends.push_back(m);
+    wait_sends(env, sends, 200000, who);
+
+    // CQ 0 STARTS AT SLOT 0
+    guard.unwatch();
+    a = env.new_qp(0, ARG_CQ0_QPN, ARG_CQ0_QPN, 24'h009000, 24'h00A000);
+    b = env.new_qp(1, ARG_CQ0_QPN, ARG_CQ0_QPN, 24'h00A000, 24'h009000);
+    a.send_cq = 0;
+    a.recv_cq = ARG_SEND_CQ;
+    b.send_cq = b_cq[0];
+    b.recv_cq = b_cq[1];
+    env.sw[0].qp_query(ARG_CQ0_QPN, state, a_gen);
+    env.sw[1].qp_query(ARG_CQ0_QPN, state, b_gen);
+    a.gen = b_gen + 8'd3;
+    b.gen = a_gen + 8'd3;
+    fork
+      bring_side(env, a, 0, 256);
+      bring_side(env, b, 1, 256);
+    join
+    a.gen = a_gen + 8'd3;
+    b.gen = b_gen + 8'd3;
+    env.model.qps[0][ARG_CQ0_QPN] = a;
+    env.model.qps[1][ARG_CQ0_QPN] = b;
+    guard.family[ARG_CQ0_QPN] = 2'b00;
+    guard.family_peer[ARG_CQ0_QPN] = 0;
+    guard.findings = findings;
+    sends.delete();
+    for (int n = 0; n < 3; n++) begin
+      env.post(m, 0, ARG_CQ0_QPN, OP_WRITE, 64 + 64 * n, 0, 0);
+      sends.push_back(m);
+    end
+    wait_sends(env, sends, 100000, who);
+    if (cq0.wr_count != 3) tb_fail(who, $sformatf("CQ 0 of A took %0d CQEs, expected 3", cq0.wr_count));
+    for (int i = 3 * CQE_BYTES; i < CQE_BYTES << cq0.log2; i++)
+      if (env.model.mem[0].rd(cq0.base + addr_t'(i)) != 8'd0)
+        tb_fail(who, $sformatf("byte %0d of CQ 0's ring is 0x%02x past its 3 CQEs", i,
+                               env.model.mem[0].rd(cq0.base + addr_t'(i))));
+
+    env.wait_done(200000);
+    if (findings != 0) tb_fail(who, $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
   // RECEIVE RESERVE
   // A keeps every chunk of its pool for receive windows (RX_RESERVE at or above the pool, +RESERVE), so its
   // QP 0 must wait with a 64 KB Write it cannot start, while one receiver for each chunk gets the first
@@ -654,6 +1088,7 @@ package jsl_tests_cmd_pkg;
     case (name)
       "cmd_args_held": test_cmd_args_held(env);
       "cmd_index_range": test_cmd_index_range(env);
+      "qp_arg_range": test_qp_arg_range(env);
       "rx_reserve_full": test_rx_reserve_full(env);
       default: found = 0;
     endcase
