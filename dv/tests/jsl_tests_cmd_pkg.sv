@@ -666,11 +666,15 @@ package jsl_tests_cmd_pkg;
   // every drop counter of A still, but QP_STATE by the frames of B handed to A
   task automatic expect_state_drops(jsl_tb_env env, int frames, ref int findings, input string what, input string who);
     int moves;
+    int want;
+    drop_e cause;
     for (int id = 1; id < DROP_CAUSES; id++) begin
+      cause = drop_e'(id);
+      want = (cause == DROP_QP_STATE) ? frames : 0;
       env.sw[0].counter_moves(id, moves);
-      if (moves != ((id == int'(DROP_QP_STATE)) ? frames : 0))
+      if (moves != want)
         count_finding(findings, who, $sformatf("%s: A's drop counter %0d (%s) moved by %0d, expected %0d", what, id,
-                                               drop_e'(id).name(), moves, (id == int'(DROP_QP_STATE)) ? frames : 0));
+                                               cause.name(), moves, want));
     end
   endtask
 
