@@ -635,6 +635,12 @@ result meaning
        sent
 ====== ==================================================================
 
+The table indexes of result 3 are the index field of MR_WRITE, PEER_WRITE
+and CQ_WRITE, and the ``peer``, ``send_cq`` and ``recv_cq`` arguments of
+QP_CREATE and of every QP_MODIFY, whatever its target state. They are checked
+before the transition, so a command that fails both checks gets result 3 and
+its QP keeps its state and generation.
+
 Result 2 is written when the refused write lands and replaces the result of
 the running command if that command finishes in the same cycle. Software
 should poll ``busy`` low before it writes ``CMD``. During the init sweep

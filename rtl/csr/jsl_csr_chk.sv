@@ -66,17 +66,29 @@ module jsl_csr_chk
 
   // TABLE INDEXES
   function automatic logic index_fits(cmd_op_e op, logic [QPN_W-1:0] qpn,
-                                      logic [MR_IDX_W-1:0] index);
+                                      logic [MR_IDX_W-1:0] index, logic [PEER_W-1:0] peer,
+                                      logic [CQ_W-1:0] send_cq, logic [CQ_W-1:0] recv_cq);
     case (op)
       CMD_MR_WRITE: return 32'(index) < MRS;
       CMD_PEER_WRITE: return 32'(index) < PEERS;
       CMD_CQ_WRITE: return 32'(index) < CQS;
+      CMD_QP_CREATE, CMD_QP_MODIFY: begin
+        return (32'(qpn) < QPS) && (32'(peer) < PEERS) && (32'(send_cq) < CQS) &&
+            (32'(recv_cq) < CQS);
+      end
       default: return 32'(qpn) < QPS;
     endcase
   endfunction
 
   a_cmd_index_fits :
-  assert property (|port_valid |-> index_fits(port_cmd.op, port_cmd.qpn, port_cmd.index));
+  assert property (|port_valid |-> index_fits(
+      port_cmd.op,
+      port_cmd.qpn,
+      port_cmd.index,
+      port_cmd.cfg.peer,
+      port_cmd.cfg.send_cq,
+      port_cmd.cfg.recv_cq
+  ));
 
   // ARGUMENTS TAKEN WITH THE CMD WRITE
   logic    [        31:0] held_args  [32];

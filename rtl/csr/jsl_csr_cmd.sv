@@ -127,6 +127,25 @@ module jsl_csr_cmd
     return c;
   endfunction
 
+  // TABLE INDEXES OF THE BUILD
+  // The units index their tables with the low bits of peer, send_cq and recv_cq, so a value
+  // beyond the build's table would reach another entry.
+  function automatic logic in_range(cmd_op_e op, logic [MR_IDX_W-1:0] index,
+                                    logic [PEER_W-1:0] peer, logic [CQ_W-1:0] send_cq,
+                                    logic [CQ_W-1:0] recv_cq);
+    case (op)
+      CMD_QP_CREATE, CMD_QP_MODIFY: begin
+        return (32'(index) < QPS) && (32'(peer) < PEERS) && (32'(send_cq) < CQS) &&
+            (32'(recv_cq) < CQS);
+      end
+      CMD_QP_DESTROY, CMD_QP_ATTR: return 32'(index) < QPS;
+      CMD_MR_WRITE: return 32'(index) < MRS;
+      CMD_PEER_WRITE: return 32'(index) < PEERS;
+      CMD_CQ_WRITE: return 32'(index) < CQS;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   // LEGAL SOFTWARE TRANSITIONS
   function automatic logic legal(cmd_op_e op, qp_state_e from, qp_state_e to_state);
     case (op)
@@ -251,6 +270,8 @@ module jsl_csr_cmd
   qp_state_e check_state;
   logic [CMD_UNITS-1:0] done_now;
   logic finish;
+  cmd_t sw_cmd;
+  logic sw_fits;
 
   assign busy = !sweep_done || sw_pending;
   assign start_sw = sweep_done && (state == E_IDLE) && sw_pending && !db_old_pending &&
@@ -360,6 +381,11 @@ module jsl_csr_cmd
   end
 
   // ENGINE
+  assign sw_cmd = build_cmd(sw_op, sw_index, sw_args);
+  assign sw_fits = in_range(
+      sw_op, sw_index, sw_cmd.cfg.peer, sw_cmd.cfg.send_cq, sw_cmd.cfg.recv_cq
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state      <= E_IDLE;
@@ -390,12 +416,12 @@ module jsl_csr_cmd
           if (start_sw) begin
             run_sw  <= 1'b1;
             turn_hw <= 1'b1;
-            cmd_q   <= build_cmd(sw_op, sw_index, sw_args);
+            cmd_q   <= sw_cmd;
             target  <= qp_state_e'(sw_args[0][2:0]);
             cur_qpn <= sw_index[QPN_W-1:0];
             case (sw_op)
               CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR: begin
-                if (32'(sw_index) < QPS) begin
+                if (sw_fits) begin
                   state <= E_READ;
                 end else begin
                   sw_pending <= 1'b0;
@@ -404,9 +430,7 @@ module jsl_csr_cmd
                 end
               end
               CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE: begin
-                if ((sw_op == CMD_MR_WRITE && 32'(sw_index) < MRS) ||
-                    (sw_op == CMD_PEER_WRITE && 32'(sw_index) < PEERS) ||
-                    (sw_op == CMD_CQ_WRITE && 32'(sw_index) < CQS)) begin
+                if (sw_fits) begin
                   state   <= E_ISSUE;
                   valid_q <= '1;
                   done_q  <= '0;

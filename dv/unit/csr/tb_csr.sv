@@ -492,7 +492,28 @@ module tb_csr;
       automatic logic [2:0] pick[8] = '{3'd2, 3'd3, 3'd4, 3'd1, 3'd2, 3'd3, 3'd0, 3'd7};
       c.args[0][2:0] = pick[$urandom_range(0, 7)];
     end
+    if (is_qp_op(op)) begin
+      c.args[1][9:0]   = 10'($urandom_range(0, PEERS - 1));
+      c.args[1][23:16] = 8'($urandom_range(0, CQS - 1));
+      c.args[3][31:24] = 8'($urandom_range(0, CQS - 1));
+    end
     return c;
+  endfunction
+
+  // field 0 is the peer, 1 send_cq and 2 recv_cq
+  function automatic sw_cmd_t with_table_index(sw_cmd_t c, int field, int value);
+    case (field)
+      0: c.args[1][9:0] = 10'(value);
+      1: c.args[1][23:16] = 8'(value);
+      default: c.args[3][31:24] = 8'(value);
+    endcase
+    return c;
+  endfunction
+
+  function automatic logic args_fit(sw_cmd_t c);
+    if (c.op != CMD_QP_CREATE && c.op != CMD_QP_MODIFY) return 1'b1;
+    return int'(c.args[1][9:0]) < PEERS && int'(c.args[1][23:16]) < CQS &&
+        int'(c.args[3][31:24]) < CQS;
   endfunction
 
   task automatic wait_idle(output logic [31:0] status);
@@ -518,7 +539,7 @@ module tb_csr;
     expect_issue = 1'b0;
     exp_gen = 8'd0;
     if (is_qp_op(c.op)) begin
-      if (int'(c.index) >= QPS) exp_result = 4'd3;
+      if (int'(c.index) >= QPS || !args_fit(c)) exp_result = 4'd3;
       else if (legal(c.op, m_state[int'(c.index)], c.args[0][2:0])) begin
         exp_result = 4'd0;
         expect_issue = 1'b1;
@@ -1149,6 +1170,33 @@ module tb_csr;
     run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM - 1)));
     run_cmd(random_cmd(CMD_CQ_WRITE, 14'(CQ_NUM)));
 
+    // peer and CQs of a new QP around the build's sizes
+    foreach (edges[i]) begin
+      for (int field = 0; field < 3; field++) begin
+        c = with_table_index(random_cmd(CMD_QP_CREATE, 14'd4), field,
+                             ((field == 0) ? PEERS : CQS) + edges[i]);
+        run_cmd(c);
+        query_check(4);
+        if (m_state[4] != QPS_NONE) run_cmd(random_cmd(CMD_QP_DESTROY, 14'd4));
+      end
+    end
+
+    // and of a live one, at the full size's last entry
+    run_cmd(random_cmd(CMD_QP_CREATE, 14'd4));
+    for (int field = 0; field < 3; field++) begin
+      c = random_cmd(CMD_QP_MODIFY, 14'd4);
+      c.args[0][2:0] = 3'd2;
+      run_cmd(with_table_index(c, field, (field == 0) ? PEER_NUM - 1 : CQ_NUM - 1));
+      query_check(4);
+    end
+    c = random_cmd(CMD_QP_MODIFY, 14'd4);
+    c.args[0][2:0] = 3'd2;
+    run_cmd(c);
+    c.args[0][2:0] = 3'd3;
+    run_cmd(with_table_index(c, 2, CQS));
+    query_check(4);
+    run_cmd(random_cmd(CMD_QP_DESTROY, 14'd4));
+
     // write while busy
     unit_hold = 1'b1;
     c = random_cmd(CMD_QP_CREATE, 14'd5);
@@ -1173,12 +1221,19 @@ module tb_csr;
     events_on = 1'b1;
     for (int n = 0; n < 400; n++) begin
       int kind;
+      int field;
       kind = $urandom_range(0, 99);
       if (n % 100 == 50) ready_pct = 10;
       if (n % 100 == 80) ready_pct = 70;
       if (kind < 60) begin
         automatic cmd_op_e ops[4] = '{CMD_QP_CREATE, CMD_QP_MODIFY, CMD_QP_DESTROY, CMD_QP_ATTR};
-        run_cmd(random_cmd(ops[$urandom_range(0, 3)], 14'($urandom_range(0, QPS))));
+        c = random_cmd(ops[$urandom_range(0, 3)], 14'($urandom_range(0, QPS)));
+        if ($urandom_range(0, 7) == 0) begin
+          field = $urandom_range(0, 2);
+          c = with_table_index(c, field, (field == 0) ? $urandom_range(PEERS, PEER_NUM - 1) :
+                                   $urandom_range(CQS, CQ_NUM - 1));
+        end
+        run_cmd(c);
       end else if (kind < 68) begin
         automatic cmd_op_e ops[3] = '{CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE};
         run_cmd(random_cmd(ops[$urandom_range(0, 2)], 14'($urandom_range(0, 1100))));
