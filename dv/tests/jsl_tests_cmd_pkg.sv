@@ -28,6 +28,13 @@ package jsl_tests_cmd_pkg;
   localparam int RANGE_MR_QPN = 5;
   localparam int RANGE_MR_TAG = 'h155;
 
+  // QP ARGUMENTS OF THE REDUCED BUILD
+  localparam int ARG_QPN = 5;  // recv_cq one past A's CQs
+  localparam int ARG_SEND_CQ_QPN = 6;
+  localparam int ARG_PEER_QPN = 7;
+  localparam int ARG_LIVE_QPN = 9;  // created, then modified with send_cq one past
+  localparam int ARG_DROP_WAIT = 20000;  // cycles
+
   // RECEIVE RESERVE
   localparam int RESERVE_LEN = 65536;
   localparam int RESERVE_MTU_LOG2 = 8;
@@ -510,6 +517,136 @@ package jsl_tests_cmd_pkg;
     env.finish();
   endtask
 
+  // QP ARGUMENTS OF THE REDUCED BUILD
+  // One command of A whose peer, send_cq or recv_cq is one past the last entry of its table, and the state
+  // and generation that A's QP must keep
+  task automatic arg_command(jsl_tb_env env, jsl_tb_qp q, cmd_op_e op, qp_state_e target, qp_state_e keep,
+                             string what, ref int findings, input string who);
+    int result;
+    int state;
+    bit [7:0] gen;
+    bit [7:0] gen_before;
+    env.sw[0].qp_query(q.qpn, state, gen_before);
+    env.sw[0].qp_args(q, target);
+    env.sw[0].command(op, q.qpn, 13, result, gen);
+    if (result != 3)
+      count_finding(findings, who, $sformatf("%s of QP %0d with %s returned result %0d, expected 3", op.name(), q.qpn,
+                                             what, result));
+    env.sw[0].qp_query(q.qpn, state, gen);
+    if (state != int'(keep) || gen != gen_before)
+      count_finding(findings, who, $sformatf("%s of QP %0d with %s left state %0d and generation %0d, expected %0d and %0d",
+                                             op.name(), q.qpn, what, state, gen, keep, gen_before));
+  endtask
+
+  // A's CQ 0 is written and never named, so a receive CQE under a recv_cq that wrapped onto it shows. B's QP
+  // is brought up toward A's and sends a WRITE_IMM, which A must drop while its QP stays in NONE.
+  task automatic test_qp_arg_range(jsl_tb_env env);
+    guard_obs guard;
+    jsl_tb_cq cq0 = new();
+    jsl_tb_cq cq;
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_qp q;
+    jsl_tb_msg list[$];
+    jsl_tb_msg m;
+    bit [7:0] start_gen[2];
+    bit [7:0] gen;
+    bit [31:0] drops0;
+    bit [31:0] drops1;
+    int state;
+    int findings = 0;
+    longint unsigned deadline;
+    string who = "qp_arg_range";
+    if (CQ_NUM_P == CQ_NUM || PEER_NUM_P == PEER_NUM)
+      tb_fail(who, "runs at the reduced table sizes only (tb_reduced.f)");
+    start(env);
+    guard = add_guard(env, who);
+
+    // CQ 0 AT ITS OWN BASE, CQ 1 FOR SENDS
+    cq0.side = 0;
+    cq0.index = 0;
+    cq0.base = RANGE_CQ_BASE;
+    cq0.log2 = RANGE_CQ_LOG2;
+    env.next_cq[0] = 1;
+    cq = make_cq(env, 0, 7);
+    env.sw[0].cq_write(cq);
+    env.sw[0].cq_list.push_back(cq.index);
+    env.sw[0].cq_write(cq0);
+
+    // B'S QP IN RTS TOWARD A'S
+    a = env.new_qp(0, ARG_QPN, ARG_QPN, 24'h00C000, 24'h00D000);
+    b = env.new_qp(1, ARG_QPN, ARG_QPN, 24'h00D000, 24'h00C000);
+    a.send_cq = cq.index;
+    a.recv_cq = CQ_NUM_P;
+    for (int k = 0; k < 2; k++) begin
+      cq = make_cq(env, 1, 7);
+      env.sw[1].cq_write(cq);
+      env.sw[1].cq_list.push_back(cq.index);
+      if (k == 0) b.send_cq = cq.index;
+      else b.recv_cq = cq.index;
+    end
+    for (int s = 0; s < 2; s++) env.sw[s].qp_query(ARG_QPN, state, start_gen[s]);
+    a.gen = start_gen[1] + 8'd3;
+    b.gen = start_gen[0] + 8'd3;
+    bring_side(env, b, 1, 256);
+    b.gen = start_gen[1] + 8'd3;
+
+    // RECV_CQ ONE PAST, CREATE AND BOTH MODIFIES
+    arg_command(env, a, CMD_QP_CREATE, QPS_RESET, QPS_NONE, $sformatf("recv_cq %0d", a.recv_cq), findings, who);
+    arg_command(env, a, CMD_QP_MODIFY, QPS_RTR, QPS_NONE, $sformatf("recv_cq %0d", a.recv_cq), findings, who);
+    arg_command(env, a, CMD_QP_MODIFY, QPS_RTS, QPS_NONE, $sformatf("recv_cq %0d", a.recv_cq), findings, who);
+
+    // WRITE_IMM FROM B, DROPPED AT A
+    a.gen = start_gen[0] + 8'd3;
+    env.model.qps[0][ARG_QPN] = a;
+    env.model.qps[1][ARG_QPN] = b;
+    guard.bad_lo = RANGE_CQ_BASE;
+    guard.bad_hi = RANGE_CQ_BASE + addr_t'(CQE_BYTES << RANGE_CQ_LOG2);
+    guard.bad_what = $sformatf("the ring of CQ 0, which QP %0d's recv_cq %0d reached (%0d findings above)", ARG_QPN,
+                               a.recv_cq, findings);
+    env.sw[0].read_counter(int'(DROP_QP_STATE), drops0);
+    env.post(m, 1, ARG_QPN, OP_WRITE_IMM, 8, 0, 0, 1, 0, PREDICT_ALLOW);
+    deadline = tb_cycle + ARG_DROP_WAIT;
+    do begin
+      env.cycles(64);
+      env.sw[0].read_counter(int'(DROP_QP_STATE), drops1);
+    end while (drops1 == drops0 && tb_cycle < deadline);
+    if (drops1 == drops0)
+      count_finding(findings, who, $sformatf("A dropped no packet QP_STATE within %0d cycles of B's WRITE_IMM to QP %0d",
+                                             ARG_DROP_WAIT, ARG_QPN));
+    env.model.fail_sends(1, ARG_QPN, m.msn, ST_FLUSH);
+    env.sw[1].modify_error(b);
+    list.push_back(m);
+    wait_sends(env, list, 100000, who);
+    if (m.bytes_seen != 0)
+      count_finding(findings, who, $sformatf("A placed %0d bytes of B's WRITE_IMM to QP %0d", m.bytes_seen, ARG_QPN));
+
+    // SEND_CQ AND PEER ONE PAST
+    q = env.new_qp(0, ARG_SEND_CQ_QPN, ARG_SEND_CQ_QPN, 24'h00E000, 24'h00F000);
+    q.send_cq = CQ_NUM_P;
+    q.recv_cq = a.send_cq;
+    arg_command(env, q, CMD_QP_CREATE, QPS_RESET, QPS_NONE, $sformatf("send_cq %0d", q.send_cq), findings, who);
+    q = env.new_qp(0, ARG_PEER_QPN, ARG_PEER_QPN, 24'h010000, 24'h011000);
+    q.peer = PEER_NUM_P;
+    q.send_cq = a.send_cq;
+    q.recv_cq = a.send_cq;
+    arg_command(env, q, CMD_QP_CREATE, QPS_RESET, QPS_NONE, $sformatf("peer %0d", q.peer), findings, who);
+
+    // A LIVE QP KEEPS ITS STATE
+    q = env.new_qp(0, ARG_LIVE_QPN, ARG_LIVE_QPN, 24'h012000, 24'h013000);
+    q.send_cq = a.send_cq;
+    q.recv_cq = a.send_cq;
+    env.sw[0].qp_args(q, QPS_RESET);
+    env.sw[0].command_ok(CMD_QP_CREATE, q.qpn, 13, gen);
+    q.send_cq = CQ_NUM_P;
+    arg_command(env, q, CMD_QP_MODIFY, QPS_RTR, QPS_RESET, $sformatf("send_cq %0d", q.send_cq), findings, who);
+    env.sw[0].destroy(q.qpn);
+
+    env.wait_done(200000);
+    if (findings != 0) tb_fail(who, $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
   // RECEIVE RESERVE
   // A keeps every chunk of its pool for receive windows (RX_RESERVE at or above the pool, +RESERVE), so its
   // QP 0 must wait with a 64 KB Write it cannot start, while one receiver for each chunk gets the first
@@ -654,6 +791,7 @@ package jsl_tests_cmd_pkg;
     case (name)
       "cmd_args_held": test_cmd_args_held(env);
       "cmd_index_range": test_cmd_index_range(env);
+      "qp_arg_range": test_qp_arg_range(env);
       "rx_reserve_full": test_rx_reserve_full(env);
       default: found = 0;
     endcase
