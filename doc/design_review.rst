@@ -868,8 +868,18 @@ and has a test that fails on the RTL before the mend.
    * - At reduced table sizes CQ_WRITE, MR_WRITE and PEER_WRITE one past the
        last entry answered result 0, and the CQ_WRITE replaced CQ 0.
      - critical
-     - Every table index is checked against the build's table size.
+     - The index field of every table command is checked against the build's
+       table size.
      - top-level ``cmd_index_range``; unit test ``csr``; checker assertion
+       ``a_cmd_index_fits``
+   * - At reduced table sizes QP_CREATE and QP_MODIFY took a peer, send_cq
+       or recv_cq one past the last entry with result 0. The units index
+       their tables with the low bits, so a QP with recv_cq 8 of 8 CQs wrote
+       its receive CQEs into CQ 0.
+     - critical
+     - The peer and CQ arguments of QP_CREATE and QP_MODIFY are checked
+       against the build's table sizes with the QPN, for result 3.
+     - top-level ``qp_arg_range``; unit test ``csr``; checker assertion
        ``a_cmd_index_fits``
    * - With ``RX_RESERVE`` at or above the pool, a send QP still got a chunk
        from the pool's output register and a receive window was refused. A

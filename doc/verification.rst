@@ -437,7 +437,11 @@ build and run, and the processor minutes of the whole run.
 * ``tb_csr`` builds the register file with tables smaller than the full
   ones and of sizes that are not powers of two (1,000 MRs, 600 peers and 200
   CQs), and writes every table command at the last index of its table, at
-  the two indexes after it and at the full size's last index. About half of
+  the two indexes after it and at the full size's last index. It does the
+  same with the peer, send_cq and recv_cq of QP_CREATE, and gives a QP in
+  RESET and one in RTR a QP_MODIFY whose peer or CQ is beyond its table.
+  Random QP commands name entries inside the tables, except one in eight,
+  which names an entry beyond one of them. About half of
   its commands have their arguments rewritten right after the ``CMD`` write, and
   five are held behind a hardware error run and one behind an older RQ
   doorbell while that happens. The checker asserts that every software
@@ -446,7 +450,9 @@ build and run, and the processor minutes of the whole run.
   read when the command starts, the simulator failed the command word check
   and ``a_cmd_args_at_write`` on each of the six held commands and on one
   random command that met a hardware error run. With the indexes checked
-  against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000.
+  against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000. With
+  the QP arguments left unchecked, it reported result 0 for a QP_CREATE with
+  peer 600 and failed ``a_cmd_index_fits`` there.
 * ``tb_place`` models the context pipeline's side of an MR_WRITE: the
   command's slot comes 2 to 8 cycles after placement takes the command, as a
   check request of kind ``CHK_MR_WRITE``, and the slot's verdict cycle six
@@ -635,6 +641,15 @@ and 30,147 cycles.
   writes CQ 8, MR entry 16 and peer 8. Each command must get result 3, and
   CQ 0, MR entry 0 and peer 0 must keep their entries, which the later CQEs
   of CQ 0, a Write under the key of entry 0 and A's egress frames show.
+* ``qp_arg_range`` runs at the reduced sizes and gives A's QP 5 recv_cq 8
+  in QP_CREATE and in QP_MODIFY to RTR and to RTS, while CQ 0 is written and
+  never named. Each command must get result 3 and leave the QP in NONE with
+  its generation. B's QP 5 then sends a WRITE_IMM of 8 bytes, which A must
+  drop (``QP_STATE``) without writing CQ 0's ring, and B's QP is moved to
+  ERROR to flush it. QP_CREATE with send_cq 8 and with peer 8, and a
+  QP_MODIFY to RTR of a QP in RESET with send_cq 8, must get result 3 too.
+  Before the mend the simulator reported result 0 for the three commands of
+  QP 5 and stopped at A's receive CQE in CQ 0's ring.
 * ``rx_reserve_full`` sets ``RX_RESERVE`` to the whole pool of 512 chunks
   (``rx_reserve_517`` to 517, ``rx_reserve_reduced`` to 37 over 32 chunks).
   QP 0 must wait with its Write while one receiver per chunk opens a window.
