@@ -437,7 +437,11 @@ build and run, and the processor minutes of the whole run.
 * ``tb_csr`` builds the register file with tables smaller than the full
   ones and of sizes that are not powers of two (1,000 MRs, 600 peers and 200
   CQs), and writes every table command at the last index of its table, at
-  the two indexes after it and at the full size's last index. About half of
+  the two indexes after it and at the full size's last index. It does the
+  same with the peer, send_cq and recv_cq of QP_CREATE, and gives a QP in
+  RESET and one in RTR a QP_MODIFY whose peer or CQ is beyond its table.
+  Random QP commands name entries inside the tables, except one in eight,
+  which names an entry beyond one of them. About half of
   its commands have their arguments rewritten right after the ``CMD`` write, and
   five are held behind a hardware error run and one behind an older RQ
   doorbell while that happens. The checker asserts that every software
@@ -446,7 +450,9 @@ build and run, and the processor minutes of the whole run.
   read when the command starts, the simulator failed the command word check
   and ``a_cmd_args_at_write`` on each of the six held commands and on one
   random command that met a hardware error run. With the indexes checked
-  against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000.
+  against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000. With
+  the QP arguments left unchecked, it reported result 0 for a QP_CREATE with
+  peer 600 and failed ``a_cmd_index_fits`` there.
 * ``tb_place`` models the context pipeline's side of an MR_WRITE: the
   command's slot comes 2 to 8 cycles after placement takes the command, as a
   check request of kind ``CHK_MR_WRITE``, and the slot's verdict cycle six
@@ -638,9 +644,9 @@ and 30,147 cycles.
 * ``qp_arg_range`` also runs at the reduced sizes. QP_CREATE, and QP_MODIFY
   to RTR and to RTS of a legal QP, carry recv_cq, send_cq or peer at the
   table size (8) or at the field's top value, one field at a time. Each must
-  get result 3 and keep the state and generation that ``QP_INFO`` shows. A
-  QP_MODIFY of a QP in NONE may get result 1 instead, because the interface
-  specification (Results) gives no order between the two. A WRITE_IMM from B
+  get result 3 and keep the state and generation that ``QP_INFO`` shows,
+  also a QP_MODIFY of a QP in NONE, because the index check comes before
+  the transition check (Results). A WRITE_IMM from B
   to the refused QP 5 must be dropped under ``QP_STATE`` with no other drop
   counter moving, and must write nothing into MR 0 or into the ring of A's
   CQ 0, which no QP names until the end. The legal QP 4 must take B's

@@ -775,11 +775,11 @@ package jsl_tests_cmd_pkg;
     a.gen = b_gen + 8'd3;
     env.sw[0].qp_args(a, QPS_RESET);
     arg_command(env, CMD_QP_CREATE, a, QPS_RESET, 3, 0, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
-    // Result 1 is taken as well here, because a QP_MODIFY of a QP in NONE is also an illegal transition.
+    // The index check comes before the transition check (Results), so a QP in NONE gets result 3 here too.
     env.sw[0].qp_args(a, QPS_RTR);
-    arg_command(env, CMD_QP_MODIFY, a, QPS_RTR, 3, 1, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTR, 3, 0, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
     env.sw[0].qp_args(a, QPS_RTS);
-    arg_command(env, CMD_QP_MODIFY, a, QPS_RTS, 3, 1, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
+    arg_command(env, CMD_QP_MODIFY, a, QPS_RTS, 3, 0, findings, case_text('{FIELD_RECV_CQ, CQ_NUM_P}), who, gen);
     expect_qp(env, ARG_FULL_QPN, QPS_NONE, a_gen, findings, "its QP_CREATE and QP_MODIFY with recv_cq 8", who);
 
     b.gen = a_gen + 8'd3;
