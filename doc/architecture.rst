@@ -331,9 +331,13 @@ several events of one QP. Two queues in front of it merge events that wait:
   and the incremented PSN and MSN are computed once at the input. The queue
   drops resends, because the window changes nothing for them. It never merges
   into the head while the window takes it.
-* The ACK queue merges a plain ACK into the queued plain ACK of its QP and
-  generation, keeping the later PSN and the newer credit, and discards a
-  stale one with the ``ACK_WINDOW`` count.
+* The ACK queue ``jsl_retx_ackq`` holds 32 ACKs in flops behind an input
+  register, so its search of the QPN and generation starts from a flop. It
+  merges a plain ACK into the open plain entry of its QP and generation,
+  keeping the later PSN and the newer credit, and counts a stale one in the
+  entry. Any other ACK of the QP closes the open entry. Each entry also keeps
+  a 16-bit record of the sent queue's entries of its QP that were queued
+  before it, which the window's admission reads at the head.
 
 The window works a run out in closed form instead of looping over its
 packets. With ``d`` the distance of the first PSN from ``una``, the span is

@@ -974,7 +974,8 @@ headers and the CRC.
      - NACK RESOURCE
    * - 33
      - ACK_WINDOW
-     - ACK outside the sender's ``[una, next]``
+     - ACK outside the sender's ``[una, next]``, or older than a queued ACK
+       of its QP (see Tracker event rate)
      - none
    * - 37
      - ACK_FULL
@@ -1273,22 +1274,42 @@ cycle in which it has a free entry or the packet merges, and holds the
 scheduler's sent stream otherwise.
 
 ACKs wait in the ACK queue of 32 entries. A plain ACK carries no NACK
-(``nack`` 0), no SACK bitmap and no ECN echo. A plain ACK is merged into the
-queued plain ACK of the same QP and generation, so at most one such entry is
-queued and at most one matches. When the new ACK's cumulative PSN is at or
-after the queued one (modulo 2^24, within half the space), the entry takes
-the new PSN and the newer of the two credits. When it is before, the new ACK
-is stale and is discarded, and it counts ``ACK_WINDOW`` once, as the tracker
-counts an ACK that a later one has overtaken. An ACK that is not plain is
-never merged into and keeps its place. Merging does not change when the
-tracker holds the verdict stream.
+(``nack`` 0), no SACK bitmap and no ECN echo. The youngest queued ACK of a QP
+and generation is its open entry while it is plain and does not leave the
+queue in the same cycle. An ACK that is not plain takes an entry of its own
+and closes the open entry of its QP, so ACKs of one QP are never reordered
+across a NACK, a SACK or an ECN echo. A new plain ACK is merged into the
+open entry of its QP and generation:
+
+* When its cumulative PSN is at or after the entry's (modulo 2^24, within
+  half the space), the entry takes the new PSN, and its credit becomes the
+  newer of the two in sequence order (modulo 2^24), so credit never moves
+  backward in a merge.
+* When its PSN is before the entry's, it is stale and is discarded. The
+  entry counts it, and when the tracker takes the entry for a QP in RTS of
+  the entry's generation it adds these discards to ``ACK_WINDOW``, as one
+  ACK at a time would have counted them.
+
+Otherwise the plain ACK takes a new entry, which becomes the open one. An
+older plain ACK that a later one merges into is taken with it, and the
+merged ACK counts ``ACK_WINDOW`` once if the tracker drops it. The verdict
+stream is held at the same fill level as before, with the ACK being merged
+counted as an entry.
+
+An ACK is not taken while the sent queue holds an entry of its QP that was
+queued before the ACK arrived. Each ACK entry records those sent entries
+(and the one its QP's sent packet enters in the same cycle), a merge joins
+the records of both ACKs, and a record clears as its sent entry leaves.
+While the ACK at the head waits, expiries and sent runs are taken, so the
+wait ends after at most the 16 sent entries.
 
 A run of ``k`` sent packets with first PSN ``p`` and first MSN ``m`` is
 applied in one operation exactly as its packets would be one after another:
 the first packet as it was sent, and packet ``i`` (``i`` from 1 to
-``k - 1``) with PSN ``p + i``, MSN ``m + i`` and ``last`` set. ``next``, the
-highest MSN sent, the message slots, the credit wait and the timer come out
-as they would after the last of them. The one difference is the timer's
+``k - 1``) with PSN ``p + i``, MSN ``m + i`` and ``last`` set. A run of read
+responses holds only read responses, and its packet ``i`` has PSN ``p + i``
+and no message. ``next``, the highest MSN sent, the message slots, the credit
+wait and the timer come out as they would after the last of them. The one difference is the timer's
 mark: a timer that the run starts records every PSN of the run as
 outstanding, because all of them were sent before the tracker took the run.
 A run changes the timer's link at most once. A merged ACK is processed as
@@ -1309,8 +1330,11 @@ that an ACK operation stands for. Without merging both are 1 and the bound
 is one packet every two cycles. The 0.9 packets per cycle of Scheduling needs
 1.8 events per cycle, which one operation per cycle covers once ``S`` and
 ``A`` average 1.8 or more. Events merge only while they wait, so the
-averages grow with the load. Commands, Read retirements and expiries take
-operations from the same cycles. These figures assume an ``ACK_DELAY`` of 8
+averages grow with the load. A QP merges only while an earlier run or ACK of
+it still waits, and the sent queue holds 16 entries and the ACK queue 32, so
+with many more busy QPs than entries each QP rarely has two events waiting
+and the bound falls toward one packet every two cycles. Commands, Read
+retirements and expiries take operations from the same cycles. These figures assume an ``ACK_DELAY`` of 8
 cycles or more. With a shorter delay, a one-packet message that retires
 after its timer ACK draws a second ACK, so a packet can take three events and
 the ACK verdicts of one QP can wait behind one another.
@@ -1325,15 +1349,16 @@ wait, so a mass timeout slows the ACK and sent streams by at most a half and
 never stops them. The one exception is the order stated under Lost NACK
 against the timeout: an expiry goes ahead of an ACK of its own QP.
 
-An ACK never overtakes the sent events of its PSNs. A packet's sent event
-enters the sent queue when the packet leaves the scheduler, and the queue is
-served in order, so an entry is taken after at most the 15 entries ahead of
-it, each within three operations once its QP is free. That is a few tens of
-cycles while no burst of commands holds the tracker, and the packet's ACK
-needs longer, because it crosses two egress builders, the fabric twice and
-the peer's receive pipeline first. Were an ACK to arrive first, its
-cumulative PSN would lie beyond ``next`` and the ACK would be dropped as
-``ACK_WINDOW``.
+A packet's sent event enters the scheduler's sent stream when the packet
+leaves the scheduler, and the sent queue takes it in the next cycle unless
+the queue is full. An ACK that arrives while the sent event of its PSN is in
+the sent queue waits for it (above). Only a sent event held in the stream
+by a full sent queue is not waited for, so an ACK can overtake its PSN's
+sent event only when the queue stays full for longer than the packet's round
+trip, which crosses two egress builders, the fabric twice and the peer's
+receive pipeline. Such an ACK has its cumulative PSN beyond ``next`` and is
+dropped as ``ACK_WINDOW``, and the messages it covers wait for a later ACK
+or the timeout.
 
 The completion tracker takes a send open and one other event per cycle (a
 command, receive open, byte count, acknowledgment or recheck). A send
