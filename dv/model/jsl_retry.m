@@ -11,6 +11,8 @@ const
   WRITE_PKTS: 2; -- packets of a Write message
   RECREATE: false;  -- destroy and create both QPs once, old packets in flight
   FAIL: false;      -- the responder fails once after acknowledging a Read
+  MERGE: false;     -- plain ACKs to one endpoint are merged before the window
+  LATE: false;      -- sent PSNs reach the window later, in runs
 
 type
   ep_t: 0..1;
@@ -52,7 +54,8 @@ type
     -- send side
     opened: msn_t;
     segs: array [msg_t] of 0..WRITE_PKTS;
-    nxt: abs_t;
+    sent: abs_t;     -- next PSN the builder sends
+    nxt: abs_t;      -- next PSN the window has recorded
     una: abs_t;
     info: array [slot_t] of info_t;
     sacked: array [slot_t] of boolean;
@@ -138,6 +141,7 @@ begin
   ep[e].st := S_RTS;
   ep[e].gen := g;
   ep[e].opened := 0;
+  ep[e].sent := 0;
   ep[e].nxt := 0;
   ep[e].una := 0;
   ep[e].cursor := 0;
@@ -176,9 +180,20 @@ begin
   add_pkt(p);
 end;
 
+-- A run started with nothing outstanding records all of its PSNs in the
+-- mark, because each was sent before the window took the run.
+procedure record_sent(e: ep_t; k: abs_t);
+begin
+  if ep[e].una = ep[e].nxt then
+    ep[e].mark := ep[e].nxt + k;
+  endif;
+  ep[e].nxt := ep[e].nxt + k;
+end;
+
 procedure to_error(e: ep_t);
 begin
   ep[e].st := S_ERROR;
+  ep[e].sent := ep[e].nxt;  -- sent events still waiting are dropped
   -- flush: every open message completes once, with error status
   ep[e].done := msg_count(e);
   for s: slot_t do
@@ -254,14 +269,14 @@ ruleset e: ep_t do
 
   -- read responses go ahead of new packets of the endpoint's own messages
   rule "send read response"
-    ep[e].st = S_RTS & ep[e].nxt < MAXPSN & ep[e].nxt - ep[e].una < WIN & in_flight() < CHAN
+    ep[e].st = S_RTS & ep[e].sent < MAXPSN & ep[e].sent - ep[e].una < WIN & in_flight() < CHAN
     & exists m: msg_t do ep[e].job[m] = J_RUN endexists
   ==>
   var a: slot_t;
   begin
-    a := ep[e].nxt;
+    a := ep[e].sent;
     for m: msg_t do
-      if ep[e].job[m] = J_RUN & ep[e].nxt = a then
+      if ep[e].job[m] = J_RUN & ep[e].sent = a then
         -- the data read must see every earlier message of the peer placed
         for k: msg_t do
           if k < m then
@@ -272,37 +287,37 @@ ruleset e: ep_t do
         ep[e].info[a].msn := m;
         ep[e].info[a].last := true;
         ep[e].job[m] := J_SENT;
-        ep[e].nxt := a + 1;
+        ep[e].sent := a + 1;
       endif;
     endfor;
-    if ep[e].una = a then
-      ep[e].mark := a + 1;
+    if !LATE then
+      record_sent(e, 1);
     endif;
     send_data(e, a);
   end;
 
   rule "send new packet"
-    ep[e].st = S_RTS & ep[e].nxt < MAXPSN & ep[e].nxt - ep[e].una < WIN & in_flight() < CHAN
+    ep[e].st = S_RTS & ep[e].sent < MAXPSN & ep[e].sent - ep[e].una < WIN & in_flight() < CHAN
     & !(exists m: msg_t do ep[e].job[m] = J_RUN endexists)
     & exists m: msg_t do m < ep[e].opened & ep[e].segs[m] < msg_pkts(e, m) endexists
   ==>
   var a: slot_t;
-  var sent: boolean;
+  var picked: boolean;
   begin
-    a := ep[e].nxt;
-    sent := false;
+    a := ep[e].sent;
+    picked := false;
     for m: msg_t do
-      if !sent & m < ep[e].opened & ep[e].segs[m] < msg_pkts(e, m) then
+      if !picked & m < ep[e].opened & ep[e].segs[m] < msg_pkts(e, m) then
         ep[e].info[a].kind := msg_kind(e, m);
         ep[e].info[a].msn := m;
         ep[e].segs[m] := ep[e].segs[m] + 1;
         ep[e].info[a].last := ep[e].segs[m] = msg_pkts(e, m);
-        sent := true;
+        picked := true;
       endif;
     endfor;
-    ep[e].nxt := a + 1;
-    if ep[e].una = a then
-      ep[e].mark := a + 1;
+    ep[e].sent := a + 1;
+    if !LATE then
+      record_sent(e, 1);
     endif;
     send_data(e, a);
   end;
@@ -316,6 +331,15 @@ ruleset e: ep_t do
       if s >= ep[e].una & !ep[e].sacked[s] then
         send_data(e, s);
       endif;
+    end;
+  endruleset;
+
+  ruleset k: 1..WIN do
+    rule "record sent run"
+      LATE & ep[e].st = S_RTS & ep[e].nxt + k <= ep[e].sent
+    ==>
+    begin
+      record_sent(e, k);
     end;
   endruleset;
 
@@ -460,11 +484,14 @@ ruleset i: cidx_t do
       if p.credit > ep[d].credit then
         ep[d].credit := p.credit;
       endif;
-      for k: 0..WIN-1 do
-        if p.sack[k] & a + k < MAXPSN then
-          ep[d].sacked[a + k] := true;
-        endif;
-      endfor;
+      -- a bitmap naming a PSN at or beyond next is ignored whole
+      if forall k: 0..WIN-1 do !p.sack[k] | a + k < ep[d].nxt endforall then
+        for k: 0..WIN-1 do
+          if p.sack[k] then
+            ep[d].sacked[a + k] := true;
+          endif;
+        endfor;
+      endif;
       -- a GAP NACK names the hole at its cumulative PSN, queued once
       if p.gap & a < ep[d].nxt & a >= ep[d].cursor then
         if !ep[d].sacked[a] then
@@ -528,6 +555,32 @@ ruleset i: cidx_t do
   end;
 endruleset;
 
+function plain_ack(p: pkt_t): boolean;
+begin
+  return p.valid & p.kind = K_ACK & !p.gap
+         & forall k: 0..WIN-1 do !p.sack[k] endforall;
+end;
+
+-- Plain ACK merge at the sender's intake. Packet i is the queued ACK and j
+-- the one that arrives behind it. The channel reorders freely, so merging
+-- here covers every arrival order at the intake queue.
+ruleset i: cidx_t; j: cidx_t do
+  rule "merge plain ACKs"
+    MERGE & i != j & plain_ack(chan[i]) & plain_ack(chan[j])
+    & chan[i].src = chan[j].src & chan[i].gen = chan[j].gen
+  ==>
+  begin
+    -- at or after within half the PSN space, else j is stale
+    if (chan[j].cum + PMOD - chan[i].cum) % PMOD < PMOD / 2 then
+      chan[i].cum := chan[j].cum;
+      if chan[j].credit > chan[i].credit then
+        chan[i].credit := chan[j].credit;
+      endif;
+    endif;
+    clear_pkt(j);
+  end;
+endruleset;
+
 -- both QPs destroyed and created again under the same numbers, old packets still in flight
 rule "recreate"
   RECREATE & !recreated
@@ -546,7 +599,10 @@ begin
 end;
 
 invariant "cumulative point within the sent PSNs"
-  forall e: ep_t do ep[e].c <= ep[1 - e].nxt | ep[e].gen != ep[1 - e].gen | ep[1 - e].st = S_ERROR endforall;
+  forall e: ep_t do ep[e].c <= ep[1 - e].sent | ep[e].gen != ep[1 - e].gen | ep[1 - e].st = S_ERROR endforall;
+
+invariant "window records only sent PSNs"
+  forall e: ep_t do ep[e].nxt <= ep[e].sent endforall;
 
 invariant "una never passes next"
   forall e: ep_t do ep[e].una <= ep[e].nxt endforall;
