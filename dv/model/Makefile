@@ -15,6 +15,9 @@ CONFIGS := \
   retry_recreate:jsl_retry:MWIN=1:RECREATE=true \
   retry_fail:jsl_retry:FAIL=true \
   retry_merge:jsl_retry:MERGE=true:LATE=true \
+  retry_merge_credit:jsl_retry:MWIN=1:MERGE=true:LATE=true \
+  retry_merge_recreate:jsl_retry:MWIN=1:RECREATE=true:MERGE=true:LATE=true \
+  retry_merge_fail:jsl_retry:FAIL=true:MERGE=true:LATE=true \
   pipe_base:jsl_pipe:WIN=2:TICKS=false:PROBES=false:ACK_PROBES=false:REFUSALS=false \
   pipe_loss:jsl_pipe:NQP=1:RETIRES=false
 
