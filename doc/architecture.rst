@@ -646,6 +646,33 @@ for data the peer has not placed, and that no state is stuck (rumur's deadlock
 check, with an idle rule only when every message has completed or its QP is in
 ERROR).
 
+Two constants add the retransmission tracker's intake queues. With ``MERGE``
+set, two plain ACKs in the channel to the same endpoint and of one
+generation (no GAP NACK and no SACK bit) can be replaced by their merge at
+any time. Either of the two can act as the queued ACK, so both orders of
+arrival at the ACK queue are covered. The queued ACK takes the later one's
+PSN and the newer credit when that PSN is at or after its own within half
+the PSN space, and otherwise the later ACK is discarded as stale. Because
+the channel reorders freely, a merged ACK that moves ahead of a NACK queued
+between the two is covered as well.
+
+With ``LATE`` set, a packet leaves the sender at once but enters the
+window's ``next`` only by a later rule, which records one or more sent PSNs
+in order. The sender keeps its own count of the PSNs it has sent and limits
+them to the window. A run that finds nothing outstanding starts the timer
+with its mark past the last PSN of the run. An ACK naming a PSN that is sent
+but not yet recorded lies beyond ``next`` and is dropped, and a SACK bitmap
+naming one is ignored whole. The model records any run of consecutive PSNs,
+not only the runs that the sent queue would merge, because in the model the
+window treats every run alike, whatever its packets (with the model's
+messages the sent queue would merge none). An ACK may also reach the window
+before the record of its PSNs, which the design rules out by timing.
+
+The base sizes are enough for a merge, a run, a loss and a timeout to meet.
+A copy of the model with a flag for each of these reached, in 13 rules, a
+state in which a merged ACK had been dropped ahead of the record of its PSNs
+and a run of two, a timeout and a loss had followed.
+
 ``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is
 built: the read, the stages before the modify stage, the two modify cycles
 and write-back, with one bitmap in the pool, a PSN space of 4 and four
@@ -717,30 +744,27 @@ With the one-cycle hold taken out (``HOLD`` false), ``pipe_base`` finds a
 context that differs from serial execution, because a follower in the first
 modify cycle misses the commit of the operation just ahead of it.
 
-The times of the retry configurations below are from one run of ``make model
-THREADS=2``, which passed in 662 s while other jobs kept the machine's load
-average between 22 and 25 on six cores. The pipeline configurations were run
-again with the hole timer, one at a time with ``THREADS=8``, while other jobs
-kept the load average between 45 and 81 on eight cores. An earlier run of
-``pipe_loss`` with ``THREADS=2`` at a load average below 30 took 101 s. The
-time is the verifier's own, and each must stay under the limit of 300 s. The
-time of a configuration varies more than twofold with the load, and
-``pipe_base`` came within 7 s of the limit at the highest load.
+The state counts and times of the configurations below are given in the
+Verification notes, section Protocol models.
 
-================  ===============================================  ==========  ======
-Configuration     What it adds                                     States      Time
-================  ===============================================  ==========  ======
-retry_base        message window 2                                 835,708     53 s
-retry_credit      message window 1, so credit recovery is needed   439,987     25 s
-retry_recreate    both QPs destroyed and created with old          3,229,954   228 s
-                  packets in flight
-retry_fail        the responder fails after accepting a Read       859,153     58 s
-pipe_base         two QPs, a window of 2, no ticks, probes or      1,943,856   293 s
-                  refused PSNs, so the hole fields stay clear
-pipe_loss         one QP, a window of 3 so that ``c`` can move on  2,667,349   238 s
-                  to a further hole, ticks, ACK timer and hole
-                  timer probes and refused PSNs, no retires
-================  ===============================================  ==========  ======
+====================  ===============================================
+Configuration         What it adds
+====================  ===============================================
+retry_base            message window 2
+retry_credit          message window 1, so credit recovery is needed
+retry_recreate        both QPs destroyed and created with old
+                      packets in flight
+retry_fail            the responder fails after accepting a Read
+retry_merge           ACK merge and late sent records on retry_base
+retry_merge_credit    the same on retry_credit
+retry_merge_recreate  the same on retry_recreate
+retry_merge_fail      the same on retry_fail
+pipe_base             two QPs, a window of 2, no ticks, probes or
+                      refused PSNs, so the hole fields stay clear
+pipe_loss             one QP, a window of 3 so that ``c`` can move on
+                      to a further hole, ticks, ACK timer and hole
+                      timer probes and refused PSNs, no retires
+====================  ===============================================
 
 ``pipe_loss`` keeps one QP so that it ends within the limit. Forwarding
 between QPs is left to ``pipe_base``, because the hole fields travel with the
@@ -758,6 +782,11 @@ Left out of the models:
 * Real time in the retry model. A timeout can fire whenever its timer is
   armed. The pipeline model counts ticks only as ages against R + 1, so a
   16-bit tick that wraps is not modelled.
+* The merge conditions and depth of the sent queue and the depth of the ACK
+  queue. Any run of sent PSNs can be recorded, and any two plain ACKs in the
+  channel can merge.
+* Counters and ECN echoes. The ``ACK_WINDOW`` count of a stale ACK is
+  therefore not checked.
 
 Rules that the models settled:
 
@@ -779,3 +808,10 @@ Rules that the models settled:
   pipeline in the previous cycle waits one cycle, because the second modify
   cycle has no forwarding. Without the hold the model finds a context that
   differs from serial execution.
+* A timer started by a run of sent PSNs may record the whole run as
+  outstanding in its mark. The first timeout after the run then resends all
+  of it, and the ``retry_merge`` configurations found no counterexample.
+* An ACK that reaches the window before the record of its PSNs is dropped as
+  beyond ``next``. Merged into an earlier plain ACK, it takes that ACK's
+  progress with it. In the model this costs no more than a lost ACK, which a
+  timeout repairs, and no completion comes early.

@@ -311,12 +311,14 @@ Verification not complete
   ticks, probes or refused PSNs, so forwarding of these fields between QPs is
   covered only by the serial comparison in simulation. The model keeps the
   tick as an age, so the wrap of the 16-bit tick is not modelled.
-- ``make model`` was timed only at load averages of 14 to 27. Its longest
-  configuration, ``retry_recreate``, took 228 s of the 300 s limit at a load
-  of 22 to 25 and 80 s at about 14. At a load average of about 35, with
-  packed states and eight threads, it was stopped by the limit at 2.98
-  million of its 3.23 million states. It now runs with unpacked states and
-  two threads, and was not timed again at that load.
+- ``make model`` was timed only at load averages of 4 to 27. Its longest
+  configuration, ``retry_merge_recreate``, has twice the states of
+  ``retry_recreate``. It took 154 s of the 300 s limit at a load of 4 to 11
+  and 182 s at 12 to 18. ``retry_recreate`` took 228 s at a load of 22 to 25,
+  so ``retry_merge_recreate`` is likely to pass the limit at that load.
+  At a load average of about 35, with packed states and eight threads,
+  ``retry_recreate`` was stopped by the limit at 2.98 million of its 3.23
+  million states.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
   passed in Verilator in ``.ci/run`` of this revision, and in the simulator
   on this revision's RTL.

@@ -1386,8 +1386,8 @@ Protocol models
 ---------------
 
 ``make model`` runs the Murphi models in ``dv/model`` (outside CI). Their
-configurations, state counts, what they leave out and the rules they settled
-are given in the architecture notes, section Protocol models. Each
+configurations, what they leave out and the rules they settled are given in
+the architecture notes, section Protocol models. Each
 counterexample found while the models were written is covered by a test:
 
 =====================================================  ==========================================
@@ -1404,6 +1404,38 @@ No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-
 The retry model was changed to the loss decision on time, with a receiver
 that may send its GAP NACK at any moment while a hole waits. Its four
 configurations found no counterexample.
+
+The retry model also holds the retransmission tracker's intake queues: plain
+ACKs merged before the window, and sent PSNs that reach the window after the
+send, in runs, with a timer started by a run marking the whole run. The four
+``retry_merge`` configurations found no counterexample, so there is nothing
+to turn into a test. With both constants off, ``retry_base`` explores the
+same 835,708 states as before.
+
+The figures below are from one run of ``make model THREADS=2``, which
+passed in 545 s with compilation on six cores shared with other jobs, at
+one-minute load averages of 4 to 11 on the machine's eight cores. The time is
+the verifier's own, and each configuration must stay under the limit of
+300 s. It varies more than twofold with the load. Run alone at load averages
+of 12 to 18, ``retry_merge_recreate`` took 182 s and ``retry_merge_fail``
+68 s.
+Earlier runs took 228 s for ``retry_recreate`` at load averages of 22 to 25,
+and 293 s for ``pipe_base`` with eight threads at 45 to 81.
+
+======================  ===========  ============  ======
+Configuration           States       Rules fired   Time
+======================  ===========  ============  ======
+retry_base              835,708      5,927,554     18 s
+retry_credit            439,987      3,157,758     10 s
+retry_recreate          3,229,954    24,373,256    75 s
+retry_fail              859,153      6,103,009     18 s
+retry_merge             2,245,532    18,565,438    57 s
+retry_merge_credit      959,640      7,962,884     23 s
+retry_merge_recreate    6,438,608    52,857,783    154 s
+retry_merge_fail        2,301,933    19,094,551    54 s
+pipe_base               1,943,856    3,830,956     36 s
+pipe_loss               2,667,349    10,684,707    42 s
+======================  ===========  ============  ======
 
 The pipeline model follows the RTL cycle by cycle, with its two modify
 cycles, the one-cycle hold of a follower of the same QP and the forwarding
