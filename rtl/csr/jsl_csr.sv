@@ -284,7 +284,8 @@ module jsl_csr
   logic cq_room;
 
   jsl_csr_db #(
-      .QPS(QPS)
+      .QPS(QPS),
+      .CQS(CQS)
   ) u_db (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -3,6 +3,7 @@ module jsl_csr_db
   import jsl_pkg::*;
 #(
     parameter int QPS   = QP_NUM,
+    parameter int CQS   = CQ_NUM,
     parameter int DEPTH = 4
 ) (
     input  logic                clk,
@@ -68,10 +69,21 @@ module jsl_csr_db
   logic      sq_go;
   logic      rq_go;
   logic      cq_go;
+  logic      sq_fits;
+  logic      rq_fits;
+  logic      cq_fits;
 
   assign sq_push = '{epoch: epoch, db: '{qpn: wdata[16+:QPN_W], pi: wdata[15:0]}};
   assign rq_push = '{epoch: epoch, qpn: wdata[16+:QPN_W], pi: wdata[15:0]};
   assign cq_push = '{epoch: epoch, db: '{cq: wdata[16+:CQ_W], ci: wdata[15:0], arm: arm}};
+
+  // INDEX CHECK
+  // A doorbell for a QP or CQ beyond the build's tables is not queued, because
+  // the units index their tables with the low bits and would take it for
+  // another entry. Its write still waits for room like any other.
+  assign sq_fits = 32'(sq_push.db.qpn) < QPS;
+  assign rq_fits = 32'(rq_push.qpn) < QPS;
+  assign cq_fits = 32'(cq_push.db.cq) < CQS;
 
   // QUEUES
   // The fill levels are not needed, only the full flags.
@@ -82,7 +94,7 @@ module jsl_csr_db
   ) u_sq_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(sq_write),
+      .push_valid(sq_write && sq_fits),
       .push_ready(sq_room),
       .push_data (sq_push),
       .pop_valid (sq_head_valid),
@@ -97,7 +109,7 @@ module jsl_csr_db
   ) u_rq_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rq_write),
+      .push_valid(rq_write && rq_fits),
       .push_ready(rq_room),
       .push_data (rq_push),
       .pop_valid (rq_head_valid),
@@ -112,7 +124,7 @@ module jsl_csr_db
   ) u_cq_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(cq_write),
+      .push_valid(cq_write && cq_fits),
       .push_ready(cq_room),
       .push_data (cq_push),
       .pop_valid (cq_head_valid),
@@ -135,7 +147,6 @@ module jsl_csr_db
 
   // RQ GENERATION LOOKUP
   logic             rd_pending;
-  logic             rd_live;
   logic [QPN_W-1:0] rd_qpn;
   logic [     15:0] rd_pi;
 
@@ -158,15 +169,14 @@ module jsl_csr_db
 
   always_ff @(posedge clk) begin
     if (rq_grant) begin
-      rd_qpn  <= rq_head.qpn;
-      rd_pi   <= rq_head.pi;
-      rd_live <= 32'(rq_head.qpn) < QPS;
+      rd_qpn <= rq_head.qpn;
+      rd_pi  <= rq_head.pi;
     end
     if (rd_pending) begin
       rq_data       <= '0;
       rq_data.kind  <= CTX_RQ_POST;
       rq_data.qpn   <= rd_qpn;
-      rq_data.gen   <= rd_live ? table_gen : '0;
+      rq_data.gen   <= table_gen;
       rq_data.index <= 24'(rd_pi);
     end
   end
