@@ -24,5 +24,11 @@ bind jsl_csr jsl_csr_chk #(
     .cmd_index   (wvalue[29:16]),
     .args        (args),
     .busy        (busy),
-    .err_count   (err_count)
+    .err_count   (err_count),
+    .sq_valid    (sq_db.valid),
+    .sq_qpn      (sq_db.data.qpn),
+    .rq_valid    (op_rq.valid),
+    .rq_qpn      (op_rq.data.qpn),
+    .cq_valid    (cq_db.valid),
+    .cq_index    (cq_db.data.cq)
 );

@@ -27,7 +27,13 @@ module jsl_csr_chk
     input logic    [     MR_IDX_W-1:0] cmd_index,
     input logic    [             31:0] args        [         32],
     input logic                        busy,
-    input logic    [$clog2(QPS+5)-1:0] err_count   [ERR_SOURCES]
+    input logic    [$clog2(QPS+5)-1:0] err_count   [ERR_SOURCES],
+    input logic                        sq_valid,
+    input logic    [        QPN_W-1:0] sq_qpn,
+    input logic                        rq_valid,
+    input logic    [        QPN_W-1:0] rq_qpn,
+    input logic                        cq_valid,
+    input logic    [         CQ_W-1:0] cq_index
 );
 
   default clocking cb @(posedge clk);
@@ -89,6 +95,14 @@ module jsl_csr_chk
       port_cmd.cfg.send_cq,
       port_cmd.cfg.recv_cq
   ));
+
+  // DOORBELL INDEXES
+  a_sq_db_fits :
+  assert property (sq_valid |-> 32'(sq_qpn) < QPS);
+  a_rq_db_fits :
+  assert property (rq_valid |-> 32'(rq_qpn) < QPS);
+  a_cq_db_fits :
+  assert property (cq_valid |-> 32'(cq_index) < CQS);
 
   // ARGUMENTS TAKEN WITH THE CMD WRITE
   logic    [        31:0] held_args  [32];
