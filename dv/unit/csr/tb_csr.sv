@@ -695,23 +695,41 @@ module tb_csr;
     return e;
   endfunction
 
+  // Doorbells for a QP or CQ beyond the tables are dropped.
   task automatic ring(int which, int q, logic [15:0] value, logic arm);
     case (which)
       0: begin
         wr(A_SQ_DB, {4'h0, 12'(q), value});
-        exp_sq.push_back('{qpn: 12'(q), pi: value});
+        if (q < QPS) exp_sq.push_back('{qpn: 12'(q), pi: value});
       end
       1: begin
         // the generation is taken when the doorbell leaves, after the write
-        exp_rq.push_back(rq_op(q, (q < QPS) ? m_gen[q] : 8'd0, value));
+        if (q < QPS) exp_rq.push_back(rq_op(q, m_gen[q], value));
         wr(A_RQ_DB, {4'h0, 12'(q), value});
       end
       default: begin
         wr(A_CQ_DB, {arm, 7'h0, 8'(q), value});
-        exp_cq.push_back('{cq: 8'(q), ci: value, arm: arm});
+        if (q < CQS) exp_cq.push_back('{cq: 8'(q), ci: value, arm: arm});
       end
     endcase
   endtask
+
+  function automatic int db_size(int which);
+    return (which == 2) ? CQS : QPS;
+  endfunction
+
+  function automatic int db_top(int which);
+    return (which == 2) ? CQ_NUM - 1 : QP_NUM - 1;
+  endfunction
+
+  // mostly live QPs, sometimes the first index beyond the table or one above it
+  function automatic int db_index(int which);
+    case ($urandom_range(0, 15))
+      0: return db_size(which);
+      1: return $urandom_range(db_size(which) + 1, db_top(which));
+      default: return $urandom_range(0, QPS - 1);
+    endcase
+  endfunction
 
   task automatic drain_doorbells();
     int waited;
@@ -1088,6 +1106,8 @@ module tb_csr;
     sw_cmd_t c;
     int q;
     int start;
+    int which;
+    int plain;  // cycles of an access without wait states
     automatic int edges[3] = '{-1, 0, 1};
 
     psel = 1'b0;
@@ -1238,7 +1258,8 @@ module tb_csr;
         automatic cmd_op_e ops[3] = '{CMD_MR_WRITE, CMD_PEER_WRITE, CMD_CQ_WRITE};
         run_cmd(random_cmd(ops[$urandom_range(0, 2)], 14'($urandom_range(0, 1100))));
       end else if (kind < 95) begin
-        ring($urandom_range(0, 2), $urandom_range(0, QPS - 1), 16'($urandom), 1'($urandom));
+        which = $urandom_range(0, 2);
+        ring(which, db_index(which), 16'($urandom), 1'($urandom));
       end else begin
         query_check($urandom_range(0, QPS));
       end
@@ -1264,6 +1285,51 @@ module tb_csr;
       end
     join
     if (cycles - start < 30) fail("doorbell write to a full queue did not wait");
+    drain_doorbells();
+
+    // doorbells beyond the tables take no room and keep the order of the others
+    ready_pct = 0;
+    steps(2);
+    start = cycles;
+    rd(A_ID, value);
+    plain = cycles - start;
+    for (which = 0; which < 3; which++) begin
+      start = cycles;
+      ring(which, db_size(which) - 1, 16'h5000, 1'b1);
+      ring(which, db_size(which), 16'h5001, 1'b1);
+      ring(which, db_size(which) + 1, 16'h5002, 1'b0);
+      ring(which, db_top(which), 16'h5003, 1'b1);
+      ring(which, 0, 16'h5004, 1'b1);
+      ring(which, db_size(which), 16'h5005, 1'b1);
+      ring(which, 1, 16'h5006, 1'b0);
+      ring(which, db_top(which), 16'h5007, 1'b1);
+      ring(which, 2, 16'h5008, 1'b1);
+      if (cycles - start != 9 * plain)
+        fail($sformatf("doorbells beyond the tables held the writes for %0d cycles",
+                       cycles - start - 9 * plain));
+    end
+
+    // a dropped doorbell still waits on a full queue
+    for (which = 0; which < 3; which += 2) begin
+      start = cycles;
+      fork
+        begin
+          ring(which, db_size(which), 16'h5009, 1'b1);
+        end
+        begin
+          steps(30);
+          ready_pct = 60;
+        end
+      join
+      if (cycles - start < 30) fail("doorbell beyond the table did not wait on a full queue");
+      drain_doorbells();
+      if (which == 0) begin
+        ready_pct = 0;
+        steps(2);
+        for (int i = 0; i < 4; i++) ring(2, 3 + i, 16'(16'h5010 + i), 1'b0);
+      end
+    end
+    ready_pct = 70;
     drain_doorbells();
 
     // doorbells stay in APB order against a command
