@@ -35,6 +35,144 @@ package jsl_tests_cmd_pkg;
   localparam int ARG_LIVE_QPN = 9;  // created, then modified with send_cq one past
   localparam int ARG_DROP_WAIT = 20000;  // cycles
 
+  // DOORBELL INDEXES OF THE REDUCED BUILD
+  localparam int DB_QUIET = 4000;  // cycles in which QP 0 of A must send nothing
+  localparam int DB_WAIT = 20000;  // cycles
+  localparam int DB_CQ_LOG2 = 4;
+
+  // DOORBELL INDEXES OF THE REDUCED BUILD
+  // Counts the frames that QP 0 of A sends while quiet is set.
+  class quiet_watch extends guard_obs;
+    bit quiet;
+    int frames;
+
+    virtual function void on_egress(int side, jsl_tb_frame f);
+      if (side == 0 && quiet && ((f.sport >> 5) & 'h1FF) == 0) frames++;
+      super.on_egress(side, f);
+    endfunction
+  endclass
+
+  // Doorbells of A for QPN 16 and 4095 and for CQ 8 and 255 are dropped. QP 0 of A has an unrung WRITE, its
+  // receive ring is empty, and its send CQ is CQ 0 (16 entries, interrupt enabled, not armed). A doorbell that
+  // wrapped onto QP 0 would send the WRITE, and one that wrapped onto CQ 0 would make it look full and arm it.
+  task automatic test_db_index_range(jsl_tb_env env);
+    quiet_watch watch = new();
+    shared_cqs cqs = new();
+    jsl_tb_cq cq0 = new();
+    jsl_tb_cq cq;
+    jsl_tb_qp a;
+    jsl_tb_qp b;
+    jsl_tb_msg list[$];
+    jsl_tb_msg early;
+    jsl_tb_msg armed;
+    jsl_tb_msg send;
+    int bad_qpn[2] = '{QP_NUM_P, 4095};
+    int bad_cq[2] = '{CQ_NUM_P, 255};
+    bit [31:0] full0;
+    bit [31:0] full1;
+    bit [31:0] value;
+    bit [15:0] behind;
+    bit [7:0] gen;
+    int findings = 0;
+    longint unsigned deadline;
+    string who = "db_index_range";
+    if (QP_NUM_P == QP_NUM || CQ_NUM_P == CQ_NUM)
+      tb_fail(who, "runs at the reduced table sizes only (tb_reduced.f)");
+    start(env);
+    watch.model = env.model;
+    watch.who = who;
+    foreach (env.axi[p]) env.axi[p].obs = watch;
+    foreach (env.fabric[s]) env.fabric[s].obs = watch;
+
+    // CQ 0 OF A WITH ITS INTERRUPT ENABLED
+    cq0.side = 0;
+    cq0.index = 0;
+    cq0.base = RANGE_CQ_BASE;
+    cq0.log2 = DB_CQ_LOG2;
+    env.model.cqs[0][0] = cq0;
+    env.model.mark_cq(0, cq0);
+    env.next_cq[0] = 1;
+    env.sw[0].args[0] = {19'd0, 5'(DB_CQ_LOG2), 6'd0, 1'b1, 1'b1};
+    env.sw[0].args[1] = RANGE_CQ_BASE[31:0];
+    env.sw[0].args[2] = RANGE_CQ_BASE[63:32];
+    env.sw[0].command_ok(CMD_CQ_WRITE, 0, 3, gen);
+    env.sw[0].cq_list.push_back(0);
+    cqs.send_cq[0].push_back(0);
+    cq = make_cq(env, 0, 7);
+    env.sw[0].cq_write(cq);
+    env.sw[0].cq_list.push_back(cq.index);
+    cqs.recv_cq[0].push_back(cq.index);
+    for (int k = 0; k < 2; k++) begin
+      cq = make_cq(env, 1, 7);
+      env.sw[1].cq_write(cq);
+      env.sw[1].cq_list.push_back(cq.index);
+      if (k == 0) cqs.send_cq[1].push_back(cq.index);
+      else cqs.recv_cq[1].push_back(cq.index);
+    end
+    a = env.new_qp(0, 0, 0, 24'h00C000, 24'h00D000);
+    b = env.new_qp(1, 0, 0, 24'h00D000, 24'h00C000);
+    connect_shared(env, cqs, a, b, 0, 256);
+    env.sw[0].apb.write(R_IRQ_STATUS, 32'h1);
+
+    // DOORBELLS BEYOND THE TABLES
+    env.sw[0].read_counter(int'(CNT_CQ_FULL), full0);
+    env.post(early, 0, 0, OP_WRITE, 64, 0, 0, 0);
+    watch.quiet = 1;
+    behind = 16'(cq0.ci - (1 << DB_CQ_LOG2));
+    foreach (bad_qpn[i]) begin
+      env.sw[0].apb.write(R_SQ_DB, {4'd0, 12'(bad_qpn[i]), 16'(a.sq_pi)});
+      env.sw[0].apb.write(R_RQ_DB, {4'd0, 12'(bad_qpn[i]), 16'd4});
+    end
+    foreach (bad_cq[i]) env.sw[0].apb.write(R_CQ_DB, {1'b1, 7'd0, 8'(bad_cq[i]), behind});
+    env.cycles(DB_QUIET);
+    watch.quiet = 0;
+    if (watch.frames != 0 || early.send_cqe_seen)
+      count_finding(findings, who, $sformatf({"QP 0 of A sent %0d frames before its own SQ_DB, so an SQ_DB for QPN ",
+                                              "%0d or 4095 reached it"}, watch.frames, QP_NUM_P));
+
+    // LEGAL DOORBELLS RIGHT AFTER
+    env.sw[0].apb.write(R_RQ_DB, {4'd0, 12'(a.qpn), 16'd1});
+    a.rq_pi = 1;
+    env.ring(0, a.qpn);
+    deadline = tb_cycle + DB_WAIT;
+    while (!early.send_cqe_seen && tb_cycle < deadline) env.cycles(64);
+    if (!early.send_cqe_seen) begin
+      env.sw[0].read_counter(int'(CNT_CQ_FULL), full1);
+      count_finding(findings, who, $sformatf({"the WRITE of QP 0 got no send CQE within %0d cycles of its SQ_DB, and ",
+                                              "%0d retirements were held by a full CQ, so a CQ_DB for CQ %0d or 255 ",
+                                              "moved the consumer index of CQ 0"}, DB_WAIT, full1 - full0, CQ_NUM_P));
+      env.sw[0].apb.write(R_CQ_DB, {1'b0, 7'd0, 8'd0, 16'(cq0.ci)});
+      list.push_back(early);
+      wait_sends(env, list, DB_WAIT, who);
+    end
+    env.sw[0].apb.read(R_IRQ_STATUS, value);
+    if (value[0]) begin
+      count_finding(findings, who, $sformatf({"IRQ_STATUS 0x%08x after the first CQE of CQ 0, which no CQ_DB of ",
+                                              "CQ 0 armed, so a CQ_DB for CQ %0d or 255 armed it"}, value, CQ_NUM_P));
+      env.sw[0].apb.write(R_IRQ_STATUS, 32'h1);
+    end
+
+    // CQ 0 ARMED BY ITS OWN DOORBELL
+    env.sw[0].apb.write(R_CQ_DB, {1'b1, 7'd0, 8'd0, 16'(cq0.ci)});
+    env.post(armed, 0, 0, OP_WRITE, 64, 0, 0);
+    list.delete();
+    list.push_back(armed);
+    wait_sends(env, list, DB_WAIT, who);
+    env.sw[0].apb.read(R_IRQ_STATUS, value);
+    if (!value[0])
+      count_finding(findings, who, $sformatf("IRQ_STATUS 0x%08x after a CQE of CQ 0 armed by its own CQ_DB", value));
+    env.sw[0].apb.write(R_IRQ_STATUS, 32'h1);
+
+    // A SEND INTO THE ONE RECEIVE SLOT
+    env.post(send, 1, 0, OP_SEND, 8, 0, 0);
+    list.delete();
+    list.push_back(send);
+    wait_sends(env, list, DB_WAIT, who);
+    env.wait_done(200000);
+    if (findings != 0) tb_fail(who, $sformatf("%0d findings, listed above", findings));
+    env.finish();
+  endtask
+
   // RECEIVE RESERVE
   localparam int RESERVE_LEN = 65536;
   localparam int RESERVE_MTU_LOG2 = 8;
@@ -792,6 +930,7 @@ package jsl_tests_cmd_pkg;
       "cmd_args_held": test_cmd_args_held(env);
       "cmd_index_range": test_cmd_index_range(env);
       "qp_arg_range": test_qp_arg_range(env);
+      "db_index_range": test_db_index_range(env);
       "rx_reserve_full": test_rx_reserve_full(env);
       default: found = 0;
     endcase
