@@ -881,6 +881,15 @@ and has a test that fails on the RTL before the mend.
        against the build's table sizes with the QPN, for result 3.
      - top-level ``qp_arg_range``; unit test ``csr``; checker assertion
        ``a_cmd_index_fits``
+   * - At reduced table sizes a doorbell for a QP or CQ beyond its table
+       reached the entry of its low bits. An SQ_DB for QPN 16 of 16 QPs rang
+       QP 0, and a CQ_DB for CQ 8 of 8 CQs set CQ 0's consumer index and
+       armed it.
+     - critical
+     - The register file drops a doorbell whose QPN or CQ is at or beyond
+       the build's table size before it is queued.
+     - top-level ``db_index_range``; unit test ``csr``; checker assertions
+       ``a_sq_db_fits``, ``a_rq_db_fits`` and ``a_cq_db_fits``
    * - With ``RX_RESERVE`` at or above the pool, a send QP still got a chunk
        from the pool's output register and a receive window was refused. A
        reserve wider than the pool's count was cut to its width.

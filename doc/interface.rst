@@ -754,6 +754,11 @@ waits for it. A doorbell written while a command is busy is held until the
 command is done, and an RQ doorbell then carries the new generation. A
 doorbell waiting in its queue at reset is lost.
 
+A doorbell whose QPN is at or beyond the QP count, or whose CQ is at or
+beyond the build's CQ count, reaches no unit and is not counted or recorded.
+Its write is answered like any other doorbell write, waiting while the queue
+is full, but takes no entry.
+
 Interrupts
 ----------
 

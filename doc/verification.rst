@@ -453,6 +453,14 @@ build and run, and the processor minutes of the whole run.
   against the full sizes, it failed ``a_cmd_index_fits`` at MR 1,000. With
   the QP arguments left unchecked, it reported result 0 for a QP_CREATE with
   peer 600 and failed ``a_cmd_index_fits`` there.
+  Doorbells are written at the last QP and CQ of the tables, at the first
+  index after them, one above it and at the field's top value, and random
+  doorbells name an index beyond the table one time in eight. The model
+  expects none of those beyond the tables to leave, and the writes around
+  them must neither wait nor change the order of the others, while one
+  written to a full queue must wait. With the doorbells queued unchecked,
+  the simulator failed the test with ``unexpected sq_db``, ``unexpected
+  op_rq`` and ``unexpected cq_db``.
 * ``tb_place`` models the context pipeline's side of an MR_WRITE: the
   command's slot comes 2 to 8 cycles after placement takes the command, as a
   check request of kind ``CHK_MR_WRITE``, and the slot's verdict cycle six
@@ -650,6 +658,18 @@ and 30,147 cycles.
   QP_MODIFY to RTR of a QP in RESET with send_cq 8, must get result 3 too.
   Before the mend the simulator reported result 0 for the three commands of
   QP 5 and stopped at A's receive CQE in CQ 0's ring.
+* ``db_index_range`` runs at the reduced sizes. A's QP 0 has an unrung
+  WRITE, an empty receive ring and CQ 0 (16 entries, interrupt enabled, not
+  armed) as its send CQ. A writes SQ_DB and RQ_DB for QPN 16 and 4095 and
+  CQ_DB with arm set for CQ 8 and 255, with a consumer index 16 entries
+  behind CQ 0's. QP 0 must send nothing for 4,000 cycles. After its own
+  SQ_DB the WRITE's CQE must be written to CQ 0 without ``IRQ_STATUS[0]``.
+  A CQ_DB of CQ 0 with arm set must then give a CQ event on the next CQE,
+  and a SEND from B must land in the one receive slot that a legal RQ_DB
+  posted. Before the mend the simulator reported three findings: QP 0 sent
+  before its SQ_DB, its CQE was held by a full CQ 0, and CQ 0 was armed.
+  With the checker bound, ``a_sq_db_fits`` and ``a_rq_db_fits`` failed at
+  the first doorbells.
 * ``rx_reserve_full`` sets ``RX_RESERVE`` to the whole pool of 512 chunks
   (``rx_reserve_517`` to 517, ``rx_reserve_reduced`` to 37 over 32 chunks).
   QP 0 must wait with its Write while one receiver per chunk opens a window.
