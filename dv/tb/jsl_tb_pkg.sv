@@ -482,6 +482,8 @@ package jsl_tb_pkg;
     int wr_count;  // CQEs seen written
     int ci;  // CQEs consumed by software
     bit lost[int];  // entries whose write was answered with an error
+    logic [8*CQE_BYTES-1:0] early[int];  // CQEs accepted ahead of an earlier one on the other manager, by n
+    addr_t early_addr[int];
   endclass
 
   class jsl_tb_wburst;
@@ -1477,6 +1479,7 @@ package jsl_tb_pkg;
     jsl_tb_mem mem[2];  // what the host ports hold
     jsl_tb_mem gold[2];  // what they must hold
     jsl_tb_xmap xmap[2];
+    jsl_tb_cfg cfg;
     jsl_tb_qp qps[2][int];
     jsl_tb_qp cq_owner[2][int];  // CQs still draining for an earlier incarnation of their QP, by CQ
     jsl_tb_cq cqs[2][int];
@@ -1612,7 +1615,34 @@ package jsl_tb_pkg;
       end
     endfunction
 
+    // CQE writes on the two managers may be accepted in any order, so a CQE that comes ahead of earlier
+    // entries on the other manager waits until they have been taken. On one manager the order is kept.
     function void on_cqe(int side, int cq_index, addr_t addr, logic [8*CQE_BYTES-1:0] raw);
+      jsl_tb_cq cq = cqs[side][cq_index];
+      int size = 1 << cq.log2;
+      int ahead = (int'((addr - cq.base) / CQE_BYTES) - cq.wr_count) & (size - 1);
+      if (ahead != 0) begin
+        for (int n = cq.wr_count; n < cq.wr_count + ahead; n++) begin
+          addr_t missing = cq.base + addr_t'((n & (size - 1)) * CQE_BYTES);
+          if (!cq.early.exists(n) && missing[cfg.steer_bit] == addr[cfg.steer_bit]) begin
+            take_cqe(side, cq_index, addr, raw);
+            return;
+          end
+        end
+        cq.early[cq.wr_count+ahead] = raw;
+        cq.early_addr[cq.wr_count+ahead] = addr;
+        return;
+      end
+      take_cqe(side, cq_index, addr, raw);
+      while (cq.early.exists(cq.wr_count)) begin
+        int n = cq.wr_count;
+        take_cqe(side, cq_index, cq.early_addr[n], cq.early[n]);
+        cq.early.delete(n);
+        cq.early_addr.delete(n);
+      end
+    endfunction
+
+    function void take_cqe(int side, int cq_index, addr_t addr, logic [8*CQE_BYTES-1:0] raw);
       string who = $sformatf("CQE on %s CQ %0d", side_name(side), cq_index);
       cqe_t c = raw;
       jsl_tb_cq cq = cqs[side][cq_index];
@@ -2236,6 +2266,7 @@ package jsl_tb_pkg;
       this.seed = seed;
       cfg = new();
       model = new();
+      model.cfg = cfg;
       rate = new();
     endfunction
 
