@@ -710,6 +710,54 @@ Scratch copies of the tests passed on this revision with the early
 ``rx_tuser`` frames sent clean, with the reset verdict left out and with twice
 the ACK bound, so the other checks of each test hold there.
 
+Small messages under loss
+-------------------------
+
+``small_msg_mix`` loads twelve QP pairs in both directions at once with 100
+messages each, posted before the doorbells. Most are one-packet Writes,
+Writes with immediate and Sends of 1 to 256 bytes, with 4 % Reads of up to
+4 KB and 1 % Writes of two packets. The host answers in 4 to 8 cycles, the
+transmit MAC is not paced and the fabric has no line limit. It reorders
+within four frames and 16 cycles of path jitter, loses 1 % of every frame
+kind and marks 2 % CE. A second phase runs 40 messages each on twelve new
+pairs without loss or marks. We check these rules in each phase:
+
+* Every byte is placed and every CQE is right, through the reference model.
+* At each receiver the drop counters account for every data copy beyond
+  the one accepted, and ``ACK_WINDOW`` equals the ACKs that arrived behind a
+  higher cumulative PSN.
+* ``RETX_NACK`` plus ``RETX_TIMEOUT`` is at least the flagged resends that
+  left the instance. ``RETX_NACK`` equals the LOSS events, plus at most the
+  refusal NACKs that arrived, and the LOSS events are at most the GAP NACKs.
+* ``TIMEOUTS`` equals the TIMEOUT events plus ``ACK_REQ``, ``ACK_REQ``
+  equals the ACK_REQ frames sent and ``RATE_DROP`` stays at 0.
+* Every CE mark on an accepted packet draws one echo on its QP and path, and
+  every echo that arrives one ECN event.
+* Without loss, no QP sends more ACKs than it accepted packets.
+* Each phase ends within its bound. The tracker takes one event per cycle
+  and the transmit MAC one beat, so an instance needs at most one cycle for
+  each data packet it sends, each ACK it takes and each beat it sends. We
+  add 8 cycles per packet of the largest QP, for the QP left alone at the
+  end, and 4,000 cycles for the fetch, round trip and CQE of the last
+  message. Under loss each frame lost on the worst QP adds two initial
+  timeouts (20 us), for a resend that is lost as well.
+
+Where ``NO_BUF`` counts at a receiver, it may have taken ACKs as well as data
+copies, so the copies are only bounded and the ``ACK_WINDOW`` and echo counts
+are not compared there. The exact counts held in both runs below, which had
+no ``NO_BUF`` drop.
+
+=========  =================  ==================  ==========================
+seed       under loss         without loss        frames lost, resends
+=========  =================  ==================  ==========================
+1          13,412 of 119,685  2,276 of 7,055      40 lost, 17 resent
+2          7,076 of 119,387   2,404 of 7,163      48 lost, 18 resent
+=========  =================  ==================  ==========================
+
+The table gives the cycles of each phase against its bound, in the simulator
+on this revision. Each instance sent 0.21 to 0.22 data packets per cycle
+without loss, so the tracker took about 0.43 events per cycle.
+
 Netlist simulation
 ------------------
 
