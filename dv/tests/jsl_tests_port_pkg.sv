@@ -44,6 +44,15 @@ package jsl_tests_port_pkg;
   localparam int RATE_HOST_LAT = 2;
   localparam real RATE_MIN = 0.9;
 
+  // IMMEDIATE PEER
+  localparam int ACK_BYTES = 36;  // ACK transport header without a SACK bitmap
+  localparam int ACK_OFF_CUM = 25;
+  localparam int ACK_OFF_CREDIT = 29;
+  localparam int ACK_OFF_NACK = 32;
+  localparam int PEER_SETTLE = 1000;  // for B's last retirement ACKs
+  localparam int PEER_QUIET[5] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS),
+                                   int'(CNT_ACK_REQ), int'(DROP_ACK_WINDOW)};  // counters of A that stay still
+
   // OUTPUTS THAT MUST BE LOW IN RESET
   function automatic void add_high(ref string names[$], input string name, input logic value);
     if (value !== 1'b0) names.push_back(name);
@@ -496,19 +505,188 @@ package jsl_tests_port_pkg;
     endfunction
   endclass
 
-  // Ten QPs with 160 one-beat Writes each, posted at once. The host answers in 2 cycles and tx_tready stays
-  // high. The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a
-  // cycle are above the 400 Gb/s line, and a line-rate fabric would hold back B's ACKs and so A's credit.
-  task automatic test_small_msg_rate(jsl_tb_env env);
-    send_times hook = new();
-    jsl_tb_qp qps[$];
-    jsl_tb_msg m;
-    addr_t src;
-    addr_t dst;
-    int total = RATE_QPS * RATE_MSGS;
-    int lo;
-    int hi;
-    real rate;
+  // Stands in for B's ACK generator towards A. Each data packet that A sends is acknowledged at once, and
+  // B's own ACKs are dropped, so B only receives and places. The credit is the one B last advertised,
+  // because B keeps its own window of eight open messages per QP and refuses a message beyond it. A credit
+  // move of B that A waits for is passed on in B's own ACK with the cumulative PSN raised to ours.
+  class immediate_peer extends jsl_tb_hook;
+    jsl_tb_env env;
+    int next_psn[int];  // by A's QPN
+    int top_msn[int];  // newest MSN sent first
+    int credit[int];  // newest credit A was given
+    int b_credit[int];  // newest credit in B's own ACKs
+    int acks;
+    int b_acks;
+    int passed;  // B's ACKs passed on for their credit
+    string faults[$];
+    bit sending;
+    bit [7:0] template[int][$];  // last immediate ACK of each QP
+
+    function new(jsl_tb_env env);
+      this.env = env;
+    endfunction
+
+    function void fault(string text);
+      if (faults.size() < 8) faults.push_back(text);
+      else faults[7] = {"and more, last: ", text};
+    endfunction
+
+    function void open_qp(jsl_tb_qp qp_a);
+      if (next_psn.exists(qp_a.qpn)) return;
+      next_psn[qp_a.qpn] = int'(qp_a.send_psn);
+      top_msn[qp_a.qpn] = 24'hFF_FFFF;
+      credit[qp_a.qpn] = 0;
+      b_credit[qp_a.qpn] = 0;
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (sending) return;
+      if (fabric.src_side == 1) begin
+        if (f.opcode == OP_ACK) take_b_ack(f);
+        return;
+      end
+      if (f.opcode <= OP_READ_RESP || f.opcode == OP_ACK_REQ) answer(f);
+    endfunction
+
+    function void answer(jsl_tb_frame f);
+      jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
+      jsl_tb_frame ack;
+      int qpn;
+      if (qp_a == null) tb_fail("small_msg_rate_peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
+      qpn = qp_a.qpn;
+      open_qp(qp_a);
+
+      // first sends move the cumulative PSN, resends and ACK_REQ are answered with the present state
+      if (f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX]) begin
+        if (f.psn != next_psn[qpn])
+          fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
+        next_psn[qpn] = (f.psn + 1) & 24'hFF_FFFF;
+        top_msn[qpn] = f.msn;
+      end
+
+      credit[qpn] = b_credit[qpn];
+      ack = reply(f, qp_a, next_psn[qpn], credit[qpn]);
+      template[qpn] = {};
+      foreach (ack.data[i]) template[qpn].push_back(ack.data[i]);
+      acks++;
+      sending = 1;
+      env.fabric[1].accept(ack);
+      sending = 0;
+    endfunction
+
+    // B's ACK as it would be built for the packet, mirrored from the packet's own headers
+    function jsl_tb_frame reply(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+      jsl_tb_frame r = new();
+      int ip_len = f.ipv6 ? 40 : 20;
+      int th = f.l3 + ip_len + 8;
+      int len = th + ACK_BYTES + 4;
+      int bqpn = f.dqpn;
+      r.data = new[len];
+
+      // ETHERNET AND IP
+      for (int i = 0; i < 6; i++) begin
+        r.data[i] = f.data[6+i];
+        r.data[6+i] = f.data[i];
+      end
+      for (int i = 12; i < f.l3; i++) r.data[i] = f.data[i];
+      if (f.ipv6) begin
+        for (int i = 0; i < 4; i++) r.data[f.l3+i] = f.data[f.l3+i];
+        r.put16(f.l3 + 4, len - f.l3 - ip_len);
+        r.data[f.l3+6] = 8'd17;
+        r.data[f.l3+7] = 8'(env.fabric[1].ttl);
+        for (int i = 0; i < 16; i++) begin
+          r.data[f.l3+8+i] = f.data[f.l3+24+i];
+          r.data[f.l3+24+i] = f.data[f.l3+8+i];
+        end
+      end else begin
+        r.data[f.l3] = 8'h45;
+        r.data[f.l3+1] = 8'h02;
+        r.put16(f.l3 + 2, len - f.l3);
+        r.put16(f.l3 + 6, 16'h4000);
+        r.data[f.l3+8] = 8'(env.fabric[1].ttl);
+        r.data[f.l3+9] = 8'd17;
+        for (int i = 0; i < 4; i++) begin
+          r.data[f.l3+12+i] = f.data[f.l3+16+i];
+          r.data[f.l3+16+i] = f.data[f.l3+12+i];
+        end
+      end
+
+      // UDP from B's QP on the packet's path
+      r.put16(f.l3 + ip_len, {2'b11, 9'(bqpn) ^ {6'b0, 3'(bqpn >> 9)}, 5'(f.path)});
+      r.put16(f.l3 + ip_len + 2, int'(env.fabric[1].udp_dport));
+      r.put16(f.l3 + ip_len + 4, len - f.l3 - ip_len);
+
+      // TRANSPORT HEADER
+      r.data[th+TH_OFF_VER] = TH_VERSION;
+      r.data[th+TH_OFF_OPCODE] = 8'(OP_ACK);
+      r.data[th+TH_OFF_PATH] = 8'(f.path);
+      r.data[th+TH_OFF_DGEN] = qp_a.gen;
+      for (int i = 0; i < 3; i++) begin
+        r.data[th+TH_OFF_DQPN+i] = 8'(qp_a.qpn >> (16 - 8 * i));
+        r.data[th+TH_OFF_PSN+i] = 8'(f.psn >> (16 - 8 * i));
+        r.data[th+ACK_OFF_CUM+i] = 8'(cum >> (16 - 8 * i));
+        r.data[th+ACK_OFF_CREDIT+i] = 8'(credit_value >> (16 - 8 * i));
+      end
+      r.src_side = 1;
+      void'(r.parse());
+      r.fix_ip4_csum();
+      r.fix_crc();
+      return r;
+    endfunction
+
+    // B's ACK, checked against the immediate one of its QP, then passed on or dropped
+    function void take_b_ack(jsl_tb_frame f);
+      int qpn = f.dqpn;
+      int value = f.get24(f.th + ACK_OFF_CREDIT);
+      int nack = f.data[f.th+ACK_OFF_NACK];
+      int moved;
+      int waiting;
+      b_acks++;
+      f.drop = 1;
+      if (nack != 0)
+        tb_fail("small_msg_rate_peer", $sformatf("B sent NACK %0d for PSN 0x%06x of QP %0d, %s", nack, f.psn, qpn,
+                                                 "a packet that the immediate ACKs had already acknowledged"));
+      if (!template.exists(qpn)) begin
+        fault($sformatf("B's ACK of QP %0d came before any packet of the QP", qpn));
+        return;
+      end
+      if (((value - top_msn[qpn] - 1) & 24'hFF_FFFF) != 0 && ((value - top_msn[qpn] - 1) & 24'hFF_FFFF) < 24'h80_0000)
+        fault($sformatf("B's ACK of QP %0d gives credit %0d, past MSN %0d, the newest sent", qpn, value, top_msn[qpn]));
+      check_headers(f, qpn);
+
+      // pass the credit on while A waits for it
+      moved = (value - b_credit[qpn]) & 24'hFF_FFFF;
+      if (moved == 0 || moved >= 24'h80_0000) return;
+      b_credit[qpn] = value;
+      waiting = (top_msn[qpn] - credit[qpn]) & 24'hFF_FFFF;
+      if (waiting < 7 || waiting >= 24'h80_0000) return;
+      for (int i = 0; i < 3; i++) f.data[f.th+ACK_OFF_CUM+i] = 8'(next_psn[qpn] >> (16 - 8 * i));
+      f.fix_crc();
+      f.drop = 0;
+      credit[qpn] = value;
+      passed++;
+    endfunction
+
+    // every byte of Ethernet, IP and UDP but the source port, and version, opcode, dqpn and dgen
+    function void check_headers(jsl_tb_frame f, int qpn);
+      if (template[qpn].size() != f.data.size()) begin
+        fault($sformatf("B's ACK of QP %0d has %0d bytes, the immediate one %0d", qpn, f.data.size(),
+                        template[qpn].size()));
+        return;
+      end
+      for (int i = 0; i < f.th + TH_OFF_PSN; i++) begin
+        if (i == f.l4 || i == f.l4 + 1 || i == f.th + TH_OFF_FLAGS || i == f.th + TH_OFF_PATH) continue;
+        if (f.data[i] != template[qpn][i])
+          fault($sformatf("byte %0d of B's ACK of QP %0d is 0x%02x, 0x%02x in the immediate one", i, qpn, f.data[i],
+                          template[qpn][i]));
+      end
+    endfunction
+  endclass
+
+  // SMALL-MESSAGE LOAD
+  // The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a cycle are
+  // above the 400 Gb/s line, and a line-rate fabric would hold back the ACKs and so A's credit.
+  function automatic void rate_config(jsl_tb_env env);
     env.cfg.host_lat = RATE_HOST_LAT;
     env.cfg.host_jitter = 0;
     env.cfg.tx_pace = 0;
@@ -516,8 +694,13 @@ package jsl_tests_port_pkg;
     env.cfg.path_jitter = 0;
     env.cfg.reorder_depth = 1;
     env.cfg.line_millibytes = 1000 * MAC_KW;
-    start(env);
-    env.fabric[0].hooks.push_back(hook);
+  endfunction
+
+  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$]);
+    jsl_tb_msg m;
+    addr_t src;
+    addr_t dst;
+    int total = RATE_QPS * RATE_MSGS;
     connect_many(env, RATE_QPS, 24'h000A00, 0, qps);
 
     // buffers packed one host beat apart, so consecutive pages alternate between the managers
@@ -530,19 +713,94 @@ package jsl_tests_port_pkg;
       end
     end
     foreach (qps[i]) env.ring(0, qps[i].qpn);
+  endtask
+
+  // first sends per cycle from the 10 % to the 90 % mark
+  function automatic real rate_figure(string name, send_times hook);
+    int total = RATE_QPS * RATE_MSGS;
+    int lo = total / 10;
+    int hi = total - total / 10 - 1;
+    real rate;
+    if (hook.t.size() != total)
+      tb_fail(name, $sformatf("%0d first sends for %0d one-packet Writes", hook.t.size(), total));
+    rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
+    $display("FIGURE %s=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=%s)",
+             name, rate, lo, hi, RATE_QPS, RATE_MIN, name);
+    return rate;
+  endfunction
+
+  // Ten QPs with 160 one-beat Writes each, posted at once. The host answers in 2 cycles and tx_tready stays
+  // high.
+  task automatic test_small_msg_rate(jsl_tb_env env);
+    send_times hook = new();
+    jsl_tb_qp qps[$];
+    int total = RATE_QPS * RATE_MSGS;
+    real rate;
+    rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    rate_post(env, qps);
     env.wait_done();
 
-    if (hook.t.size() != total)
-      tb_fail("small_msg_rate", $sformatf("%0d first sends for %0d one-packet Writes", hook.t.size(), total));
-    lo = total / 10;
-    hi = total - total / 10 - 1;
-    rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
-    $display("FIGURE small_msg_rate=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=small_msg_rate)",
-             rate, lo, hi, RATE_QPS, RATE_MIN);
+    rate = rate_figure("small_msg_rate", hook);
     $display("small_msg_rate: %0d frames from B for %0d Writes, first sends from cycle %0d to %0d",
              env.fabric[1].frames, total, hook.t[0], hook.t[total-1]);
     if (rate < RATE_MIN)
       tb_fail("small_msg_rate", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
+    env.finish();
+  endtask
+
+  // The load of small_msg_rate with A's peer answering every data packet at once with its ACK, so that
+  // neither B's retirement nor its ACK coalescing holds A back. Every CQE of A is checked by the model, and
+  // A must resend nothing.
+  task automatic test_small_msg_rate_peer(jsl_tb_env env);
+    send_times hook = new();
+    immediate_peer peer = new(env);
+    jsl_tb_qp qps[$];
+    int total = RATE_QPS * RATE_MSGS;
+    int sends_ok = 0;
+    real rate;
+    rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[0].hooks.push_back(peer);
+    env.fabric[1].hooks.push_back(peer);
+    env.sw[0].snapshot_counters();
+    foreach (PEER_QUIET[i]) env.sw[0].want_counter(PEER_QUIET[i], 0);
+    rate_post(env, qps);
+    env.wait_done();
+    env.cycles(PEER_SETTLE);
+
+    rate = rate_figure("small_msg_rate_peer", hook);
+    $display("small_msg_rate_peer: %0d immediate ACKs, %0d ACKs of B, %0d of them passed on for their credit",
+             peer.acks, peer.b_acks, peer.passed);
+    foreach (peer.faults[i]) $display("small_msg_rate_peer: %s", peer.faults[i]);
+    if (peer.faults.size() != 0)
+      tb_fail("small_msg_rate_peer", $sformatf("%0d faults in the immediate ACKs, first: %s", peer.faults.size(),
+                                               peer.faults[0]));
+    if (env.fabric[0].data_retx != 0)
+      tb_fail("small_msg_rate_peer", $sformatf("A resent %0d packets", env.fabric[0].data_retx));
+    if (peer.acks != total)
+      tb_fail("small_msg_rate_peer", $sformatf("%0d immediate ACKs for %0d one-packet Writes", peer.acks, total));
+    env.sw[0].check_counters();
+
+    // every send CQE of A seen with status OK, and B's credit past the last message
+    foreach (env.model.msgs[i]) begin
+      jsl_tb_msg m = env.model.msgs[i];
+      if (m.side == 0 && m.send_cqe_seen && m.cqe_status[0] == ST_OK) sends_ok++;
+    end
+    if (sends_ok != total)
+      tb_fail("small_msg_rate_peer", $sformatf("%0d send CQEs of A with status OK for %0d Writes", sends_ok, total));
+    foreach (qps[i]) begin
+      int qpn = qps[i].qpn;
+      if (!peer.b_credit.exists(qpn) || peer.b_credit[qpn] != qps[i].next_msn)
+        tb_fail("small_msg_rate_peer", $sformatf("B's last ACK of QP %0d gives credit %0d, expected %0d", qpn,
+                                                 peer.b_credit.exists(qpn) ? peer.b_credit[qpn] : -1,
+                                                 qps[i].next_msn));
+    end
+
+    if (rate < RATE_MIN)
+      tb_fail("small_msg_rate_peer", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
     env.finish();
   endtask
 
@@ -554,6 +812,7 @@ package jsl_tests_port_pkg;
       "mac_user_last": test_mac_user_last(env);
       "ack_per_packet": test_ack_per_packet(env);
       "small_msg_rate": test_small_msg_rate(env);
+      "small_msg_rate_peer": test_small_msg_rate_peer(env);
       default: found = 0;
     endcase
   endtask
