@@ -513,6 +513,7 @@ package jsl_tests_port_pkg;
     jsl_tb_env env;
     int next_psn[int];  // by A's QPN
     int top_msn[int];  // newest MSN sent first
+    longint unsigned sent_t[int][int];  // first send of each message, by A's QPN and MSN
     int credit[int];  // newest credit A was given
     int b_credit[int];  // newest credit in B's own ACKs
     int acks;
@@ -562,6 +563,7 @@ package jsl_tests_port_pkg;
           fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
         next_psn[qpn] = (f.psn + 1) & 24'hFF_FFFF;
         top_msn[qpn] = f.msn;
+        sent_t[qpn][f.msn] = tb_cycle;
       end
 
       credit[qpn] = b_credit[qpn];
@@ -683,6 +685,34 @@ package jsl_tests_port_pkg;
     endfunction
   endclass
 
+  // Cycle in which A asked for each WQE, from the read requests of its SQ rings.
+  class fetch_watch;
+    jsl_tb_env env;
+    virtual jsl_tb_apb_if vif;
+    longint unsigned asked[int][int];  // by QPN and ring index
+
+    function new(jsl_tb_env env);
+      this.env = env;
+      vif = env.apb_vif[0];
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        for (int port = 0; port < 2; port++) sample(env.axi_vif[port]);
+      end
+    endtask
+
+    function void sample(virtual jsl_tb_axi_if axi);
+      addr_t addr = addr_t'(axi.araddr);
+      if (axi.arvalid !== 1'b1 || axi.arready !== 1'b1 || addr < SQ_REGION || addr >= SQ_REGION + REGION_LEN) return;
+      for (int i = 0; i < (int'(axi.arlen) + 1) * AXI_DW / 8 / WQE_BYTES; i++) begin
+        addr_t slot = addr - SQ_REGION + addr_t'(i * WQE_BYTES);
+        asked[int'(slot >> 20)][int'(slot[19:0]) / WQE_BYTES] = tb_cycle;
+      end
+    endfunction
+  endclass
+
   // SMALL-MESSAGE LOAD
   // The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a cycle are
   // above the 400 Gb/s line, and a line-rate fabric would hold back the ACKs and so A's credit.
@@ -756,15 +786,24 @@ package jsl_tests_port_pkg;
   task automatic test_small_msg_rate_peer(jsl_tb_env env);
     send_times hook = new();
     immediate_peer peer = new(env);
+    fetch_watch fetches;
     jsl_tb_qp qps[$];
     int total = RATE_QPS * RATE_MSGS;
     int sends_ok = 0;
+    longint unsigned cqe_sum = 0;
+    longint unsigned cqe_max = 0;
+    longint unsigned fetch_sum = 0;
+    int fetched = 0;
     real rate;
     rate_config(env);
     start(env);
     env.fabric[0].hooks.push_back(hook);
     env.fabric[0].hooks.push_back(peer);
     env.fabric[1].hooks.push_back(peer);
+    fetches = new(env);
+    fork
+      fetches.run();
+    join_none
     env.sw[0].snapshot_counters();
     foreach (PEER_QUIET[i]) env.sw[0].want_counter(PEER_QUIET[i], 0);
     rate_post(env, qps);
@@ -787,8 +826,19 @@ package jsl_tests_port_pkg;
     // every send CQE of A seen with status OK, and B's credit past the last message
     foreach (env.model.msgs[i]) begin
       jsl_tb_msg m = env.model.msgs[i];
-      if (m.side == 0 && m.send_cqe_seen && m.cqe_status[0] == ST_OK) sends_ok++;
+      if (m.side != 0 || !m.send_cqe_seen || m.cqe_status[0] != ST_OK || !peer.sent_t[m.qpn].exists(m.msn)) continue;
+      sends_ok++;
+      if (fetches.asked.exists(m.qpn) && fetches.asked[m.qpn].exists(m.msn)) begin
+        fetch_sum += peer.sent_t[m.qpn][m.msn] - fetches.asked[m.qpn][m.msn];
+        fetched++;
+      end
+      cqe_sum += m.t_cqe[0] - peer.sent_t[m.qpn][m.msn];
+      if (m.t_cqe[0] - peer.sent_t[m.qpn][m.msn] > cqe_max) cqe_max = m.t_cqe[0] - peer.sent_t[m.qpn][m.msn];
     end
+    if (sends_ok > 0 && fetched > 0)
+      $display("small_msg_rate_peer: on average the first send %0.1f cycles after the WQE read request and %s %0.1f %s %0d",
+               real'(fetch_sum) / real'(fetched), "the send CQE", real'(cqe_sum) / real'(sends_ok),
+               "cycles after the first send, at most", cqe_max);
     if (sends_ok != total)
       tb_fail("small_msg_rate_peer", $sformatf("%0d send CQEs of A with status OK for %0d Writes", sends_ok, total));
     foreach (qps[i]) begin
