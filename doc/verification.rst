@@ -681,6 +681,22 @@ run                        Verilator   simulator    worst seed
   transmit MAC and a fabric without delay, reordering or line limit, because
   146-byte frames at 0.9 a cycle are above the 400 Gb/s line.
 
+``small_msg_rate_peer`` runs the same load with B's ACK generator taken out
+of the loop. A hook on the fabric answers every data packet of A within two
+cycles with an ACK whose cumulative PSN is one past the packet, and B's own
+ACKs are dropped, so B only receives and places. The credit in these ACKs
+is the one B last advertised, because B refuses a message beyond its own
+window of eight. A credit that the specification's rule would give for a
+responder retiring at once (the MSN plus one) let A open messages that B
+refused with NACK RESOURCE. When B's credit moves while A has used up the
+credit it was given, B's ACK is passed on with its cumulative PSN raised to
+the hook's. The test checks the ACKs against B's own (every header byte but
+the UDP source port, flags and path), B's last credit against the message
+count, every CQE of A through the model, and that A resends nothing and
+counts no timeout, ACK_REQ or ``ACK_WINDOW`` drop. In the simulator at seed
+1 it gave 0.445 packets per cycle, with 1,600 immediate ACKs and 24 of B's
+ACKs passed on.
+
 The four tests were run in the simulator on this revision at seeds 1 to 4.
 
 ====================  ======  ================================================
