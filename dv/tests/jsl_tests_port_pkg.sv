@@ -49,7 +49,11 @@ package jsl_tests_port_pkg;
   localparam int ACK_OFF_CUM = 25;
   localparam int ACK_OFF_CREDIT = 29;
   localparam int ACK_OFF_NACK = 32;
-  localparam int PEER_SETTLE = 1000;  // for B's last retirement ACKs
+  localparam int ACK_OFF_FLAGS = 34;
+  localparam int PEER_SETTLE = 1000;  // room for a stray resend or ACK_REQ after the last CQE
+  localparam int DROP_ID_FIRST = 1;  // drop counters of A, none of which may move
+  localparam int DROP_ID_LAST = 37;
+  localparam int TX_PKTS_ID = 53;
   localparam int PEER_QUIET[5] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS),
                                    int'(CNT_ACK_REQ), int'(DROP_ACK_WINDOW)};  // counters of A that stay still
 
@@ -505,26 +509,28 @@ package jsl_tests_port_pkg;
     endfunction
   endclass
 
-  // Stands in for B's ACK generator towards A. Each data packet that A sends is acknowledged at once, and
-  // B's own ACKs are dropped, so B only receives and places. The credit is the one B last advertised,
-  // because B keeps its own window of eight open messages per QP and refuses a message beyond it. A credit
-  // move of B that A waits for is passed on in B's own ACK with the cumulative PSN raised to ours.
+  // Stands in for A's peer. A's data packets are taken off the fabric and never reach B, and every ack_every-th
+  // first send of a QP, and its last, is answered at once with an ACK from a responder that has retired every
+  // message it accepted. B only holds the other end of each connection and must stay silent.
   class immediate_peer extends jsl_tb_hook;
     jsl_tb_env env;
+    int ack_every;
+    int per_qp;  // first sends expected on each QP
     int next_psn[int];  // by A's QPN
-    int top_msn[int];  // newest MSN sent first
+    int credit[int];
+    int sends[int];
     longint unsigned sent_t[int][int];  // first send of each message, by A's QPN and MSN
-    int credit[int];  // newest credit A was given
-    int b_credit[int];  // newest credit in B's own ACKs
     int acks;
-    int b_acks;
-    int passed;  // B's ACKs passed on for their credit
+    int answers;  // ACKs for a resend or an ACK_REQ
+    int b_frames;
+    int a_other;  // frames of A that are neither data nor ACK_REQ
     string faults[$];
     bit sending;
-    bit [7:0] template[int][$];  // last immediate ACK of each QP
 
-    function new(jsl_tb_env env);
+    function new(jsl_tb_env env, int ack_every, int per_qp);
       this.env = env;
+      this.ack_every = ack_every;
+      this.per_qp = per_qp;
     endfunction
 
     function void fault(string text);
@@ -532,52 +538,59 @@ package jsl_tests_port_pkg;
       else faults[7] = {"and more, last: ", text};
     endfunction
 
-    function void open_qp(jsl_tb_qp qp_a);
-      if (next_psn.exists(qp_a.qpn)) return;
-      next_psn[qp_a.qpn] = int'(qp_a.send_psn);
-      top_msn[qp_a.qpn] = 24'hFF_FFFF;
-      credit[qp_a.qpn] = 0;
-      b_credit[qp_a.qpn] = 0;
-    endfunction
-
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
       if (sending) return;
+      f.drop = 1;
       if (fabric.src_side == 1) begin
-        if (f.opcode == OP_ACK) take_b_ack(f);
-        return;
+        if (b_frames == 0) fault($sformatf("B sent a frame although it receives none: %s", f.describe()));
+        b_frames++;
+      end else if (f.opcode <= OP_READ_RESP || f.opcode == OP_ACK_REQ) begin
+        answer(f);
+      end else begin
+        if (a_other == 0) fault($sformatf("A sent a frame that is neither data nor ACK_REQ: %s", f.describe()));
+        a_other++;
       end
-      if (f.opcode <= OP_READ_RESP || f.opcode == OP_ACK_REQ) answer(f);
     endfunction
 
     function void answer(jsl_tb_frame f);
       jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
-      jsl_tb_frame ack;
       int qpn;
-      if (qp_a == null) tb_fail("small_msg_rate_peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
+      bit first;
+      if (qp_a == null) tb_fail("immediate peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
       qpn = qp_a.qpn;
-      open_qp(qp_a);
+      if (!next_psn.exists(qpn)) begin
+        next_psn[qpn] = int'(qp_a.send_psn);
+        credit[qpn] = 0;
+        sends[qpn] = 0;
+      end
 
       // first sends move the cumulative PSN, resends and ACK_REQ are answered with the present state
-      if (f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX]) begin
+      first = f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX];
+      if (first) begin
         if (f.psn != next_psn[qpn])
           fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
         next_psn[qpn] = (f.psn + 1) & 24'hFF_FFFF;
-        top_msn[qpn] = f.msn;
+        if (f.flags[FLAG_LAST]) credit[qpn] = (f.msn + 1) & 24'hFF_FFFF;
         sent_t[qpn][f.msn] = tb_cycle;
+        sends[qpn]++;
+        if (sends[qpn] % ack_every != 0 && sends[qpn] != per_qp) return;
+        acks++;
+      end else begin
+        answers++;
       end
+      send_ack(f, qp_a, next_psn[qpn], credit[qpn]);
+    endfunction
 
-      credit[qpn] = b_credit[qpn];
-      ack = reply(f, qp_a, next_psn[qpn], credit[qpn]);
-      template[qpn] = {};
-      foreach (ack.data[i]) template[qpn].push_back(ack.data[i]);
-      acks++;
+    function void send_ack(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+      jsl_tb_frame ack = build(f, qp_a, cum, credit_value);
+      check_format(ack, qp_a, cum, credit_value);
       sending = 1;
       env.fabric[1].accept(ack);
       sending = 0;
     endfunction
 
-    // B's ACK as it would be built for the packet, mirrored from the packet's own headers
-    function jsl_tb_frame reply(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+    // ACK of B's QP on the packet's path, the headers mirrored from the packet
+    function jsl_tb_frame build(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
       jsl_tb_frame r = new();
       int ip_len = f.ipv6 ? 40 : 20;
       int th = f.l3 + ip_len + 8;
@@ -613,7 +626,7 @@ package jsl_tests_port_pkg;
         end
       end
 
-      // UDP from B's QP on the packet's path
+      // UDP
       r.put16(f.l3 + ip_len, {2'b11, 9'(bqpn) ^ {6'b0, 3'(bqpn >> 9)}, 5'(f.path)});
       r.put16(f.l3 + ip_len + 2, int'(env.fabric[1].udp_dport));
       r.put16(f.l3 + ip_len + 4, len - f.l3 - ip_len);
@@ -636,52 +649,15 @@ package jsl_tests_port_pkg;
       return r;
     endfunction
 
-    // B's ACK, checked against the immediate one of its QP, then passed on or dropped
-    function void take_b_ack(jsl_tb_frame f);
-      int qpn = f.dqpn;
-      int value = f.get24(f.th + ACK_OFF_CREDIT);
-      int nack = f.data[f.th+ACK_OFF_NACK];
-      int moved;
-      int waiting;
-      b_acks++;
-      f.drop = 1;
-      if (nack != 0)
-        tb_fail("small_msg_rate_peer", $sformatf("B sent NACK %0d for PSN 0x%06x of QP %0d, %s", nack, f.psn, qpn,
-                                                 "a packet that the immediate ACKs had already acknowledged"));
-      if (!template.exists(qpn)) begin
-        fault($sformatf("B's ACK of QP %0d came before any packet of the QP", qpn));
-        return;
-      end
-      if (((value - top_msn[qpn] - 1) & 24'hFF_FFFF) != 0 && ((value - top_msn[qpn] - 1) & 24'hFF_FFFF) < 24'h80_0000)
-        fault($sformatf("B's ACK of QP %0d gives credit %0d, past MSN %0d, the newest sent", qpn, value, top_msn[qpn]));
-      check_headers(f, qpn);
-
-      // pass the credit on while A waits for it
-      moved = (value - b_credit[qpn]) & 24'hFF_FFFF;
-      if (moved == 0 || moved >= 24'h80_0000) return;
-      b_credit[qpn] = value;
-      waiting = (top_msn[qpn] - credit[qpn]) & 24'hFF_FFFF;
-      if (waiting < 7 || waiting >= 24'h80_0000) return;
-      for (int i = 0; i < 3; i++) f.data[f.th+ACK_OFF_CUM+i] = 8'(next_psn[qpn] >> (16 - 8 * i));
-      f.fix_crc();
-      f.drop = 0;
-      credit[qpn] = value;
-      passed++;
-    endfunction
-
-    // every byte of Ethernet, IP and UDP but the source port, and version, opcode, dqpn and dgen
-    function void check_headers(jsl_tb_frame f, int qpn);
-      if (template[qpn].size() != f.data.size()) begin
-        fault($sformatf("B's ACK of QP %0d has %0d bytes, the immediate one %0d", qpn, f.data.size(),
-                        template[qpn].size()));
-        return;
-      end
-      for (int i = 0; i < f.th + TH_OFF_PSN; i++) begin
-        if (i == f.l4 || i == f.l4 + 1 || i == f.th + TH_OFF_FLAGS || i == f.th + TH_OFF_PATH) continue;
-        if (f.data[i] != template[qpn][i])
-          fault($sformatf("byte %0d of B's ACK of QP %0d is 0x%02x, 0x%02x in the immediate one", i, qpn, f.data[i],
-                          template[qpn][i]));
-      end
+    // Ethernet, IP, UDP, source port, dgen and CRC are checked as the fabric takes the frame, the ACK fields
+    // here at the offsets of the opcode table
+    function void check_format(jsl_tb_frame ack, jsl_tb_qp qp_a, int cum, int credit_value);
+      if (ack.opcode != OP_ACK || ack.dqpn != qp_a.qpn || ack.dgen != qp_a.gen || ack.pay_len() != 0 ||
+          ack.data.size() != ack.th + ACK_BYTES + 4 || ack.get24(ack.th + ACK_OFF_CUM) != cum ||
+          ack.get24(ack.th + ACK_OFF_CREDIT) != credit_value || ack.data[ack.th+ACK_OFF_NACK] != 0 ||
+          ack.data[ack.th+ACK_OFF_FLAGS] != 0 || ack.flags != 0)
+        fault($sformatf("ACK to QP %0d with cumulative PSN 0x%06x and credit %0d is not in the ACK format: %s",
+                        qp_a.qpn, cum, credit_value, ack.describe()));
     endfunction
   endclass
 
@@ -726,7 +702,7 @@ package jsl_tests_port_pkg;
     env.cfg.line_millibytes = 1000 * MAC_KW;
   endfunction
 
-  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$]);
+  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$], input int mode = PREDICT_PLACE);
     jsl_tb_msg m;
     addr_t src;
     addr_t dst;
@@ -739,7 +715,7 @@ package jsl_tests_port_pkg;
     for (int n = 0; n < RATE_MSGS; n++) begin
       foreach (qps[i]) begin
         addr_t off = addr_t'((n * RATE_QPS + i) * RATE_STRIDE);
-        env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, PREDICT_PLACE, RKEY_DATA, src + off);
+        env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, mode, RKEY_DATA, src + off);
       end
     end
     foreach (qps[i]) env.ring(0, qps[i].qpn);
@@ -780,15 +756,15 @@ package jsl_tests_port_pkg;
     env.finish();
   endtask
 
-  // The load of small_msg_rate with A's peer answering every data packet at once with its ACK, so that
-  // neither B's retirement nor its ACK coalescing holds A back. Every CQE of A is checked by the model, and
-  // A must resend nothing.
-  task automatic test_small_msg_rate_peer(jsl_tb_env env);
+  // The load of small_msg_rate against a peer that keeps up, so the figure is the rate of A alone. Every
+  // send CQE of A is checked by the model, and A must resend nothing.
+  task automatic peer_rate(jsl_tb_env env, string name, int ack_every);
     send_times hook = new();
-    immediate_peer peer = new(env);
+    immediate_peer peer = new(env, ack_every, RATE_MSGS);
     fetch_watch fetches;
     jsl_tb_qp qps[$];
     int total = RATE_QPS * RATE_MSGS;
+    int acks_per_qp = RATE_MSGS / ack_every + ((RATE_MSGS % ack_every != 0) ? 1 : 0);
     int sends_ok = 0;
     longint unsigned cqe_sum = 0;
     longint unsigned cqe_max = 0;
@@ -798,32 +774,33 @@ package jsl_tests_port_pkg;
     rate_config(env);
     start(env);
     env.fabric[0].hooks.push_back(hook);
-    env.fabric[0].hooks.push_back(peer);
-    env.fabric[1].hooks.push_back(peer);
     fetches = new(env);
     fork
       fetches.run();
     join_none
+    env.fabric[0].hooks.push_back(peer);
+    env.fabric[1].hooks.push_back(peer);
     env.sw[0].snapshot_counters();
     foreach (PEER_QUIET[i]) env.sw[0].want_counter(PEER_QUIET[i], 0);
-    rate_post(env, qps);
+    for (int id = DROP_ID_FIRST; id <= DROP_ID_LAST; id++) env.sw[0].want_counter(id, 0);
+    env.sw[0].want_counter(TX_PKTS_ID, total);
+    rate_post(env, qps, PREDICT_NONE);
     env.wait_done();
     env.cycles(PEER_SETTLE);
 
-    rate = rate_figure("small_msg_rate_peer", hook);
-    $display("small_msg_rate_peer: %0d immediate ACKs, %0d ACKs of B, %0d of them passed on for their credit",
-             peer.acks, peer.b_acks, peer.passed);
-    foreach (peer.faults[i]) $display("small_msg_rate_peer: %s", peer.faults[i]);
+    rate = rate_figure(name, hook);
+    $display("%s: %0d ACKs for %0d first sends, %0d answers to resends or ACK_REQ, %0d frames from B", name,
+             peer.acks, hook.t.size(), peer.answers, peer.b_frames);
+    foreach (peer.faults[i]) $display("%s: %s", name, peer.faults[i]);
     if (peer.faults.size() != 0)
-      tb_fail("small_msg_rate_peer", $sformatf("%0d faults in the immediate ACKs, first: %s", peer.faults.size(),
-                                               peer.faults[0]));
-    if (env.fabric[0].data_retx != 0)
-      tb_fail("small_msg_rate_peer", $sformatf("A resent %0d packets", env.fabric[0].data_retx));
-    if (peer.acks != total)
-      tb_fail("small_msg_rate_peer", $sformatf("%0d immediate ACKs for %0d one-packet Writes", peer.acks, total));
+      tb_fail(name, $sformatf("%0d faults at the peer, first: %s", peer.faults.size(), peer.faults[0]));
+    if (env.fabric[0].data_retx != 0) tb_fail(name, $sformatf("A resent %0d packets", env.fabric[0].data_retx));
+    if (peer.acks != RATE_QPS * acks_per_qp)
+      tb_fail(name, $sformatf("%0d ACKs for %0d one-packet Writes, expected %0d", peer.acks, total,
+                              RATE_QPS * acks_per_qp));
     env.sw[0].check_counters();
 
-    // every send CQE of A seen with status OK, and B's credit past the last message
+    // every send CQE of A with status OK, and the last ACK past the last message
     foreach (env.model.msgs[i]) begin
       jsl_tb_msg m = env.model.msgs[i];
       if (m.side != 0 || !m.send_cqe_seen || m.cqe_status[0] != ST_OK || !peer.sent_t[m.qpn].exists(m.msn)) continue;
@@ -836,22 +813,31 @@ package jsl_tests_port_pkg;
       if (m.t_cqe[0] - peer.sent_t[m.qpn][m.msn] > cqe_max) cqe_max = m.t_cqe[0] - peer.sent_t[m.qpn][m.msn];
     end
     if (sends_ok > 0 && fetched > 0)
-      $display("small_msg_rate_peer: on average the first send %0.1f cycles after the WQE read request and %s %0.1f %s %0d",
+      $display("%s: on average the first send %0.1f cycles after the WQE read request and %s %0.1f %s %0d", name,
                real'(fetch_sum) / real'(fetched), "the send CQE", real'(cqe_sum) / real'(sends_ok),
                "cycles after the first send, at most", cqe_max);
     if (sends_ok != total)
-      tb_fail("small_msg_rate_peer", $sformatf("%0d send CQEs of A with status OK for %0d Writes", sends_ok, total));
+      tb_fail(name, $sformatf("%0d send CQEs of A with status OK for %0d Writes", sends_ok, total));
     foreach (qps[i]) begin
       int qpn = qps[i].qpn;
-      if (!peer.b_credit.exists(qpn) || peer.b_credit[qpn] != qps[i].next_msn)
-        tb_fail("small_msg_rate_peer", $sformatf("B's last ACK of QP %0d gives credit %0d, expected %0d", qpn,
-                                                 peer.b_credit.exists(qpn) ? peer.b_credit[qpn] : -1,
-                                                 qps[i].next_msn));
+      int last_psn = int'((qps[i].send_psn + 24'(RATE_MSGS)) & 24'hFF_FFFF);
+      if (!peer.credit.exists(qpn) || peer.credit[qpn] != qps[i].next_msn || peer.next_psn[qpn] != last_psn)
+        tb_fail(name, $sformatf("QP %0d ends at PSN 0x%06x and credit %0d, expected 0x%06x and %0d", qpn,
+                                peer.next_psn.exists(qpn) ? peer.next_psn[qpn] : -1,
+                                peer.credit.exists(qpn) ? peer.credit[qpn] : -1, last_psn, qps[i].next_msn));
     end
 
-    if (rate < RATE_MIN)
-      tb_fail("small_msg_rate_peer", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
+    if (rate < RATE_MIN) tb_fail(name, $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
     env.finish();
+  endtask
+
+  task automatic test_small_msg_rate_peer(jsl_tb_env env);
+    peer_rate(env, "small_msg_rate_peer", 1);
+  endtask
+
+  // the peer ACKs every eighth first send of each QP and its last
+  task automatic test_small_msg_rate_peer8(jsl_tb_env env);
+    peer_rate(env, "small_msg_rate_peer8", 8);
   endtask
 
   // DISPATCH
@@ -863,6 +849,7 @@ package jsl_tests_port_pkg;
       "ack_per_packet": test_ack_per_packet(env);
       "small_msg_rate": test_small_msg_rate(env);
       "small_msg_rate_peer": test_small_msg_rate_peer(env);
+      "small_msg_rate_peer8": test_small_msg_rate_peer8(env);
       default: found = 0;
     endcase
   endtask
