@@ -24,8 +24,10 @@ Tests
 - test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``small_msg_rate`` in verilator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of one-beat Writes send 0.451 first packets per cycle at seed 1 in the simulator, against the specification's 0.9, because the retransmission tracker takes one event per cycle and each packet needs two (its sent event and its ACK), see Targets.
 - test ``small_msg_rate`` in simulator, failing with ``packets per cycle, at least 0.9 required``: as in Verilator.
-- test ``small_msg_rate_peer`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with every data packet of A acknowledged at once in the fabric, A sends 0.445 first packets per cycle at seed 1 against the specification's 0.9. A WQE is read 123 cycles before its first send on average and its send CQE follows 36 cycles after it, so the QPs hold fetched messages that wait for the send path, which the retransmission tracker's one event per cycle limits as under ``small_msg_rate``.
+- test ``small_msg_rate_peer`` in simulator, failing with ``packets per cycle, at least 0.9 required``: against a peer model that ACKs every data packet at once with the credit of a responder that retired it, A sends 0.501 first packets per cycle at seed 1 against the specification's 0.9, because the retransmission tracker takes one event per cycle and each packet needs two (its sent event and its ACK), see Targets.
+- test ``small_msg_rate_peer8`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with an ACK for every eighth packet of each QP, A sends 0.634 first packets per cycle at seed 1 against the specification's 0.9. Each ACK comes as the QP's credit of eight messages runs out, so every QP stops until A has taken it. The tracker's one event per cycle allows about 0.89 here, and what holds A lower was not traced.
 - test ``small_msg_rate_peer`` in verilator, failing with ``packets per cycle, at least 0.9 required``: as in the simulator, where it was measured. It has not been run in Verilator.
+- test ``small_msg_rate_peer8`` in verilator, failing with ``packets per cycle, at least 0.9 required``: as in the simulator, where it was measured. It has not been run in Verilator.
 - test ``reset_outputs`` in verilator, failing with ``in the access phase of the first APB read after reset``: in Verilator the test's own waits before the first APB read after a reset end early, so at the falling edge where it samples ``pready`` it still sees ``rst_n`` and ``psel`` low. This is a fault of the test, not traced further; the simulator runs the whole test in CI and it passes there.
 
 Targets

@@ -681,21 +681,41 @@ run                        Verilator   simulator    worst seed
   transmit MAC and a fabric without delay, reordering or line limit, because
   146-byte frames at 0.9 a cycle are above the 400 Gb/s line.
 
-``small_msg_rate_peer`` runs the same load with B's ACK generator taken out
-of the loop. A hook on the fabric answers every data packet of A within two
-cycles with an ACK whose cumulative PSN is one past the packet, and B's own
-ACKs are dropped, so B only receives and places. The credit in these ACKs
-is the one B last advertised, because B refuses a message beyond its own
-window of eight. A credit that the specification's rule would give for a
-responder retiring at once (the MSN plus one) let A open messages that B
-refused with NACK RESOURCE. When B's credit moves while A has used up the
-credit it was given, B's ACK is passed on with its cumulative PSN raised to
-the hook's. The test checks the ACKs against B's own (every header byte but
-the UDP source port, flags and path), B's last credit against the message
-count, every CQE of A through the model, and that A resends nothing and
-counts no timeout, ACK_REQ or ``ACK_WINDOW`` drop. In the simulator at seed
-1 it gave 0.445 packets per cycle, with 1,600 immediate ACKs and 24 of B's
-ACKs passed on.
+``small_msg_rate_peer`` and ``small_msg_rate_peer8`` run the same load
+against a peer that keeps up, so they measure the send rate of A alone. A
+hook on the fabric takes every data packet of A off the wire, and B only
+holds the other end of each connection. B must send nothing. The hook
+answers every first send at once with an ACK from a responder that has
+retired every message it accepted. The cumulative PSN is one past the
+packet and the credit is the packet's MSN plus one, which is the oldest
+receive message not yet retired. ``small_msg_rate_peer`` answers every
+packet, and ``small_msg_rate_peer8`` every eighth first send of each QP and
+its last. The ACKs are built from the frame format and take the fabric's
+egress checks, and their ACK fields are read back at the offsets of the
+opcode table. The tests check every send CQE of A through the model, the
+number of ACKs, the last PSN and credit of each QP, that A resends nothing,
+that ``TX_PKTS`` moves by the number of Writes, and that no drop counter
+and none of ``RETX_NACK``, ``RETX_TIMEOUT``, ``TIMEOUTS`` or ``ACK_REQ``
+moves at A.
+
+We ran the three small-message tests in the simulator at seed 1 on this
+revision and on a scratch merge with the tracker's sent runs and ACK
+merging. Every check other than the rate passed in each run of the two peer
+tests.
+
+=========================  ==============  ===========================
+Test                       this revision   with sent runs and merging
+=========================  ==============  ===========================
+``small_msg_rate``         0.451           0.450
+``small_msg_rate_peer``    0.501           0.730
+``small_msg_rate_peer8``   0.634           0.625
+=========================  ==============  ===========================
+
+The figures are first sends per cycle, against the 0.9 of Scheduling. With
+an ACK every eighth packet the credit of eight messages runs out at each
+ACK, so every QP stops until the ACK has been taken. The figure then
+depends on the time from an ACK to the next send of its QP, which we have
+not traced.
 
 The four tests were run in the simulator on this revision at seeds 1 to 4.
 
