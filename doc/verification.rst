@@ -701,7 +701,8 @@ moves at A.
 We ran the three small-message tests in the simulator at seed 1 on this
 revision and on a scratch merge with the tracker's sent runs and ACK
 merging. Every check other than the rate passed in each run of the two peer
-tests.
+tests. The peer tests were also run at seeds 2 and 3, and their figures are
+within 0.007 of those at seed 1 on both revisions.
 
 =========================  ==============  ===========================
 Test                       this revision   with sent runs and merging
