@@ -44,6 +44,19 @@ package jsl_tests_port_pkg;
   localparam int RATE_HOST_LAT = 2;
   localparam real RATE_MIN = 0.9;
 
+  // IMMEDIATE PEER
+  localparam int ACK_BYTES = 36;  // ACK transport header without a SACK bitmap
+  localparam int ACK_OFF_CUM = 25;
+  localparam int ACK_OFF_CREDIT = 29;
+  localparam int ACK_OFF_NACK = 32;
+  localparam int ACK_OFF_FLAGS = 34;
+  localparam int PEER_SETTLE = 1000;  // room for a stray resend or ACK_REQ after the last CQE
+  localparam int DROP_ID_FIRST = 1;  // drop counters of A, none of which may move
+  localparam int DROP_ID_LAST = 37;
+  localparam int TX_PKTS_ID = 53;
+  localparam int PEER_QUIET[5] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS),
+                                   int'(CNT_ACK_REQ), int'(DROP_ACK_WINDOW)};  // counters of A that stay still
+
   // OUTPUTS THAT MUST BE LOW IN RESET
   function automatic void add_high(ref string names[$], input string name, input logic value);
     if (value !== 1'b0) names.push_back(name);
@@ -496,19 +509,190 @@ package jsl_tests_port_pkg;
     endfunction
   endclass
 
-  // Ten QPs with 160 one-beat Writes each, posted at once. The host answers in 2 cycles and tx_tready stays
-  // high. The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a
-  // cycle are above the 400 Gb/s line, and a line-rate fabric would hold back B's ACKs and so A's credit.
-  task automatic test_small_msg_rate(jsl_tb_env env);
-    send_times hook = new();
-    jsl_tb_qp qps[$];
-    jsl_tb_msg m;
-    addr_t src;
-    addr_t dst;
-    int total = RATE_QPS * RATE_MSGS;
-    int lo;
-    int hi;
-    real rate;
+  // Stands in for A's peer. A's data packets are taken off the fabric and never reach B, and every ack_every-th
+  // first send of a QP, and its last, is answered at once with an ACK from a responder that has retired every
+  // message it accepted. B only holds the other end of each connection and must stay silent.
+  class immediate_peer extends jsl_tb_hook;
+    jsl_tb_env env;
+    int ack_every;
+    int per_qp;  // first sends expected on each QP
+    int next_psn[int];  // by A's QPN
+    int credit[int];
+    int sends[int];
+    longint unsigned sent_t[int][int];  // first send of each message, by A's QPN and MSN
+    int acks;
+    int answers;  // ACKs for a resend or an ACK_REQ
+    int b_frames;
+    int a_other;  // frames of A that are neither data nor ACK_REQ
+    string faults[$];
+    bit sending;
+
+    function new(jsl_tb_env env, int ack_every, int per_qp);
+      this.env = env;
+      this.ack_every = ack_every;
+      this.per_qp = per_qp;
+    endfunction
+
+    function void fault(string text);
+      if (faults.size() < 8) faults.push_back(text);
+      else faults[7] = {"and more, last: ", text};
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (sending) return;
+      f.drop = 1;
+      if (fabric.src_side == 1) begin
+        if (b_frames == 0) fault($sformatf("B sent a frame although it receives none: %s", f.describe()));
+        b_frames++;
+      end else if (f.opcode <= OP_READ_RESP || f.opcode == OP_ACK_REQ) begin
+        answer(f);
+      end else begin
+        if (a_other == 0) fault($sformatf("A sent a frame that is neither data nor ACK_REQ: %s", f.describe()));
+        a_other++;
+      end
+    endfunction
+
+    function void answer(jsl_tb_frame f);
+      jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
+      int qpn;
+      bit first;
+      if (qp_a == null) tb_fail("immediate peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
+      qpn = qp_a.qpn;
+      if (!next_psn.exists(qpn)) begin
+        next_psn[qpn] = int'(qp_a.send_psn);
+        credit[qpn] = 0;
+        sends[qpn] = 0;
+      end
+
+      // first sends move the cumulative PSN, resends and ACK_REQ are answered with the present state
+      first = f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX];
+      if (first) begin
+        if (f.psn != next_psn[qpn])
+          fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
+        next_psn[qpn] = (f.psn + 1) & 24'hFF_FFFF;
+        if (f.flags[FLAG_LAST]) credit[qpn] = (f.msn + 1) & 24'hFF_FFFF;
+        sent_t[qpn][f.msn] = tb_cycle;
+        sends[qpn]++;
+        if (sends[qpn] % ack_every != 0 && sends[qpn] != per_qp) return;
+        acks++;
+      end else begin
+        answers++;
+      end
+      send_ack(f, qp_a, next_psn[qpn], credit[qpn]);
+    endfunction
+
+    function void send_ack(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+      jsl_tb_frame ack = build(f, qp_a, cum, credit_value);
+      check_format(ack, qp_a, cum, credit_value);
+      sending = 1;
+      env.fabric[1].accept(ack);
+      sending = 0;
+    endfunction
+
+    // ACK of B's QP on the packet's path, the headers mirrored from the packet
+    function jsl_tb_frame build(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+      jsl_tb_frame r = new();
+      int ip_len = f.ipv6 ? 40 : 20;
+      int th = f.l3 + ip_len + 8;
+      int len = th + ACK_BYTES + 4;
+      int bqpn = f.dqpn;
+      r.data = new[len];
+
+      // ETHERNET AND IP
+      for (int i = 0; i < 6; i++) begin
+        r.data[i] = f.data[6+i];
+        r.data[6+i] = f.data[i];
+      end
+      for (int i = 12; i < f.l3; i++) r.data[i] = f.data[i];
+      if (f.ipv6) begin
+        for (int i = 0; i < 4; i++) r.data[f.l3+i] = f.data[f.l3+i];
+        r.put16(f.l3 + 4, len - f.l3 - ip_len);
+        r.data[f.l3+6] = 8'd17;
+        r.data[f.l3+7] = 8'(env.fabric[1].ttl);
+        for (int i = 0; i < 16; i++) begin
+          r.data[f.l3+8+i] = f.data[f.l3+24+i];
+          r.data[f.l3+24+i] = f.data[f.l3+8+i];
+        end
+      end else begin
+        r.data[f.l3] = 8'h45;
+        r.data[f.l3+1] = 8'h02;
+        r.put16(f.l3 + 2, len - f.l3);
+        r.put16(f.l3 + 6, 16'h4000);
+        r.data[f.l3+8] = 8'(env.fabric[1].ttl);
+        r.data[f.l3+9] = 8'd17;
+        for (int i = 0; i < 4; i++) begin
+          r.data[f.l3+12+i] = f.data[f.l3+16+i];
+          r.data[f.l3+16+i] = f.data[f.l3+12+i];
+        end
+      end
+
+      // UDP
+      r.put16(f.l3 + ip_len, {2'b11, 9'(bqpn) ^ {6'b0, 3'(bqpn >> 9)}, 5'(f.path)});
+      r.put16(f.l3 + ip_len + 2, int'(env.fabric[1].udp_dport));
+      r.put16(f.l3 + ip_len + 4, len - f.l3 - ip_len);
+
+      // TRANSPORT HEADER
+      r.data[th+TH_OFF_VER] = TH_VERSION;
+      r.data[th+TH_OFF_OPCODE] = 8'(OP_ACK);
+      r.data[th+TH_OFF_PATH] = 8'(f.path);
+      r.data[th+TH_OFF_DGEN] = qp_a.gen;
+      for (int i = 0; i < 3; i++) begin
+        r.data[th+TH_OFF_DQPN+i] = 8'(qp_a.qpn >> (16 - 8 * i));
+        r.data[th+TH_OFF_PSN+i] = 8'(f.psn >> (16 - 8 * i));
+        r.data[th+ACK_OFF_CUM+i] = 8'(cum >> (16 - 8 * i));
+        r.data[th+ACK_OFF_CREDIT+i] = 8'(credit_value >> (16 - 8 * i));
+      end
+      r.src_side = 1;
+      void'(r.parse());
+      r.fix_ip4_csum();
+      r.fix_crc();
+      return r;
+    endfunction
+
+    // Ethernet, IP, UDP, source port, dgen and CRC are checked as the fabric takes the frame, the ACK fields
+    // here at the offsets of the opcode table
+    function void check_format(jsl_tb_frame ack, jsl_tb_qp qp_a, int cum, int credit_value);
+      if (ack.opcode != OP_ACK || ack.dqpn != qp_a.qpn || ack.dgen != qp_a.gen || ack.pay_len() != 0 ||
+          ack.data.size() != ack.th + ACK_BYTES + 4 || ack.get24(ack.th + ACK_OFF_CUM) != cum ||
+          ack.get24(ack.th + ACK_OFF_CREDIT) != credit_value || ack.data[ack.th+ACK_OFF_NACK] != 0 ||
+          ack.data[ack.th+ACK_OFF_FLAGS] != 0 || ack.flags != 0)
+        fault($sformatf("ACK to QP %0d with cumulative PSN 0x%06x and credit %0d is not in the ACK format: %s",
+                        qp_a.qpn, cum, credit_value, ack.describe()));
+    endfunction
+  endclass
+
+  // Cycle in which A asked for each WQE, from the read requests of its SQ rings.
+  class fetch_watch;
+    jsl_tb_env env;
+    virtual jsl_tb_apb_if vif;
+    longint unsigned asked[int][int];  // by QPN and ring index
+
+    function new(jsl_tb_env env);
+      this.env = env;
+      vif = env.apb_vif[0];
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        for (int port = 0; port < 2; port++) sample(env.axi_vif[port]);
+      end
+    endtask
+
+    function void sample(virtual jsl_tb_axi_if axi);
+      addr_t addr = addr_t'(axi.araddr);
+      if (axi.arvalid !== 1'b1 || axi.arready !== 1'b1 || addr < SQ_REGION || addr >= SQ_REGION + REGION_LEN) return;
+      for (int i = 0; i < (int'(axi.arlen) + 1) * AXI_DW / 8 / WQE_BYTES; i++) begin
+        addr_t slot = addr - SQ_REGION + addr_t'(i * WQE_BYTES);
+        asked[int'(slot >> 20)][int'(slot[19:0]) / WQE_BYTES] = tb_cycle;
+      end
+    endfunction
+  endclass
+
+  // SMALL-MESSAGE LOAD
+  // The fabric has no delay, no reordering and no line limit, because frames of 146 bytes at 0.9 a cycle are
+  // above the 400 Gb/s line, and a line-rate fabric would hold back the ACKs and so A's credit.
+  function automatic void rate_config(jsl_tb_env env);
     env.cfg.host_lat = RATE_HOST_LAT;
     env.cfg.host_jitter = 0;
     env.cfg.tx_pace = 0;
@@ -516,8 +700,13 @@ package jsl_tests_port_pkg;
     env.cfg.path_jitter = 0;
     env.cfg.reorder_depth = 1;
     env.cfg.line_millibytes = 1000 * MAC_KW;
-    start(env);
-    env.fabric[0].hooks.push_back(hook);
+  endfunction
+
+  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$], input int mode = PREDICT_PLACE);
+    jsl_tb_msg m;
+    addr_t src;
+    addr_t dst;
+    int total = RATE_QPS * RATE_MSGS;
     connect_many(env, RATE_QPS, 24'h000A00, 0, qps);
 
     // buffers packed one host beat apart, so consecutive pages alternate between the managers
@@ -526,24 +715,129 @@ package jsl_tests_port_pkg;
     for (int n = 0; n < RATE_MSGS; n++) begin
       foreach (qps[i]) begin
         addr_t off = addr_t'((n * RATE_QPS + i) * RATE_STRIDE);
-        env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, PREDICT_PLACE, RKEY_DATA, src + off);
+        env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, mode, RKEY_DATA, src + off);
       end
     end
     foreach (qps[i]) env.ring(0, qps[i].qpn);
+  endtask
+
+  // first sends per cycle from the 10 % to the 90 % mark
+  function automatic real rate_figure(string name, send_times hook);
+    int total = RATE_QPS * RATE_MSGS;
+    int lo = total / 10;
+    int hi = total - total / 10 - 1;
+    real rate;
+    if (hook.t.size() != total)
+      tb_fail(name, $sformatf("%0d first sends for %0d one-packet Writes", hook.t.size(), total));
+    rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
+    $display("FIGURE %s=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=%s)",
+             name, rate, lo, hi, RATE_QPS, RATE_MIN, name);
+    return rate;
+  endfunction
+
+  // Ten QPs with 160 one-beat Writes each, posted at once. The host answers in 2 cycles and tx_tready stays
+  // high.
+  task automatic test_small_msg_rate(jsl_tb_env env);
+    send_times hook = new();
+    jsl_tb_qp qps[$];
+    int total = RATE_QPS * RATE_MSGS;
+    real rate;
+    rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    rate_post(env, qps);
     env.wait_done();
 
-    if (hook.t.size() != total)
-      tb_fail("small_msg_rate", $sformatf("%0d first sends for %0d one-packet Writes", hook.t.size(), total));
-    lo = total / 10;
-    hi = total - total / 10 - 1;
-    rate = real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
-    $display("FIGURE small_msg_rate=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=small_msg_rate)",
-             rate, lo, hi, RATE_QPS, RATE_MIN);
+    rate = rate_figure("small_msg_rate", hook);
     $display("small_msg_rate: %0d frames from B for %0d Writes, first sends from cycle %0d to %0d",
              env.fabric[1].frames, total, hook.t[0], hook.t[total-1]);
     if (rate < RATE_MIN)
       tb_fail("small_msg_rate", $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
     env.finish();
+  endtask
+
+  // The load of small_msg_rate against a peer that keeps up, so the figure is the rate of A alone. Every
+  // send CQE of A is checked by the model, and A must resend nothing.
+  task automatic peer_rate(jsl_tb_env env, string name, int ack_every);
+    send_times hook = new();
+    immediate_peer peer = new(env, ack_every, RATE_MSGS);
+    fetch_watch fetches;
+    jsl_tb_qp qps[$];
+    int total = RATE_QPS * RATE_MSGS;
+    int acks_per_qp = RATE_MSGS / ack_every + ((RATE_MSGS % ack_every != 0) ? 1 : 0);
+    int sends_ok = 0;
+    longint unsigned cqe_sum = 0;
+    longint unsigned cqe_max = 0;
+    longint unsigned fetch_sum = 0;
+    int fetched = 0;
+    real rate;
+    rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    fetches = new(env);
+    fork
+      fetches.run();
+    join_none
+    env.fabric[0].hooks.push_back(peer);
+    env.fabric[1].hooks.push_back(peer);
+    env.sw[0].snapshot_counters();
+    foreach (PEER_QUIET[i]) env.sw[0].want_counter(PEER_QUIET[i], 0);
+    for (int id = DROP_ID_FIRST; id <= DROP_ID_LAST; id++) env.sw[0].want_counter(id, 0);
+    env.sw[0].want_counter(TX_PKTS_ID, total);
+    rate_post(env, qps, PREDICT_NONE);
+    env.wait_done();
+    env.cycles(PEER_SETTLE);
+
+    rate = rate_figure(name, hook);
+    $display("%s: %0d ACKs for %0d first sends, %0d answers to resends or ACK_REQ, %0d frames from B", name,
+             peer.acks, hook.t.size(), peer.answers, peer.b_frames);
+    foreach (peer.faults[i]) $display("%s: %s", name, peer.faults[i]);
+    if (peer.faults.size() != 0)
+      tb_fail(name, $sformatf("%0d faults at the peer, first: %s", peer.faults.size(), peer.faults[0]));
+    if (env.fabric[0].data_retx != 0) tb_fail(name, $sformatf("A resent %0d packets", env.fabric[0].data_retx));
+    if (peer.acks != RATE_QPS * acks_per_qp)
+      tb_fail(name, $sformatf("%0d ACKs for %0d one-packet Writes, expected %0d", peer.acks, total,
+                              RATE_QPS * acks_per_qp));
+    env.sw[0].check_counters();
+
+    // every send CQE of A with status OK, and the last ACK past the last message
+    foreach (env.model.msgs[i]) begin
+      jsl_tb_msg m = env.model.msgs[i];
+      if (m.side != 0 || !m.send_cqe_seen || m.cqe_status[0] != ST_OK || !peer.sent_t[m.qpn].exists(m.msn)) continue;
+      sends_ok++;
+      if (fetches.asked.exists(m.qpn) && fetches.asked[m.qpn].exists(m.msn)) begin
+        fetch_sum += peer.sent_t[m.qpn][m.msn] - fetches.asked[m.qpn][m.msn];
+        fetched++;
+      end
+      cqe_sum += m.t_cqe[0] - peer.sent_t[m.qpn][m.msn];
+      if (m.t_cqe[0] - peer.sent_t[m.qpn][m.msn] > cqe_max) cqe_max = m.t_cqe[0] - peer.sent_t[m.qpn][m.msn];
+    end
+    if (sends_ok > 0 && fetched > 0)
+      $display("%s: on average the first send %0.1f cycles after the WQE read request and %s %0.1f %s %0d", name,
+               real'(fetch_sum) / real'(fetched), "the send CQE", real'(cqe_sum) / real'(sends_ok),
+               "cycles after the first send, at most", cqe_max);
+    if (sends_ok != total)
+      tb_fail(name, $sformatf("%0d send CQEs of A with status OK for %0d Writes", sends_ok, total));
+    foreach (qps[i]) begin
+      int qpn = qps[i].qpn;
+      int last_psn = int'((qps[i].send_psn + 24'(RATE_MSGS)) & 24'hFF_FFFF);
+      if (!peer.credit.exists(qpn) || peer.credit[qpn] != qps[i].next_msn || peer.next_psn[qpn] != last_psn)
+        tb_fail(name, $sformatf("QP %0d ends at PSN 0x%06x and credit %0d, expected 0x%06x and %0d", qpn,
+                                peer.next_psn.exists(qpn) ? peer.next_psn[qpn] : -1,
+                                peer.credit.exists(qpn) ? peer.credit[qpn] : -1, last_psn, qps[i].next_msn));
+    end
+
+    if (rate < RATE_MIN) tb_fail(name, $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
+    env.finish();
+  endtask
+
+  task automatic test_small_msg_rate_peer(jsl_tb_env env);
+    peer_rate(env, "small_msg_rate_peer", 1);
+  endtask
+
+  // the peer ACKs every eighth first send of each QP and its last
+  task automatic test_small_msg_rate_peer8(jsl_tb_env env);
+    peer_rate(env, "small_msg_rate_peer8", 8);
   endtask
 
   // DISPATCH
@@ -554,6 +848,8 @@ package jsl_tests_port_pkg;
       "mac_user_last": test_mac_user_last(env);
       "ack_per_packet": test_ack_per_packet(env);
       "small_msg_rate": test_small_msg_rate(env);
+      "small_msg_rate_peer": test_small_msg_rate_peer(env);
+      "small_msg_rate_peer8": test_small_msg_rate_peer8(env);
       default: found = 0;
     endcase
   endtask
