@@ -799,8 +799,10 @@ pairs without loss or marks. We check these rules in each phase:
 
 * Every byte is placed and every CQE is right, through the reference model.
 * At each receiver the drop counters account for every data copy beyond
-  the one accepted, and ``ACK_WINDOW`` equals the ACKs that arrived behind a
-  higher cumulative PSN.
+  the one accepted. ``ACK_WINDOW`` is at most the ACKs that arrived behind a
+  higher cumulative PSN and at least those of them with a NACK, a SACK
+  bitmap or an ECN echo, because a late plain ACK that a later one merges
+  into is taken with it and not counted.
 * ``RETX_NACK`` plus ``RETX_TIMEOUT`` is at least the flagged resends that
   left the instance. ``RETX_NACK`` equals the LOSS events, plus at most the
   refusal NACKs that arrived, and the LOSS events are at most the GAP NACKs.

@@ -53,6 +53,7 @@ package jsl_tests_mix_pkg;
     int lost_by_qp[int];  // frames of either direction lost, by QP
     longint unsigned delivered[2];
     longint unsigned stale[2];
+    longint unsigned stale_marked[2];  // of those, with a NACK, a SACK bitmap or an echo
     longint unsigned gap_nacks_in[2];
     longint unsigned refusals_in[2];  // RESOURCE and RNR NACKs
     longint unsigned other_nacks_in[2];
@@ -75,6 +76,7 @@ package jsl_tests_mix_pkg;
         ack_reqs_in[s].delete();
         delivered[s] = 0;
         stale[s] = 0;
+        stale_marked[s] = 0;
         gap_nacks_in[s] = 0;
         refusals_in[s] = 0;
         other_nacks_in[s] = 0;
@@ -130,8 +132,11 @@ package jsl_tests_mix_pkg;
         int cum = f.get24(f.th + TH_OFF_ACK_PSN + 1);
         int code = int'(f.data[f.th+TH_OFF_ACK_NACK]);
         // an ACK behind the highest cumulative PSN delivered before it finds una past it
-        if (top_cum[r].exists(f.dqpn) && ((cum - top_cum[r][f.dqpn]) & 24'hFF_FFFF) >= 24'h80_0000) stale[r]++;
-        else top_cum[r][f.dqpn] = cum;
+        if (top_cum[r].exists(f.dqpn) && ((cum - top_cum[r][f.dqpn]) & 24'hFF_FFFF) >= 24'h80_0000) begin
+          stale[r]++;
+          if (code != int'(NACK_NONE) || f.data[f.th+TH_OFF_ACK_FLAGS][0] || f.flags[FLAG_ECN_ECHO])
+            stale_marked[r]++;
+        end else top_cum[r][f.dqpn] = cum;
         if (code == int'(NACK_GAP)) gap_nacks_in[r]++;
         else if (code == int'(NACK_RESOURCE) || code == int'(NACK_RNR)) refusals_in[r]++;
         else if (code != int'(NACK_NONE)) other_nacks_in[r]++;
@@ -261,9 +266,13 @@ package jsl_tests_mix_pkg;
                  side_name(s), drops, no_buf, tally.delivered[s], distinct);
         findings++;
       end
-      if (no_buf == 0 && longint'(c[s].moves[DROP_ACK_WINDOW]) != tally.stale[s]) begin
-        $display("%s: %s counts %0d ACK_WINDOW drops, %0d ACKs arrived behind a later cumulative PSN", who,
-                 side_name(s), c[s].moves[DROP_ACK_WINDOW], tally.stale[s]);
+      // A late plain ACK that a later one merges into at the tracker is taken with it and not counted, so
+      // only the late ACKs with a NACK, a SACK bitmap or an echo are counted for certain (Tracker event rate).
+      if (no_buf == 0 && (longint'(c[s].moves[DROP_ACK_WINDOW]) > tally.stale[s] ||
+                          longint'(c[s].moves[DROP_ACK_WINDOW]) < tally.stale_marked[s])) begin
+        $display("%s: %s counts %0d ACK_WINDOW drops, %0d ACKs arrived behind a later cumulative PSN, %0d %s", who,
+                 side_name(s), c[s].moves[DROP_ACK_WINDOW], tally.stale[s], tally.stale_marked[s],
+                 "of them with a NACK, a SACK bitmap or an echo");
         findings++;
       end
       if (tally.other_nacks_in[s] != 0) begin
