@@ -55,8 +55,8 @@ module jsl_retx_sentq
   assign msn_after = in_data.msn + 1'b1;
 
   // MERGE RULE
-  // An entry leaving in this cycle is not merged into, so the packet takes
-  // a new entry instead.
+  // The head is never merged into, even while it waits, so the ready does
+  // not depend on the window taking the head in the same cycle.
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       logic whole_message;
@@ -67,7 +67,7 @@ module jsl_retx_sentq
       same_kind = (run[e].read_resp && in_data.read_resp) || whole_message;
       hit[e] = same_qp[e] && open[e] && (run[e].gen == in_data.gen) &&
           (run[e].count < RUN_W'(RUN_MAX)) && (next_psn[e] == in_data.psn) && same_kind &&
-          !(pop && (AW'(e) == head));
+          (AW'(e) != head);
     end
   end
 

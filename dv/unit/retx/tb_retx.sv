@@ -1981,6 +1981,8 @@ module tb_retx;
     idle(2);
   endtask
 
+  // The head of the queue is the oldest run not yet taken, and it is never
+  // merged into.
   function automatic void ref_sent(sent_t t);
     int e;
     if (t.resend) return;
@@ -1988,7 +1990,7 @@ module tb_retx;
     foreach (ref_runs[i]) begin
       if (ref_runs[i].qpn == t.qpn) e = i;
     end
-    if (e >= 0 && ref_runs[e].gen == t.gen && ref_runs[e].count < 8 &&
+    if (e >= 0 && e != runs_taken.size() && ref_runs[e].gen == t.gen && ref_runs[e].count < 8 &&
         t.psn == 24'(ref_runs[e].psn + 24'(ref_runs[e].count)) &&
         ((ref_runs[e].read_resp && t.read_resp) ||
          (ref_runs[e].last && !ref_runs[e].read_resp && t.last && !t.read_resp &&
@@ -2226,8 +2228,10 @@ module tb_retx;
     send_message(11, 2);
     hold_on();
     mark_before = m_mark[11];
+    // QP 11 takes the head, which is never merged into, so QP 10 runs whole
+    send_one(11);
     for (int i = 0; i < 6; i++) send_one(10);
-    for (int i = 0; i < 3; i++) send_one(11);
+    for (int i = 0; i < 2; i++) send_one(11);
     release_runs("a run starts the timer", 10, 11);
     if (m_mark[10] != 6) fail($sformatf("model marks %0d PSNs of the run, 6 expected", m_mark[10]));
     if (m_mark[11] != mark_before) begin
