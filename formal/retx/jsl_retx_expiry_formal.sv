@@ -127,6 +127,7 @@ module jsl_retx_expiry_formal
   logic qp_err_valid;
   qp_err_t qp_err_data;
   logic drop_ack;
+  logic [STALE_W-1:0] drop_stale;
   logic timeout_seen;
   logic ack_req_sent;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -186,6 +187,7 @@ module jsl_retx_expiry_formal
       .qp_err_valid   (qp_err_valid),
       .qp_err_data    (qp_err_data),
       .drop_ack       (drop_ack),
+      .drop_stale     (drop_stale),
       .timeout_seen   (timeout_seen),
       .ack_req_sent   (ack_req_sent)
   );

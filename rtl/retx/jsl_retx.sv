@@ -80,7 +80,6 @@ module jsl_retx
   logic                                ack_ready;
   ack_item_t                           ack_data;
   logic      [$clog2(ACK_DEPTH+1)-1:0] ack_count;
-  logic                                ack_stale;
 
   assign ack_push = rst_n && verdict.valid && (verdict.data.kind == CTX_PKT) &&
       (verdict.data.decision == VD_ACCEPT) && (verdict.data.desc.th.opcode == OP_ACK);
@@ -94,23 +93,31 @@ module jsl_retx
           ecn_echo: verdict.data.desc.th.flags[FLAG_ECN_ECHO],
           ecn_path: verdict.data.desc.th.ecn_path,
           sack_present: verdict.data.desc.th.sack_present,
-          sack: verdict.data.desc.th.sack
+          sack: verdict.data.desc.th.sack,
+          stale: '0
       };
   assign verdict.hold = !rst_n || sweep || (32'(ack_count) >= ACK_DEPTH - VERDICT_SLACK - 2);
 
+  logic [SENTQ_DEPTH-1:0]            sent_entry_valid;
+  logic [SENTQ_DEPTH-1:0][QPN_W-1:0] sent_entry_qpn;
+  logic [SENTQ_DEPTH-1:0]            sent_entry_leaving;
+
   jsl_retx_ackq #(
-      .DEPTH(ACK_DEPTH)
+      .DEPTH     (ACK_DEPTH),
+      .SENT_DEPTH(SENTQ_DEPTH)
   ) u_ack_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(ack_push),
-      .push_ready(ack_push_ready),
-      .push_data (ack_push_data),
-      .pop_valid (ack_valid),
-      .pop_ready (ack_ready),
-      .pop_data  (ack_data),
-      .count     (ack_count),
-      .stale     (ack_stale)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (ack_push),
+      .push_ready  (ack_push_ready),
+      .push_data   (ack_push_data),
+      .pop_valid   (ack_valid),
+      .pop_ready   (ack_ready),
+      .pop_data    (ack_data),
+      .count       (ack_count),
+      .sent_valid  (sent_entry_valid),
+      .sent_qpn    (sent_entry_qpn),
+      .sent_leaving(sent_entry_leaving)
   );
 
   // READ RETIREMENTS
@@ -160,18 +167,21 @@ module jsl_retx
   sent_run_t sent_data;
 
   jsl_retx_sentq u_sent_q (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .sweep    (sweep),
-      .in_valid (sent.valid),
-      .in_ready (sent.ready),
-      .in_data  (sent.data),
-      .out_valid(sent_valid),
-      .out_ready(sent_ready),
-      .out_data (sent_data),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweep        (sweep),
+      .in_valid     (sent.valid),
+      .in_ready     (sent.ready),
+      .in_data      (sent.data),
+      .out_valid    (sent_valid),
+      .out_ready    (sent_ready),
+      .out_data     (sent_data),
       /* verilator lint_off PINCONNECTEMPTY */  // fill level not needed
-      .count    ()
+      .count        (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .entry_valid  (sent_entry_valid),
+      .entry_qpn    (sent_entry_qpn),
+      .entry_leaving(sent_entry_leaving)
   );
 
   // SEND WINDOW
@@ -222,6 +232,7 @@ module jsl_retx
   logic                        qp_err_valid;
   qp_err_t                     qp_err_data;
   logic                        drop_ack;
+  logic       [   STALE_W-1:0] drop_stale;
   logic                        timeout_seen;
   logic                        ack_req_sent;
 
@@ -278,6 +289,7 @@ module jsl_retx
       .qp_err_valid   (qp_err_valid),
       .qp_err_data    (qp_err_data),
       .drop_ack       (drop_ack),
+      .drop_stale     (drop_stale),
       .timeout_seen   (timeout_seen),
       .ack_req_sent   (ack_req_sent)
   );
@@ -579,8 +591,8 @@ module jsl_retx
   assign cnt_ids[3]  = cnt_id_t'(CNT_RETX_NACK);
   assign cnt_ids[4]  = cnt_id_t'(CNT_RETX_TIMEOUT);
 
-  // The window and the ACK queue can each drop an ACK in the same cycle.
-  assign pend_add[0] = PEND_W'(drop_ack) + PEND_W'(ack_stale);
+  // A taken ACK can be dropped and also carry the stale ACKs queued into it.
+  assign pend_add[0] = PEND_W'(drop_ack) + PEND_W'(drop_stale);
   assign pend_add[1] = PEND_W'(timeout_seen);
   assign pend_add[2] = PEND_W'(ack_req_sent);
   assign pend_add[3] = (add_valid && !add_timeout) ? PEND_W'(add_count) : '0;

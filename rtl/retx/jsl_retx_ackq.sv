@@ -4,19 +4,23 @@ module jsl_retx_ackq
   import jsl_retx_pkg::*;
 #(
     parameter int DEPTH = 32,
+    parameter int SENT_DEPTH = SENTQ_DEPTH,
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int CW = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               push_valid,
-    output logic               push_ready,
-    input  ack_item_t          push_data,
-    output logic               pop_valid,
-    input  logic               pop_ready,
-    output ack_item_t          pop_data,
-    output logic      [CW-1:0] count,       // entries and the staged ACK
-    output logic               stale        // plain ACK behind its queued one dropped
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  push_valid,
+    output logic                                  push_ready,
+    input  ack_item_t                             push_data,
+    output logic                                  pop_valid,
+    input  logic                                  pop_ready,
+    output ack_item_t                             pop_data,
+    output logic      [        CW-1:0]            count,        // entries and the staged ACK
+    // sent queue entries
+    input  logic      [SENT_DEPTH-1:0]            sent_valid,
+    input  logic      [SENT_DEPTH-1:0][QPN_W-1:0] sent_qpn,
+    input  logic      [SENT_DEPTH-1:0]            sent_leaving
 );
 
   localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
@@ -32,19 +36,22 @@ module jsl_retx_ackq
   endfunction
 
   // An open entry is plain and still takes merges.
-  ack_item_t             entry    [DEPTH];
-  logic      [DEPTH-1:0] open;
-  logic      [   AW-1:0] wr_ptr;
-  logic      [   AW-1:0] rd_ptr;
-  logic      [   CW-1:0] stored;
-  logic                  pop;
+  ack_item_t                  entry    [DEPTH];
+  logic      [SENT_DEPTH-1:0] wait_mask[DEPTH];  // sent entries queued ahead of the ACK
+  logic      [     DEPTH-1:0] open;
+  logic      [     DEPTH-1:0] waits;
+  logic      [        AW-1:0] wr_ptr;
+  logic      [        AW-1:0] rd_ptr;
+  logic      [        CW-1:0] stored;
+  logic                       pop;
 
   // INPUT STAGE
   // The ACK is registered before the search, so the search starts from a flop
   // and not from the end of the verdict decode.
-  logic                  in_valid;
-  ack_item_t             in_item;
-  logic                  in_plain;
+  logic                       in_valid;
+  ack_item_t                  in_item;
+  logic                       in_plain;
+  logic      [SENT_DEPTH-1:0] in_mask;
 
   assign push_ready = (count != CW'(DEPTH));
   assign count = stored + CW'(in_valid);
@@ -64,12 +71,28 @@ module jsl_retx_ackq
     end
   end
 
+  // SENT ENTRIES AHEAD OF THE ACK
+  // The compare runs in the staging cycle, so it also sees the entry that a
+  // sent packet of the QP merged or allocated into in the push cycle.
+  always_comb begin
+    for (int e = 0; e < SENT_DEPTH; e++) begin
+      in_mask[e] = sent_valid[e] && !sent_leaving[e] && (sent_qpn[e] == in_item.qpn);
+    end
+  end
+
   // SEARCH
   logic [DEPTH-1:0] same;  // open entry of the staged ACK's QP and generation
   logic [DEPTH-1:0] leaving;
+  logic [DEPTH-1:0] stale_full;
+  logic [DEPTH-1:0] folding;
+  logic [DEPTH-1:0] discarding;
   logic [PSN_W-1:0] queued_psn;
   logic [MSN_W-1:0] queued_credit;
-  logic             merge;
+  logic             target_full;
+  logic             hit;
+  logic             fold;
+  logic             discard;
+  logic             overflow;  // stale ACK behind an entry with a full count
   logic             alloc;
   logic             psn_ahead;  // staged PSN at or after the queued one
   logic             credit_newer;
@@ -78,12 +101,15 @@ module jsl_retx_ackq
   always_comb begin
     queued_psn    = '0;
     queued_credit = '0;
+    target_full   = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
       same[i] = open[i] && (entry[i].qpn == in_item.qpn) && (entry[i].gen == in_item.gen);
       leaving[i] = pop && (rd_ptr == AW'(i));
+      stale_full[i] = (entry[i].stale == '1);
       if (same[i]) begin
         queued_psn    = queued_psn | entry[i].ack_psn;
         queued_credit = queued_credit | entry[i].credit;
+        target_full   = target_full | stale_full[i];
       end
     end
   end
@@ -91,21 +117,21 @@ module jsl_retx_ackq
   assign psn_ahead = (in_item.ack_psn - queued_psn) < HALF;
   assign credit_newer = precedes(queued_credit, in_item.credit);
 
-  // The head that leaves in this cycle is never merged into, and the ACK takes
-  // a new entry behind it instead.
-  assign merge = in_valid && in_plain && ((same & ~leaving) != '0);
-  assign alloc = in_valid && !merge;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stale <= 1'b0;
-    end else begin
-      stale <= merge && !psn_ahead;
-    end
-  end
+  // The head that leaves in this cycle is never merged into, and the ACK
+  // takes a new entry behind it instead. A stale ACK whose entry cannot count
+  // one more also takes a new entry, because the count must not saturate.
+  // That entry is left closed, so a newer ACK does not fold into it and the
+  // stale ACK is still dropped and counted at the window.
+  assign hit = in_valid && in_plain && ((same & ~leaving) != '0);
+  assign fold = hit && psn_ahead;
+  assign discard = hit && !psn_ahead && !target_full;
+  assign overflow = hit && !psn_ahead && target_full;
+  assign alloc = in_valid && !fold && !discard;
+  assign folding = fold ? (same & ~leaving) : '0;
+  assign discarding = discard ? (same & ~leaving) : '0;
 
   // POINTERS
-  assign pop_valid = (stored != '0);
+  assign pop_valid = (stored != '0) && !waits[rd_ptr];
   assign pop = pop_valid && pop_ready;
 
   always_ff @(posedge clk) begin
@@ -125,23 +151,35 @@ module jsl_retx_ackq
   end
 
   // STORAGE
-  // A new entry and a merge write the same fields from the staged ACK, so
-  // only the enables differ.
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     logic take;
-    logic fold;
 
     assign take = alloc && (wr_ptr == AW'(i));
-    assign fold = merge && same[i] && !leaving[i] && psn_ahead;
+    assign waits[i] = (wait_mask[i] != '0);
 
     always_ff @(posedge clk) begin
       if (take) begin
         entry[i] <= in_item;
-      end else if (fold) begin
+      end else if (folding[i]) begin
         entry[i].ack_psn <= in_item.ack_psn;
         if (credit_newer) begin
           entry[i].credit <= in_item.credit;
         end
+      end else if (discarding[i]) begin
+        entry[i].stale <= entry[i].stale + 1'b1;
+      end
+    end
+
+    // A merged ACK waits for the sent entries of both ACKs.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wait_mask[i] <= '0;
+      end else if (take) begin
+        wait_mask[i] <= in_mask;
+      end else if (folding[i]) begin
+        wait_mask[i] <= (wait_mask[i] | in_mask) & ~sent_leaving;
+      end else begin
+        wait_mask[i] <= wait_mask[i] & ~sent_leaving;
       end
     end
 
@@ -151,8 +189,8 @@ module jsl_retx_ackq
       if (!rst_n) begin
         open[i] <= 1'b0;
       end else if (take) begin
-        open[i] <= in_plain;
-      end else if (leaving[i] || (in_valid && !in_plain && same[i])) begin
+        open[i] <= in_plain && !overflow;
+      end else if (leaving[i] || (alloc && same[i])) begin
         open[i] <= 1'b0;
       end
     end

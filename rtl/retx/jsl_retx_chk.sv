@@ -8,84 +8,109 @@ module jsl_retx_chk
     parameter  int  ACK_DEPTH = 32,
     localparam int  AW        = $clog2(DEPTH),
     localparam type item_t    = jsl_retx_pkg::ack_item_t,
-    localparam type mask_t    = logic [ACK_DEPTH-1:0]
+    localparam type mask_t    = logic                    [ACK_DEPTH-1:0]
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    sweep,
-    input logic    cmd_valid,
-    input logic    cmd_ready,
-    input logic    cmd_done,
-    input logic    sent_ready,
-    input logic    retire_in_valid,
-    input logic    retire_in_ready,
+    input logic clk,
+    input logic rst_n,
+    input logic sweep,
+    input logic cmd_valid,
+    input logic cmd_ready,
+    input logic cmd_done,
+    input logic sent_ready,
+    input logic retire_in_valid,
+    input logic retire_in_ready,
     input retire_t retire_in_data,
-    input logic    retire_out_valid,
-    input logic    retire_out_ready,
+    input logic retire_out_valid,
+    input logic retire_out_ready,
     input retire_t retire_out_data,
-    input logic    rtq_valid,
-    input logic    rtq_ready,
-    input rtq_t    rtq_data,
-    input logic    msgack_valid,
-    input logic    msgack_ready,
+    input logic rtq_valid,
+    input logic rtq_ready,
+    input rtq_t rtq_data,
+    input logic msgack_valid,
+    input logic msgack_ready,
     input msgack_t msgack_data,
-    input logic    loss_valid,
-    input logic    loss_ready,
-    input loss_t   loss_data,
-    input logic    ctl_valid,
-    input logic    ctl_ready,
+    input logic loss_valid,
+    input logic loss_ready,
+    input loss_t loss_data,
+    input logic ctl_valid,
+    input logic ctl_ready,
     input tx_pkt_t ctl_data,
-    input logic    ack_push,
-    input logic    ack_push_ready,
-    input item_t   ack_push_data,
-    input logic    verdict_hold,
-    input logic    ack_valid,
-    input logic    ack_ready,
-    input item_t   ack_data,
-    input int      ack_count,
-    input int      ackq_stored,
-    input int      ackq_rd_ptr,
-    input mask_t   ackq_open,
-    input item_t   ackq_entry       [ACK_DEPTH],
-    input logic    ackq_merge,
-    input logic    ackq_met_leaving,
-    input logic    ackq_close,
-    input logic    ack_stale,
-    input logic    drop_ack,
-    input logic    resend_push,
-    input logic    resend_push_ready,
-    input logic    batch_push,
-    input logic    batch_push_ready,
-    input logic    ctl_push,
-    input logic    ctl_push_ready,
-    input logic    event_push,
-    input logic    event_push_ready,
-    input logic    link_push,
-    input logic    link_push_ready,
-    input logic    retire_push,
-    input logic    retire_push_ready,
-    input logic    gap_nack_taken,
-    input logic    gap_behind_cursor,
-    input logic    expiry_meets_ack,              // expiry and ACK of one QP offered together
-    input nack_e   ack_nack,
-    input logic    retry_limit,
-    input logic    window_cmd,
+    input logic ack_push,
+    input logic ack_push_ready,
+    input item_t ack_push_data,
+    input logic verdict_hold,
+    input logic ack_valid,
+    input logic ack_ready,
+    input item_t ack_data,
+    input int ack_count,
+    input int ackq_stored,
+    input int ackq_rd_ptr,
+    input mask_t ackq_open,
+    input item_t ackq_entry[ACK_DEPTH],
+    input logic ackq_merge,
+    input logic ackq_met_leaving,
+    input logic ackq_close,
+    input logic ackq_alloc,
+    input int ackq_wr_ptr,
+    input mask_t ackq_folding,
+    input mask_t ackq_discarding,
+    input mask_t ackq_leaving,
+    input logic ackq_target_full,
+    input logic ackq_stale_alloc,  // stale ACK given an entry of its own
+    input logic drop_ack,
+    input logic [STALE_W-1:0] drop_stale,
+    input logic resend_push,
+    input logic resend_push_ready,
+    input logic batch_push,
+    input logic batch_push_ready,
+    input logic ctl_push,
+    input logic ctl_push_ready,
+    input logic event_push,
+    input logic event_push_ready,
+    input logic link_push,
+    input logic link_push_ready,
+    input logic retire_push,
+    input logic retire_push_ready,
+    input logic gap_nack_taken,
+    input logic gap_behind_cursor,
+    input logic expiry_meets_ack,  // expiry and ACK of one QP offered together
+    input nack_e ack_nack,
+    input logic retry_limit,
+    input logic window_cmd,
     input cmd_op_e window_cmd_op,
-    input logic    cmd_to_reset,
-    input logic    window_busy,                   // PSNs sent and not acknowledged
-    input logic    ack_window_drop,
-    input logic    take_first,                    // a command or a Read retirement
-    input logic    ok_exp,
-    input logic    ok_ack,
-    input logic    ok_sent,
-    input logic    take_exp,
-    input logic    take_ack,
-    input logic    take_sent,
-    input int      pool_free,          // scoreboards free, queued or prefetched
+    input logic cmd_to_reset,
+    input logic window_busy,  // PSNs sent and not acknowledged
+    input logic ack_window_drop,
+    input logic take_first,  // a command or a Read retirement
+    input logic ok_exp,
+    input logic ok_ack,
+    input logic ok_sent,
+    input logic take_exp,
+    input logic take_ack,
+    input logic take_sent,
+    input int pool_free,  // scoreboards free, queued or prefetched
+
+    // window record
+    input logic             win_write,
+    input logic [PSN_W-1:0] record_una,
+    input logic [PSN_W-1:0] record_next,
+    input logic [MSN_W-1:0] record_head,
+    input logic [MSN_W-1:0] record_top,
+    input logic             ack_applied,      // an ACK written to a live window
+    input logic [MSN_W-1:0] credit_before,
+    input logic [MSN_W-1:0] credit_after,
+    input logic             read_run,         // a read response run in stage 2
+    input logic             read_run_msg_we,
+    input logic [MSN_W-1:0] top_before,
+    input logic [MSN_W-1:0] top_after,
 
     // sent queue
     input logic sentq_live,  // a first send offered
     input logic sentq_take,
+    input logic sentq_in_read_resp,
+    input logic sentq_in_last,
+    input opcode_e sentq_in_opcode,
+    input logic [AW-1:0] sentq_tail,
     input logic sentq_merge,
     input logic sentq_alloc,
     input logic [DEPTH-1:0] sentq_hit,
@@ -223,21 +248,36 @@ module jsl_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sentq_out_valid |-> (sentq_out_data.count != '0) && (sentq_out_data.count <= RUN_W'(RUN_MAX)));
 
-  // merging into a waiting head raises only its count
-  sent_run_t sentq_head_fixed;
-
-  always_comb begin
-    sentq_head_fixed       = sentq_out_data;
-    sentq_head_fixed.count = '0;
-  end
-
+  // the head is never merged into, so a waiting head does not change
   a_sentq_head_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       sentq_out_valid && !sentq_out_ready |=> sentq_out_valid && $stable(
-      sentq_head_fixed
-  ) && (sentq_out_data.count >= $past(
-      sentq_out_data.count
-  )));
+      sentq_out_data
+  ));
+  a_sentq_head_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) !sentq_hit[sentq_head]);
+
+  // A read response entry takes only read responses, and a message run only
+  // one-packet messages that are not Reads.
+  logic sentq_kind_ok;
+
+  always_comb begin
+    sentq_kind_ok = 1'b1;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (sentq_hit[e] && sentq_merge) begin
+        if (sentq_run[e].read_resp != sentq_in_read_resp) begin
+          sentq_kind_ok = 1'b0;
+        end
+        if (!sentq_in_read_resp && (!sentq_in_last || !sentq_run[e].last ||
+                                         sentq_in_opcode == OP_READ_REQ)) begin
+          sentq_kind_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_sentq_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) sentq_kind_ok);
 
   a_sentq_order :
   assert property (@(posedge clk) disable iff (!rst_n) sentq_order_ok);
@@ -351,16 +391,113 @@ module jsl_retx_chk
       ack_valid && !ack_head_plain |-> (ack_order_in != ack_order_out) &&
       (ack_data == ack_order[ack_order_out]));
 
+  // NO MERGE INTO A LEAVING ACK, NO SATURATED STALE COUNT
+  a_ack_fold_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ackq_folding | ackq_discarding) & ackq_leaving) == '0);
+  a_ack_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ackq_folding | ackq_discarding));
+  a_ack_stale_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ackq_discarding != '0 |-> !ackq_target_full);
+
+  // QUEUED CREDIT NEVER MOVES BACK
+  logic [MSN_W-1:0] ack_credit_past[ACK_DEPTH];
+  mask_t ack_entry_kept;  // held last cycle and not written by a new ACK
+  mask_t ack_credit_back;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < ACK_DEPTH; i++) begin
+      int age;
+      age = (i - ackq_rd_ptr + ACK_DEPTH) % ACK_DEPTH;
+      ack_credit_past[i] <= ackq_entry[i].credit;
+      ack_entry_kept[i] <= rst_n && (age < ackq_stored) && !ackq_leaving[i] &&
+          !(ackq_alloc && ackq_wr_ptr == i);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ACK_DEPTH; i++) begin
+      logic [MSN_W-1:0] moved;
+      moved = ackq_entry[i].credit - ack_credit_past[i];
+      ack_credit_back[i] = ack_entry_kept[i] && (moved >= (MSN_W'(1) << (MSN_W - 1)));
+    end
+  end
+
+  a_ack_credit_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_credit_back == '0);
+
+  // AN ACK WAITS FOR THE SENT ENTRIES OF ITS QP QUEUED BEFORE IT
+  // Each entry is stamped with the cycle of its allocation, and each ACK
+  // entry with the push cycle of the newest ACK folded into it. A sent entry
+  // allocated in the push cycle counts as queued before the ACK.
+  longint stamp_now;
+  longint sent_stamp[DEPTH];
+  longint ack_stamp[ACK_DEPTH];
+  logic sent_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_now <= 0;
+    end else begin
+      stamp_now <= stamp_now + 1;
+      if (sentq_take && sentq_alloc) begin
+        sent_stamp[sentq_tail] <= stamp_now;
+      end
+      for (int i = 0; i < ACK_DEPTH; i++) begin
+        if ((ackq_alloc && ackq_wr_ptr == i) || ackq_folding[i]) begin
+          ack_stamp[i] <= stamp_now - 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sent_ahead = 1'b0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (sentq_valid[e] && (sentq_run[e].qpn == ack_data.qpn) &&
+          (sent_stamp[e] <= ack_stamp[ackq_rd_ptr])) begin
+        sent_ahead = 1'b1;
+      end
+    end
+  end
+
+  a_ack_after_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid && ack_ready |-> !sent_ahead);
+
+  // WINDOW RECORD
+  // The closed form of a sent run relies on both bounds.
+  logic [PSN_W-1:0] record_span;
+  logic [MSN_W-1:0] record_open;
+
+  assign record_span = record_next - record_una;
+  assign record_open = record_top - record_head;
+
+  a_win_span :
+  assert property (@(posedge clk) disable iff (!rst_n) win_write |-> record_span <= PSN_W'(WIN));
+  a_win_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_write |-> record_open <= MSN_W'(MSG_WIN));
+  a_win_credit_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_applied |-> (credit_after - credit_before) < (MSN_W'(1) << (MSN_W - 1)));
+  a_read_run_no_message :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_run |-> !read_run_msg_we && (top_after == top_before));
+
   c_ack_merge :
   cover property (@(posedge clk) disable iff (!rst_n) ackq_merge);
   c_ack_stale :
-  cover property (@(posedge clk) disable iff (!rst_n) ack_stale);
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_discarding != '0);
+  c_ack_stale_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_stale_alloc);
+  c_ack_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_stored != 0 && !ack_valid);
   c_ack_met_leaving :
   cover property (@(posedge clk) disable iff (!rst_n) ackq_met_leaving);
   c_ack_close :
   cover property (@(posedge clk) disable iff (!rst_n) ackq_close);
   c_ack_two_drops :
-  cover property (@(posedge clk) disable iff (!rst_n) ack_stale && drop_ack);
+  cover property (@(posedge clk) disable iff (!rst_n) drop_stale != '0 && drop_ack);
 
   // SCOREBOARD POOL LOW-WATER MARK
   // The mark spans resets, so it is set once at time zero rather than by a reset.

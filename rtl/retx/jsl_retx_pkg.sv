@@ -11,6 +11,7 @@ package jsl_retx_pkg;
   localparam int RUN_MAX = 8;  // sent packets in one run
   localparam int RUN_W = 4;
   localparam int SENTQ_DEPTH = 16;
+  localparam int STALE_W = 2;  // stale plain ACKs discarded into one queued ACK
 
   // scoreboard entry, both bitmaps relative to una
   typedef struct packed {
@@ -20,16 +21,17 @@ package jsl_retx_pkg;
 
   // ACK verdict as kept in the input queue
   typedef struct packed {
-    logic [QPN_W-1:0]  qpn;
-    logic [GEN_W-1:0]  gen;
-    logic [PSN_W-1:0]  ack_psn;
-    logic [MSN_W-1:0]  credit;
-    nack_e             nack;
-    logic [PSN_W-1:0]  nack_psn;
-    logic              ecn_echo;
-    logic [PATH_W-1:0] ecn_path;
-    logic              sack_present;
-    logic [WIN-1:0]    sack;
+    logic [QPN_W-1:0]   qpn;
+    logic [GEN_W-1:0]   gen;
+    logic [PSN_W-1:0]   ack_psn;
+    logic [MSN_W-1:0]   credit;
+    nack_e              nack;
+    logic [PSN_W-1:0]   nack_psn;
+    logic               ecn_echo;
+    logic [PATH_W-1:0]  ecn_path;
+    logic               sack_present;
+    logic [WIN-1:0]     sack;
+    logic [STALE_W-1:0] stale;
   } ack_item_t;
 
   // run of sent packets of one QP, packet i with PSN psn + i and MSN msn + i

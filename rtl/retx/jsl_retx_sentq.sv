@@ -7,19 +7,23 @@ module jsl_retx_sentq
     localparam int AW    = $clog2(DEPTH),
     localparam int CW    = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               sweep,
-    input  logic               in_valid,
-    output logic               in_ready,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             sweep,
+    input  logic                             in_valid,
+    output logic                             in_ready,
     // the send counter index is not kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sent_t              in_data,
+    input  sent_t                            in_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic               out_valid,
-    input  logic               out_ready,
-    output sent_run_t          out_data,
-    output logic      [CW-1:0] count
+    output logic                             out_valid,
+    input  logic                             out_ready,
+    output sent_run_t                        out_data,
+    output logic      [   CW-1:0]            count,
+    // entries as the ACK queue sees them
+    output logic      [DEPTH-1:0]            entry_valid,
+    output logic      [DEPTH-1:0][QPN_W-1:0] entry_qpn,
+    output logic      [DEPTH-1:0]            entry_leaving
 );
 
   // ENTRIES
@@ -78,6 +82,15 @@ module jsl_retx_sentq
   assign leaving = pop ? (DEPTH'(1) << head) : '0;
   assign entering = (take && alloc) ? (DEPTH'(1) << tail) : '0;
   assign closing = (take && alloc) ? same_qp : '0;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_qpn[e] = run[e].qpn;
+    end
+  end
+
+  assign entry_valid   = valid;
+  assign entry_leaving = leaving;
 
   always_comb begin
     fresh           = '0;

@@ -59,6 +59,7 @@ module jsl_retx_win
     output logic                         qp_err_valid,
     output qp_err_t                      qp_err_data,
     output logic                         drop_ack,
+    output logic        [   STALE_W-1:0] drop_stale,       // stale ACKs queued into a live ACK
     output logic                         timeout_seen,
     output logic                         ack_req_sent
 );
@@ -321,6 +322,7 @@ module jsl_retx_win
       .qp_err_valid   (qp_err_valid),
       .qp_err_data    (qp_err_data),
       .drop_ack       (drop_ack),
+      .drop_stale     (drop_stale),
       .timeout_seen   (timeout_seen),
       .ack_req_sent   (ack_req_sent)
   );

@@ -40,6 +40,7 @@ module jsl_retx_win_stage2
     output logic                        qp_err_valid,
     output qp_err_t                     qp_err_data,
     output logic                        drop_ack,
+    output logic       [   STALE_W-1:0] drop_stale,
     output logic                        timeout_seen,
     output logic                        ack_req_sent
 );
@@ -154,6 +155,7 @@ module jsl_retx_win_stage2
     qp_err_valid    = 1'b0;
     qp_err_data     = '{qpn: s2_op.qpn, gen: w.gen, status: ST_RETRY};
     drop_ack        = 1'b0;
+    drop_stale      = '0;
     timeout_seen    = 1'b0;
     ack_req_sent    = 1'b0;
     cmd_done        = 1'b0;
@@ -268,6 +270,11 @@ module jsl_retx_win_stage2
 
         OK_ACK: begin
           live = (w.state == QPS_RTS) && (w.gen == a.gen);
+          // Plain ACKs discarded behind this one in the queue are counted
+          // only now, so those of a dead generation count nothing.
+          if (live) begin
+            drop_stale = a.stale;
+          end
           if (live && !p.ack_in_window) begin
             // An ACK overtaken by a later one is dropped, but a refused PSN of
             // its NACK is still remembered while it is outstanding, and its

@@ -2256,15 +2256,17 @@ module tb_retx;
 
   int merge_seen;  // plain ACKs merged into a queued one
   int stale_seen;  // plain ACKs dropped behind a queued one
-  int two_drops;  // cycles with a drop in the window and one in the queue
+  int two_drops;  // an ACK dropped in the window with late ACKs queued into it
+  int stale_taken;  // late ACKs counted as their entry was taken
   int left_seen;  // plain ACKs that met their QP's entry as it left
   bit ack_taken;  // the window took an ACK
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_ack_q.merge) merge_seen <= merge_seen + 1;
-      if (dut.ack_stale) stale_seen <= stale_seen + 1;
-      if (dut.ack_stale && dut.drop_ack) two_drops <= two_drops + 1;
+      if (dut.u_ack_q.fold) merge_seen <= merge_seen + 1;
+      if (dut.u_ack_q.discard) stale_seen <= stale_seen + 1;
+      if (dut.drop_stale != 0 && dut.drop_ack) two_drops <= two_drops + 1;
+      stale_taken <= stale_taken + int'(dut.drop_stale);
       if (dut.u_ack_q.in_valid && dut.u_ack_q.in_plain &&
           ((dut.u_ack_q.same & dut.u_ack_q.leaving) != '0)) begin
         left_seen <= left_seen + 1;
@@ -2332,9 +2334,12 @@ module tb_retx;
 
   // One burst behind the stalled window. The testbench follows the queue's
   // rule only to keep the entries below hold and to offer late plain ACKs
-  // while their QP's merged ACK is queued.
+  // while their QP's merged ACK is queued. An entry counts at most three late
+  // ACKs, and the fourth takes an entry of its own. Later late ACKs have
+  // falling PSNs, so none is folded away uncounted.
   task automatic ack_burst();
     bit open[MERGE_QPS];
+    int late[MERGE_QPS];
     int opened_at[MERGE_QPS];
     int entries;
     int last;
@@ -2343,6 +2348,7 @@ module tb_retx;
     last = -1;
     for (int i = 0; i < MERGE_QPS; i++) begin
       open[i] = 0;
+      late[i] = 0;
       opened_at[i] = 0;
     end
     // overtaken congestion echoes at the head, dropped as the window starts again
@@ -2363,11 +2369,13 @@ module tb_retx;
         ack(q, merge_psn(q, 3), merge_credit(q));
         if (!open[i]) begin
           open[i] = 1;
+          late[i] = 0;
           entries++;
           opened_at[i] = entries;
         end
-      end else if (kind < 7 && open[i]) begin
+      end else if (kind < 7 && open[i] && late[i] < 3) begin
         ack(q, 24'(m_una[q] - 24'($urandom_range(1, 4))), merge_credit(q));
+        late[i]++;
       end else begin
         ack_other(q);
         open[i] = 0;
@@ -2383,7 +2391,7 @@ module tb_retx;
     loss_stop = 0;
     if (last >= 0) begin
       for (int k = 0; k < 4; k++) begin
-        ack(MERGE_FIRST + last, 24'(m_una[MERGE_FIRST+last] - 24'($urandom_range(1, 4))),
+        ack(MERGE_FIRST + last, 24'(m_una[MERGE_FIRST+last] - 24'(5 + k)),
             merge_credit(MERGE_FIRST + last));
       end
     end
@@ -2416,6 +2424,7 @@ module tb_retx;
   task automatic test_ack_merge();
     merge_seen = 0;
     stale_seen = 0;
+    stale_taken = 0;
     two_drops  = 0;
     for (int q = MERGE_FIRST; q < MERGE_FIRST + MERGE_QPS; q++) open_qp(q, 24'(q * 4000 + 3), 1000);
     open_qp(MERGE_HOLDER, 24'd700, 1000);
@@ -2423,11 +2432,11 @@ module tb_retx;
       merge_refill();
       ack_burst();
     end
-    $display("%0t: ACK bursts, %0d merged, %0d dropped in the queue, %0d cycles with two drops",
-             $time, merge_seen, stale_seen, two_drops);
+    $display("%0t: ACK bursts, %0d merged, %0d late in the queue, %0d counted at the window, %0d with their entry dropped",
+             $time, merge_seen, stale_seen, stale_taken, two_drops);
     if (merge_seen == 0) fail("no ACK merged behind the stalled window");
     if (stale_seen == 0) fail("no late ACK dropped in the queue");
-    if (two_drops == 0) fail("no cycle dropped an ACK in the window and in the queue");
+    if (stale_seen != 0 && stale_taken == 0) fail("no late ACK count reached the window");
     merge_seen = 0;
     left_seen  = 0;
     ack_flow(400);
