@@ -5,6 +5,7 @@ module tb_retx;
   import jsl_retx_pkg::sent_run_t;
   import jsl_retx_pkg::window_t;
   import jsl_retx_pkg::msg_row_t;
+  import jsl_retx_pkg::ack_item_t;
 
   localparam int QPS = 16;
   localparam int BOARDS = 4;
@@ -114,6 +115,7 @@ module tb_retx;
   int                gap_resends = 0;  // PSNs resent on a gap NACK
   bit                timing_check;
   bit                model_off;  // outputs recorded, the model left alone
+  bit                ack_early;  // an ACK may meet its packets in the sent queue
 
   // expected and observed results since the last checkpoint
   typedef struct packed {
@@ -754,7 +756,7 @@ module tb_retx;
     v.desc.th.ecn_path = ecn_path;
     v.desc.th.sack_present = (sack != '0);
     v.desc.th.sack = sack;
-    if (!model_off) after_sent(q);
+    if (!model_off && !ack_early) after_sent(q);
     if (!model_off) clear_of_deadline(q);
     @(negedge clk);
     #1;
@@ -2450,6 +2452,208 @@ module tb_retx;
     close_qp(MERGE_HOLDER);
   endtask
 
+  // ACK ORDER AGAINST THE SENT QUEUE
+  // The model takes the packets as they are offered and then the ACKs, which
+  // is the order the tracker must keep while the packets still wait.
+  longint run_taken_at[QPS];
+  longint ack_taken_at[QPS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.take_sent) run_taken_at[dut.u_win.sent_data.qpn] <= cycle;
+    if (rst_n && dut.ack_valid && dut.ack_ready) ack_taken_at[dut.ack_data.qpn] <= cycle;
+  end
+
+  task automatic drain_intake();
+    while (dut.u_sent_q.count != 0 || dut.ack_count != 0) @(posedge clk);
+    idle(8);
+  endtask
+
+  // An ACK for PSNs of a run still queued waits for the run, and an ACK folded
+  // into it later also waits for the runs queued before the later ACK.
+  task automatic test_ack_wait();
+    logic [23:0] first;
+    open_qp(1, 24'h5F0, 1000);
+    open_qp(2, 24'h40, 1000);
+    first = m_next[1];
+    hold_on();
+    ack_early = 1;
+    send_one(2);
+    for (int i = 0; i < 3; i++) send_one(1);
+    ack(1, 24'(first + 24'd2), 24'd1);
+    idle(2);
+    if (dut.u_ack_q.stored != 1 || dut.ack_valid) fail("the ACK behind the run does not wait");
+    send_message(1, 2);
+    send_one(1);
+    ack(1, m_next[1], 24'd3);
+    idle(2);
+    if (dut.u_ack_q.stored != 1) fail("the later ACK was not folded into the waiting one");
+    hold_window = 0;
+    @(negedge clk);
+    #1;
+    cmd.valid = 1'b0;
+    drain_intake();
+    ack_early = 0;
+    $display("%0t: ACK taken at %0d, last run of its QP at %0d", $time, ack_taken_at[1],
+             run_taken_at[1]);
+    if (ack_taken_at[1] <= run_taken_at[1]) fail("the ACK was taken ahead of a run queued before it");
+    check_window("ACK behind queued runs", 1);
+    checkpoint("ACK behind queued runs");
+    close_qp(1);
+    close_qp(2);
+  endtask
+
+  // Late plain ACKs behind a queued one count only when the window takes it.
+  // The fourth takes an entry of its own, which a newer ACK does not join.
+  task automatic test_stale_count();
+    int dropped_at_start;
+    open_qp(1, 24'h123, 1000);
+    open_qp(MERGE_HOLDER, 24'd700, 1000);
+    for (int i = 0; i < 8; i++) send_message(1, 1);
+    stall_window();
+    dropped_at_start = obs_cnt[DROP_ACK_WINDOW];
+    stale_taken = 0;
+    ack(1, 24'(m_una[1] + 24'd5), 24'd2);
+    ack(1, 24'(m_una[1] - 24'd1), 24'd2);
+    ack(1, 24'(m_una[1] - 24'd2), 24'd1);
+    idle(20);
+    if (obs_cnt[DROP_ACK_WINDOW] != dropped_at_start) fail("a late ACK was counted before its entry was taken");
+    if (dut.u_ack_q.stored != 1) fail($sformatf("%0d entries for one ACK and two late ones",
+                                                dut.u_ack_q.stored));
+    loss_stop = 0;
+    drain_intake();
+    if (stale_taken != 2) fail($sformatf("%0d late ACKs counted at the window, 2 expected",
+                                         stale_taken));
+    checkpoint("late ACKs counted with their entry");
+
+    stall_window();
+    ack(1, 24'(m_una[1] + 24'd1), 24'd3);
+    for (int k = 1; k <= 4; k++) ack(1, 24'(m_una[1] - 24'(k)), 24'd3);
+    ack(1, 24'(m_una[1] + 24'd1), 24'd4);
+    idle(4);
+    if (dut.u_ack_q.stored != 3) begin
+      fail($sformatf("%0d entries after a full late count, 3 expected", dut.u_ack_q.stored));
+    end
+    loss_stop = 0;
+    drain_intake();
+    checkpoint("late ACK past a full count");
+    ack(1, m_next[1], 24'd8);
+    checkpoint("late ACKs drained");
+    close_qp(1);
+    close_qp(MERGE_HOLDER);
+  endtask
+
+  // Late ACKs queued for a QP that a command moves to ERROR or destroys
+  // before the window takes them count nothing, as its ACKs taken one at a
+  // time would.
+  task automatic test_stale_dead();
+    logic [23:0] psn;
+    logic [ 7:0] gen;
+    open_qp(1, 24'h800, 1000);
+    open_qp(2, 24'hFFFFF0, 1000);
+    open_qp(MERGE_HOLDER, 24'd700, 1000);
+    for (int i = 0; i < 4; i++) begin
+      send_message(1, 1);
+      send_message(2, 1);
+    end
+    for (int q = 1; q <= 2; q++) begin
+      stall_window();
+      model_off = 1;
+      psn = 24'(m_una[q] + 24'd3);
+      gen = m_gen[q];
+      ack(q, psn, 24'd2);
+      ack(q, 24'(psn - 24'd1), 24'd2);
+      ack(q, 24'(psn - 24'd2), 24'd2);
+      model_off = 0;
+      fork
+        if (q == 1) begin
+          do_cmd(CMD_QP_ERROR, 1, m_gen[1], base_cfg);
+        end else begin
+          gen_of[2] = gen_of[2] + 1;
+          do_cmd(CMD_QP_DESTROY, 2, gen_of[2], base_cfg);
+        end
+      join_none
+      idle(4);
+      if (!cmd.valid) fail("the command is not waiting at the stalled window");
+      loss_stop = 0;
+      wait fork;
+      drain_intake();
+      // the window takes the ACKs after the command
+      m_ack(12'(q), gen, psn, 24'd2, NACK_NONE, '0, 0, '0, 0, '0);
+    end
+    checkpoint("late ACKs of a QP moved to ERROR or destroyed");
+    close_qp(1);
+    close_qp(MERGE_HOLDER);
+  endtask
+
+  // A plain ACK that meets its QP's entry as the window takes it gets a new
+  // entry, and so does a late one, which the window then drops.
+  task automatic test_ack_leaving();
+    int left_at_start;
+    open_qp(3, 24'h2000, 1000);
+    for (int i = 0; i < 6; i++) send_message(3, 1);
+    idle(10);
+    left_at_start = left_seen;
+    ack(3, 24'(m_una[3] + 24'd1), 24'd1);
+    ack(3, 24'(m_una[3] + 24'd1), 24'd2);
+    idle(10);
+    ack(3, 24'(m_una[3] + 24'd1), 24'd2);
+    ack(3, 24'(m_una[3] - 24'd1), 24'd2);
+    idle(10);
+    if (left_seen - left_at_start != 2) begin
+      fail($sformatf("%0d ACKs met their entry as it left, 2 expected", left_seen - left_at_start));
+    end
+    ack(3, m_next[3], 24'd6);
+    checkpoint("plain ACKs meeting their leaving entry");
+    close_qp(3);
+  endtask
+
+  // Folded ACKs keep the newer credit, not the later one.
+  task automatic test_merge_credit();
+    ack_item_t head;
+    window_t   record;
+    open_qp(4, 24'h3000, 1000);
+    open_qp(MERGE_HOLDER, 24'd700, 1000);
+    for (int i = 0; i < 6; i++) send_message(4, 1);
+    stall_window();
+    ack(4, 24'(m_una[4] + 24'd2), 24'd5);
+    ack(4, m_una[4], 24'd4);
+    ack(4, 24'(m_una[4] + 24'd1), 24'd3);
+    ack(4, m_una[4], 24'h800006);
+    idle(4);
+    head = dut.u_ack_q.entry[dut.u_ack_q.rd_ptr];
+    if (dut.u_ack_q.stored != 1 || head.credit != 24'd5 || head.ack_psn != m_una[4]) begin
+      fail($sformatf("folded ACK holds PSN %06h credit %0d in %0d entries, model %06h 5",
+                     head.ack_psn, head.credit, dut.u_ack_q.stored, m_una[4]));
+    end
+    loss_stop = 0;
+    drain_intake();
+    record = dut.u_win.u_window.g_flops.mem[4];
+    if (record.credit != m_credit[4]) fail("credit of QP 4 differs");
+    ack(4, m_next[4], 24'd6);
+    checkpoint("credits out of order across a fold");
+    close_qp(4);
+    close_qp(MERGE_HOLDER);
+  endtask
+
+  // A packet of the head's QP takes a new entry while the head waits.
+  task automatic test_head_alone();
+    open_qp(5, 24'h4400, 1000);
+    open_qp(6, 24'h10, 1000);
+    hold_on();
+    send_one(5);
+    send_one(5);
+    send_one(6);
+    send_one(5);
+    send_one(5);
+    if (dut.u_sent_q.run[dut.u_sent_q.head].count != 1) fail("a packet merged into the waiting head");
+    release_runs("the head alone", 5, 6);
+    ack(5, m_next[5], 24'd5);
+    ack(6, m_next[6], 24'd1);
+    checkpoint("the head alone");
+    close_qp(5);
+    close_qp(6);
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -2470,6 +2674,7 @@ module tb_retx;
     bp = 0;
     timing_check = 0;
     model_off = 0;
+    ack_early = 0;
     for (int i = 0; i < 64; i++) begin
       exp_cnt[i] = 0;
       obs_cnt[i] = 0;
@@ -2506,6 +2711,12 @@ module tb_retx;
     test_burst();
     test_loop();
     test_ack_merge();
+    test_ack_wait();
+    test_stale_count();
+    test_stale_dead();
+    test_ack_leaving();
+    test_merge_credit();
+    test_head_alone();
     test_reset();
 
     if (errors == 0) begin
