@@ -1009,3 +1009,83 @@ always gets a trigger. The findings and what became of them:
      - The slot is the CQE's place in the CQ's completion order, and
        software writes 12 to 63.
      - none (statements of the specification)
+
+Review of the tracker's intake merging
+--------------------------------------
+
+The sent runs and the merged ACKs at the retransmission tracker's intake were
+read by a reviewer who had no part in them, with only the interface
+specification, the architecture notes and the change in hand. The reviewer
+worked merges against NACKs, credits, generations and restarts, runs at the
+window edge and the 8-message limit, full queues and timeouts after a run,
+and found the merge rules, the window-edge and message limits, the generation
+checks and the exact counters other than ``ACK_WINDOW`` sound. The findings
+and what became of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - A burst of Read retirements holds the tracker while a run waits in
+       the sent queue. A NACK PROT for a PSN of the run is then taken first,
+       finds ``next`` short of it and is dropped, so the QP ends with RETRY
+       where one packet at a time would post REMOTE_PROT.
+     - major
+     - An ACK waits while the sent queue holds an entry of its QP that was
+       queued before it. A sent event still held in the scheduler's stream
+       by a full sent queue is not waited for (Known issues).
+     - unit ``retx`` (ACK behind a queued run, folded ACK inheriting the
+       wait)
+   * - ``ACK_WINDOW`` loses the count of a late plain ACK that a later one
+       merges into, and a stale discard of a dead generation counts.
+     - major
+     - Stale discards are counted in the entry and added when the window
+       takes it for a live QP. A late plain ACK that a later one merges into
+       is taken with it and not counted, which the specification now states
+       (Tracker event rate).
+     - unit ``retx`` (stale counts, dead QP); top-level ``small_msg_mix``
+       (bounds)
+   * - A plain ACK meets its entry as the entry leaves the queue, so the
+       rule read literally loses the newer ACK.
+     - minor
+     - The ACK takes a new entry.
+     - unit ``retx`` (ACK meeting its leaving entry)
+   * - A plain ACK merges into an entry ahead of a queued NACK, SACK or echo
+       of its QP and jumps it.
+     - minor
+     - Any ACK of the QP that is not plain closes its open entry, so merges
+       go only into the youngest entry.
+     - unit ``retx`` (ACK bursts with NACKs, SACKs and echoes)
+   * - "The newer of the two credits" read as the later arrival lets credit
+       move back.
+     - minor
+     - The newer in sequence order (modulo 2^24) is kept. Assertions check
+       that neither the queued nor the window's credit moves back.
+     - unit ``retx`` (credits out of order across a merge)
+   * - The meaning of a run of read responses was the one of a message run.
+     - minor
+     - Stated for read responses alone, with an assertion that such a run
+       writes no message slot.
+     - unit ``retx`` (read response runs)
+   * - A run taken while the timer is armed with nothing outstanding leaves
+       an empty mark, so the next expiry resends nothing.
+     - minor
+     - No change. The mark is at least one PSN, so ``una`` is always resent
+       (Timeouts), as before the change.
+     - unit ``retx`` (timeout after a run)
+   * - Above about 32 busy QPs the 16-entry sent queue rarely holds two
+       events of one QP, so the merge bound falls toward one packet every two
+       cycles.
+     - minor
+     - Stated in the specification (Tracker event rate). Not mended.
+     - none
+   * - Whether a resend is discarded while the sent queue is full, and what
+       "merging does not change when the tracker holds the verdict stream"
+       means.
+     - note
+     - Reworded.
+     - none (statements of the specification)
