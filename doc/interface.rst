@@ -1261,7 +1261,8 @@ merge events of one QP while they wait, so one operation can stand for
 several events.
 
 Sent packets wait in a sent queue of 16 entries. Resends are discarded at
-its input, because the tracker takes nothing from them. The youngest entry
+its input, also while it is full, because the tracker takes nothing from
+them. The youngest entry
 of a QP is its open entry, and an entry is closed when a later one of its QP
 is allocated. A new sent packet is merged into the open entry of its QP when
 all of these hold:
@@ -1272,7 +1273,7 @@ all of these hold:
   holds messages whose last packet has ``last`` set and the packet is a
   whole one-packet message (``last`` set, not a read response, not a
   READ_REQ) whose MSN is the entry's first MSN plus its packet count,
-* the entry does not leave the queue in the same cycle.
+* the entry is not the head of the queue.
 
 Otherwise the packet takes a new entry. The queue takes a packet in every
 cycle in which it has a free entry or the packet merges, and holds the
@@ -1280,8 +1281,8 @@ scheduler's sent stream otherwise.
 
 ACKs wait in the ACK queue of 32 entries. A plain ACK carries no NACK
 (``nack`` 0), no SACK bitmap and no ECN echo. The youngest queued ACK of a QP
-and generation is its open entry while it is plain and does not leave the
-queue in the same cycle. An ACK that is not plain takes an entry of its own
+and generation is its open entry while it is plain, does not leave the queue
+in the same cycle and has fewer than three stale ACKs counted (below). An ACK that is not plain takes an entry of its own
 and closes the open entry of its QP, so ACKs of one QP are never reordered
 across a NACK, a SACK or an ECN echo. A new plain ACK is merged into the
 open entry of its QP and generation:
@@ -1293,7 +1294,9 @@ open entry of its QP and generation:
 * When its PSN is before the entry's, it is stale and is discarded. The
   entry counts it, and when the tracker takes the entry for a QP in RTS of
   the entry's generation it adds these discards to ``ACK_WINDOW``, as one
-  ACK at a time would have counted them.
+  ACK at a time would have counted them. A stale ACK that finds three
+  already counted takes an entry of its own, which is not open, and is
+  dropped and counted when the tracker takes it.
 
 Otherwise the plain ACK takes a new entry, which becomes the open one. An
 older plain ACK that a later one merges into is taken with it, and the
@@ -1301,10 +1304,12 @@ merged ACK counts ``ACK_WINDOW`` once if the tracker drops it. The verdict
 stream is held at the same fill level as before, with the ACK being merged
 counted as an entry.
 
-An ACK is not taken while the sent queue holds an entry of its QP that was
-queued before the ACK arrived. Each ACK entry records those sent entries
-(and the one its QP's sent packet enters in the same cycle), a merge joins
-the records of both ACKs, and a record clears as its sent entry leaves.
+An ACK is not taken while the sent queue holds an entry of its QPN that was
+queued before the ACK arrived, whatever the entry's generation. Each ACK
+entry records those sent entries (and the one its QP's sent packet enters in
+the same cycle), a merge joins the records of both ACKs, and a record clears
+as its sent entry leaves. A waiting ACK at the head holds the ACKs of every
+QP behind it.
 While the ACK at the head waits, expiries and sent runs are taken, so the
 wait ends after at most the 16 sent entries.
 
