@@ -330,7 +330,7 @@ several events of one QP. Two queues in front of it merge events that wait:
   merge. A merge compares only equalities against the open entry of the QP,
   and the incremented PSN and MSN are computed once at the input. The queue
   drops resends, because the window changes nothing for them. It never merges
-  into the head while the window takes it.
+  into its head entry, so its ready does not wait for the window's take.
 * The ACK queue ``jsl_retx_ackq`` holds 32 ACKs in flops behind an input
   register, so its search of the QPN and generation starts from a flop. It
   merges a plain ACK into the open plain entry of its QP and generation,
