@@ -22,10 +22,10 @@ Tests
 
 - test ``tx_sched_rate`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 1 is 0.895 packets per cycle in Verilator, against the specification's 0.9, see Targets.
 - test ``tx_sched_rate_6`` in verilator, failing with ``the scheduler sends fewer than 0.90 packets per cycle``: the scheduler's packet rate at seed 6 is 0.892 packets per cycle in Verilator, against the specification's 0.9, see Targets.
-- test ``small_msg_rate`` in verilator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of one-beat Writes send 0.451 first packets per cycle at seed 1 in the simulator, against the specification's 0.9, because the retransmission tracker takes one event per cycle and each packet needs two (its sent event and its ACK), see Targets.
+- test ``small_msg_rate`` in verilator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of one-beat Writes with instance B as the peer send 0.457 first packets per cycle at seed 1 in the simulator, against the specification's 0.9, because each QP holds eight send records and eight messages of credit over a loop of about 160 cycles through B's placement and retirement, see Targets.
 - test ``small_msg_rate`` in simulator, failing with ``packets per cycle, at least 0.9 required``: as in Verilator.
-- test ``small_msg_rate_peer`` in simulator, failing with ``packets per cycle, at least 0.9 required``: against a peer model that ACKs every data packet at once with the credit of a responder that retired it, A sends 0.501 first packets per cycle at seed 1 against the specification's 0.9, because the retransmission tracker takes one event per cycle and each packet needs two (its sent event and its ACK), see Targets.
-- test ``small_msg_rate_peer8`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with an ACK for every eighth packet of each QP, A sends 0.634 first packets per cycle at seed 1 against the specification's 0.9. Each ACK comes as the QP's credit of eight messages runs out, so every QP stops until A has taken it. The tracker's one event per cycle allows about 0.89 here, and what holds A lower was not traced.
+- test ``small_msg_rate_peer`` in simulator, failing with ``packets per cycle, at least 0.9 required``: against a peer model that ACKs every data packet at once with the credit of a responder that retired it, A sends 0.712 first packets per cycle at seed 1 against the specification's 0.9, because the tracker's window needs 1.4 operations per packet at this load and each QP's eight send records are held for about 110 cycles, see Targets.
+- test ``small_msg_rate_peer8`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with an ACK for every eighth packet of each QP, A sends 0.625 first packets per cycle at seed 1 against the specification's 0.9, because each ACK comes as the QP's credit of eight messages runs out, so every QP stops for a round trip per eight messages, see Targets.
 - test ``small_msg_rate_peer`` in verilator, failing with ``packets per cycle, at least 0.9 required``: as in the simulator, where it was measured. It has not been run in Verilator.
 - test ``small_msg_rate_peer8`` in verilator, failing with ``packets per cycle, at least 0.9 required``: as in the simulator, where it was measured. It has not been run in Verilator.
 - test ``reset_outputs`` in verilator, failing with ``in the access phase of the first APB read after reset``: in Verilator the test's own waits before the first APB read after a reset end early, so at the falling edge where it samples ``pready`` it still sees ``rst_n`` and ``psel`` low. This is a fault of the test, not traced further; the simulator runs the whole test in CI and it passes there.
@@ -150,21 +150,35 @@ Targets
   to 12, outside the suite, gave 0.834 to 0.935, and at the lowest seed QPs
   spent 175 decisions polling for a send chunk (14 QPs over 10 chunks). This
   was the second attempt at the rate.
-- The send rate of one instance with one-packet messages at the top level
-  (``make test ONLY=small_msg_rate``, ten QPs of 160 one-beat Writes, a host
-  answering in 2 cycles, an unpaced transmit MAC and the real ACK path) is
-  0.451 first packets per cycle at seed 1 in the simulator, against the
-  specification's 0.9; it was 0.277 before the changes below. The completion
-  tracker's window now takes send opens on a lane of their own, so a send
-  message costs it one main-lane event, and a one-packet message now draws
-  one ACK instead of two. The remaining limit is the retransmission
-  tracker's window, which takes one event per cycle over all QPs while each
-  packet needs two (its sent event and its ACK): counters in a scratch copy
-  showed about 1,400 ACKs and 1,700 sent packets held there in 2,000 cycles.
-  Taking both in one cycle needs a second window pipeline over the per-QP
-  window state, which sits in 1R1W register files at 4,096 QPs, and was not
-  built. The completion lane was the first attempt and the study of the
-  retransmission window the second, so the figure stays a miss.
+- The send rate of one instance with one-packet messages is missed. The
+  tracker's window took one event per cycle, and a one-packet message needs
+  two (its sent event and its ACK). The window now takes runs of sent
+  packets and merged plain ACKs of one QP as one operation (Interface
+  specification, Tracker event rate). Against a peer model that ACKs every
+  packet at once with full credit (``make test ONLY=small_msg_rate_peer``,
+  seed 1, in the simulator) A now sends 0.712 first packets per cycle, where
+  it sent 0.501 before. A trace of that run found two limits at about the
+  same figure. The window takes an operation in 98 % of the cycles that have
+  work and needs 1.40 operations per packet (1.29 packets per run and 1.61
+  ACKs per ACK operation), which caps it at 0.716. Each QP's eight send
+  records are held for about 102 cycles from the WQE fetch to the release
+  and are fetched again about 8 cycles later, so 80 records give 0.73. A
+  model of a second window lane for sent runs reached 0.743 and 0.748 (seeds
+  1 and 2), and 16 QPs, which take the records out of the way, gave 0.750,
+  so 0.9 needs both a window that takes a sent run and an ACK in one cycle
+  and a record loop under 89 cycles, and the scheduler is next (0.808 with
+  both models, while the scheduler alone reaches 0.908 to 0.930). Merging
+  into the sent queue's head and preferring ACKs in the window each gave
+  about 0.01 more and were not kept. With instance B as the peer
+  (``make test ONLY=small_msg_rate``) the rate is 0.457, because the loop
+  also runs through B's placement write and retirement, about 160 cycles,
+  and removing the window's limit in a scratch copy did not move it. With an
+  ACK every eighth packet (``small_msg_rate_peer8``) it is 0.625, because the
+  ACK comes as the QP's eight messages of credit run out. The eight records
+  and the eight messages of credit per QP are the specification's message
+  window, so the rate needs a change of the architecture. The completion
+  lane and the study of the tracker's window were the first two attempts
+  and the intake merging the third, so the figure stays a miss.
 - CI time. ``.ci/run`` on a clean clone of f97cf09 with an empty HOME took
   1,822 s (30.4 minutes) on eight cores, beside ``make netlist``, with 191.8
   processor minutes in builds and runs, against the half hour it aims at.
@@ -177,6 +191,24 @@ Targets
 Open faults and limits
 ----------------------
 
+- An ACK waits for the sent runs of its QP in the tracker's sent queue, but
+  not for a sent event that a full sent queue holds in the scheduler's
+  stream. Such an ACK has its PSN beyond ``next`` and is dropped
+  (``ACK_WINDOW``), and the messages it covers wait for a later ACK or the
+  timeout. It needs the queue full for longer than a round trip, which no
+  test reached (the sent queue held at most 9 of its 16 entries in
+  ``small_msg_rate_peer``).
+- ``ACK_WINDOW`` does not count a late plain ACK that a later plain ACK of
+  its QP merges into at the tracker's intake, so the count is a lower bound
+  under reordering, and ``small_msg_mix`` checks it between bounds.
+- The intake merges only while two events of a QP wait at once. With many
+  more busy QPs than the 16 sent entries and 32 ACK entries, a QP rarely has
+  two, and the tracker's bound falls toward one packet every two cycles.
+  Only ten and twelve QPs were measured.
+- An ACK at the head of the tracker's ACK queue that waits for its QP's
+  sent runs holds the ACKs of every QP behind it. The wait ends within the
+  16 sent entries, and ``small_msg_rate_peer`` counted 200 such cycles in
+  2,274.
 - The generation filter of the hardware error queue is not reached from the
   ports, because no source raises an event of an old generation behind one of
   the current generation (Architecture notes, Hardware error order). This was
