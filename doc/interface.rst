@@ -1946,14 +1946,17 @@ Where requests meet on one address or resource, the outcome is as follows.
 Limitations
 -----------
 
-* Across ten QPs with one-packet messages one instance sends 0.451 packets
-  per cycle at the top level (``make test ONLY=small_msg_rate``), below the
-  0.9 stated under Scheduling (see Tracker event rate for the tracker's
-  share). With
+* Across ten QPs with one-packet messages one instance sends 0.712 packets
+  per cycle against a peer model that ACKs every packet at once with full
+  credit (``make test ONLY=small_msg_rate_peer``) and 0.457 with an instance
+  as its peer (``make test ONLY=small_msg_rate``), below the 0.9 stated under
+  Scheduling. The tracker needs 1.4 operations per packet at that load (see
+  Tracker event rate), and each QP is held to its eight send records, which
+  stay in use from the WQE fetch until the message retires, about 110 cycles
+  against the peer model and 160 against an instance. With
   acknowledgments fed to it directly, the scheduler alone sends 0.892 to
   0.931 packets per cycle in Verilator over seeds 1 to 6, below 0.9 at seeds
   1 and 6, and 0.908 to 0.930 in the simulator (``make test
-  ONLY=tx_sched_rate``). Each QP is held to its eight
-  send records, which stay in use from the WQE fetch until the message
-  retires. A QP that has sent all it holds still spends a decision on its
+  ONLY=tx_sched_rate``). A QP that has sent all it holds still spends a
+  decision on its
   next fetch, and one that waits for a send chunk polls for it.
