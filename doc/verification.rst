@@ -736,25 +736,42 @@ that ``TX_PKTS`` moves by the number of Writes, and that no drop counter
 and none of ``RETX_NACK``, ``RETX_TIMEOUT``, ``TIMEOUTS`` or ``ACK_REQ``
 moves at A.
 
-We ran the three small-message tests in the simulator at seed 1 on this
-revision and on a scratch merge with the tracker's sent runs and ACK
-merging. Every check other than the rate passed in each run of the two peer
-tests. The peer tests were also run at seeds 2 and 3, and their figures are
-within 0.007 of those at seed 1 on both revisions.
+We ran the three small-message tests in the simulator at seed 1 before the
+tracker's intake merging, with its first form (sent runs and ACK merging)
+and with the review's fixes (ACKs waiting for earlier sent runs, the head
+never merged into). Every check other than the rate passed in each run of
+the two peer tests. The peer tests were also run at seeds 2 and 3, and
+their figures are within 0.008 of those at seed 1.
 
-=========================  ==============  ===========================
-Test                       this revision   with sent runs and merging
-=========================  ==============  ===========================
-``small_msg_rate``         0.451           0.450
-``small_msg_rate_peer``    0.501           0.730
-``small_msg_rate_peer8``   0.634           0.625
-=========================  ==============  ===========================
+=========================  ==========  ==========  ================
+Test                       before      first form  with the fixes
+=========================  ==========  ==========  ================
+``small_msg_rate``         0.451       0.450       0.457
+``small_msg_rate_peer``    0.501       0.730       0.712
+``small_msg_rate_peer8``   0.634       0.625       0.625
+=========================  ==========  ==========  ================
 
 The figures are first sends per cycle, against the 0.9 of Scheduling. With
 an ACK every eighth packet the credit of eight messages runs out at each
-ACK, so every QP stops until the ACK has been taken. The figure then
-depends on the time from an ACK to the next send of its QP, which we have
-not traced.
+ACK, so every QP stops until the ACK has been taken.
+
+Two traces looked for the limits, with probes in the testbench that read
+the design's signals, on scratch copies that were not kept. Before the
+merging, with B as the peer, the window's limit was removed in a copy by a
+second lane for sent packets beside it, and ``small_msg_rate`` stayed at
+0.451. The loop of a message from its WQE fetch to the release of its send
+record was 153 cycles unloaded and 168 under load (74 of them in B, from
+the packet's arrival to B's ACK leaving its MAC), and 8.3 of the ten QPs
+held all eight records on average, so 80 records held that rate. With the
+fixes and the peer model, the window took an operation in 98 % of the
+cycles that had work, with 1.29 packets per run and 1.61 ACKs per ACK
+operation, and the record loop was 100 cycles (median, 113 at the 90th
+percentile) plus about 8 cycles before the next fetch. A model of the
+second lane in that copy gave 0.743 and 0.748 (seeds 1 and 2), and 16 QPs
+gave 0.750, so both limits hold the figure at about 0.72. Merging into the
+sent queue's head gave 0.730 over seeds 1 to 3 and a window that always
+prefers ACKs 0.728, and neither was kept. The scheduler's unit test on
+that revision gave 0.908 to 0.930 over seeds 1 to 6 in the simulator.
 
 The four tests were run in the simulator on this revision at seeds 1 to 4.
 
