@@ -1521,8 +1521,11 @@ With the port tests, the command, index and reserve tests and the reduced
 build added (135 tests in Verilator, 57 runs in the simulator, and three
 instrumented top-level builds), ``.ci/run`` of f97cf09 on a clean clone with
 an empty HOME passed on eight cores in 1,822 s (30.4 minutes), beside
-``make netlist``, with 191.8 processor minutes in builds and runs. Its
-two-core run is recorded in the Known issues document.
+``make netlist``, with 191.8 processor minutes in builds and runs. The
+revision after it, whose RTL and tests are those of f97cf09, passed
+``.ci/run`` on a clean clone under ``taskset -c 0,1`` with an empty HOME in
+3,548 s (59.1 minutes), with 101.6 processor minutes in builds and runs,
+while other work ran on the remaining six cores.
 
 Protocol models
 ---------------
