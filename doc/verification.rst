@@ -1225,6 +1225,19 @@ completion tracker with the open lane (before its split) met the clock in
 synthesis's estimate of the layout by 12 ps, from the window's stage-1
 event to a CQ producer index.
 
+The units whose RTL changed for the table index checks and the tracker's
+intake merging were laid out again in the same way, on a machine shared
+with simulations: ``csr_cmd`` (peer and CQ arguments of QP commands), ``csr``
+(doorbells beyond the tables) and ``retx`` (sent queue, ACK queue with its
+wait for earlier sent runs, runs in the window). Each routed with no
+violation, met setup and hold at both corners and was proved equal to its
+RTL (figures in the README). At the layout's full table sizes of ``csr``
+and ``csr_cmd`` the new compares against the CQ and peer counts are
+constant, so only the QP compare is in their netlists. ``retx`` at 1,024
+QPs came to 120,174 cells after layout, against 141,589 in its layout on
+0258d06, which had 50 ps of hold uncertainty after the clock tree. Where
+the difference lies was not traced.
+
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 

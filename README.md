@@ -64,12 +64,14 @@ header for software is `sw/include/jsl_regs.h`.
   A waiting hole costs the context pipeline one probe, made by a hole timer when it is old.
 - Retransmission tracker with SACK scoreboards, memory of every refused PSN, a 1,024-slot timer wheel (4 us to 1 ms) kept armed while credit or a Read is
   awaited, timeouts that resend only what was outstanding when the timer started, and the
-  retry limit with flush.
+  retry limit with flush. Waiting sent packets of a QP are taken as runs of up to 8 and
+  waiting plain ACKs of a QP as one, and an ACK waits for the queued sent runs of its QP.
 - Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
   per mark and a rate hook queue with a drop counter.
 - Host error responses on every client end in a defined QP state, CQE status or error
   register, and hardware error events are never lost.
 - APB register file, QP, MR, peer and CQ commands with generations, drop and retry counters.
+  Every table index of a command or doorbell is checked against the build's table sizes.
 
 Each feature above runs between two instances in the top-level tests. The tests that fail or
 do not reach their condition, the scheduler's packet rate and everything not built yet are
@@ -100,25 +102,27 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from `.ci/run` of f97cf09, whose RTL and tests are this revision's (Verilator, seed 1),
+They come from `.ci/run` of b2eec54, whose RTL and tests are this revision's (Verilator, seed 1),
 unless the simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
 | goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
-| CQE latency from the last write response | at most 48 cycles | 28 cycles, 27 in the simulator | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 27 cycles, 26 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (39 lost, 39 resent, 37 on a GAP NACK and 2 by timeout) | `make test ONLY=loss_figure` |
-| goodput under 1 % loss, share of the loss-free round | at least 85 % | 100.00 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 10.96 % of frames over 30 classes, no stray write, every cause matched (10.94 % in the simulator) | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 92.42 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| CQE latency from the last write response | at most 48 cycles | 27 cycles, 28 in the simulator | `make test ONLY=cqe_latency` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles, 26 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (50 lost, 50 resent, 46 on a GAP NACK and 4 by timeout) | `make test ONLY=loss_figure` |
+| goodput under 1 % loss, share of the loss-free round | at least 85 % | 99.99 % | `make test ONLY=loss_figure` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.05 % of frames over 28 classes, no stray write, every cause matched (10.98 % over 31 classes in the simulator) | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 92.05 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
 | context pipeline probes per waiting hole, 256 holes at a reorder time of 16 us | one per hole (specification) | 0.99 on average, at most 1 | `make test ONLY=hole_probe_load` |
-| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.70 % of 400 Gb/s (89.96 % required) | `make test ONLY=hole_probe_load` |
-| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 414 cycles (bound 465) | `make test ONLY=mr_write_load` |
+| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.74 % of 400 Gb/s (89.95 % required) | `make test ONLY=hole_probe_load` |
+| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 381 cycles (bound 465) | `make test ONLY=mr_write_load` |
 | scheduler alone, packets per cycle over ten QPs with acknowledgments fed directly, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
-| one instance, packets per cycle over ten QPs of one-beat Writes with the real ACK and completion path | at least 0.9 (specification) | 0.454, 0.451 in the simulator (missed) | `make test ONLY=small_msg_rate` |
-| line and branch coverage | at least 90 % each | 99.0 % lines, 97.9 % branches, 69 of 69 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
+| one instance, packets per cycle over ten QPs of one-beat Writes against a peer model that ACKs every packet at once | at least 0.9 (specification) | 0.713, 0.712 in the simulator (missed) | `make test ONLY=small_msg_rate_peer` |
+| the same with an ACK every eighth packet | at least 0.9 (specification) | 0.644, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
+| the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.454, 0.457 in the simulator (missed) | `make test ONLY=small_msg_rate` |
+| line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 79 of 79 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318, on the revision before (0258d06); its layout estimate missed by 223 ps in the completion window, whose path this revision reworks; not run on this revision | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
@@ -151,32 +155,28 @@ Longest path per unit before placement at the slow corner on the revision before
 
 Other checks of this revision:
 
-- `make test`: 135 tests in Verilator and 57 of them in the simulator (the unit tests, the proof
+- `make test`: 141 tests in Verilator and 62 of them in the simulator (the unit tests, the proof
   checkers, the top-level tests marked `@both` and those listed as failing in Verilator). In
-  `.ci/run` of f97cf09 187 runs passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs`
-  (Verilator) and `small_msg_rate` (both simulators) failed as listed in the Known issues
-  document, each with the failure text its line names. `fail_blackhole` and `path_exclude` pass
-  in both simulators. Every top-level test also passed in the simulator alone on the revision
-  before the last ACK generator changes (134 runs, `small_msg_rate` failing as listed).
-- `make netlist` passes on f97cf09: `write_single` on the RTL, on the netlist from drawn start
+  `.ci/run` of b2eec54 194 runs passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs`
+  (Verilator), `small_msg_rate`, `small_msg_rate_peer` and `small_msg_rate_peer8` (both
+  simulators) failed as listed in the Known issues document, each with the failure text its line
+  names.
+- `make netlist` passes on b2eec54: `write_single` on the RTL, on the netlist from drawn start
   values, and on the netlist from x with every control output known after reset (3,691 cycles
   of each instance).
-- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of f97cf09 29 were killed and row
+- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of b2eec54 29 were killed and row
   32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
-- `make formal`: seven jobs pass in `.ci/run` of f97cf09, the protection check (bounded, 12 cycles), the PSN tracker
+- `make formal`: seven jobs pass in `.ci/run` of b2eec54, the protection check (bounded, 12 cycles), the PSN tracker
   (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
-  resend path (bounded, 5 and 12 cycles), the context pipeline against a serial copy (bounded, 30
-  cycles, three operations), the arbiter's wait bounds (unbounded, PDR) and the egress beat
-  queue's room (unbounded, k-induction). What each leaves out is in the Verification notes.
-- `make model` was not run on this revision. The pipeline model passed on the revision before.
-  The retry model is unchanged; a copy of it with an ACK held until the retirement gave the same
-  state counts for `retry_credit` and `retry_base`, and `retry_fail` and `retry_recreate` were not
-  run with it.
-- `make synth` was not run on this revision. The completion tracker alone, synthesized at full
-  size with its open lane, meets the clock in synthesis's estimate of the layout by 12 ps.
-- `.ci/run` on a clean clone of f97cf09 with an empty HOME took 30.4 minutes on eight cores,
-  beside `make netlist`. A two-core run (`taskset -c 0,1`) was started after it; see the Known
-  issues document.
+  resend path with sent runs of 1 to 8 packets (bounded, 5 and 12 cycles), the context pipeline
+  against a serial copy (bounded, 30 cycles, three operations), the arbiter's wait bounds
+  (unbounded, PDR) and the egress beat queue's room (unbounded, k-induction). What each leaves
+  out is in the Verification notes.
+- `make model`: all ten configurations pass with two threads, among them four with the ACK
+  merge and the late record of sent runs at the sender (see the Verification notes).
+- SYNTH_LINE
+- `.ci/run` on a clean clone of b2eec54 with an empty HOME took 19.0 minutes on eight cores,
+  beside `make netlist`. TWO_CORE_LINE
 
 ### Layout of the units
 
@@ -200,7 +200,7 @@ Slacks are in ps.
 | `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
 | `ack_gen` | full | 24,160 | 26 | 501.2 | 40.8 | 1072.5 | 16.1 | 0 | proved |
 | `cmpl` | 256 counters, 8 CQs, 16 QPs | 74,818 | 16 | 288.7 | 17.6 | 567.8 | 15.1 | 0 | proved |
-| `retx` | 1,024 QPs, 128 boards | 141,589 | 88 | 147.1 | 48.1 | 549.4 | 13.8 | 0 | proved |
+| `retx` | 1,024 QPs, 128 boards | 120,174 | 88 | 168.7 | 20.0 | 514.1 | 9.8 | 0 | proved |
 | `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 92,924 | 28 | 79.3 | 13.5 | 460.6 | 7.5 | 0 | proved |
 | `place` | full | 293,844 | 128 | 164.0 | 18.5 | 429.8 | 4.0 | 0 | proved |
 | `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted, without the macro blockage (missed) | not run (no routed netlist) |
@@ -208,8 +208,8 @@ Slacks are in ps.
 | `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed), without the macro blockage | proved |
 | `path_sel` | 256 QPs, core at 20 %, with the macro blockage | 35,792 | 27 | 89.6 | 43.9 | 533.9 | 16.9 | 0 | proved |
 | `path_sel` | 1,024 QPs, core at 20 %, with the macro blockage | 41,649 | 108 | 123.9 | 38.5 | 535.8 | 14.6 | 0 | proved |
-| `csr` | 32 QPs | 46,434 | 0 | 160.0 | 43.1 | 493.1 | 18.9 | 0 | proved |
-| `csr_cmd` | 1,024 QPs | 31,704 | 22 | 344.6 | 15.7 | 659.8 | 9.6 | 0 | proved |
+| `csr` | 32 QPs | 46,670 | 0 | 176.2 | 46.2 | 508.8 | 18.8 | 0 | proved |
+| `csr_cmd` | 1,024 QPs | 32,538 | 22 | 400.1 | 25.2 | 715.6 | 12.1 | 0 | proved |
 | `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
 | `rx_parse` | full | 120,350 | 72 | 915.8 | 17.5 | 1284.4 | 11.9 | 0 | proved |
 | `rx_parse_hdr` | full | 17,214 | 0 | 1186.7 | 44.5 | 1474.0 | 17.6 | 0 | proved |
@@ -256,12 +256,13 @@ of 50 ps, because jitter does not apply to a same-edge check and the skew is the
 missed hold at the fast corner by 6.7, 8.0 and 3.1 ps. The units laid out before that change
 kept 50 ps and were not run again.
 
-The units whose RTL this revision changes, `ack_gen`, `cmpl`, `csr`, `csr_cmd` and `rx_parse`,
-were laid out again on this revision's RTL of each unit, with 20 ps of hold uncertainty after the
-clock tree, and their rows above are from that run. The fixes at the top (valid and ready outputs
-held low in reset) lie outside every unit and run in `make netlist`. The other rows and the
-`path_sel` row at 1,024 QPs were measured on the RTL of revision 0258d06, before the module
-splits of the revision before this one. No earlier layout was patched, so no ECO script is kept.
+The units whose RTL this revision changes, `csr`, `csr_cmd` and `retx`, were laid out again on
+this revision's RTL of each unit (`retx` from 557db8a, `csr` from d5cc415 and `csr_cmd` from
+07662a6, whose RTL of the unit is this revision's), with 20 ps of hold uncertainty after the clock
+tree, and their rows above are from those runs. The `ack_gen`, `cmpl` and `rx_parse` rows come
+from the layout of f97cf09, whose RTL of these units is this revision's. The other rows and the
+`path_sel` row at 1,024 QPs were measured on the RTL of revision 0258d06, before later module
+splits. No earlier layout was patched, so no ECO script is kept.
 
 `make pnr` therefore does not pass on this revision (see the Known issues document). The
 tool steps are described in the Tools notes in `tools/`.
