@@ -215,8 +215,7 @@ package jsl_retx_pkg;
     logic [PSN_W-4:0]        psn_up;       // upper PSN bits of the first PSN plus one
   } win_pre_t;
 
-  // The highest SACKed offset is found when the ACK is queued, which keeps the
-  // 256-bit priority encoder off the window's stage 1.
+  // highest set offset of a SACK bitmap
   function automatic logic [OFFSET_W-1:0] sack_highest(logic [WIN-1:0] vec);
     logic [OFFSET_W-1:0] idx;
     idx = '0;
