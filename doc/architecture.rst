@@ -631,9 +631,6 @@ Paths that were cut for the clock:
   The deadline is taken in the cycle of the arm, so a timer ACK with
   ``ACK_DELAY`` of 0 or 1 leaves one cycle later than before and never early.
 * The retransmit queue registers its run length before the counter adders.
-* The retransmission tracker finds an ACK's highest SACKed offset when it
-  queues the ACK, so the window's stage 1 compares it with the span without
-  a 256-bit priority encoder.
 * The completion window works out the room of every CQ from its own indexes
   ahead of the modify stage, so a retirement selects one bit by its CQ
   instead of two 16-bit indexes and a subtract behind the window read. The

@@ -300,7 +300,6 @@ module jsl_retx_expiry_formal
     ack_word.ecn_echo = ack_ecn;
     ack_word.sack_present = ack_sack_present;
     ack_word.sack = WIN'(ack_sack);
-    ack_word.sack_top = sack_highest(ack_word.sack);
 
     exp_word = '{qpn: QPN_W'(exp_qpn), slot: SLOT_IDX_W'(exp_slot_in)};
   end

@@ -94,7 +94,6 @@ module jsl_retx
           ecn_path: verdict.data.desc.th.ecn_path,
           sack_present: verdict.data.desc.th.sack_present,
           sack: verdict.data.desc.th.sack,
-          sack_top: '0,
           stale: '0
       };
   assign verdict.hold = !rst_n || sweep || (32'(ack_count) >= ACK_DEPTH - VERDICT_SLACK - 2);

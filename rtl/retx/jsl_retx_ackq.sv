@@ -71,16 +71,6 @@ module jsl_retx_ackq
     end
   end
 
-  // The highest SACKed offset is found behind the input register, beside the
-  // search, which keeps the 256-bit priority encoder off the verdict stream
-  // and off the window's stage 1.
-  ack_item_t in_stored;
-
-  always_comb begin
-    in_stored          = in_item;
-    in_stored.sack_top = sack_highest(in_item.sack);
-  end
-
   // SENT ENTRIES AHEAD OF THE ACK
   // The compare runs in the staging cycle, so it also sees the entry that a
   // sent packet of the QP merged or allocated into in the push cycle.
@@ -169,7 +159,7 @@ module jsl_retx_ackq
 
     always_ff @(posedge clk) begin
       if (take) begin
-        entry[i] <= in_stored;
+        entry[i] <= in_item;
       end else if (folding[i]) begin
         entry[i].ack_psn <= in_item.ack_psn;
         if (credit_newer) begin

@@ -378,7 +378,6 @@ module jsl_retx_chk
     end else begin
       if (ack_push && ack_push_ready && !ack_push_plain) begin
         ack_order[ack_order_in] <= ack_push_data;
-        ack_order[ack_order_in].sack_top <= jsl_retx_pkg::sack_highest(ack_push_data.sack);
         ack_order_in <= ack_order_in + ORDER_W'(1);
       end
       if (ack_valid && ack_ready && !ack_head_plain) begin

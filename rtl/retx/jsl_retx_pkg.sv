@@ -21,18 +21,17 @@ package jsl_retx_pkg;
 
   // ACK verdict as kept in the input queue
   typedef struct packed {
-    logic [QPN_W-1:0]    qpn;
-    logic [GEN_W-1:0]    gen;
-    logic [PSN_W-1:0]    ack_psn;
-    logic [MSN_W-1:0]    credit;
-    nack_e               nack;
-    logic [PSN_W-1:0]    nack_psn;
-    logic                ecn_echo;
-    logic [PATH_W-1:0]   ecn_path;
-    logic                sack_present;
-    logic [WIN-1:0]      sack;
-    logic [OFFSET_W-1:0] sack_top;      // highest SACKed offset
-    logic [STALE_W-1:0]  stale;
+    logic [QPN_W-1:0]   qpn;
+    logic [GEN_W-1:0]   gen;
+    logic [PSN_W-1:0]   ack_psn;
+    logic [MSN_W-1:0]   credit;
+    nack_e              nack;
+    logic [PSN_W-1:0]   nack_psn;
+    logic               ecn_echo;
+    logic [PATH_W-1:0]  ecn_path;
+    logic               sack_present;
+    logic [WIN-1:0]     sack;
+    logic [STALE_W-1:0] stale;
   } ack_item_t;
 
   // run of sent packets of one QP, packet i with PSN psn + i and MSN msn + i
@@ -214,17 +213,5 @@ package jsl_retx_pkg;
     logic [MSG_WIN-1:0][2:0] slot_low;     // its three low bits
     logic [PSN_W-4:0]        psn_up;       // upper PSN bits of the first PSN plus one
   } win_pre_t;
-
-  // highest set offset of a SACK bitmap
-  function automatic logic [OFFSET_W-1:0] sack_highest(logic [WIN-1:0] vec);
-    logic [OFFSET_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < WIN; i++) begin
-      if (vec[i]) begin
-        idx = OFFSET_W'(i);
-      end
-    end
-    return idx;
-  endfunction
 
 endpackage

@@ -24,6 +24,17 @@ module jsl_retx_win_stage1
     return (lead >= MSN_W'(MSG_WIN)) && (lead < HALF);
   endfunction
 
+  function automatic logic [OFFSET_W-1:0] highest(logic [WIN-1:0] vec);
+    logic [OFFSET_W-1:0] idx;
+    idx = '0;
+    for (int i = 0; i < WIN; i++) begin
+      if (vec[i]) begin
+        idx = OFFSET_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
   // SEQUENCE ARITHMETIC
   // Every PSN and MSN subtraction is done here from the RAM outputs, so
   // stage 2 is left with the shift, the merge and short compares.
@@ -48,6 +59,7 @@ module jsl_retx_win_stage1
     logic [PSN_W-1:0] sent_dist;
     logic [MSN_W-1:0] msn_dist;
     logic [MSN_W-1:0] credit_lead;
+    logic [OFFSET_W-1:0] sack_top;
     logic [MSG_WIN-1:0] msg_done;
     logic [MSG_WIN-1:0] msg_hold;
     logic dist_near;
@@ -89,7 +101,8 @@ module jsl_retx_win_stage1
     pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
     pre.ack_in_window = (ack_adv <= span_old);
     pre.ack_all = (span_new == '0);
-    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(a1.sack_top) < span_new);
+    sack_top = highest(a1.sack);
+    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(sack_top) < span_new);
     pre.credit_newer = precedes(w1.credit, a1.credit);
     pre.blocked_old = over_credit(w1.top - w1.credit);
     pre.blocked_ack = over_credit(w1.top - a1.credit);
