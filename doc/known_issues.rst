@@ -48,29 +48,15 @@ Targets
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
 - Timing at 384 MHz is met before placement and missed in synthesis's own
-  estimate of the layout. ``make synth`` of the rebuilt QP-order release
-  (see the Architecture notes), whose RTL differs from this revision's only
-  in the formatter's layout, measured a worst slack of +130.8 ps before
-  placement with no failing endpoint of 553,318, in the retransmission
-  window. The scheduler's latest path is +206.7 ps, from the engine's WQE
-  lane RAM to the packet unit's job queue. The layout estimate misses the
-  clock by 223 ps, on the path in the completion window from the stage-1
-  event to the wait queue's count, which was not worked on. The run reported
-  1,430,061 cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of
-  cell area. Synthesis took 16 minutes with one thread and timing 1 minute,
-  beside other jobs. This was the fifth attempt at the clock. That path was
-  then reworked: every CQ's room is worked out ahead of the modify stage and
-  the wait queue's push is registered. Synthesized alone through its flat
-  wrapper at full size, the completion tracker now meets the clock in
-  synthesis's estimate of the layout with 16 ps to spare, where it missed by
-  231 ps, with 183,227 cells against 174,360 and 0.8 % more area. ``make
-  synth`` was not completed on this revision (one run was stopped by the
-  kernel for lack of memory on the loaded machine and two were stopped by
-  hand), so the whole design's figures above are those from before the
-  change, and the hole timer queue of the ACK generator is not in them.
-  The earlier figures were -131.9 ps before placement (layout estimate -249 ps) with
-  the first release, and -267.4 ps (estimate -411 ps) after the pick was
-  first registered, both with every failing endpoint in the packet release.
+  estimate of the layout. ``make synth`` of b2eec54, whose RTL is this
+  revision's, measured +61.2 ps before placement with no failing endpoint of
+  566,016, and the estimate of the layout misses the clock by 141 ps on the
+  retransmission window's stage 1, from the ACK's SACK bitmap through its
+  priority encoder to the SACK check. The unit's own layout at 1,024 QPs
+  meets the clock there by 168.7 ps. Moving the encoder out of stage 1 was
+  tried twice and not kept (see the Verification notes, Synthesis runs).
+  This was the sixth attempt at the clock, so the estimate's miss stays
+  listed.
 - The packet unit (``jsl_tx_sched_pkt``) and the scheduler
   (``jsl_tx_sched``) were also synthesized alone at full size through flat
   wrappers that are not kept in the project, as the Tools notes describe,
@@ -182,148 +168,6 @@ Targets
 - CI time. ``.ci/run`` on a clean clone of b2eec54 with an empty HOME took
   1,142 s (19.0 minutes) on eight cores, beside ``make netlist``, with 107.6
   processor minutes in builds and runs. TWO_CORE_KI
-
-Open faults and limits).
-- Timing at 384 MHz is met before placement and missed in synthesis's own
-  estimate of the layout. ``make synth`` of the rebuilt QP-order release
-  (see the Architecture notes), whose RTL differs from this revision's only
-  in the formatter's layout, measured a worst slack of +130.8 ps before
-  placement with no failing endpoint of 553,318, in the retransmission
-  window. The scheduler's latest path is +206.7 ps, from the engine's WQE
-  lane RAM to the packet unit's job queue. The layout estimate misses the
-  clock by 223 ps, on the path in the completion window from the stage-1
-  event to the wait queue's count, which was not worked on. The run reported
-  1,430,061 cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of
-  cell area. Synthesis took 16 minutes with one thread and timing 1 minute,
-  beside other jobs. This was the fifth attempt at the clock. That path was
-  then reworked: every CQ's room is worked out ahead of the modify stage and
-  the wait queue's push is registered. Synthesized alone through its flat
-  wrapper at full size, the completion tracker now meets the clock in
-  synthesis's estimate of the layout with 16 ps to spare, where it missed by
-  231 ps, with 183,227 cells against 174,360 and 0.8 % more area. ``make
-  synth`` was not completed on this revision (one run was stopped by the
-  kernel for lack of memory on the loaded machine and two were stopped by
-  hand), so the whole design's figures above are those from before the
-  change, and the hole timer queue of the ACK generator is not in them.
-  The earlier figures were -131.9 ps before placement (layout estimate -249 ps) with
-  the first release, and -267.4 ps (estimate -411 ps) after the pick was
-  first registered, both with every failing endpoint in the packet release.
-- The packet unit (``jsl_tx_sched_pkt``) and the scheduler
-  (``jsl_tx_sched``) were also synthesized alone at full size through flat
-  wrappers that are not kept in the project, as the Tools notes describe,
-  and the router timed each netlist before placement with the constraints
-  of ``make synth``.
-  The table gives the worst slack in ps.
-
-  =================================  ===========  ===========
-  Figure                             before       after
-  =================================  ===========  ===========
-  packet unit, before placement      -175.5       +475.5
-  packet unit, between registers     -175.5       +502.7
-  packet unit, layout estimate       +0           +34
-  packet unit, estimate, registers   +15.0        +91.0
-  scheduler, before placement        -67.2        +48.1
-  scheduler, between registers       -67.2        +306.6
-  scheduler, layout estimate         -374         -260
-  scheduler, estimate, registers     -48.1        +3.6
-  =================================  ===========  ===========
-
-  Before the change both failing paths between registers were those of the
-  whole design: from ``released_slot`` to ``out_failed`` and
-  ``released_slot`` in the packet unit, and to ``turn`` in the scheduler.
-  After it the latest path between registers of the packet unit runs from
-  the released slot's index through the follower's compare and the arbiter
-  to the round-robin mask. Synthesis trades spare time for area, so this
-  slack moved between +65 ps and +503 ps over runs of small changes. The
-  scheduler's layout estimate still misses the clock on paths from port to
-  port (from ``cmd`` before and from ``ackinfo`` after, both to ``qp_err``),
-  which have 886 ps alone. Its latest path between registers in the
-  estimate runs from the engine's decision stage to the packet unit's job
-  queue, on logic that the change did not touch, and it met the clock by
-  3.6 ps here and missed it by 40.5 ps in a run before the arrival counts
-  were taken. Registering the job at the queue's input only moved that path
-  to the new register (-60.7 ps) and lowered the packet rate, so it was not
-  kept.
-- On an earlier revision, before the rebuilt release, blocks were also
-  synthesized alone at full size (see the Tools notes): those with plain
-  ports, and the context pipeline and the builder's frame
-  assembler through flat wrappers that are not kept in the project. A third
-  of the period goes to the world at every port, so a path from port to port
-  has 886 ps. In synthesis's estimate of the layout these miss the clock,
-  each on such a path: the scheduler's decision (``jsl_tx_sched_decide``,
-  -316 ps, 1,119 ps from ``op_psn`` to ``pkt_new``), its ready queues (-166
-  ps), the completion window (-26 ps) and the retransmission window (-3 ps).
-  Every other block meets it: the context pipeline with its arbiter, tables
-  and PSN tracker (+41 ps, and +38 ps before the single-port tables), the
-  completion counters (+15 ps on a path of 2.5 ns between registers, -94 ps
-  before repair), the completion pool (+11 ps) and return (+36 ps), the
-  retransmit queue (+3 ps), the command engine (+26 ps), the hardware error
-  queue (+175 ps), the frame assembler (+1 ps, from ``start_en``, which is a
-  register bit in the design) and seven more by 196 ps or more. Before
-  repair the context pipeline's worst path runs from a source's valid
-  through the arbiter to a RAM address (-458 ps, and -602 ps before the
-  single-port tables). The placement, path selector, ACK generator, host
-  ports, parser and the scheduler's engine, fetch and jobs were not
-  synthesized alone.
-- The single-port RAMs and banks cut the macro count but not the macro area.
-  ASAP7's register files hold a bit in less area (275 um2 for 8,192 bits)
-  than its single-port RAMs (3,354 um2 for 79,872 bits), and narrow arrays
-  fill the 39-bit word of the 2048 x 39 shape poorly. By the wrappers'
-  tiling rules the macros took 1,139,926 um2 before the scheduler's read job
-  lane tables were added, against 1,044,000 um2 before the context
-  pipeline's tables and the FIFOs moved. ``make synth`` of this revision
-  reports 1,155,428.0 um2 in 3,279 macros.
-  Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
-- The scheduler's packet rate over seeds 1 to 6: ``make test
-  ONLY=tx_sched_rate`` measured 0.895, 0.920, 0.931, 0.923, 0.929 and 0.892
-  packets per cycle in Verilator and 0.917, 0.908, 0.930, 0.923, 0.923 and
-  0.921 in the simulator, against the specification's 0.9 (the six rows
-  ``tx_sched_rate`` and ``tx_sched_rate_2`` to ``tx_sched_rate_6``). WQE
-  bursts of different QPs now open as their beats arrive. Before, one slow
-  burst held back every later burst, and the rate was 0.876 to 0.909 in the
-  simulator. A fetch decided beside the send pipeline, with its own queue and
-  arbiter, gave 0.853 to 0.891 and was not kept, because the decisions it
-  freed became idle cycles in which every QP waited for a WQE fetch. Seeds 7
-  to 12, outside the suite, gave 0.834 to 0.935, and at the lowest seed QPs
-  spent 175 decisions polling for a send chunk (14 QPs over 10 chunks). This
-  was the second attempt at the rate.
-- The send rate of one instance with one-packet messages is missed. The
-  tracker's window took one event per cycle, and a one-packet message needs
-  two (its sent event and its ACK). The window now takes runs of sent
-  packets and merged plain ACKs of one QP as one operation (Interface
-  specification, Tracker event rate). Against a peer model that ACKs every
-  packet at once with full credit (``make test ONLY=small_msg_rate_peer``,
-  seed 1, in the simulator) A now sends 0.712 first packets per cycle, where
-  it sent 0.501 before. A trace of that run found two limits at about the
-  same figure. The window takes an operation in 98 % of the cycles that have
-  work and needs 1.40 operations per packet (1.29 packets per run and 1.61
-  ACKs per ACK operation), which caps it at 0.716. Each QP's eight send
-  records are held for about 102 cycles from the WQE fetch to the release
-  and are fetched again about 8 cycles later, so 80 records give 0.73. A
-  model of a second window lane for sent runs reached 0.743 and 0.748 (seeds
-  1 and 2), and 16 QPs, which take the records out of the way, gave 0.750,
-  so 0.9 needs both a window that takes a sent run and an ACK in one cycle
-  and a record loop under 89 cycles, and the scheduler is next (0.808 with
-  both models, while the scheduler alone reaches 0.908 to 0.930). Merging
-  into the sent queue's head and preferring ACKs in the window each gave
-  about 0.01 more and were not kept. With instance B as the peer
-  (``make test ONLY=small_msg_rate``) the rate is 0.457, because the loop
-  also runs through B's placement write and retirement, about 160 cycles,
-  and removing the window's limit in a scratch copy did not move it. With an
-  ACK every eighth packet (``small_msg_rate_peer8``) it is 0.625, because the
-  ACK comes as the QP's eight messages of credit run out. The eight records
-  and the eight messages of credit per QP are the specification's message
-  window, so the rate needs a change of the architecture. The completion
-  lane and the study of the tracker's window were the first two attempts
-  and the intake merging the third, so the figure stays a miss.
-- CI time. ``.ci/run`` on a clean clone of f97cf09 with an empty HOME took
-  1,822 s (30.4 minutes) on eight cores, beside ``make netlist``, with 191.8
-  processor minutes in builds and runs, against the half hour it aims at.
-  The two-core run of the same revision (``taskset -c 0,1``), started right
-  after it, had written 120 of its 192 test logs after 54 minutes and had not
-  finished when this revision was submitted, so the 100 minutes allowed on
-  two cores are not shown for it. The last two-core run that finished took
-  79.7 minutes, on an earlier revision with fewer tests.
 
 Open faults and limits
 ----------------------

@@ -1241,6 +1241,56 @@ the difference lies was not traced.
 ``make pnr`` with its default unit list does not pass. The figures are in
 the README.
 
+Synthesis runs
+--------------
+
+``make synth`` of b2eec54 took 4 minutes for synthesis with six threads
+and half a minute for timing, on a machine running little else. It
+reported +61.2 ps before placement with no failing endpoint of 566,016,
+1,464,539 cells, 272,163 flops, 3,419 RAM macros and 1,406,493.2 um2 of cell
+area, and synthesis's estimate of the layout missed the clock by 141 ps from
+the ACK's SACK bitmap in the retransmission window's stage 1 to its SACK
+check, through the 256-bit priority encoder of the highest SACKed offset.
+Two variants moved that encoder out of stage 1 and were not kept:
+
+* Found at the ACK's push, from the verdict stream: +9.7 ps before
+  placement, on the path from the context pipeline's commit stage to the
+  ACK queue's input register, and the estimate's worst path moved to the
+  scheduler (-258 ps).
+* Found behind the ACK queue's input register: the tracker's own worst path
+  was +234.8 ps, and its layout at 1,024 QPs passed (+194.5 ps setup at the
+  slow corner), but synthesis built an adder of the path selector's QP
+  pipeline, whose RTL did not change, as a ripple chain and missed the clock
+  by 713.4 ps before placement with 5,456 failing endpoints. A second run
+  with six threads instead of three gave the same netlist.
+
+Earlier runs, kept for their figures:
+
+Timing at 384 MHz is met before placement and missed in synthesis's own
+estimate of the layout. ``make synth`` of the rebuilt QP-order release
+(see the Architecture notes), whose RTL differs from this revision's only
+in the formatter's layout, measured a worst slack of +130.8 ps before
+placement with no failing endpoint of 553,318, in the retransmission
+window. The scheduler's latest path is +206.7 ps, from the engine's WQE
+lane RAM to the packet unit's job queue. The layout estimate misses the
+clock by 223 ps, on the path in the completion window from the stage-1
+event to the wait queue's count, which was not worked on. The run reported
+1,430,061 cells, 267,263 flops, 3,279 RAM macros and 1,350,536.9 um2 of
+cell area. Synthesis took 16 minutes with one thread and timing 1 minute,
+beside other jobs. This was the fifth attempt at the clock. That path was
+then reworked: every CQ's room is worked out ahead of the modify stage and
+the wait queue's push is registered. Synthesized alone through its flat
+wrapper at full size, the completion tracker now meets the clock in
+synthesis's estimate of the layout with 16 ps to spare, where it missed by
+231 ps, with 183,227 cells against 174,360 and 0.8 % more area. ``make
+synth`` was not completed on this revision (one run was stopped by the
+kernel for lack of memory on the loaded machine and two were stopped by
+hand), so the whole design's figures above are those from before the
+change, and the hole timer queue of the ACK generator is not in them.
+The earlier figures were -131.9 ps before placement (layout estimate -249 ps) with
+the first release, and -267.4 ps (estimate -411 ps) after the pick was
+first registered, both with every failing endpoint in the packet release.
+
 CI time
 -------
 

@@ -123,35 +123,35 @@ unless the simulator is named.
 | the same with an ACK every eighth packet | at least 0.9 (specification) | 0.644, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
 | the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.454, 0.457 in the simulator (missed) | `make test ONLY=small_msg_rate` |
 | line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 79 of 79 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +130.8 ps, no failing endpoint of 553,318, on the revision before (0258d06); its layout estimate missed by 223 ps in the completion window, whose path this revision reworks; not run on this revision | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +61.2 ps, no failing endpoint of 566,016 (b2eec54); synthesis's estimate of the layout misses by 141 ps on the tracker's stage 1 SACK check | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` on the revision before reported 1,430,061 cells, 267,263 flops, 3,279 RAM macros and
-1,350,536.9 um2 of cell area, 1,155,428.0 um2 of it in macros, and prints the macro count of
+`make synth` of b2eec54 reported 1,464,539 cells, 272,163 flops, 3,419 RAM macros and
+1,406,493.2 um2 of cell area, 1,206,269.0 um2 of it in macros, and prints the macro count of
 every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
 builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
 array is read and written in one cycle and stays on register files. The RAM macro form
 (`goodput_macros`, `loss_macros`) runs in the tests.
 
-Longest path per unit before placement at the slow corner on the revision before (`make synth`, slack in ps against
-2,604 ps):
+Longest path per unit before placement at the slow corner (`make synth` of b2eec54, whose RTL is
+this revision's, slack in ps against 2,604 ps):
 
 | unit | slack | start and end of the path |
 |---|---|---|
-| `retx` | 130.8 | window stage 1 operation to stage 2 |
-| `path_sel` | 192.7 | last path table's read row to the QP pipeline |
-| `tx_sched` | 206.7 | engine's WQE lane RAM to the packet unit's job queue |
-| `top` | 228.6 | `paddr` to `prdata` |
-| `csr` | 247.9 | error queue's input QP to its order count |
-| `cmpl` | 263.6 | window stage 1 event to the wait queue's count |
-| `qp_ctx` | 345.4 | completion return's receive event count to the configuration table's address |
-| `place` | 348.8 | read table row to the end address |
-| `rx_psn` | 521.9 | pipeline stage 7 to the bitmap request flag |
-| `tx_build` | 557.0 | `tx_tready` to the beat queue's count |
-| `ack_gen` | 743.3 | stage 1 event to the state table |
-| `axi_port` | 870.3 | `m1_wready` to the write order count |
-| `crc32c` | 1096.9 | input last flag to the partial CRC |
-| `rx_parse` | 1105.6 | header checksum pair to its sum |
+| `csr` | 61.2 | error queue's input QP to its order count |
+| `retx` | 67.8 | window stage 1 ACK to the SACK check |
+| `tx_sched` | 212.5 | engine's PSN lane RAM to the packet unit's job queue |
+| `top` | 254.4 | `paddr` to `prdata` |
+| `path_sel` | 293.0 | last path table's read row to the QP pipeline |
+| `place` | 293.6 | read table row to the end address |
+| `qp_ctx` | 370.4 | arbiter pointer to the configuration table's address |
+| `tx_build` | 391.9 | `tx_tready` to the beat queue's output |
+| `cmpl` | 476.9 | a CQ's producer index to the posted count |
+| `rx_psn` | 518.2 | pipeline stage 7 to the duplicate flag |
+| `ack_gen` | 689.9 | hole timer queue's read pointer to its count |
+| `axi_port` | 793.9 | `m0_wready` to the write user queue |
+| `rx_parse` | 1007.1 | header queue's read pointer to the descriptor queue's pointer |
+| `crc32c` | 1143.4 | input end flag to the partial CRC |
 
 Other checks of this revision:
 
@@ -174,7 +174,9 @@ Other checks of this revision:
   out is in the Verification notes.
 - `make model`: all ten configurations pass with two threads, among them four with the ACK
   merge and the late record of sent runs at the sender (see the Verification notes).
-- SYNTH_LINE
+- `make synth` of b2eec54 meets the clock before placement (+61.2 ps). Two variants of the tracker
+  that found the highest SACKed offset outside its stage 1 were synthesized too and not kept (see
+  the Verification notes).
 - `.ci/run` on a clean clone of b2eec54 with an empty HOME took 19.0 minutes on eight cores,
   beside `make netlist`. TWO_CORE_LINE
 
