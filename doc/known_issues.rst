@@ -120,8 +120,9 @@ Targets
   fill the 39-bit word of the 2048 x 39 shape poorly. By the wrappers'
   tiling rules the macros took 1,139,926 um2 before the scheduler's read job
   lane tables were added, against 1,044,000 um2 before the context
-  pipeline's tables and the FIFOs moved. ``make synth`` of this revision
-  reports 1,155,428.0 um2 in 3,279 macros.
+  pipeline's tables and the FIFOs moved. ``make synth`` of an earlier
+  revision reported 1,155,428.0 um2 in 3,279 macros, and of b2eec54
+  1,206,269.0 um2 in 3,419 macros, whose growth was not traced by array.
   Only the ACK timer queue is smaller in banks (6,708 um2 against 8,806).
 - The scheduler's packet rate over seeds 1 to 6: ``make test
   ONLY=tx_sched_rate`` measured 0.895, 0.920, 0.931, 0.923, 0.929 and 0.892
@@ -337,12 +338,12 @@ Verification not complete
   ``retry_recreate`` was stopped by the limit at 2.98 million of its 3.23
   million states.
 - The RAM macro form runs in ``goodput_macros`` and ``loss_macros``, which
-  passed in Verilator in ``.ci/run`` of this revision, and in the simulator
-  on this revision's RTL.
+  passed in Verilator in ``.ci/run`` of b2eec54.
   With the context pipeline's configuration, reorder and peer tables on
   single-port RAMs and the large RAM-backed FIFOs in two single-port banks
-  (see the Architecture notes), ``make synth`` reports 3,279 macros, which
-  include the 65 of the scheduler's read job lane and owner tables. The
+  (see the Architecture notes), ``make synth`` of b2eec54 reports 3,419
+  macros, which include the 65 of the scheduler's read job lane and owner
+  tables. The
   other tables are read and written in one cycle, and none of them was
   banked.
 - The register-file macros route clean only under an M4 blockage that the
