@@ -36,14 +36,15 @@ Targets
 - Figure 2 is met. With the loss decided on time and the testbench's
   transmit MAC held to the line rate, ``make test ONLY=loss_figure`` at seed
   1 measured 1.000 retransmitted data packets per lost one in Verilator in
-  ``.ci/run`` of this revision (38 lost, 38 resent, every one on a GAP NACK),
-  against at most 1.2, and goodput at 100.00 % of the loss-free round (at
-  least 85 %). The simulator measured the same ratio on an earlier
+  ``.ci/run`` of b2eec54 (50 lost, 50 resent, 46 on a GAP NACK and 4 by
+  timeout), against at most 1.2, and goodput at 99.99 % of the loss-free
+  round (at least 85 %). The simulator measured the same ratio on an earlier
   revision (35 lost, 35 resent). The earlier figures (4.00 and 3.92) came from
   the count-based decision with an unpaced transmit MAC, whose fabric queue
   spread one-way delays over 171 us, above the 100 us timeout.
 - With one of 16 paths black-holed, ``make test ONLY=goodput_black_hole``
-  measured 92.99 % of 400 Gb/s in Verilator, where the count-based decision
+  measured 92.05 % of 400 Gb/s in Verilator in ``.ci/run`` of b2eec54,
+  where the count-based decision
   gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
