@@ -160,7 +160,8 @@ Other checks of this revision:
   `.ci/run` of b2eec54 194 runs passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs`
   (Verilator), `small_msg_rate`, `small_msg_rate_peer` and `small_msg_rate_peer8` (both
   simulators) failed as listed in the Known issues document, each with the failure text its line
-  names.
+  names. Every test also ran in the simulator alone on this revision (141 runs, 138 passed and the
+  three small-message rate tests failed as listed).
 - `make netlist` passes on b2eec54: `write_single` on the RTL, on the netlist from drawn start
   values, and on the netlist from x with every control output known after reset (3,691 cycles
   of each instance).
