@@ -167,9 +167,6 @@ Targets
   window, so the rate needs a change of the architecture. The completion
   lane and the study of the tracker's window were the first two attempts
   and the intake merging the third, so the figure stays a miss.
-- CI time. ``.ci/run`` on a clean clone of b2eec54 with an empty HOME took
-  1,142 s (19.0 minutes) on eight cores, beside ``make netlist``, with 107.6
-  processor minutes in builds and runs. TWO_CORE_KI
 
 Open faults and limits
 ----------------------

@@ -1590,6 +1590,14 @@ revision after it, whose RTL and tests are those of f97cf09, passed
 3,548 s (59.1 minutes), with 101.6 processor minutes in builds and runs,
 while other work ran on the remaining six cores.
 
+``.ci/run`` of b2eec54 on a clean clone with an empty HOME passed on eight
+cores in 1,142 s (19.0 minutes), beside ``make netlist``, with 107.6
+processor minutes in builds and runs. ``.ci/run`` of d6f1e00, whose RTL and
+tests are the same, passed under ``taskset -c 0,1`` in 3,706 s (61.8
+minutes), while other work ran on the other six cores. Every test also ran
+in the simulator alone on that revision: 138 passed and the three
+small-message rate tests failed as listed.
+
 Protocol models
 ---------------
 

@@ -179,7 +179,8 @@ Other checks of this revision:
   that found the highest SACKed offset outside its stage 1 were synthesized too and not kept (see
   the Verification notes).
 - `.ci/run` on a clean clone of b2eec54 with an empty HOME took 19.0 minutes on eight cores,
-  beside `make netlist`. TWO_CORE_LINE
+  beside `make netlist`. On two cores (`taskset -c 0,1`) `.ci/run` of d6f1e00, whose RTL and
+  tests are this revision's, passed in 61.8 minutes.
 
 ### Layout of the units
 
