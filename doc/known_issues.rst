@@ -44,8 +44,7 @@ Targets
   spread one-way delays over 171 us, above the 100 us timeout.
 - With one of 16 paths black-holed, ``make test ONLY=goodput_black_hole``
   measured 92.05 % of 400 Gb/s in Verilator in ``.ci/run`` of b2eec54,
-  where the count-based decision
-  gave 97.48 %. No figure is required for this case. Each QP has several
+  where the count-based decision gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
 - Timing at 384 MHz is met before placement and missed in synthesis's own
@@ -341,9 +340,8 @@ Verification not complete
   single-port RAMs and the large RAM-backed FIFOs in two single-port banks
   (see the Architecture notes), ``make synth`` of b2eec54 reports 3,419
   macros, which include the 65 of the scheduler's read job lane and owner
-  tables. The
-  other tables are read and written in one cycle, and none of them was
-  banked.
+  tables. The other tables are read and written in one cycle, and none of
+  them was banked.
 - The register-file macros route clean only under an M4 blockage that the
   layout adds to their views. The platform's ``fakeregfile`` views put a
   signal pin on every third M4 track of the pin edge and block M4 only from

@@ -1264,12 +1264,9 @@ Two variants moved that encoder out of stage 1 and were not kept:
   by 713.4 ps before placement with 5,456 failing endpoints. A second run
   with six threads instead of three gave the same netlist.
 
-Earlier runs, kept for their figures:
-
-Timing at 384 MHz is met before placement and missed in synthesis's own
-estimate of the layout. ``make synth`` of the rebuilt QP-order release
-(see the Architecture notes), whose RTL differs from this revision's only
-in the formatter's layout, measured a worst slack of +130.8 ps before
+Earlier runs, kept for their figures: ``make synth`` of 0258d06, the
+rebuilt QP-order release (see the Architecture notes), measured a worst
+slack of +130.8 ps before
 placement with no failing endpoint of 553,318, in the retransmission
 window. The scheduler's latest path is +206.7 ps, from the engine's WQE
 lane RAM to the packet unit's job queue. The layout estimate misses the
@@ -1283,10 +1280,9 @@ the wait queue's push is registered. Synthesized alone through its flat
 wrapper at full size, the completion tracker now meets the clock in
 synthesis's estimate of the layout with 16 ps to spare, where it missed by
 231 ps, with 183,227 cells against 174,360 and 0.8 % more area. ``make
-synth`` was not completed on this revision (one run was stopped by the
-kernel for lack of memory on the loaded machine and two were stopped by
-hand), so the whole design's figures above are those from before the
-change, and the hole timer queue of the ACK generator is not in them.
+synth`` was not completed on the revisions between 0258d06 and b2eec54 (one
+run was stopped by the kernel for lack of memory on the loaded machine and
+two were stopped by hand).
 The earlier figures were -131.9 ps before placement (layout estimate -249 ps) with
 the first release, and -267.4 ps (estimate -411 ps) after the pick was
 first registered, both with every failing endpoint in the packet release.
