@@ -979,8 +979,8 @@ headers and the CRC.
      - NACK RESOURCE
    * - 33
      - ACK_WINDOW
-     - ACK outside the sender's ``[una, next]``, or older than a queued ACK
-       of its QP (see Tracker event rate)
+     - ACK outside the sender's ``[una, next]``, except one that a later
+       plain ACK merged into (see Tracker event rate)
      - none
    * - 37
      - ACK_FULL
@@ -1175,7 +1175,9 @@ for its READ_RESP packets, which use its own send sequence, and the
 requester NACKs their holes by the same rule. Every ACK is processed as
 below, NACKs included, in the order the tracker takes them. Plain ACKs that
 the tracker's ACK queue has merged are processed as the one ACK they became
-(see Tracker event rate).
+(see Tracker event rate). The queue merges only ACKs that lie at or before
+``next``, so these rules hold for every ACK as the peer sent it, and an ACK
+outside ``[una, next]`` changes nothing that another ACK does.
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
   (``ACK_WINDOW``) and changes nothing but its ECN echo, which is still
@@ -1280,29 +1282,58 @@ cycle in which it has a free entry or the packet merges, and holds the
 scheduler's sent stream otherwise.
 
 ACKs wait in the ACK queue of 32 entries. A plain ACK carries no NACK
-(``nack`` 0), no SACK bitmap and no ECN echo. The youngest queued ACK of a QP
-and generation is its open entry while it is plain, does not leave the queue
-in the same cycle and has fewer than three stale ACKs counted (below). An ACK that is not plain takes an entry of its own
-and closes the open entry of its QP, so ACKs of one QP are never reordered
-across a NACK, a SACK or an ECN echo. A new plain ACK is merged into the
-open entry of its QP and generation:
+(``nack`` 0), no SACK bitmap and no ECN echo. Only a plain ACK that is in
+reach may merge, which is decided by a reach table of 16 recently sent QPs
+in front of the queue. Each table entry holds a QPN, a generation and
+``high``, the PSN after the last first send of that QPN that the sent queue
+took (read responses included, resends not).
 
-* When its cumulative PSN is at or after the entry's (modulo 2^24, within
-  half the space), the entry takes the new PSN, and its credit becomes the
-  newer of the two in sequence order (modulo 2^24), so credit never moves
-  backward in a merge.
+* A first send of a QPN that the table holds sets the entry's ``high`` to the
+  packet's PSN plus 1 and its generation to the packet's.
+* A first send of any other QPN replaces the entry under a round-robin
+  pointer, which then moves on.
+* A command for the QPN taken by the tracker removes its entry, and a first
+  send of that QPN in the same cycle writes nothing.
+* Each of these changes the table in the cycle after the sent packet or
+  the command is taken.
+
+A plain ACK with cumulative PSN ``p`` is in reach when the table holds its
+QPN and generation and ``(high - p) mod 2^24`` is at most 256. The ACK waits
+for its QP's sent entries queued before it (below), so ``next`` has reached
+``high`` when the tracker takes it, and ``next - una`` never exceeds 256. An
+ACK in reach therefore lies at or before ``next``, and if it is outside
+``[una, next]`` it is behind ``una``.
+
+The youngest queued ACK of a QP and generation is its open entry while it
+is in reach, does not leave the queue in the same cycle and has fewer than
+three stale ACKs counted (below). Every other ACK, plain or not, takes an
+entry of its own that is not open and closes the open entry of its QP and
+generation. ACKs of one QP are therefore never reordered across a NACK, a
+SACK, an ECN echo or an ACK out of reach. A new ACK in reach meets the open
+entry of its QP and generation as follows, with PSNs and credits compared
+modulo 2^24 within half the space:
+
+* When its cumulative PSN and its credit are both at or after the entry's,
+  it is merged, and the entry takes its PSN and credit.
+* When its PSN is at or after the entry's and its credit is before the
+  entry's, it takes a new entry, which becomes the open one.
 * When its PSN is before the entry's, it is stale and is discarded. The
   entry counts it, and when the tracker takes the entry for a QP in RTS of
-  the entry's generation it adds these discards to ``ACK_WINDOW``, as one
-  ACK at a time would have counted them. A stale ACK that finds three
-  already counted takes an entry of its own, which is not open, and is
-  dropped and counted when the tracker takes it.
+  the entry's generation it adds these discards to ``ACK_WINDOW``. A stale
+  ACK that finds three already counted takes an entry of its own, which is
+  not open, and is dropped and counted when the tracker takes it.
 
-Otherwise the plain ACK takes a new entry, which becomes the open one. An
-older plain ACK that a later one merges into is taken with it, and the
-merged ACK counts ``ACK_WINDOW`` once if the tracker drops it. The verdict
-stream is held at the same fill level as before, with the ACK being merged
-counted as an entry.
+Otherwise an ACK in reach takes a new entry, which becomes the open one. An
+older ACK that a later one merges into is taken with it, and the merged ACK
+counts ``ACK_WINDOW`` once if the tracker drops it. A merge never lets an
+ACK outside ``[una, next]`` change what another ACK does, because every
+merged or discarded ACK is at or before ``next`` and a merge keeps a PSN
+and a credit at or after those of both ACKs. A discarded ACK is always
+behind ``una`` when the tracker takes its entry. The one difference is the
+count. An ACK behind ``una`` that a later one merges into is not counted,
+so ``ACK_WINDOW`` is a lower bound when plain ACKs of a QP arrive out of
+order. The verdict stream is held at the same fill level as without
+merging, with the ACK being merged counted as an entry.
 
 An ACK is not taken while the sent queue holds an entry of its QPN that was
 queued before the ACK arrived, whatever the entry's generation. Each ACK
@@ -1341,9 +1372,9 @@ is one packet every two cycles. The 0.9 packets per cycle of Scheduling needs
 1.8 events per cycle, which one operation per cycle covers once ``S`` and
 ``A`` average 1.8 or more. Events merge only while they wait, so the
 averages grow with the load. A QP merges only while an earlier run or ACK of
-it still waits, and the sent queue holds 16 entries and the ACK queue 32, so
-with many more busy QPs than entries each QP rarely has two events waiting
-and the bound falls toward one packet every two cycles. Commands, Read
+it still waits, and the sent queue holds 16 entries, the ACK queue 32 and the
+reach table 16 QPs, so with many more busy QPs than entries each QP rarely
+has two events waiting and the bound falls toward one packet every two cycles. Commands, Read
 retirements and expiries take operations from the same cycles. These figures assume an ``ACK_DELAY`` of 8
 cycles or more. With a shorter delay, a one-packet message that retires
 after its timer ACK draws a second ACK, so a packet can take three events and
