@@ -55,6 +55,7 @@ rtl/retx/jsl_retx_pkg.sv
 rtl/retx/jsl_retx_timer.sv
 rtl/retx/jsl_retx_pool.sv
 rtl/retx/jsl_retx_rtq.sv
+rtl/retx/jsl_retx_reach.sv
 rtl/retx/jsl_retx_ackq.sv
 rtl/retx/jsl_retx_win_stage1.sv
 rtl/retx/jsl_retx_win_stage2.sv

@@ -117,7 +117,13 @@ module jsl_retx
       .count       (ack_count),
       .sent_valid  (sent_entry_valid),
       .sent_qpn    (sent_entry_qpn),
-      .sent_leaving(sent_entry_leaving)
+      .sent_leaving(sent_entry_leaving),
+      .first_valid (sent.valid && sent.ready && !sent.data.resend),
+      .first_qpn   (sent.data.qpn),
+      .first_gen   (sent.data.gen),
+      .first_psn   (sent.data.psn),
+      .cmd_valid   (cmd.valid && cmd.ready),
+      .cmd_qpn     (cmd.cmd.qpn)
   );
 
   // READ RETIREMENTS

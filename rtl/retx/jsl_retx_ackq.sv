@@ -1,10 +1,11 @@
-// ACK queue in flops that folds a plain ACK into the queued plain ACK of its QP.
+// ACK queue in flops that folds a plain ACK in reach into the queued plain ACK of its QP.
 module jsl_retx_ackq
   import jsl_pkg::*;
   import jsl_retx_pkg::*;
 #(
     parameter int DEPTH = 32,
     parameter int SENT_DEPTH = SENTQ_DEPTH,
+    parameter int REACH_DEPTH = 16,
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int CW = $clog2(DEPTH + 1)
 ) (
@@ -16,23 +17,25 @@ module jsl_retx_ackq
     output logic                                  pop_valid,
     input  logic                                  pop_ready,
     output ack_item_t                             pop_data,
-    output logic      [        CW-1:0]            count,        // entries and the staged ACK
+    output logic      [        CW-1:0]            count,         // entries and the staged ACK
     // sent queue entries
     input  logic      [SENT_DEPTH-1:0]            sent_valid,
     input  logic      [SENT_DEPTH-1:0][QPN_W-1:0] sent_qpn,
-    input  logic      [SENT_DEPTH-1:0]            sent_leaving
+    input  logic      [SENT_DEPTH-1:0]            sent_leaving,
+    // first sends taken by the sent queue
+    input  logic                                  first_valid,
+    input  logic      [     QPN_W-1:0]            first_qpn,
+    input  logic      [     GEN_W-1:0]            first_gen,
+    input  logic      [     PSN_W-1:0]            first_psn,
+    // commands taken by the send window
+    input  logic                                  cmd_valid,
+    input  logic      [     QPN_W-1:0]            cmd_qpn
 );
 
   localparam logic [PSN_W-1:0] HALF = PSN_W'(1) << (PSN_W - 1);
 
   function automatic logic [AW-1:0] next_ptr(logic [AW-1:0] ptr);
     return (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
-  endfunction
-
-  function automatic logic precedes(logic [PSN_W-1:0] earlier, logic [PSN_W-1:0] later);
-    logic [PSN_W-1:0] distance;
-    distance = later - earlier;
-    return (distance != '0) && (distance < HALF);
   endfunction
 
   // An open entry is plain and still takes merges.
@@ -52,6 +55,7 @@ module jsl_retx_ackq
   ack_item_t                  in_item;
   logic                       in_plain;
   logic      [SENT_DEPTH-1:0] in_mask;
+  logic                       in_reach;
 
   assign push_ready = (count != CW'(DEPTH));
   assign count = stored + CW'(in_valid);
@@ -80,6 +84,24 @@ module jsl_retx_ackq
     end
   end
 
+  // REACH
+  jsl_retx_reach #(
+      .DEPTH(REACH_DEPTH)
+  ) u_reach (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sent_valid(first_valid),
+      .sent_qpn  (first_qpn),
+      .sent_gen  (first_gen),
+      .sent_psn  (first_psn),
+      .cmd_valid (cmd_valid),
+      .cmd_qpn   (cmd_qpn),
+      .ack_qpn   (in_item.qpn),
+      .ack_gen   (in_item.gen),
+      .ack_psn   (in_item.ack_psn),
+      .ack_reach (in_reach)
+  );
+
   // SEARCH
   logic [DEPTH-1:0] same;  // open entry of the staged ACK's QP and generation
   logic [DEPTH-1:0] leaving;
@@ -95,7 +117,7 @@ module jsl_retx_ackq
   logic             overflow;  // stale ACK behind an entry with a full count
   logic             alloc;
   logic             psn_ahead;  // staged PSN at or after the queued one
-  logic             credit_newer;
+  logic             credit_ahead;  // staged credit at or after the queued one
 
   // At most one entry is open per QP and generation, so the matches are ORed.
   always_comb begin
@@ -115,15 +137,17 @@ module jsl_retx_ackq
   end
 
   assign psn_ahead = (in_item.ack_psn - queued_psn) < HALF;
-  assign credit_newer = precedes(queued_credit, in_item.credit);
+  assign credit_ahead = (in_item.credit - queued_credit) < HALF;
 
   // The head that leaves in this cycle is never merged into, and the ACK
   // takes a new entry behind it instead. A stale ACK whose entry cannot count
   // one more also takes a new entry, because the count must not saturate.
   // That entry is left closed, so a newer ACK does not fold into it and the
-  // stale ACK is still dropped and counted at the window.
-  assign hit = in_valid && in_plain && ((same & ~leaving) != '0);
-  assign fold = hit && psn_ahead;
+  // stale ACK is still dropped and counted at the window. An ACK ahead with
+  // an older credit also takes a new entry, because its credit must not
+  // reach the window with a PSN that the window could drop.
+  assign hit = in_valid && in_plain && in_reach && ((same & ~leaving) != '0);
+  assign fold = hit && psn_ahead && credit_ahead;
   assign discard = hit && !psn_ahead && !target_full;
   assign overflow = hit && !psn_ahead && target_full;
   assign alloc = in_valid && !fold && !discard;
@@ -162,9 +186,7 @@ module jsl_retx_ackq
         entry[i] <= in_item;
       end else if (folding[i]) begin
         entry[i].ack_psn <= in_item.ack_psn;
-        if (credit_newer) begin
-          entry[i].credit <= in_item.credit;
-        end
+        entry[i].credit  <= in_item.credit;
       end else if (discarding[i]) begin
         entry[i].stale <= entry[i].stale + 1'b1;
       end
@@ -184,12 +206,13 @@ module jsl_retx_ackq
     end
 
     // Any other ACK of the QP closes its open entry, so a later plain ACK
-    // never moves ahead of a NACK, SACK or ECN echo of the same QP.
+    // never moves ahead of a NACK, SACK, ECN echo or ACK out of reach of the
+    // same QP.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         open[i] <= 1'b0;
       end else if (take) begin
-        open[i] <= in_plain && !overflow;
+        open[i] <= in_plain && in_reach && !overflow;
       end else if (leaving[i] || (alloc && same[i])) begin
         open[i] <= 1'b0;
       end

@@ -3,12 +3,13 @@ module jsl_retx_chk
   import jsl_pkg::*;
   import jsl_retx_pkg::*;
 #(
-    parameter  int  BOARDS    = BMP_NUM,
-    parameter  int  DEPTH     = SENTQ_DEPTH,
-    parameter  int  ACK_DEPTH = 32,
-    localparam int  AW        = $clog2(DEPTH),
-    localparam type item_t    = jsl_retx_pkg::ack_item_t,
-    localparam type mask_t    = logic                    [ACK_DEPTH-1:0]
+    parameter  int  BOARDS      = BMP_NUM,
+    parameter  int  DEPTH       = SENTQ_DEPTH,
+    parameter  int  ACK_DEPTH   = 32,
+    parameter  int  REACH_DEPTH = 16,
+    localparam int  AW          = $clog2(DEPTH),
+    localparam type item_t      = jsl_retx_pkg::ack_item_t,
+    localparam type mask_t      = logic                    [ACK_DEPTH-1:0]
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,6 +58,14 @@ module jsl_retx_chk
     input mask_t ackq_leaving,
     input logic ackq_target_full,
     input logic ackq_stale_alloc,  // stale ACK given an entry of its own
+    input logic ackq_out_close,  // plain ACK out of reach closing an open entry
+    input logic ackq_in_reach,
+    input logic [REACH_DEPTH-1:0] reach_valid,
+    input logic [QPN_W-1:0] reach_qpn[REACH_DEPTH],
+    input logic reach_replace,  // a new QPN written over a valid entry
+    input logic window_ack_live,  // live ACK in the window's second stage
+    input logic [PSN_W-1:0] window_ack_psn,
+    input logic [PSN_W-1:0] window_next,
     input logic drop_ack,
     input logic [STALE_W-1:0] drop_stale,
     input logic resend_push,
@@ -400,6 +409,55 @@ module jsl_retx_chk
   a_ack_stale_room :
   assert property (@(posedge clk) disable iff (!rst_n) ackq_discarding != '0 |-> !ackq_target_full);
 
+  // MERGES ONLY IN REACH
+  // An entry that took a merge or a stale count must reach the window at or
+  // before next, whatever its PSN. The window takes an ACK in its second
+  // stage two cycles after the pop.
+  localparam logic [PSN_W-1:0] ACK_HALF = PSN_W'(1) << (PSN_W - 1);
+
+  logic [REACH_DEPTH-1:0] reach_twin;
+  mask_t ack_merged;
+  logic [1:0] merged_pop;
+  logic [PSN_W-1:0] beyond;
+
+  always_comb begin
+    reach_twin = '0;
+    for (int i = 0; i < REACH_DEPTH; i++) begin
+      for (int j = i + 1; j < REACH_DEPTH; j++) begin
+        if (reach_valid[i] && reach_valid[j] && (reach_qpn[i] == reach_qpn[j])) begin
+          reach_twin[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_merged <= '0;
+      merged_pop <= '0;
+    end else begin
+      for (int i = 0; i < ACK_DEPTH; i++) begin
+        if (ackq_alloc && ackq_wr_ptr == i) begin
+          ack_merged[i] <= 1'b0;
+        end else if (ackq_folding[i] || ackq_discarding[i]) begin
+          ack_merged[i] <= 1'b1;
+        end
+      end
+      merged_pop <= {merged_pop[0], ack_valid && ack_ready && ack_merged[ackq_rd_ptr]};
+    end
+  end
+
+  assign beyond = window_ack_psn - window_next;
+
+  a_reach_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) reach_twin == '0);
+  a_ack_merge_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ackq_folding | ackq_discarding) != '0 |-> ackq_in_reach);
+  a_ack_merged_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merged_pop[1] && window_ack_live |-> (beyond == '0) || (beyond >= ACK_HALF));
+
   // QUEUED CREDIT NEVER MOVES BACK
   logic [MSN_W-1:0] ack_credit_past[ACK_DEPTH];
   mask_t ack_entry_kept;  // held last cycle and not written by a new ACK
@@ -496,6 +554,12 @@ module jsl_retx_chk
   cover property (@(posedge clk) disable iff (!rst_n) ackq_met_leaving);
   c_ack_close :
   cover property (@(posedge clk) disable iff (!rst_n) ackq_close);
+  c_ack_out_close :
+  cover property (@(posedge clk) disable iff (!rst_n) ackq_out_close);
+  c_ack_merged_window :
+  cover property (@(posedge clk) disable iff (!rst_n) merged_pop[1] && window_ack_live);
+  c_reach_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_replace);
   c_ack_two_drops :
   cover property (@(posedge clk) disable iff (!rst_n) drop_stale != '0 && drop_ack);
 

@@ -2607,23 +2607,26 @@ module tb_retx;
     close_qp(3);
   endtask
 
-  // Folded ACKs keep the newer credit, not the later one.
+  // An ACK with an older credit is never folded, so a fold never moves the
+  // credit back and the window sees each older credit on its own.
   task automatic test_merge_credit();
     ack_item_t head;
     window_t   record;
+    logic [23:0] base;
     open_qp(4, 24'h3000, 1000);
     open_qp(MERGE_HOLDER, 24'd700, 1000);
     for (int i = 0; i < 6; i++) send_message(4, 1);
     stall_window();
-    ack(4, 24'(m_una[4] + 24'd2), 24'd5);
-    ack(4, m_una[4], 24'd4);
-    ack(4, 24'(m_una[4] + 24'd1), 24'd3);
-    ack(4, m_una[4], 24'h800006);
+    base = m_una[4];
+    ack(4, 24'(base + 24'd2), 24'd5);
+    ack(4, 24'(base + 24'd2), 24'd4);
+    ack(4, 24'(base + 24'd3), 24'd3);
+    ack(4, 24'(base + 24'd3), 24'h800006);
     idle(4);
     head = dut.u_ack_q.entry[dut.u_ack_q.rd_ptr];
-    if (dut.u_ack_q.stored != 1 || head.credit != 24'd5 || head.ack_psn != m_una[4]) begin
-      fail($sformatf("folded ACK holds PSN %06h credit %0d in %0d entries, model %06h 5",
-                     head.ack_psn, head.credit, dut.u_ack_q.stored, m_una[4]));
+    if (dut.u_ack_q.stored != 4 || head.credit != 24'd5 || head.ack_psn != 24'(base + 24'd2)) begin
+      fail($sformatf("head ACK holds PSN %06h credit %0d in %0d entries, expected %06h 5 in 4",
+                     head.ack_psn, head.credit, dut.u_ack_q.stored, 24'(base + 24'd2)));
     end
     loss_stop = 0;
     drain_intake();
@@ -2652,6 +2655,131 @@ module tb_retx;
     checkpoint("the head alone");
     close_qp(5);
     close_qp(6);
+  endtask
+
+  // ACKS IN REACH
+  localparam int REACH_QP = 10;
+  localparam logic [23:0] FORGED = 24'h100000;  // lead of a forged cumulative PSN
+
+  // new entries and merges of the QP's ACKs offered behind a stalled window
+  task automatic expect_entries(string name, int stored_at, int merged_at, int entries,
+                                int merges);
+    idle(4);
+    if (dut.u_ack_q.stored - stored_at != entries || merge_seen - merged_at != merges) begin
+      fail($sformatf("%s: %0d entries and %0d merges, %0d and %0d expected", name,
+                     dut.u_ack_q.stored - stored_at, merge_seen - merged_at, entries, merges));
+    end
+  endtask
+
+  task automatic test_ack_reach();
+    int stored_at;
+    int merged_at;
+    int stale_at;
+    logic [23:0] base;
+    logic [23:0] credit;
+    qp_cfg_t c;
+    int q;
+    q = REACH_QP;
+    merge_seen = 0;
+    open_qp(q, 24'hFFFFA0, 1000);
+    open_qp(MERGE_HOLDER, 24'd700, 1000);
+    for (int i = 0; i < 8; i++) send_message(q, 1);
+
+    // a forged ACK after each real one takes an entry of its own and closes the real one's
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    base = m_una[q];
+    credit = m_credit[q];
+    for (int k = 1; k <= 3; k++) begin
+      ack(q, 24'(base + 24'(k)), 24'(credit + 24'(k)));
+      if (k < 3) ack(q, 24'(base + 24'(k) + FORGED), 24'(credit + 24'(k)));
+    end
+    ack(q, 24'(base + 24'd4), 24'(credit + 24'd4));
+    expect_entries("forged ACK after the real one", stored_at, merged_at, 5, 1);
+    loss_stop = 0;
+    drain_intake();
+    checkpoint("forged ACKs after real ones");
+
+    // the forged ACK ahead of the real one
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    base = m_una[q];
+    credit = m_credit[q];
+    for (int k = 1; k <= 2; k++) begin
+      ack(q, 24'(base + 24'(k) + FORGED), 24'(credit + 24'(k)));
+      ack(q, 24'(base + 24'(k)), 24'(credit + 24'(k)));
+    end
+    ack(q, 24'(base + 24'd3), 24'(credit + 24'd3));
+    expect_entries("forged ACK before the real one", stored_at, merged_at, 4, 1);
+    loss_stop = 0;
+    drain_intake();
+    checkpoint("forged ACKs before real ones");
+
+    // A command of the QP removes its table entry, and its ACKs merge again
+    // only after its next first send.
+    c = base_cfg;
+    c.timeout_us = 10'd1000;
+    c.reorder_us = 8'd3;
+    c.path_mask = 32'h0000_0f00;
+    do_cmd(CMD_QP_ATTR, q, m_gen[q], c);
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    ack(q, 24'(m_una[q] + 24'd1), m_credit[q]);
+    ack(q, 24'(m_una[q] + 24'd1), m_credit[q]);
+    expect_entries("ACKs of a QP out of the table", stored_at, merged_at, 2, 0);
+    loss_stop = 0;
+    drain_intake();
+    send_message(q, 1);
+    send_message(q, 1);
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    base = m_una[q];
+    ack(q, 24'(base + 24'd1), m_credit[q]);
+    ack(q, 24'(base + 24'd2), m_credit[q]);
+    expect_entries("ACKs after a new first send", stored_at, merged_at, 1, 1);
+    loss_stop = 0;
+    drain_intake();
+    ack(q, m_next[q], m_top[q]);
+    checkpoint("ACKs around a command");
+
+    // With 256 PSNs outstanding, una is the last PSN in reach, and the PSN
+    // before it is out of reach, so it closes the open entry.
+    for (int i = 0; i < 8; i++) send_message(q, 32);
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    stale_at = stale_seen;
+    base = m_una[q];
+    ack(q, 24'(base + 24'd10), m_credit[q]);
+    ack(q, base, m_credit[q]);
+    ack(q, 24'(base - 24'd1), m_credit[q]);
+    ack(q, 24'(base + 24'd12), m_credit[q]);
+    expect_entries("late ACKs at the edge of reach", stored_at, merged_at, 3, 0);
+    if (stale_seen - stale_at != 1) fail("the late ACK in reach was not counted in its entry");
+    loss_stop = 0;
+    drain_intake();
+    checkpoint("late ACKs at the edge of reach");
+
+    // An ACK ahead with an older credit opens a new entry.
+    stall_window();
+    stored_at = dut.u_ack_q.stored;
+    merged_at = merge_seen;
+    base = m_una[q];
+    credit = m_credit[q];
+    ack(q, 24'(base + 24'd1), 24'(credit + 24'd2));
+    ack(q, 24'(base + 24'd2), 24'(credit + 24'd1));
+    ack(q, 24'(base + 24'd3), 24'(credit + 24'd2));
+    expect_entries("ACK ahead with an older credit", stored_at, merged_at, 2, 1);
+    loss_stop = 0;
+    drain_intake();
+    ack(q, m_next[q], m_top[q]);
+    checkpoint("ACK ahead with an older credit");
+    close_qp(q);
+    close_qp(MERGE_HOLDER);
   endtask
 
   // MAIN
@@ -2717,6 +2845,7 @@ module tb_retx;
     test_ack_leaving();
     test_merge_credit();
     test_head_alone();
+    test_ack_reach();
     test_reset();
 
     if (errors == 0) begin
