@@ -2337,12 +2337,14 @@ module tb_retx;
   // One burst behind the stalled window. The testbench follows the queue's
   // rule only to keep the entries below hold and to offer late plain ACKs
   // while their QP's merged ACK is queued. An entry counts at most three late
-  // ACKs, and the fourth takes an entry of its own. Later late ACKs have
-  // falling PSNs, so none is folded away uncounted.
+  // ACKs, and the fourth takes an entry of its own. An ACK with a credit
+  // older than its entry's takes a new entry. Later late ACKs have falling
+  // PSNs, so none is folded away uncounted.
   task automatic ack_burst();
     bit open[MERGE_QPS];
     int late[MERGE_QPS];
     int opened_at[MERGE_QPS];
+    logic [23:0] open_credit[MERGE_QPS];
     int entries;
     int last;
     stall_window();
@@ -2368,13 +2370,16 @@ module tb_retx;
       q = MERGE_FIRST + i;
       kind = $urandom_range(0, 9);
       if (kind < 5) begin
-        ack(q, merge_psn(q, 3), merge_credit(q));
-        if (!open[i]) begin
+        logic [23:0] credit;
+        credit = merge_credit(q);
+        ack(q, merge_psn(q, 3), credit);
+        if (!open[i] || 24'(credit - open_credit[i]) >= HALF) begin
           open[i] = 1;
           late[i] = 0;
           entries++;
           opened_at[i] = entries;
         end
+        open_credit[i] = credit;
       end else if (kind < 7 && open[i] && late[i] < 3) begin
         ack(q, 24'(m_una[q] - 24'($urandom_range(1, 4))), merge_credit(q));
         late[i]++;
