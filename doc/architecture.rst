@@ -332,10 +332,17 @@ several events of one QP. Two queues in front of it merge events that wait:
   drops resends, because the window changes nothing for them. It never merges
   into its head entry, so its ready does not wait for the window's take.
 * The ACK queue ``jsl_retx_ackq`` holds 32 ACKs in flops behind an input
-  register, so its search of the QPN and generation starts from a flop. It
-  merges a plain ACK into the open plain entry of its QP and generation,
-  keeping the later PSN and the newer credit, and counts a stale one in the
-  entry. Any other ACK of the QP closes the open entry. Each entry also keeps
+  register, so its search of the QPN and generation starts from a flop. The
+  reach table ``jsl_retx_reach`` in front of it keeps 16 recently sent QPs in
+  flops, each with its generation and the PSN after its last first send. The
+  table is written from registers of the sent stream and of the commands, so
+  its write decode starts from flops too, and the cycle of lag only lowers
+  ``high``. The staged ACK is compared with every table entry at once, each
+  entry with its own 24-bit distance, so the lookup runs beside the queue's
+  search and the two meet in the merge decision. A plain ACK in reach merges
+  into the open entry of its QP and generation when its PSN and credit are
+  both at or after the entry's, and is counted in the entry as stale when its
+  PSN is before. Any other ACK of the QP closes the open entry. Each entry also keeps
   a 16-bit record of the sent queue's entries of its QP that were queued
   before it, which the window's admission reads at the head.
 
@@ -845,6 +852,8 @@ Rules that the models settled:
   outstanding in its mark. The first timeout after the run then resends all
   of it, and the ``retry_merge`` configurations found no counterexample.
 * An ACK that reaches the window before the record of its PSNs is dropped as
-  beyond ``next``. Merged into an earlier plain ACK, it takes that ACK's
-  progress with it. In the model this costs no more than a lost ACK, which a
-  timeout repairs, and no completion comes early.
+  beyond ``next``. In the model, merged into an earlier plain ACK, it takes
+  that ACK's progress with it, which costs no more than a lost ACK that a
+  timeout repairs, and no completion comes early. The design merges only
+  ACKs in reach of the PSNs its sent queue has taken, so such an ACK is
+  dropped alone.

@@ -177,9 +177,10 @@ Open faults and limits
   timeout. It needs the queue full for longer than a round trip, which no
   test reached (the sent queue held at most 9 of its 16 entries in
   ``small_msg_rate_peer``).
-- ``ACK_WINDOW`` does not count a late plain ACK that a later plain ACK of
-  its QP merges into at the tracker's intake, so the count is a lower bound
-  under reordering, and ``small_msg_mix`` checks it between bounds.
+- ``ACK_WINDOW`` does not count a plain ACK behind ``una`` that a later plain
+  ACK of its QP merges into at the tracker's intake (a later PSN and a credit
+  at or after its own). The count is a lower bound under reordering, and
+  ``small_msg_mix`` checks it between bounds.
 - The intake merges only while two events of a QP wait at once. With many
   more busy QPs than the 16 sent entries and 32 ACK entries, a QP rarely has
   two, and the tracker's bound falls toward one packet every two cycles.
