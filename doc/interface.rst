@@ -1349,15 +1349,39 @@ cycles or more. With a shorter delay, a one-packet message that retires
 after its timer ACK draws a second ACK, so a packet can take three events and
 the ACK verdicts of one QP can wait behind one another.
 
-Commands and Read retirements are taken first. Timer expiries, ACKs and sent
-runs are then taken in turn, and the kind just taken goes behind the other
-two. An operation that the tracker can take (its QP has no operation in the
-last two cycles and its results have room) is therefore passed over by at
-most two operations of the other kinds. While ACKs or sent runs wait,
-expiries get at most every second operation, and every third when both
-wait, so a mass timeout slows the ACK and sent streams by at most a half and
-never stops them. The one exception is the order stated under Lost NACK
-against the timeout: an expiry goes ahead of an ACK of its own QP.
+Commands and Read retirements are taken first. An expiry that can be taken
+is taken next once one ACK or sent run has been taken since the last expiry,
+or two while both an ACK and a sent run can be taken. Otherwise an ACK or a
+sent run goes first, and between the two the tracker keeps a balance: the
+ACK operations taken less the sent packets taken, held between -16 and +16.
+When both an ACK and a sent run can be taken, the sent run is taken while the
+balance is above zero and the ACK otherwise. When only one of them can be
+taken, it is taken whatever the balance.
+
+While ACKs wait, the tracker therefore takes no more sent packets than ACK
+operations, beyond the 16 of the balance. A full sent queue holds the
+scheduler's sent stream, so the sender is held to the rate at which the
+tracker takes back its ACKs, and with one ACK per packet the ACK queue does
+not grow. A peer that floods ACKs still leaves a sent run one operation in
+every 18 or fewer. An operation that the tracker can take (its QP has no
+operation in the last two cycles and its results have room) is passed over
+by at most two operations of other kinds if it is an expiry, 25 if it is an
+ACK and 26 if it is a sent run. While ACKs or sent runs wait, expiries get
+at most every second operation, and every third when both wait, so a mass
+timeout slows the ACK and sent streams by at most a half and never stops
+them. The one exception is the order stated under Lost NACK against the
+timeout: an expiry goes ahead of an ACK of its own QP.
+
+The timer wheel holds a QP at a slot no later than its deadline and moves it
+only when the deadline comes earlier than that slot. An ACK or a sent run
+that moves the deadline later, and a timer that stops, leave the wheel as it
+is. When the wheel reaches the slot of a QP whose deadline has since moved
+later, the expiry is taken as an operation that places the QP at its
+deadline and does nothing else. A QP has at most two such expiries in any
+period of its timeout, and one per period while ACKs keep moving its
+deadline. The QP is placed then, when its timer starts while it is off the
+wheel, and when its deadline comes earlier (its timeout falls back to
+``T0``).
 
 A packet's sent event enters the scheduler's sent stream when the packet
 leaves the scheduler, and the sent queue takes it in the next cycle unless
