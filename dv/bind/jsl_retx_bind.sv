@@ -80,6 +80,7 @@ bind jsl_retx jsl_retx_chk #(
     .take_exp(u_win.take_exp),
     .take_ack(u_win.take_ack),
     .take_sent(u_win.take_sent),
+    .balance(int'(u_win.balance)),
     .pool_free(int'(u_pool.list_count) + int'(u_pool.pf_count) + int'(u_pool.fetch_q)),
     .win_write(u_win.win_we_any && !sweep),
     .record_una(u_win.win_wdata.una),
@@ -94,6 +95,15 @@ bind jsl_retx jsl_retx_chk #(
     .read_run_msg_we(u_win.msg_we),
     .top_before(u_win.u_stage2.w.top),
     .top_after(u_win.final_win.top),
+    .now_slot(u_win.now_slot),
+    .record_armed(u_win.win_wdata.armed),
+    .record_slot(u_win.win_wdata.slot),
+    .record_linked(u_win.win_wdata.linked),
+    .record_link_slot(u_win.win_wdata.link_slot),
+    .expiry_relink(u_win.s2_valid && u_win.s2_op.kind == jsl_retx_pkg::OK_EXPIRY &&
+                   u_win.u_stage2.exp_linked && u_win.u_stage2.w.armed &&
+                   !u_win.u_stage2.exp_reached),
+    .link_front(u_timer.state == u_timer.TS_WAVE2 && u_timer.front),
     .sentq_live(u_sent_q.live),
     .sentq_take(u_sent_q.take),
     .sentq_in_read_resp(u_sent_q.in_data.read_resp),

@@ -367,7 +367,11 @@ module jsl_retx_expiry_formal
   assign refused_any = (board.refused != '0) || pend_in;
   assign watch_refused = in_flight && (board.refused[OFFSET_W'(offset)] ||
       (pend_in && rec.pend_psn == watch_psn));
-  assign exp_live = exp_stage[1] && rec.state == QPS_RTS && rec.armed && rec.slot == exp_slot[1];
+  // The wheel reports a slot that the clock has reached, and the deadline lies at or after the
+  // linked slot, so it has been reached when it lies between the two.
+  assign exp_live = exp_stage[1] && rec.state == QPS_RTS && rec.armed && rec.linked &&
+      rec.link_slot == exp_slot[1] &&
+      3'(rec.slot - exp_slot[1]) <= 3'(SLOT_IDX_W'(now_in) - exp_slot[1]);
   assign exp_due = exp_live && (refused_any ? watch_refused :
       (rec.retries != 3'(RETRY_LIMIT)) && in_flight && offset < PSN_W'(mark_low) &&
       !board.sacked[OFFSET_W'(offset)]);

@@ -88,21 +88,29 @@ module jsl_retx_chk
     input logic take_exp,
     input logic take_ack,
     input logic take_sent,
+    input int balance,  // ACK operations less sent packets
     input int pool_free,  // scoreboards free, queued or prefetched
 
     // window record
-    input logic             win_write,
+    input logic win_write,
     input logic [PSN_W-1:0] record_una,
     input logic [PSN_W-1:0] record_next,
     input logic [MSN_W-1:0] record_head,
     input logic [MSN_W-1:0] record_top,
-    input logic             ack_applied,      // an ACK written to a live window
+    input logic ack_applied,  // an ACK written to a live window
     input logic [MSN_W-1:0] credit_before,
     input logic [MSN_W-1:0] credit_after,
-    input logic             read_run,         // a read response run in stage 2
-    input logic             read_run_msg_we,
+    input logic read_run,  // a read response run in stage 2
+    input logic read_run_msg_we,
     input logic [MSN_W-1:0] top_before,
     input logic [MSN_W-1:0] top_after,
+    input logic [SLOT_IDX_W-1:0] now_slot,
+    input logic record_armed,
+    input logic [SLOT_IDX_W-1:0] record_slot,
+    input logic record_linked,
+    input logic [SLOT_IDX_W-1:0] record_link_slot,
+    input logic expiry_relink,  // an expiry of the linked slot before the deadline
+    input logic link_front,  // a link placed at the front of the walk
 
     // sent queue
     input logic sentq_live,  // a first send offered
@@ -163,18 +171,30 @@ module jsl_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_in_valid && (retire_in_data.opcode != OP_READ_REQ) |-> retire_out_valid);
 
-  // EXPIRIES, ACKS AND SENT PACKETS IN TURN
-  // An event that can be taken is passed over by at most two events of the
-  // other two kinds.
+  // EXPIRIES, ACKS AND SENT PACKETS
+  // An expiry waits behind at most two operations of the other kinds. An ACK
+  // waits behind at most 16 runs while the balance falls from its top, and a
+  // run behind at most 17 ACKs while it rises from its bottom, with an expiry
+  // after every two of them and one ahead.
+  localparam int ACK_PASSED = 25;
+  localparam int SENT_PASSED = 26;
+
   a_exp_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
       not (ok_exp && !take_exp && !take_first) [* 3]);
   a_ack_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      not (ok_ack && !take_ack && !take_first) [* 3]);
+      not (ok_ack && !take_ack && !take_first) [* ACK_PASSED + 1]);
   a_sent_turn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      not (ok_sent && !take_sent && !take_first) [* 3]);
+      not (ok_sent && !take_sent && !take_first) [* SENT_PASSED + 1]);
+  a_balance_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_ack && take_sent |-> balance > 0);
+  a_balance_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_sent && take_ack |-> balance <= 0);
+  a_balance_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      balance >= -BALANCE_MAX && balance <= BALANCE_MAX);
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take_exp, take_ack, take_sent}));
 
@@ -480,6 +500,12 @@ module jsl_retx_chk
   a_win_credit_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
       ack_applied |-> (credit_after - credit_before) < (MSN_W'(1) << (MSN_W - 1)));
+  // An armed QP is on the wheel at a slot no later than its deadline, both
+  // counted from the slot after the current one.
+  a_armed_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_write && record_armed |-> record_linked &&
+      SLOT_IDX_W'(record_slot - now_slot - 1'b1) >= SLOT_IDX_W'(record_link_slot - now_slot - 1'b1));
   a_read_run_no_message :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_run |-> !read_run_msg_we && (top_after == top_before));
@@ -540,6 +566,10 @@ module jsl_retx_chk
   c_sentq_read_run :
   cover property (@(posedge clk) disable iff (!rst_n)
       sentq_out_valid && sentq_out_ready && sentq_out_data.read_resp && sentq_out_data.count > 1);
+  c_expiry_relink :
+  cover property (@(posedge clk) disable iff (!rst_n) expiry_relink);
+  c_link_front :
+  cover property (@(posedge clk) disable iff (!rst_n) link_front);
   c_destroy_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
       window_cmd && window_cmd_op == CMD_QP_DESTROY && window_busy);

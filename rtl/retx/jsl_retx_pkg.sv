@@ -12,6 +12,8 @@ package jsl_retx_pkg;
   localparam int RUN_W = 4;
   localparam int SENTQ_DEPTH = 16;
   localparam int STALE_W = 2;  // stale plain ACKs discarded into one queued ACK
+  localparam int BALANCE_MAX = 16;  // ACK operations less sent packets, either way
+  localparam int BALANCE_W = 6;
 
   // scoreboard entry, both bitmaps relative to una
   typedef struct packed {
@@ -99,7 +101,6 @@ package jsl_retx_pkg;
 
   typedef struct packed {
     logic [QPN_W-1:0]      qpn;
-    logic                  arm;
     logic [SLOT_IDX_W-1:0] slot;
   } relink_t;
 
@@ -129,7 +130,9 @@ package jsl_retx_pkg;
     logic [PSN_W-1:0]      pend_psn;
     logic [READS_W-1:0]    reads;
     logic                  armed;
-    logic [SLOT_IDX_W-1:0] slot;
+    logic [SLOT_IDX_W-1:0] slot;          // deadline
+    logic                  linked;        // on the wheel or its expiry on the way
+    logic [SLOT_IDX_W-1:0] link_slot;     // at or before the deadline while armed
     logic [WIRE_QPN_W-1:0] rqpn;
     logic [GEN_W-1:0]      rgen;
     logic [PEER_W-1:0]     peer;

@@ -24,6 +24,11 @@ module jsl_retx_timer
 );
 
   localparam int LAG_MAX = (SLOTS < 32) ? SLOTS / 2 : 16;  // slots the walk may fall behind
+  // Deadlines lie at most TIMEOUT_MAX slots ahead of the clock and the clock
+  // at most LAG_MAX ahead of the walk, so a slot this close behind the walk
+  // can only be one that a queued link asked for before the walk took it.
+  localparam int BEHIND = (SLOTS > LAG_MAX + int'(TIMEOUT_MAX)) ?
+      SLOTS - LAG_MAX - int'(TIMEOUT_MAX) : 1;
   localparam int LW = QW + 1;  // link with valid bit
 
   typedef struct packed {
@@ -57,6 +62,7 @@ module jsl_retx_timer
   logic  [QW-1:0] prev_waddr;
   link_t          prev_wdata;
   logic           meta_re;
+  logic  [QW-1:0] meta_raddr;
   meta_t          meta_rdata;
   logic           meta_we;
   logic  [QW-1:0] meta_waddr;
@@ -100,7 +106,7 @@ module jsl_retx_timer
   ) u_meta (
       .clk  (clk),
       .re   (meta_re),
-      .raddr(link_data.qpn[QW-1:0]),
+      .raddr(meta_raddr),
       .rdata(meta_rdata),
       .we   (meta_we),
       .waddr(meta_waddr),
@@ -164,6 +170,7 @@ module jsl_retx_timer
   logic exp_room;
 
   link_t new_head;  // head of the target slot, kept for waves 2 and 3
+  logic front;  // the link goes to the front of the walk
 
   // Relinks and the walk take turns. After a relink the walk gets the next
   // idle cycle if it has a step to make, so a steady stream of relinks
@@ -193,8 +200,10 @@ module jsl_retx_timer
     end
   end
 
+  // An entry reports the slot it was linked for, which differs from the
+  // slot walked for an entry placed at the front of the walk.
   assign exp_push = walk_rd_q;
-  assign exp_push_data = '{qpn: QPN_W'(walk_ptr.qpn), slot: SLOT_IDX_W'(walk_slot)};
+  assign exp_push_data = '{qpn: QPN_W'(walk_ptr.qpn), slot: SLOT_IDX_W'(meta_rdata.slot)};
 
   // wave 1 reads the RAM outputs directly
   meta_t m1;
@@ -202,13 +211,15 @@ module jsl_retx_timer
   link_t n1;
   logic  w1_head;
   logic  w1_same;
+  logic  w1_taken;  // the walk has started the slot asked for
 
   assign m1 = meta_rdata;
   assign p1 = prev_rdata;
   assign n1 = next_rdata;
-  assign w1_head = walking && m1.armed && (m1.slot == walk_slot) && walk_ptr.valid &&
-      (walk_ptr.qpn == req.qpn[QW-1:0]);
-  assign w1_same = m1.armed && req.arm && (m1.slot == SW'(req.slot));
+  assign w1_head = walking && m1.armed && walk_ptr.valid && (walk_ptr.qpn == req.qpn[QW-1:0]);
+  assign w1_same = m1.armed && (m1.slot == SW'(req.slot));
+  assign w1_taken = (walking && (walk_slot == SW'(req.slot))) ||
+      (SW'(walked - SW'(req.slot)) < SW'(BEHIND));
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep) begin
@@ -247,10 +258,18 @@ module jsl_retx_timer
             if (w1_head) begin
               walk_ptr <= n1;
             end
-            state <= req.arm ? TS_WAVE2 : TS_IDLE;
+            state <= TS_WAVE2;
           end
         end
         TS_WAVE2: begin
+          // placed at the front of the walk, which takes it next
+          if (front) begin
+            walk_ptr <= '{valid: 1'b1, qpn: req.qpn[QW-1:0]};
+            walking  <= 1'b1;
+            if (!walking) begin
+              walk_slot <= walked;
+            end
+          end
           state <= new_head.valid ? TS_WAVE3 : TS_IDLE;
         end
         default: begin
@@ -265,7 +284,14 @@ module jsl_retx_timer
       req <= link_data;
     end
     if (state == TS_WAVE1) begin
-      new_head <= head_rdata;
+      front <= w1_taken;
+      if (!w1_taken) begin
+        new_head <= head_rdata;
+      end else if (walking) begin
+        new_head <= w1_head ? n1 : walk_ptr;
+      end else begin
+        new_head <= '0;
+      end
     end
   end
 
@@ -281,6 +307,7 @@ module jsl_retx_timer
     prev_waddr = '0;
     prev_wdata = '0;
     meta_re    = 1'b0;
+    meta_raddr = link_data.qpn[QW-1:0];
     meta_we    = 1'b0;
     meta_waddr = '0;
     meta_wdata = '0;
@@ -304,6 +331,8 @@ module jsl_retx_timer
       if (walk_rd) begin
         next_re    = 1'b1;
         next_raddr = walk_cur.qpn;
+        meta_re    = 1'b1;
+        meta_raddr = walk_cur.qpn;
       end
       if (start_link) begin
         next_re    = 1'b1;
@@ -353,7 +382,7 @@ module jsl_retx_timer
             end
             meta_we    = 1'b1;
             meta_waddr = req.qpn[QW-1:0];
-            meta_wdata = '{armed: req.arm, slot: SW'(req.slot)};
+            meta_wdata = '{armed: 1'b1, slot: SW'(req.slot)};
           end
         end
         TS_WAVE2: begin
@@ -363,7 +392,7 @@ module jsl_retx_timer
           prev_we    = 1'b1;
           prev_waddr = req.qpn[QW-1:0];
           prev_wdata = '0;
-          head_we    = 1'b1;
+          head_we    = !front;
           head_waddr = SW'(req.slot);
           head_wdata = '{valid: 1'b1, qpn: req.qpn[QW-1:0]};
         end

@@ -64,18 +64,13 @@ module jsl_retx_win
     output logic                         ack_req_sent
 );
 
-  typedef enum logic [1:0] {
-    TURN_EXP,
-    TURN_ACK,
-    TURN_SENT
-  } turn_e;
-
   // ADMISSION
   logic s1_valid;
   win_op_t s1_op;
   logic s2_valid;
   win_op_t s2_op;
-  turn_e turn;  // kind served first among expiries, ACKs and sent packets
+  logic [1:0] since_exp;  // ACKs and sent runs taken since the last expiry, held at 2
+  logic signed [BALANCE_W-1:0] balance;  // ACK operations less sent packets
   win_op_t cand_cmd;
   win_op_t cand_ack;
   win_op_t cand_sent;
@@ -129,14 +124,23 @@ module jsl_retx_win
   assign busy_exp = in_flight(cand_exp.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
   assign busy_retire = in_flight(cand_retire.qpn, s1_valid, s1_op.qpn, s2_valid, s2_op.qpn);
 
-  // Expiries, ACKs and sent packets are served in turn, and the kind taken
-  // moves to the back, so a mass timeout cannot stall the ACK queue and the
-  // sent stream. An expiry still goes ahead of an ACK of its own QP, which
-  // the specification states as the order of a NACK racing the timeout.
+  // An expiry goes after one ACK or sent run, or two while both can go, and
+  // ahead of an ACK of its own QP, which the specification states as the
+  // order of a NACK racing the timeout. Between ACKs and sent runs the
+  // balance decides, so the sent queue cannot run ahead of the ACKs that
+  // come back for it.
   logic ok_exp;
   logic ok_ack;
   logic ok_sent;
   logic ack_yields;
+  logic exp_first;
+  logic sent_first;
+  logic signed [BALANCE_W-1:0] balance_less;  // the run is at most 8 packets, so no overflow
+
+  localparam logic signed [BALANCE_W-1:0] BALANCE_HIGH = BALANCE_W'(BALANCE_MAX);
+  localparam logic signed [BALANCE_W-1:0] BALANCE_LOW = -BALANCE_W'(BALANCE_MAX);
+  localparam logic signed [BALANCE_W-1:0] BALANCE_ZERO = '0;
+  localparam logic signed [BALANCE_W-1:0] BALANCE_ONE = BALANCE_W'(1);
 
   // A sent packet or a Read retirement pushes only a timer link, so it
   // needs only that room. Holding a sent packet for the resend queue would
@@ -146,6 +150,9 @@ module jsl_retx_win
   assign ack_yields = ok_exp && (cand_exp.qpn == cand_ack.qpn);
   assign ok_ack = rst_n && !sweep && room && ack_valid && !busy_ack && !ack_yields;
   assign ok_sent = rst_n && !sweep && link_room && sent_valid && !busy_sent;
+  assign exp_first = (since_exp == 2'd2) || ((since_exp == 2'd1) && !(ok_ack && ok_sent));
+  assign sent_first = !ok_ack || (balance > BALANCE_ZERO);
+  assign balance_less = balance - $signed(BALANCE_W'(cand_sent.sent.count));
 
   always_comb begin
     take_cmd    = 1'b0;
@@ -158,24 +165,11 @@ module jsl_retx_win
         take_cmd = 1'b1;
       end else if (link_room && retire_valid && !busy_retire) begin
         take_retire = 1'b1;
+      end else if (ok_exp && (exp_first || !(ok_ack || ok_sent))) begin
+        take_exp = 1'b1;
       end else begin
-        case (turn)
-          TURN_ACK: begin
-            take_ack  = ok_ack;
-            take_sent = !ok_ack && ok_sent;
-            take_exp  = !ok_ack && !ok_sent && ok_exp;
-          end
-          TURN_SENT: begin
-            take_sent = ok_sent;
-            take_exp  = !ok_sent && ok_exp;
-            take_ack  = !ok_sent && !ok_exp && ok_ack;
-          end
-          default: begin
-            take_exp  = ok_exp;
-            take_ack  = !ok_exp && ok_ack;
-            take_sent = !ok_exp && !ok_ack && ok_sent;
-          end
-        endcase
+        take_sent = ok_sent && sent_first;
+        take_ack  = ok_ack && !(ok_sent && sent_first);
       end
     end
   end
@@ -218,18 +212,22 @@ module jsl_retx_win
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      turn     <= TURN_EXP;
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      since_exp <= 2'd0;
+      balance   <= '0;
     end else begin
       s1_valid <= take;
       s2_valid <= s1_valid;
       if (take_exp) begin
-        turn <= TURN_ACK;
-      end else if (take_ack) begin
-        turn <= TURN_SENT;
+        since_exp <= 2'd0;
+      end else if ((take_ack || take_sent) && since_exp != 2'd2) begin
+        since_exp <= since_exp + 2'd1;
+      end
+      if (take_ack && balance < BALANCE_HIGH) begin
+        balance <= balance + BALANCE_ONE;
       end else if (take_sent) begin
-        turn <= TURN_EXP;
+        balance <= (balance_less < BALANCE_LOW) ? BALANCE_LOW : balance_less;
       end
     end
   end

@@ -110,6 +110,14 @@ module jsl_retx_win_stage2
   assign snt = s2_op.sent;
   assign c = s2_op.cmd;
   assign board_old = w.board_valid ? board_rd_data : '0;
+
+  // An expiry comes only once the clock has reached its slot, so the deadline
+  // is reached when it lies between the linked slot and the current one.
+  logic exp_linked;
+  logic exp_reached;
+
+  assign exp_linked = w.linked && (w.link_slot == s2_op.slot);
+  assign exp_reached = SW'(w.slot - s2_op.slot) <= SW'(now_slot - s2_op.slot);
   assign doubled = {w.timeout, 1'b0};
   assign backed_off = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : TIMEOUT_W'(doubled);
 
@@ -196,8 +204,8 @@ module jsl_retx_win_stage2
                 nw.rqpn         = c.rqpn;
                 nw.rgen         = c.rgen;
                 nw.peer         = c.peer;
-                nw.armed        = w.armed;
-                nw.slot         = w.slot;
+                nw.linked       = w.linked;
+                nw.link_slot    = w.link_slot;
                 outstanding     = 1'b0;
                 span_now        = '0;
                 blocked         = 1'b0;
@@ -390,10 +398,13 @@ module jsl_retx_win_stage2
         end
 
         default: begin
-          // timer expiry
-          live = (w.state == QPS_RTS) && w.armed && (w.slot == s2_op.slot);
+          // timer expiry of the linked slot, which the deadline may have left behind
+          if (exp_linked) begin
+            win_we    = 1'b1;
+            nw.linked = 1'b0;
+          end
+          live = exp_linked && (w.state == QPS_RTS) && w.armed && exp_reached;
           if (live) begin
-            win_we = 1'b1;
             nw.armed = 1'b0;
             restart_timer = 1'b1;
             if (refused_due != '0) begin
@@ -507,27 +518,43 @@ module jsl_retx_win_stage2
   end
 
   // TIMER DECISION
+  // The wheel holds the QP at a slot no later than its deadline. Slots are
+  // ordered from the one after the current slot, so a linked slot that the
+  // clock has reached before the walk counts as late and every link pushed
+  // lies ahead of the clock.
   logic [SLOT_IDX_W-1:0] deadline;
+  logic                  new_deadline;
+  logic [        SW-1:0] ahead_link;
+  logic [        SW-1:0] ahead_old;
+  logic [        SW-1:0] ahead_new;
+  logic                  link_late;
 
   assign want_timer = (nw.state == QPS_RTS) && (outstanding || blocked || nw.reads != '0);
   // A deadline wraps at the wheel's own size, which is below the slot field on a small wheel.
-  assign deadline   = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
+  assign deadline = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
+  assign new_deadline = restart_timer || !nw.armed;
+  assign ahead_link = SW'(w.link_slot - now_slot - SLOT_IDX_W'(1));
+  assign ahead_old = SW'(w.slot - now_slot - SLOT_IDX_W'(1));
+  assign ahead_new = SW'(nw.timeout - TIMEOUT_W'(1));
+  assign link_late = new_deadline ? (ahead_new < ahead_link) : (ahead_old < ahead_link);
 
   always_comb begin
     final_win = nw;
     link_push = 1'b0;
-    link_data = '{qpn: s2_op.qpn, arm: 1'b0, slot: w.slot};
+    link_data = '{qpn: s2_op.qpn, slot: w.slot};
     if (win_we) begin
       if (!want_timer) begin
         final_win.armed = 1'b0;
-      end else if (restart_timer || !nw.armed) begin
+      end else if (new_deadline) begin
         final_win.armed = 1'b1;
         final_win.slot  = deadline;
         final_win.mark  = span_now;
       end
-      if (final_win.armed != w.armed || (final_win.armed && final_win.slot != w.slot)) begin
-        link_push = 1'b1;
-        link_data = '{qpn: s2_op.qpn, arm: final_win.armed, slot: final_win.slot};
+      if (final_win.armed && (!nw.linked || link_late)) begin
+        link_push           = 1'b1;
+        link_data           = '{qpn: s2_op.qpn, slot: final_win.slot};
+        final_win.linked    = 1'b1;
+        final_win.link_slot = final_win.slot;
       end
     end
   end
