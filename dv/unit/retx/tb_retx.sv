@@ -13,6 +13,7 @@ module tb_retx;
   localparam int SLACK = 24;  // pipeline cycles around a deadline
   localparam longint WATCHDOG = 400000;
   localparam logic [23:0] HALF = 24'h800000;
+  localparam int BALANCE_LIMIT = 16;  // sent packets that may run ahead of the ACKs
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -2636,6 +2637,161 @@ module tb_retx;
   endtask
 
   // A packet of the head's QP takes a new entry while the head waits.
+  // TIMER LINKS
+  // One-packet messages acknowledged one by one arm and stop the timer each
+  // time, and the wheel keeps the QP where it was first placed. An expiry of
+  // that slot before the deadline places it again, and the timeout still
+  // comes at its deadline.
+  int expiry_relinks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.s2_valid && dut.u_win.s2_op.kind == jsl_retx_pkg::OK_EXPIRY &&
+        dut.u_win.u_stage2.exp_linked && dut.u_win.u_stage2.w.armed &&
+        !dut.u_win.u_stage2.live) begin
+      expiry_relinks <= expiry_relinks + 1;
+    end
+  end
+
+  // links that found their slot taken by the walk, placed at its front
+  int front_links = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_timer.state == dut.u_timer.TS_WAVE2 && dut.u_timer.front) begin
+      front_links <= front_links + 1;
+    end
+  end
+
+  final $display("TIMER %m links placed at the front of the walk: %0d", front_links);
+
+  task automatic test_lazy_link();
+    int relinks_before;
+    timing_check = 1;
+    open_qp(6, 24'h3F0, 40);
+    idle(4);
+    links_seen[6] = 0;
+    relinks_before = expiry_relinks;
+    for (int i = 0; i < 12; i++) begin
+      send_message(6, 1);
+      idle(4);
+      ack(6, m_next[6], m_top[6]);
+      idle(4);
+    end
+    $display("%0t: lazy links, %0d links for 12 acknowledged messages", $time, links_seen[6]);
+    if (links_seen[6] != 1) begin
+      fail($sformatf("%0d timer links for 12 messages inside one timeout, 1 expected",
+                     links_seen[6]));
+    end
+    send_message(6, 1);
+    while (m_retries[6] < 1) @(posedge clk);
+    ack(6, m_next[6], m_top[6]);
+    checkpoint("lazy timer links");
+    if (expiry_relinks == relinks_before) fail("no expiry placed the QP again at its deadline");
+    close_qp(6);
+    timing_check = 0;
+  endtask
+
+  // An ACK moves the deadline a slot or two past the linked slot, and the
+  // expiry of that slot links the QP again. The link queue is then held for
+  // a few slots, so the walk takes the deadline's slot before the link
+  // arrives. The QP must still time out at its deadline, not a lap of the
+  // wheel later.
+  task automatic test_link_race();
+    localparam int SHORT_US = 4;
+    localparam int TIMEOUT = 4;
+    localparam int HOLD = 4 * SHORT_US;
+    logic [23:0] base;
+    int timeouts_before;
+    int front_before;
+    longint acked_at;
+    front_before = front_links;
+    cfg.us_cycles = 10'(SHORT_US);
+    for (int phase = 0; phase < 16; phase++) begin
+      base = 24'(5000 + phase * 16);
+      open_qp(7, base, TIMEOUT);
+      send_message(7, 2);
+      model_off = 1;
+      while (cycle < m_arm_cycle[7] + longint'(phase)) @(posedge clk);
+      timeouts_before = obs_cnt[CNT_TIMEOUTS];
+      ack(7, base + 24'd1, 0);
+      acked_at = cycle;
+      while (!(dut.u_win.link_push && dut.u_win.link_data.qpn == 12'd7) &&
+             obs_cnt[CNT_TIMEOUTS] == timeouts_before &&
+             cycle < acked_at + longint'((TIMEOUT + 2) * SHORT_US)) begin
+        @(posedge clk);
+      end
+      if (obs_cnt[CNT_TIMEOUTS] == timeouts_before) begin
+        force dut.u_timer.link_valid = 1'b0;
+        idle(HOLD);
+        release dut.u_timer.link_valid;
+      end
+      while (obs_cnt[CNT_TIMEOUTS] == timeouts_before &&
+             cycle < acked_at + longint'((TIMEOUT + 1) * SHORT_US + HOLD + 64)) begin
+        @(posedge clk);
+      end
+      if (obs_cnt[CNT_TIMEOUTS] == timeouts_before) begin
+        fail($sformatf("phase %0d: no timeout %0d cycles after the ACK", phase, cycle - acked_at));
+      end else if (cycle - acked_at < longint'((TIMEOUT - 1) * SHORT_US)) begin
+        fail($sformatf("phase %0d: timeout %0d cycles after the ACK", phase, cycle - acked_at));
+      end
+      model_off = 0;
+      close_qp(7);
+      quiet(20);
+      for (int i = 0; i < 64; i++) exp_cnt[i] = obs_cnt[i];
+      clear_results();
+    end
+    cfg.us_cycles = 10'(US);
+    $display("%0t: link race, %0d links placed at the front of the walk", $time,
+             front_links - front_before);
+    if (front_links == front_before) fail("no link met the walk on its slot");
+  endtask
+
+  // ACKS AGAINST SENT RUNS
+  // While an ACK can be taken in every cycle, the window takes at most 16
+  // more sent packets than ACK operations.
+  int ack_stretch_ops = 0;
+  int ack_stretch_sent = 0;
+  int both_offered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.ok_ack) begin
+      int ops;
+      int packets;
+      ops = ack_stretch_ops + int'(dut.u_win.take_ack);
+      packets = ack_stretch_sent + (dut.u_win.take_sent ? int'(dut.u_win.sent_data.count) : 0);
+      ack_stretch_ops  <= ops;
+      ack_stretch_sent <= packets;
+      if (dut.u_win.ok_sent) both_offered <= both_offered + 1;
+      if (packets > ops + BALANCE_LIMIT) begin
+        fail($sformatf("%0d sent packets against %0d ACK operations while ACKs waited", packets,
+                       ops));
+      end
+    end else begin
+      ack_stretch_ops  <= 0;
+      ack_stretch_sent <= 0;
+    end
+  end
+
+  task automatic test_ack_balance();
+    int both_before;
+    for (int q = 1; q <= 11; q++) open_qp(q, 24'(q * 64), 1000);
+    for (int q = 1; q <= 5; q++) send_message(q, 1);
+    drain_intake();
+    both_before = both_offered;
+    hold_on();
+    for (int i = 0; i < 6; i++) begin
+      for (int q = 6; q <= 11; q++) send_one(q);
+    end
+    for (int q = 1; q <= 5; q++) ack(q, m_next[q], m_top[q]);
+    release_runs("ACKs against sent runs", 6, 11);
+    for (int q = 6; q <= 11; q++) ack(q, m_next[q], m_top[q]);
+    drain_intake();
+    $display("%0t: ACKs against sent runs, %0d cycles with both offered", $time,
+             both_offered - both_before);
+    if (both_offered == both_before) fail("no ACK met a sent run");
+    checkpoint("ACKs against sent runs");
+    for (int q = 1; q <= 11; q++) close_qp(q);
+  endtask
+
   task automatic test_head_alone();
     open_qp(5, 24'h4400, 1000);
     open_qp(6, 24'h10, 1000);
@@ -2717,6 +2873,9 @@ module tb_retx;
     test_ack_leaving();
     test_merge_credit();
     test_head_alone();
+    test_lazy_link();
+    test_link_race();
+    test_ack_balance();
     test_reset();
 
     if (errors == 0) begin
