@@ -103,7 +103,7 @@ bind jsl_retx jsl_retx_chk #(
     .expiry_relink(u_win.s2_valid && u_win.s2_op.kind == jsl_retx_pkg::OK_EXPIRY &&
                    u_win.u_stage2.exp_linked && u_win.u_stage2.w.armed &&
                    !u_win.u_stage2.exp_reached),
-    .link_front(u_timer.state == u_timer.TS_WAVE2 && u_timer.front),
+    .link_front(u_timer.state == 3'd3 && u_timer.front),  // wave 2
     .sentq_live(u_sent_q.live),
     .sentq_take(u_sent_q.take),
     .sentq_in_read_resp(u_sent_q.in_data.read_resp),

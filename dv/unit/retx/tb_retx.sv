@@ -2656,7 +2656,8 @@ module tb_retx;
   int front_links = 0;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_timer.state == dut.u_timer.TS_WAVE2 && dut.u_timer.front) begin
+    // state 3 is the timer's second wave
+    if (rst_n && dut.u_timer.state == 3'd3 && dut.u_timer.front) begin
       front_links <= front_links + 1;
     end
   end
