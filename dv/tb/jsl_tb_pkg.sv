@@ -472,6 +472,7 @@ package jsl_tb_pkg;
     int fail_status = ST_RETRY;  // first status of a may_fail message that does not complete
     bit failed[2];  // a may_fail CQE of this direction reported the failure
     int wire_gen = -1;  // generation the peer still sends to after a software move to ERROR
+    bit cq_given;  // send_cq and recv_cq set by the test, so connect creates no CQ
   endclass
 
   class jsl_tb_cq;
@@ -2454,14 +2455,16 @@ package jsl_tb_pkg;
       q[0] = qa;
       q[1] = qb;
       for (int s = 0; s < 2; s++) begin
-        jsl_tb_cq scq = new_cq(s);
-        jsl_tb_cq rcq = new_cq(s);
-        sw[s].cq_write(scq);
-        sw[s].cq_write(rcq);
-        sw[s].cq_list.push_back(scq.index);
-        sw[s].cq_list.push_back(rcq.index);
-        q[s].send_cq = scq.index;
-        q[s].recv_cq = rcq.index;
+        if (!q[s].cq_given) begin
+          jsl_tb_cq scq = new_cq(s);
+          jsl_tb_cq rcq = new_cq(s);
+          sw[s].cq_write(scq);
+          sw[s].cq_write(rcq);
+          sw[s].cq_list.push_back(scq.index);
+          sw[s].cq_list.push_back(rcq.index);
+          q[s].send_cq = scq.index;
+          q[s].recv_cq = rcq.index;
+        end
         sw[s].qp_query(q[s].qpn, state, start_gen[s]);
         if (state != QPS_NONE)
           tb_fail(sw[s].who(), $sformatf("QP %0d in state %0d before create", q[s].qpn, state));
