@@ -57,6 +57,23 @@ package jsl_tests_port_pkg;
   localparam int PEER_QUIET[5] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS),
                                    int'(CNT_ACK_REQ), int'(DROP_ACK_WINDOW)};  // counters of A that stay still
 
+  // FORGED ACKS AND ACK LOAD
+  localparam int FORGE_NONE = 0;
+  localparam int FORGE_AFTER = 1;  // forged ACK in the frame after the real one
+  localparam int FORGE_BEFORE = 2;  // forged ACK in the frame before the real one
+  localparam int FORGE_PCT = 20;
+  localparam int FORGE_OFFSET = 1 << 20;  // added to the real cumulative PSN
+  localparam int FORGE_QPS = 10;
+  localparam int FORGE_MSGS = 80;
+  localparam int LOAD_QPS = 48;  // default of +QPS
+  localparam int LOAD_MSGS = 30;
+  localparam int LOAD_TIMEOUT_US = 20;  // far above the peer's round trip, short enough to show a lost ACK
+  localparam int LOAD_LIMIT = 200000;
+  localparam int STEADY_LO_PCT = 10;
+  localparam int STEADY_HI_PCT = 80;
+  localparam int LOAD_QUIET[4] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS), int'(CNT_ACK_REQ)};
+  localparam string LOAD_QUIET_NAMES[4] = '{"RETX_NACK", "RETX_TIMEOUT", "TIMEOUTS", "ACK_REQ"};
+
   // OUTPUTS THAT MUST BE LOW IN RESET
   function automatic void add_high(ref string names[$], input string name, input logic value);
     if (value !== 1'b0) names.push_back(name);
@@ -526,6 +543,8 @@ package jsl_tests_port_pkg;
     int a_other;  // frames of A that are neither data nor ACK_REQ
     string faults[$];
     bit sending;
+    int forge_mode = FORGE_NONE;
+    int forged;
 
     function new(jsl_tb_env env, int ack_every, int per_qp);
       this.env = env;
@@ -577,6 +596,17 @@ package jsl_tests_port_pkg;
         acks++;
       end else begin
         answers++;
+      end
+
+      // A forged copy of the QP and generation, its cumulative PSN far beyond next, goes right before or
+      // after the real ACK.
+      if (first && forge_mode != FORGE_NONE && chance(FORGE_PCT)) begin
+        int cum_forged = (next_psn[qpn] + FORGE_OFFSET) & 24'hFF_FFFF;
+        forged++;
+        if (forge_mode == FORGE_BEFORE) send_ack(f, qp_a, cum_forged, credit[qpn]);
+        send_ack(f, qp_a, next_psn[qpn], credit[qpn]);
+        if (forge_mode == FORGE_AFTER) send_ack(f, qp_a, cum_forged, credit[qpn]);
+        return;
       end
       send_ack(f, qp_a, next_psn[qpn], credit[qpn]);
     endfunction
@@ -684,7 +714,9 @@ package jsl_tests_port_pkg;
       if (axi.arvalid !== 1'b1 || axi.arready !== 1'b1 || addr < SQ_REGION || addr >= SQ_REGION + REGION_LEN) return;
       for (int i = 0; i < (int'(axi.arlen) + 1) * AXI_DW / 8 / WQE_BYTES; i++) begin
         addr_t slot = addr - SQ_REGION + addr_t'(i * WQE_BYTES);
-        asked[int'(slot >> 20)][int'(slot[19:0]) / WQE_BYTES] = tb_cycle;
+        int qpn = int'(slot >> 20);
+        int first = env.model.qps[0].exists(qpn) ? int'(env.model.qps[0][qpn].sq_base[19:0]) : 0;
+        asked[qpn][(int'(slot[19:0]) - first) / WQE_BYTES] = tb_cycle;
       end
     endfunction
   endclass
@@ -702,23 +734,28 @@ package jsl_tests_port_pkg;
     env.cfg.line_millibytes = 1000 * MAC_KW;
   endfunction
 
-  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$], input int mode = PREDICT_PLACE);
+  // one-beat Writes from A, posted at once and rung together
+  task automatic pack_writes(jsl_tb_env env, jsl_tb_qp qps[$], int per_qp, int mode);
     jsl_tb_msg m;
     addr_t src;
     addr_t dst;
-    int total = RATE_QPS * RATE_MSGS;
-    connect_many(env, RATE_QPS, 24'h000A00, 0, qps);
+    int total = qps.size() * per_qp;
 
     // buffers packed one host beat apart, so consecutive pages alternate between the managers
     src = env.sw[0].alloc(total * RATE_STRIDE, 0);
     dst = env.sw[1].alloc(total * RATE_STRIDE, 0);
-    for (int n = 0; n < RATE_MSGS; n++) begin
+    for (int n = 0; n < per_qp; n++) begin
       foreach (qps[i]) begin
-        addr_t off = addr_t'((n * RATE_QPS + i) * RATE_STRIDE);
+        addr_t off = addr_t'((n * qps.size() + i) * RATE_STRIDE);
         env.post(m, 0, qps[i].qpn, OP_WRITE, RATE_LEN, 0, 0, 0, dst + off, mode, RKEY_DATA, src + off);
       end
     end
     foreach (qps[i]) env.ring(0, qps[i].qpn);
+  endtask
+
+  task automatic rate_post(jsl_tb_env env, ref jsl_tb_qp qps[$], input int mode = PREDICT_PLACE);
+    connect_many(env, RATE_QPS, 24'h000A00, 0, qps);
+    pack_writes(env, qps, RATE_MSGS, mode);
   endtask
 
   // first sends per cycle from the 10 % to the 90 % mark
@@ -840,6 +877,177 @@ package jsl_tests_port_pkg;
     peer_rate(env, "small_msg_rate_peer8", 8);
   endtask
 
+  // SPREAD HOST LAYOUT
+  // Every QP of a side shares two CQs, used for sends and receives alike, so the reduced tables hold them.
+  // The second CQ and the send rings of odd QPs start on a page of the other manager.
+  task automatic connect_spread(jsl_tb_env env, int count, ref jsl_tb_qp qps[$]);
+    jsl_tb_qp q[2];
+    int cq_index[2][2];
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 2; c++) begin
+        jsl_tb_cq cq = new();
+        cq.side = s;
+        cq.index = env.next_cq[s]++;
+        cq.base = CQ_REGION + addr_t'(cq.index + 256 * env.epoch) * 64'h10_0000 + (addr_t'(c) << env.cfg.steer_bit);
+        env.model.cqs[s][cq.index] = cq;
+        env.model.mark_cq(s, cq);
+        env.sw[s].cq_write(cq);
+        env.sw[s].cq_list.push_back(cq.index);
+        cq_index[s][c] = cq.index;
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      q[0] = new_pair(env, qpn_of(i), 24'h000B00 + 24'($urandom), 24'h000B00 + 24'($urandom), LOAD_TIMEOUT_US, -1,
+                      q[1]);
+      for (int s = 0; s < 2; s++) begin
+        q[s].cq_given = 1;
+        q[s].send_cq = cq_index[s][i%2];
+        q[s].recv_cq = cq_index[s][i%2];
+        q[s].sq_base += addr_t'(i % 2) << env.cfg.steer_bit;
+      end
+      env.connect(q[0], q[1]);
+      qps.push_back(q[0]);
+    end
+  endtask
+
+  // first sends per cycle between two marks of A's first sends
+  function automatic real steady_rate(send_times hook, int total, output int lo, output int hi);
+    lo = total * STEADY_LO_PCT / 100;
+    hi = total * STEADY_HI_PCT / 100;
+    if (hook.t.size() <= hi || hook.t[hi] == hook.t[lo]) return 0.0;
+    return real'(hi - lo) / real'(hook.t[hi] - hook.t[lo]);
+  endfunction
+
+  // PEER LOAD
+  // One-beat Writes on count QPs, per_qp each, posted at once against the immediate peer, with the host
+  // layout of connect_spread. The peer ACKs every ack_every-th first send of each QP and its last, and may
+  // forge an ACK beside one in five of them. Every drop counter of A stays still but ACK_WINDOW, which
+  // counts exactly the forged ACKs. Nothing is resent, no timer expires and every Write completes OK.
+  task automatic peer_load(jsl_tb_env env, string name, int count, int per_qp, int ack_every, int forge_mode,
+                           bit rate_test);
+    send_times hook = new();
+    immediate_peer peer = new(env, ack_every, per_qp);
+    jsl_tb_qp qps[$];
+    int total = count * per_qp;
+    int acks_per_qp = per_qp / ack_every + ((per_qp % ack_every != 0) ? 1 : 0);
+    string faults[$];
+    string text;
+    longint unsigned t_post;
+    longint unsigned deadline;
+    int moves;
+    int sends_ok = 0;
+    int short_qps = 0;
+    int lo;
+    int hi;
+    real rate;
+    peer.forge_mode = forge_mode;
+    rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[0].hooks.push_back(peer);
+    env.fabric[1].hooks.push_back(peer);
+    connect_spread(env, count, qps);
+    env.sw[0].snapshot_counters();
+    t_post = tb_cycle;
+    pack_writes(env, qps, per_qp, PREDICT_NONE);
+
+    // a lost ACK shows as a timeout within the limit, so the run ends either way
+    deadline = tb_cycle + LOAD_LIMIT;
+    while (env.model.pending_cqes > 0 && tb_cycle < deadline) env.cycles(64);
+    env.cycles(PEER_SETTLE);
+    rate = steady_rate(hook, total, lo, hi);
+    $display("%s: %0d QPs, %0d one-beat Writes posted from cycle %0d, %0d first sends, %0d ACKs, %0d forged %s", name,
+             count, total, t_post, hook.t.size(), peer.acks, peer.forged,
+             forge_mode == FORGE_BEFORE ? "before the real one" : "after the real one");
+    $display("%s: %0d answers to resends or ACK_REQ, %0d frames from B, %0d packets resent, %0.3f %s", name,
+             peer.answers, peer.b_frames, env.fabric[0].data_retx, rate, "first sends per cycle in steady state");
+    if (rate_test)
+      $display("FIGURE %s=%0.3f first sends per cycle from packet %0d to %0d on %0d QPs, at least %0.1f required (make test ONLY=%s)",
+               name, rate, lo, hi, count, RATE_MIN, name);
+
+    // COUNTERS OF A
+    for (int id = DROP_ID_FIRST; id <= DROP_ID_LAST; id++) begin
+      env.sw[0].counter_moves(id, moves);
+      if (id == int'(DROP_ACK_WINDOW)) begin
+        $display("%s: ACK_WINDOW counted %0d for %0d forged ACKs", name, moves, peer.forged);
+        if (moves != peer.forged)
+          faults.push_back($sformatf("ACK_WINDOW counted %0d, expected %0d, one per forged ACK", moves, peer.forged));
+      end else if (moves != 0) begin
+        drop_e cause = drop_e'(id);
+        faults.push_back($sformatf("%s counted %0d, expected 0", cause.name(), moves));
+      end
+    end
+    foreach (LOAD_QUIET[i]) begin
+      env.sw[0].counter_moves(LOAD_QUIET[i], moves);
+      if (moves != 0) faults.push_back($sformatf("%s counted %0d, expected 0", LOAD_QUIET_NAMES[i], moves));
+    end
+    env.sw[0].counter_moves(TX_PKTS_ID, moves);
+    if (moves != total) faults.push_back($sformatf("TX_PKTS counted %0d, expected %0d", moves, total));
+
+    // TRAFFIC
+    if (env.fabric[0].data_retx != 0)
+      faults.push_back($sformatf("%0d packets with the retransmission flag, expected none", env.fabric[0].data_retx));
+    if (hook.t.size() != total) faults.push_back($sformatf("%0d first sends, expected %0d", hook.t.size(), total));
+    if (peer.acks != count * acks_per_qp)
+      faults.push_back($sformatf("%0d ACKs to first sends, expected %0d", peer.acks, count * acks_per_qp));
+    foreach (peer.faults[i]) faults.push_back({"peer: ", peer.faults[i]});
+
+    // COMPLETIONS
+    foreach (env.model.msgs[i]) begin
+      jsl_tb_msg m = env.model.msgs[i];
+      if (m.side == 0 && m.send_cqe_seen && m.cqe_status[0] == ST_OK) sends_ok++;
+    end
+    if (sends_ok != total)
+      faults.push_back($sformatf("%0d send CQEs with status OK within %0d cycles, expected %0d", sends_ok, LOAD_LIMIT,
+                                 total));
+    foreach (qps[i]) begin
+      int qpn = qps[i].qpn;
+      int last_psn = int'((qps[i].send_psn + 24'(per_qp)) & 24'hFF_FFFF);
+      if (!peer.credit.exists(qpn) || peer.credit[qpn] != qps[i].next_msn || peer.next_psn[qpn] != last_psn) short_qps++;
+    end
+    if (short_qps != 0)
+      faults.push_back($sformatf("%0d QPs short of their last PSN or message at the peer, expected none", short_qps));
+
+    foreach (faults[i]) $display("%s: %s", name, faults[i]);
+    if (faults.size() != 0) begin
+      text = faults[0];
+      for (int i = 1; i < faults.size(); i++) text = {text, "; ", faults[i]};
+      tb_fail(name, text);
+    end
+    if (rate_test && rate < RATE_MIN)
+      tb_fail(name, $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
+    env.finish();
+  endtask
+
+  // Ten QPs of 80 Writes, each ACK of a first send with a chance of a forged copy in the next frame
+  task automatic test_forged_ack_after(jsl_tb_env env);
+    peer_load(env, "forged_ack_after", FORGE_QPS, FORGE_MSGS, 1, FORGE_AFTER, 0);
+  endtask
+
+  // as forged_ack_after with the forged copy in the frame before the real ACK
+  task automatic test_forged_ack_before(jsl_tb_env env);
+    peer_load(env, "forged_ack_before", FORGE_QPS, FORGE_MSGS, 1, FORGE_BEFORE, 0);
+  endtask
+
+  // +QPS QPs (48 by default) of 30 Writes each, every first send ACKed at once
+  task automatic test_ack_load(jsl_tb_env env);
+    int count = LOAD_QPS;
+    void'($value$plusargs("QPS=%d", count));
+    if (count < 1 || count > QP_NUM_P)
+      tb_fail("ack_load", $sformatf("+QPS=%0d, the build has %0d QPs", count, QP_NUM_P));
+    peer_load(env, "ack_load", count, LOAD_MSGS, 1, FORGE_NONE, 0);
+  endtask
+
+  // the load of small_msg_rate_peer over the spread layout, measured from the 10 % to the 80 % mark
+  task automatic test_small_msg_steady(jsl_tb_env env);
+    peer_load(env, "small_msg_steady", RATE_QPS, RATE_MSGS, 1, FORGE_NONE, 1);
+  endtask
+
+  // as small_msg_steady with an ACK for every second first send of each QP
+  task automatic test_small_msg_steady2(jsl_tb_env env);
+    peer_load(env, "small_msg_steady2", RATE_QPS, RATE_MSGS, 2, FORGE_NONE, 1);
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
@@ -850,6 +1058,11 @@ package jsl_tests_port_pkg;
       "small_msg_rate": test_small_msg_rate(env);
       "small_msg_rate_peer": test_small_msg_rate_peer(env);
       "small_msg_rate_peer8": test_small_msg_rate_peer8(env);
+      "forged_ack_after": test_forged_ack_after(env);
+      "forged_ack_before": test_forged_ack_before(env);
+      "ack_load": test_ack_load(env);
+      "small_msg_steady": test_small_msg_steady(env);
+      "small_msg_steady2": test_small_msg_steady2(env);
       default: found = 0;
     endcase
   endtask
