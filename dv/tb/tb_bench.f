@@ -16,4 +16,5 @@ dv/tests/jsl_tests_cause_pkg.sv
 dv/tests/jsl_tests_cmd_pkg.sv
 dv/tests/jsl_tests_port_pkg.sv
 dv/tests/jsl_tests_mix_pkg.sv
+dv/tests/jsl_tests_forge_pkg.sv
 dv/tb/tb_top.sv

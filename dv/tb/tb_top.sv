@@ -311,6 +311,7 @@ module tb_top;
     if (!found) jsl_tests_cmd_pkg::run_test(env, test_name, found);
     if (!found) jsl_tests_port_pkg::run_test(env, test_name, found);
     if (!found) jsl_tests_mix_pkg::run_test(env, test_name, found);
+    if (!found) jsl_tests_forge_pkg::run_test(env, test_name, found);
     if (!found) tb_fail("tb_top", $sformatf("unknown test %s", test_name));
   end
 
