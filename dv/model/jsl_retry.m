@@ -13,6 +13,7 @@ const
   FAIL: false;      -- the responder fails once after acknowledging a Read
   MERGE: false;     -- plain ACKs to one endpoint are merged before the window
   LATE: false;      -- sent PSNs reach the window later, in runs
+  FORGE: false;     -- the channel carries one forged plain ACK
 
 type
   ep_t: 0..1;
@@ -40,6 +41,7 @@ type
     credit: msn_t;
     sack: array [0..WIN-1] of boolean;
     gap: boolean;    -- NACK GAP naming the hole at cum
+    best: abs_t;     -- highest c of the true ACKs merged, 0 if none, never read by the protocol
   end;
 
   info_t: record
@@ -75,6 +77,8 @@ type
     head: msn_t;
     ackp: boolean;
     nacked: boolean;  -- the hole at c has been NACKed
+    -- ghost
+    serial: abs_t;    -- una had every ACK been taken one at a time
   end;
 
 var
@@ -82,6 +86,7 @@ var
   chan: array [cidx_t] of pkt_t;
   recreated: boolean;
   failed: boolean;
+  forged: boolean;
 
 -- Endpoint 0 posts a Write then a Read of the same buffer. Endpoint 1 posts no
 -- message of its own and answers the Read, so both directions carry tracked PSNs.
@@ -144,6 +149,7 @@ begin
   ep[e].sent := 0;
   ep[e].nxt := 0;
   ep[e].una := 0;
+  ep[e].serial := 0;
   ep[e].cursor := 0;
   ep[e].mark := 0;
   ep[e].retries := 0;
@@ -244,7 +250,26 @@ begin
     p.sack[i] := ep[e].c + i < MAXPSN & ep[e].got[ep[e].c + i];
   endfor;
   p.gap := gap;
+  p.best := ep[e].c;
   add_pkt(p);
+end;
+
+-- The intake holds an ACK behind the sent entries of its QP queued before it
+-- arrived, and every PSN sent is queued at once here. An ACK that passes the
+-- record of its PSN upstream of the sent queue is dropped, which is a loss.
+function ack_waits(p: pkt_t): boolean;
+var d: ep_t;
+var dist: psn_t;
+begin
+  if p.kind != K_ACK then
+    return false;
+  endif;
+  d := 1 - p.src;
+  if ep[d].st = S_ERROR | p.gen != ep[d].gen then
+    return false;
+  endif;
+  dist := (p.cum + PMOD - wire(d, ep[d].una)) % PMOD;
+  return ep[d].una + dist > ep[d].nxt & ep[d].una + dist <= ep[d].sent;
 end;
 
 startstate
@@ -253,6 +278,7 @@ begin
   reset_ep(1, 0);
   recreated := false;
   failed := false;
+  forged := false;
   for i: cidx_t do
     clear_pkt(i);
   endfor;
@@ -449,7 +475,7 @@ endruleset;
 -- receive one packet
 ruleset i: cidx_t do
   rule "deliver"
-    chan[i].valid
+    chan[i].valid & !ack_waits(chan[i])
   ==>
   var p: pkt_t;
   var d: ep_t;
@@ -469,6 +495,11 @@ ruleset i: cidx_t do
     endif;
 
     if p.kind = K_ACK then
+      -- ghost: the ACKs of a merge taken one at a time
+      if p.best > ep[d].serial & p.best <= ep[d].nxt then
+        ep[d].serial := p.best;
+      endif;
+
       dist := (p.cum + PMOD - wire(d, ep[d].una)) % PMOD;
       if ep[d].una + dist > ep[d].nxt then
         return;
@@ -577,7 +608,37 @@ ruleset i: cidx_t; j: cidx_t do
         chan[i].credit := chan[j].credit;
       endif;
     endif;
+    if chan[j].best > chan[i].best then
+      chan[i].best := chan[j].best;
+    endif;
     clear_pkt(j);
+  end;
+endruleset;
+
+-- One plain ACK with a cumulative PSN that no incarnation of the peer sends,
+-- ahead of every next or one behind the first PSN. It changes nothing unless
+-- it merges, so it is only sent while a plain ACK to the same endpoint is in
+-- flight, and it may be queued before or after that one.
+ruleset d: ep_t; k: MAXPSN+1..PMOD-1 do
+  rule "forge ACK"
+    FORGE & !forged & in_flight() < CHAN
+    & exists c: cidx_t do plain_ack(chan[c]) & chan[c].src = 1 - d endexists
+  ==>
+  var p: pkt_t;
+  begin
+    undefine p;
+    p.src := 1 - d;
+    p.kind := K_ACK;
+    p.gen := ep[1 - d].gen;
+    p.cum := (base(d) + k) % PMOD;
+    p.credit := 0;
+    for n: 0..WIN-1 do
+      p.sack[n] := false;
+    endfor;
+    p.gap := false;
+    p.best := 0;
+    add_pkt(p);
+    forged := true;
   end;
 endruleset;
 
@@ -609,3 +670,6 @@ invariant "una never passes next"
 
 invariant "completions in order and once"
   forall e: ep_t do ep[e].done <= msg_count(e) endforall;
+
+invariant "a merged ACK moves una as its ACKs one at a time"
+  forall e: ep_t do ep[e].una = ep[e].serial endforall;
