@@ -815,7 +815,9 @@ Drop causes
 -----------
 
 Each dropped packet is counted once, under the first check that failed, in
-the counter with the id of its cause. Parser checks run on every frame.
+the counter with the id of its cause. The one exception is a plain ACK behind
+``una`` that a later plain ACK merged into in the tracker's ACK queue, which
+is dropped with it uncounted (see Tracker event rate). Parser checks run on every frame.
 Pipeline checks run in the order of the table for the frames that passed the
 parser. ``ACK_WINDOW`` is checked by the retransmission tracker.
 ``ACK_FULL`` counts packets that the block generates, not received
@@ -1176,8 +1178,10 @@ requester NACKs their holes by the same rule. Every ACK is processed as
 below, NACKs included, in the order the tracker takes them. Plain ACKs that
 the tracker's ACK queue has merged are processed as the one ACK they became
 (see Tracker event rate). The queue merges only ACKs that lie at or before
-``next``, so these rules hold for every ACK as the peer sent it, and an ACK
-outside ``[una, next]`` changes nothing that another ACK does.
+``next``, so an ACK outside ``[una, next]`` changes nothing that another ACK
+does, and every ACK has the effect it would have alone. The one exception is
+the count of a plain ACK behind ``una`` that a later plain ACK merged into,
+which is not counted (see Tracker event rate).
 
 * An ACK whose cumulative PSN is outside ``[una, next]`` is dropped
   (``ACK_WINDOW``) and changes nothing but its ECN echo, which is still
@@ -1297,6 +1301,10 @@ took (read responses included, resends not).
 * Each of these changes the table in the cycle after the sent packet or
   the command is taken.
 
+An ACK reads the table in the cycle after it arrives at the queue, so every
+first send the table shows was taken before the ACK arrived, and the ACK's
+record of queued sent entries (below) names its entry while it waits.
+
 A plain ACK with cumulative PSN ``p`` is in reach when the table holds its
 QPN and generation and ``(high - p) mod 2^24`` is at most 256. The ACK waits
 for its QP's sent entries queued before it (below), so ``next`` has reached
@@ -1305,8 +1313,7 @@ ACK in reach therefore lies at or before ``next``, and if it is outside
 ``[una, next]`` it is behind ``una``.
 
 The youngest queued ACK of a QP and generation is its open entry while it
-is in reach, does not leave the queue in the same cycle and has fewer than
-three stale ACKs counted (below). Every other ACK, plain or not, takes an
+is in reach and does not leave the queue in the same cycle. Every other ACK, plain or not, takes an
 entry of its own that is not open and closes the open entry of its QP and
 generation. ACKs of one QP are therefore never reordered across a NACK, a
 SACK, an ECN echo or an ACK out of reach. A new ACK in reach meets the open
@@ -1321,7 +1328,8 @@ modulo 2^24 within half the space:
   entry counts it, and when the tracker takes the entry for a QP in RTS of
   the entry's generation it adds these discards to ``ACK_WINDOW``. A stale
   ACK that finds three already counted takes an entry of its own, which is
-  not open, and is dropped and counted when the tracker takes it.
+  not open, and closes the open entry. It is dropped and counted when the
+  tracker takes it.
 
 Otherwise an ACK in reach takes a new entry, which becomes the open one. An
 older ACK that a later one merges into is taken with it, and the merged ACK
@@ -1374,7 +1382,9 @@ is one packet every two cycles. The 0.9 packets per cycle of Scheduling needs
 averages grow with the load. A QP merges only while an earlier run or ACK of
 it still waits, and the sent queue holds 16 entries, the ACK queue 32 and the
 reach table 16 QPs, so with many more busy QPs than entries each QP rarely
-has two events waiting and the bound falls toward one packet every two cycles. Commands, Read
+has two events waiting and the bound falls toward one packet every two cycles.
+With more than 16 QPs sending in turn, the table replaces each entry before the
+ACKs of its packets come back, so no ACK merges and ``A`` is 1. Commands, Read
 retirements and expiries take operations from the same cycles. These figures assume an ``ACK_DELAY`` of 8
 cycles or more. With a shorter delay, a one-packet message that retires
 after its timer ACK draws a second ACK, so a packet can take three events and
