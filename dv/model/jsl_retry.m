@@ -14,6 +14,8 @@ const
   MERGE: false;     -- plain ACKs to one endpoint are merged before the window
   LATE: false;      -- sent PSNs reach the window later, in runs
   FORGE: false;     -- the channel carries one forged plain ACK
+  REACH: true;      -- only ACKs in reach of the sender's high merge
+  CREDIT_MAX: false;  -- a merge keeps the newer credit whatever the PSNs
 
 type
   ep_t: 0..1;
@@ -42,6 +44,7 @@ type
     sack: array [0..WIN-1] of boolean;
     gap: boolean;    -- NACK GAP naming the hole at cum
     best: abs_t;     -- highest c of the true ACKs merged, 0 if none, never read by the protocol
+    best_credit: msn_t;  -- the credit sent with best, never read by the protocol
   end;
 
   info_t: record
@@ -79,6 +82,7 @@ type
     nacked: boolean;  -- the hole at c has been NACKed
     -- ghost
     serial: abs_t;    -- una had every ACK been taken one at a time
+    serial_credit: msn_t;
   end;
 
 var
@@ -86,7 +90,6 @@ var
   chan: array [cidx_t] of pkt_t;
   recreated: boolean;
   failed: boolean;
-  forged: boolean;
 
 -- Endpoint 0 posts a Write then a Read of the same buffer. Endpoint 1 posts no
 -- message of its own and answers the Read, so both directions carry tracked PSNs.
@@ -150,6 +153,7 @@ begin
   ep[e].nxt := 0;
   ep[e].una := 0;
   ep[e].serial := 0;
+  ep[e].serial_credit := 0;
   ep[e].cursor := 0;
   ep[e].mark := 0;
   ep[e].retries := 0;
@@ -251,6 +255,7 @@ begin
   endfor;
   p.gap := gap;
   p.best := ep[e].c;
+  p.best_credit := ep[e].head;
   add_pkt(p);
 end;
 
@@ -278,7 +283,6 @@ begin
   reset_ep(1, 0);
   recreated := false;
   failed := false;
-  forged := false;
   for i: cidx_t do
     clear_pkt(i);
   endfor;
@@ -496,8 +500,13 @@ ruleset i: cidx_t do
 
     if p.kind = K_ACK then
       -- ghost: the ACKs of a merge taken one at a time
-      if p.best > ep[d].serial & p.best <= ep[d].nxt then
+      -- A true ACK never carries less credit than one with a lower c, so the
+      -- credit one at a time is that of the highest c taken.
+      if p.best >= ep[d].serial & p.best <= ep[d].nxt then
         ep[d].serial := p.best;
+        if p.best_credit > ep[d].serial_credit then
+          ep[d].serial_credit := p.best_credit;
+        endif;
       endif;
 
       dist := (p.cum + PMOD - wire(d, ep[d].una)) % PMOD;
@@ -592,53 +601,93 @@ begin
          & forall k: 0..WIN-1 do !p.sack[k] endforall;
 end;
 
+-- The intake's high is the PSN after the last one the sent queue took, which
+-- here is every PSN sent. An ACK of another generation is not held.
+function in_reach(p: pkt_t): boolean;
+var d: ep_t;
+begin
+  d := 1 - p.src;
+  return p.gen = ep[d].gen & (wire(d, ep[d].sent) + PMOD - p.cum) % PMOD <= WIN;
+end;
+
+function may_merge(q: pkt_t; r: pkt_t): boolean;
+begin
+  return MERGE & plain_ack(q) & plain_ack(r) & q.src = r.src & q.gen = r.gen
+         & (!REACH | in_reach(q) & in_reach(r));
+end;
+
+-- r arrives behind the queued ACK q
+procedure merge_ack(var q: pkt_t; r: pkt_t);
+var dist: psn_t;
+begin
+  -- at or after within half the PSN space, else r is stale
+  dist := (r.cum + PMOD - q.cum) % PMOD;
+  if dist < PMOD / 2 then
+    -- A later PSN brings its own credit, because q may lie behind una and
+    -- would then have been dropped with its credit.
+    if r.credit > q.credit | dist > 0 & !CREDIT_MAX then
+      q.credit := r.credit;
+    endif;
+    q.cum := r.cum;
+  endif;
+  if r.best > q.best | r.best = q.best & r.best_credit > q.best_credit then
+    q.best := r.best;
+    q.best_credit := r.best_credit;
+  endif;
+end;
+
 -- Plain ACK merge at the sender's intake. Packet i is the queued ACK and j
 -- the one that arrives behind it. The channel reorders freely, so merging
--- here covers every arrival order at the intake queue.
+-- here covers every arrival order at the intake queue. Both are checked for
+-- reach when j arrives, so an entry that falls out of reach while it waits
+-- takes no more ACKs.
 ruleset i: cidx_t; j: cidx_t do
   rule "merge plain ACKs"
-    MERGE & i != j & plain_ack(chan[i]) & plain_ack(chan[j])
-    & chan[i].src = chan[j].src & chan[i].gen = chan[j].gen
+    i != j & may_merge(chan[i], chan[j])
   ==>
   begin
-    -- at or after within half the PSN space, else j is stale
-    if (chan[j].cum + PMOD - chan[i].cum) % PMOD < PMOD / 2 then
-      chan[i].cum := chan[j].cum;
-      if chan[j].credit > chan[i].credit then
-        chan[i].credit := chan[j].credit;
-      endif;
-    endif;
-    if chan[j].best > chan[i].best then
-      chan[i].best := chan[j].best;
-    endif;
+    merge_ack(chan[i], chan[j]);
     clear_pkt(j);
   end;
 endruleset;
 
--- One plain ACK with a cumulative PSN that no incarnation of the peer sends,
--- ahead of every next or one behind the first PSN. It changes nothing unless
--- it merges, so it is only sent while a plain ACK to the same endpoint is in
--- flight, and it may be queued before or after that one.
-ruleset d: ep_t; k: MAXPSN+1..PMOD-1 do
+function forged_ack(d: ep_t; k: MAXPSN+1..PMOD-1): pkt_t;
+var p: pkt_t;
+begin
+  undefine p;
+  p.valid := true;
+  p.src := 1 - d;
+  p.kind := K_ACK;
+  p.gen := ep[1 - d].gen;
+  p.cum := (base(d) + k) % PMOD;
+  p.credit := NMSG;
+  for n: 0..WIN-1 do
+    p.sack[n] := false;
+  endfor;
+  p.gap := false;
+  p.best := 0;
+  p.best_credit := 0;
+  return p;
+end;
+
+-- A plain ACK with a cumulative PSN that no incarnation of the peer sends,
+-- ahead of every next or one behind the first PSN. Alone it is dropped at the
+-- window and changes nothing, so it is forged only as it meets a plain ACK at
+-- the intake, queued ahead of that ACK or arriving behind it.
+ruleset c: cidx_t; k: MAXPSN+1..PMOD-1; ahead: boolean do
   rule "forge ACK"
-    FORGE & !forged & in_flight() < CHAN
-    & exists c: cidx_t do plain_ack(chan[c]) & chan[c].src = 1 - d endexists
+    FORGE & chan[c].valid
+    & may_merge(chan[c], forged_ack(1 - chan[c].src, k))
   ==>
   var p: pkt_t;
   begin
-    undefine p;
-    p.src := 1 - d;
-    p.kind := K_ACK;
-    p.gen := ep[1 - d].gen;
-    p.cum := (base(d) + k) % PMOD;
-    p.credit := 0;
-    for n: 0..WIN-1 do
-      p.sack[n] := false;
-    endfor;
-    p.gap := false;
-    p.best := 0;
-    add_pkt(p);
-    forged := true;
+    p := forged_ack(1 - chan[c].src, k);
+    if ahead then
+      merge_ack(p, chan[c]);
+      chan[c] := p;
+    else
+      merge_ack(chan[c], p);
+    endif;
   end;
 endruleset;
 
@@ -673,3 +722,6 @@ invariant "completions in order and once"
 
 invariant "a merged ACK moves una as its ACKs one at a time"
   forall e: ep_t do ep[e].una = ep[e].serial endforall;
+
+invariant "a merged ACK moves the credit as its ACKs one at a time"
+  forall e: ep_t do ep[e].credit = ep[e].serial_credit endforall;
