@@ -29,6 +29,7 @@ type
   kind_t: enum {K_WRITE, K_RREQ, K_RRESP, K_ACK, K_ACKREQ};
   job_t: enum {J_NONE, J_WAIT, J_RUN, J_SENT};
   state_t: enum {S_RTS, S_ERROR};
+  forge_t: enum {F_AHEAD, F_BEHIND};  -- ahead of every next, or one behind the first PSN
 
   pkt_t: record
     valid: boolean;
@@ -651,7 +652,7 @@ ruleset i: cidx_t; j: cidx_t do
   end;
 endruleset;
 
-function forged_ack(d: ep_t; k: MAXPSN+1..PMOD-1): pkt_t;
+function forged_ack(d: ep_t; k: forge_t): pkt_t;
 var p: pkt_t;
 begin
   undefine p;
@@ -659,7 +660,11 @@ begin
   p.src := 1 - d;
   p.kind := K_ACK;
   p.gen := ep[1 - d].gen;
-  p.cum := (base(d) + k) % PMOD;
+  if k = F_AHEAD then
+    p.cum := (base(d) + MAXPSN + 1) % PMOD;
+  else
+    p.cum := (base(d) + PMOD - 1) % PMOD;
+  endif;
   p.credit := NMSG;
   for n: 0..WIN-1 do
     p.sack[n] := false;
@@ -674,9 +679,9 @@ end;
 -- ahead of every next or one behind the first PSN. Alone it is dropped at the
 -- window and changes nothing, so it is forged only as it meets a plain ACK at
 -- the intake, queued ahead of that ACK or arriving behind it.
-ruleset c: cidx_t; k: MAXPSN+1..PMOD-1; ahead: boolean do
+ruleset c: cidx_t; k: forge_t; ahead: boolean do
   rule "forge ACK"
-    FORGE & chan[c].valid
+    FORGE & plain_ack(chan[c])
     & may_merge(chan[c], forged_ack(1 - chan[c].src, k))
   ==>
   var p: pkt_t;
