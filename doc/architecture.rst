@@ -683,28 +683,91 @@ Two constants add the retransmission tracker's intake queues. With ``MERGE``
 set, two plain ACKs in the channel to the same endpoint and of one
 generation (no GAP NACK and no SACK bit) can be replaced by their merge at
 any time. Either of the two can act as the queued ACK, so both orders of
-arrival at the ACK queue are covered. The queued ACK takes the later one's
-PSN and the newer credit when that PSN is at or after its own within half
-the PSN space, and otherwise the later ACK is discarded as stale. Because
-the channel reorders freely, a merged ACK that moves ahead of a NACK queued
-between the two is covered as well.
+arrival at the ACK queue are covered. Only ACKs in reach merge. An ACK is in
+reach when its generation is the endpoint's own and its PSN lies at most
+``WIN`` below the endpoint's high, which in the model is the PSN after the
+last one sent, because every sent PSN enters the sent queue at once. The
+queued ACK takes the later one's PSN when that PSN is at or after its own
+within half the PSN space, and otherwise the later ACK is discarded as
+stale. A later PSN brings its own credit, and an equal PSN the newer of the
+two credits. Because the channel reorders freely, a merged ACK that moves
+ahead of a NACK queued between the two is covered as well.
+
+The model merges more often than the design. It does not close the open
+entry when an ACK out of reach or one that is not plain arrives. Both ACKs
+are checked for reach when the later one arrives, so the model leaves out an
+entry that falls more than the window behind high while it waits and then
+takes another ACK.
 
 With ``LATE`` set, a packet leaves the sender at once but enters the
 window's ``next`` only by a later rule, which records one or more sent PSNs
 in order. The sender keeps its own count of the PSNs it has sent and limits
 them to the window. A run that finds nothing outstanding starts the timer
-with its mark past the last PSN of the run. An ACK naming a PSN that is sent
-but not yet recorded lies beyond ``next`` and is dropped, and a SACK bitmap
-naming one is ignored whole. The model records any run of consecutive PSNs,
-not only the runs that the sent queue would merge, because in the model the
-window treats every run alike, whatever its packets (with the model's
-messages the sent queue would merge none). An ACK may also reach the window
-before the record of its PSNs, which the design rules out by timing.
+with its mark past the last PSN of the run. An ACK, merged or not, is not
+taken while it names a PSN that is sent but not yet recorded, as the intake
+holds it behind the sent entries of its QP. A sent event held upstream of a
+full sent queue is left out. An ACK that overtakes one is dropped at the
+window, which has the same effect as a loss, and the channel covers losses.
+The model records any run of consecutive PSNs, not only the runs that the
+sent queue would merge, because in the model the window treats every run
+alike, whatever its packets (with the model's messages the sent queue would
+merge none).
+
+With ``FORGE`` set, a plain ACK whose PSN no incarnation of the peer sends
+(ahead of every ``next``, or one behind the first PSN) and whose credit is
+``NMSG`` can meet a plain ACK of the same endpoint at the intake, queued
+ahead of it or arriving behind it. Such an ACK alone is dropped at the
+window and changes nothing, so the model forges one only where it merges.
+Each endpoint keeps as ghost values the ``una`` and credit it would have if
+every ACK had been taken one at a time. Each ACK in the channel carries the
+highest ``c`` of the true ACKs merged into it and the credit sent with that
+``c``. A true ACK never carries less credit than one with a lower ``c``, and
+the hold above puts every PSN of a merge at or below ``next`` when the window
+takes it. One ACK at a time would therefore leave ``una`` at that ``c`` if it
+lies in ``[una, next]``, and the credit at its credit. Two invariants check
+that the window's ``una`` and credit equal the ghost values.
+
+The model does not count ``ACK_WINDOW``. A merge counts it differently from
+one ACK at a time by the specification's own rule (an older ACK taken with a
+later one is not counted), and a count in every state would cost more than
+the check is worth. A forged PSN between ``next`` and high is not modelled,
+because once its records are in, the window cannot tell it from a true ACK,
+merged or not.
+
+Two rules that the design had before are kept as configurations that must
+fail, and ``make model`` fails if either passes.
+
+=======================  ============================================  ============
+Configuration            Rule replaced                                 Rules to the
+                                                                       failure
+=======================  ============================================  ============
+fault_merge_unreached    every plain ACK of the generation merges      7
+                         (``REACH`` false)
+fault_merge_credit_max   a merge keeps the newer credit whatever the   7
+                         PSNs (``CREDIT_MAX`` true)
+=======================  ============================================  ============
+
+In ``fault_merge_unreached``, endpoint 0 sends its first PSN (6), records it
+and gets the true ACK naming 7. A forged ACK naming 3, five ahead of 6, is
+queued ahead of it, and the true ACK is discarded as stale. The window drops
+the merged ACK, so ``una`` stays at 6, where one ACK at a time moves it to 7.
+A copy of the model in which a stale ACK merges with nothing found the other
+order in 9 rules: endpoint 0 sends and records 6 and 7, the true ACK naming 0
+is queued, and the forged ACK naming 3 arrives behind it and replaces it.
+
+In ``fault_merge_credit_max``, the forged ACK names 5, one behind the first
+PSN, and carries a credit of 2. It is in reach and is queued ahead of the
+true ACK naming 7 with a credit of 0. The entry takes the PSN 7 and keeps
+the newer credit, 2, and the window moves ``una`` to 7 and the credit to 2,
+where one ACK at a time leaves the credit at 0. The specification's merge, which
+keeps the newer credit of the two, has this fault whether or not reach is
+checked, because an ACK behind ``una`` can be in reach.
 
 The base sizes are enough for a merge, a run, a loss and a timeout to meet.
-A copy of the model with a flag for each of these reached, in 13 rules, a
-state in which a merged ACK had been dropped ahead of the record of its PSNs
-and a run of two, a timeout and a loss had followed.
+Before ACKs were held for their records, a copy of the model with a flag for
+each of these reached, in 13 rules, a state in which a merged ACK had been
+dropped ahead of the record of its PSNs and a run of two, a timeout and a
+loss had followed. That check was not repeated with the hold.
 
 ``jsl_pipe.m`` runs the receive context pipeline cycle by cycle as it is
 built: the read, the stages before the modify stage, the two modify cycles
@@ -780,24 +843,26 @@ modify cycle misses the commit of the operation just ahead of it.
 The state counts and times of the configurations below are given in the
 Verification notes, section Protocol models.
 
-====================  ===============================================
-Configuration         What it adds
-====================  ===============================================
-retry_base            message window 2
-retry_credit          message window 1, so credit recovery is needed
-retry_recreate        both QPs destroyed and created with old
-                      packets in flight
-retry_fail            the responder fails after accepting a Read
-retry_merge           ACK merge and late sent records on retry_base
-retry_merge_credit    the same on retry_credit
-retry_merge_recreate  the same on retry_recreate
-retry_merge_fail      the same on retry_fail
-pipe_base             two QPs, a window of 2, no ticks, probes or
-                      refused PSNs, so the hole fields stay clear
-pipe_loss             one QP, a window of 3 so that ``c`` can move on
-                      to a further hole, ticks, ACK timer and hole
-                      timer probes and refused PSNs, no retires
-====================  ===============================================
+==========================  ================================================
+Configuration               What it adds
+==========================  ================================================
+retry_base                  message window 2
+retry_credit                message window 1, so credit recovery is needed
+retry_recreate              both QPs destroyed and created with old
+                            packets in flight
+retry_fail                  the responder fails after accepting a Read
+retry_merge                 ACK merge and late sent records on retry_base
+retry_merge_credit          the same on retry_credit
+retry_merge_recreate        the same on retry_recreate
+retry_merge_fail            the same on retry_fail
+retry_merge_forge           forged ACKs on retry_merge
+retry_merge_forge_recreate  forged ACKs on retry_merge_recreate
+pipe_base                   two QPs, a window of 2, no ticks, probes or
+                            refused PSNs, so the hole fields stay clear
+pipe_loss                   one QP, a window of 3 so that ``c`` can move on
+                            to a further hole, ticks, ACK timer and hole
+                            timer probes and refused PSNs, no retires
+==========================  ================================================
 
 ``pipe_loss`` keeps one QP so that it ends within the limit. Forwarding
 between QPs is left to ``pipe_base``, because the hole fields travel with the

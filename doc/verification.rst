@@ -1611,6 +1611,8 @@ No credit recovery                                     unit ``retx`` (ACK_REQ on
 No timer while a Read is unanswered                    top-level ``fail_read_unanswered``, ``fail_resp_read``
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
 No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-back packets)
+Forged plain ACK merged with a true one                none yet (see below)
+Credit merged from a plain ACK behind ``una``          none yet (see below)
 =====================================================  ==========================================
 
 The retry model was changed to the loss decision on time, with a receiver
@@ -1619,35 +1621,72 @@ configurations found no counterexample.
 
 The retry model also holds the retransmission tracker's intake queues: plain
 ACKs merged before the window, and sent PSNs that reach the window after the
-send, in runs, with a timer started by a run marking the whole run. The four
-``retry_merge`` configurations found no counterexample, so there is nothing
-to turn into a test. With both constants off, ``retry_base`` explores the
-same 835,708 states as before.
+send, in runs, with a timer started by a run marking the whole run. An ACK is
+held until the PSN it names is recorded. With forged plain ACKs, whose PSNs lie
+outside ``[una, next]``, the model checks that the window's ``una`` and credit
+after a merged ACK equal those that its ACKs would give one at a time.
 
-The figures below are from one run of ``make model THREADS=2``, which
-passed in 545 s with compilation on six cores shared with other jobs, at
-one-minute load averages of 4 to 11 on the machine's eight cores. The time is
-the verifier's own, and each configuration must stay under the limit of
-300 s. It varies more than twofold with the load. Run alone at load averages
-of 12 to 18, ``retry_merge_recreate`` took 182 s and ``retry_merge_fail``
-68 s.
-Earlier runs took 228 s for ``retry_recreate`` at load averages of 22 to 25,
-and 293 s for ``pipe_base`` with eight threads at 45 to 81.
+Merging every plain ACK of a QP and generation failed this check. A forged
+ACK ahead of ``next`` replaced a true ACK that it arrived behind, or had a
+true ACK that arrived behind it discarded as stale, and the merged ACK was
+then dropped whole, so ``una`` did not move. With merging limited to ACKs in
+reach of the sender's high, the credit check still failed. A forged ACK one
+behind the first PSN is in reach, and queued ahead of a true ACK it gave the
+merged ACK its newer credit. A merge in which a later PSN brings its own
+credit passes in ``retry_merge_forge`` and ``retry_merge_forge_recreate``, and
+the two replaced rules are kept as the ``fault_merge_unreached`` and
+``fault_merge_credit_max`` configurations, which must fail (the traces are in
+the architecture notes). The specification's section Tracker event rate still
+gives a merge the newer credit of the two, against its rule under Reliability
+that an ACK outside ``[una, next]`` changes nothing.
 
-======================  ===========  ============  ======
-Configuration           States       Rules fired   Time
-======================  ===========  ============  ======
-retry_base              835,708      5,927,554     18 s
-retry_credit            439,987      3,157,758     10 s
-retry_recreate          3,229,954    24,373,256    75 s
-retry_fail              859,153      6,103,009     18 s
-retry_merge             2,245,532    18,565,438    57 s
-retry_merge_credit      959,640      7,962,884     23 s
-retry_merge_recreate    6,438,608    52,857,783    154 s
-retry_merge_fail        2,301,933    19,094,551    54 s
-pipe_base               1,943,856    3,830,956     36 s
-pipe_loss               2,667,349    10,684,707    42 s
-======================  ===========  ============  ======
+A top-level test must cover both counterexamples on one QP, with each pair
+of ACKs queued in both orders while the ACK queue is busy enough to merge
+them:
+
+- a plain ACK with a cumulative PSN ahead of ``next`` and a true plain ACK
+  that moves ``una``, and
+- a plain ACK with a cumulative PSN behind ``una``, in reach, and a newer
+  credit than a true plain ACK that moves ``una``.
+
+By the specification's rule under Reliability, ``una`` and the credit must end
+as the true ACK alone sets them, and ``ACK_WINDOW`` must count the ACK ahead of
+``next`` in both orders.
+With both constants off, ``retry_base`` explores the same 835,708 states as
+before.
+
+The figures below are from one run of ``make model THREADS=2`` on this
+revision's models, at one-minute load averages of 8 to 25 on the machine's
+eight cores, with other jobs running. The time is the verifier's own, and
+each configuration must stay under the limit of 300 s. It varies more than
+twofold with the load (``retry_merge`` took 54 s alone at a load of 0.2). In
+that run ``retry_merge_forge_recreate`` was cut off at 300 s, 6.1 million
+states in, so the forge rule was made cheaper (two forged PSNs instead of
+three, and its guard checked first for a plain ACK). The last two rows come
+from runs after that change at loads of 15 to 20, and both fault
+configurations then failed in 7 rules.
+
+==========================  ===========  ============  ======
+Configuration               States       Rules fired   Time
+==========================  ===========  ============  ======
+retry_base                  835,708      5,927,554     35 s
+retry_credit                439,987      3,157,758     30 s
+retry_recreate              3,229,954    24,373,256    141 s
+retry_fail                  859,153      6,103,009     32 s
+retry_merge                 2,245,532    18,335,222    80 s
+retry_merge_credit          959,640      7,747,297     27 s
+retry_merge_recreate        6,438,608    51,294,335    199 s
+retry_merge_fail            2,301,933    18,855,638    76 s
+pipe_base                   1,943,856    3,830,956     49 s
+pipe_loss                   2,667,349    10,684,707    55 s
+retry_merge_forge           2,245,532    19,076,296    82 s
+retry_merge_forge_recreate  6,438,608    53,084,667    218 s
+==========================  ===========  ============  ======
+
+With reach checked, a forged ACK in the model either may not merge or leaves
+the true ACK it meets as it was, so the forge configurations reach the same
+states as those without forged ACKs. The two fault configurations reach their
+failures through the same forge rule.
 
 The pipeline model follows the RTL cycle by cycle, with its two modify
 cycles, the one-cycle hold of a follower of the same QP and the forwarding
