@@ -1636,9 +1636,11 @@ merged ACK its newer credit. A merge in which a later PSN brings its own
 credit passes in ``retry_merge_forge`` and ``retry_merge_forge_recreate``, and
 the two replaced rules are kept as the ``fault_merge_unreached`` and
 ``fault_merge_credit_max`` configurations, which must fail (the traces are in
-the architecture notes). The specification's section Tracker event rate still
-gives a merge the newer credit of the two, against its rule under Reliability
-that an ACK outside ``[una, next]`` changes nothing.
+the architecture notes). The design merges an ACK only when both its PSN
+and its credit are at or after the entry's (interface specification, Tracker
+event rate), so an ACK ahead with an older credit takes an entry of its own.
+That rule gives the same outcome as the model's, because the PSN that the
+merged ACK keeps always brings the credit that came with it.
 
 A top-level test must cover both counterexamples on one QP, with each pair
 of ACKs queued in both orders while the ACK queue is busy enough to merge
