@@ -805,9 +805,11 @@ In ``fault_merge_credit_max``, the forged ACK names 5, one behind the first
 PSN, and carries a credit of 2. It is in reach and is queued ahead of the
 true ACK naming 7 with a credit of 0. The entry takes the PSN 7 and keeps
 the newer credit, 2, and the window moves ``una`` to 7 and the credit to 2,
-where one ACK at a time leaves the credit at 0. The specification's merge, which
-keeps the newer credit of the two, has this fault whether or not reach is
-checked, because an ACK behind ``una`` can be in reach.
+where one ACK at a time leaves the credit at 0. A merge that keeps the newer
+credit of the two has this fault whether or not reach is checked, because an
+ACK behind ``una`` can be in reach. The design's ACK queue merges only an ACK
+whose PSN and credit are both at or after the entry's, so here the true ACK
+takes an entry of its own.
 
 The base sizes are enough for a merge, a run, a loss and a timeout to meet.
 Before ACKs were held for their records, a copy of the model with a flag for
