@@ -110,6 +110,7 @@ package jsl_tb_pkg;
     int unsigned host_jitter = 32;
     int unsigned host_ready_pct = 100;
     bit r_interleave = 1;
+    bit host_in_order;  // the oldest ready response goes first instead of a random one
     int unsigned wr_err_ppm = 0;
     int unsigned rd_err_ppm = 0;
     int unsigned tx_ready_pct = 100;
@@ -743,7 +744,7 @@ package jsl_tb_pkg;
         int ready_q[$];
         foreach (b_q[i]) if (b_q[i].t_ready <= tb_cycle) ready_q.push_back(i);
         if (ready_q.size() > 0) begin
-          pick = ready_q[rnd(ready_q.size())];
+          pick = ready_q[cfg.host_in_order ? 0 : rnd(ready_q.size())];
           b_cur = b_q[pick];
           b_q.delete(pick);
           vif.bvalid <= 1'b1;
@@ -795,7 +796,7 @@ package jsl_tb_pkg;
         if (r_cur == null) begin
           int ready_q[$];
           foreach (r_q[i]) if (r_q[i].t_ready <= tb_cycle) ready_q.push_back(i);
-          if (ready_q.size() > 0) r_cur = r_q[ready_q[rnd(ready_q.size())]];
+          if (ready_q.size() > 0) r_cur = r_q[ready_q[cfg.host_in_order ? 0 : rnd(ready_q.size())]];
         end
         if (r_cur != null) begin
           vif.rvalid <= 1'b1;
