@@ -956,9 +956,9 @@ package jsl_tests_port_pkg;
     while (env.model.pending_cqes > 0 && tb_cycle < deadline) env.cycles(64);
     env.cycles(PEER_SETTLE);
     rate = steady_rate(hook, total, lo, hi);
-    $display("%s: %0d QPs, %0d one-beat Writes posted from cycle %0d, %0d first sends, %0d ACKs, %0d forged %s", name,
+    $display("%s: %0d QPs, %0d one-beat Writes posted from cycle %0d, %0d first sends, %0d ACKs, %0d forged%s", name,
              count, total, t_post, hook.t.size(), peer.acks, peer.forged,
-             forge_mode == FORGE_BEFORE ? "before the real one" : "after the real one");
+             forge_mode == FORGE_BEFORE ? " before the real one" : (forge_mode == FORGE_AFTER ? " after the real one" : ""));
     $display("%s: %0d answers to resends or ACK_REQ, %0d frames from B, %0d packets resent, %0.3f %s", name,
              peer.answers, peer.b_frames, env.fabric[0].data_retx, rate, "first sends per cycle in steady state");
     if (rate_test)
@@ -1029,10 +1029,12 @@ package jsl_tests_port_pkg;
     peer_load(env, "forged_ack_before", FORGE_QPS, FORGE_MSGS, 1, FORGE_BEFORE, 0);
   endtask
 
-  // +QPS QPs (48 by default) of 30 Writes each, every first send ACKed at once
+  // +QPS QPs (48 by default) of 30 Writes each, every first send ACKed at once. +HOST_IN_ORDER takes the
+  // random order out of the host's responses.
   task automatic test_ack_load(jsl_tb_env env);
     int count = LOAD_QPS;
     void'($value$plusargs("QPS=%d", count));
+    if ($test$plusargs("HOST_IN_ORDER")) env.cfg.host_in_order = 1;
     if (count < 1 || count > QP_NUM_P)
       tb_fail("ack_load", $sformatf("+QPS=%0d, the build has %0d QPs", count, QP_NUM_P));
     peer_load(env, "ack_load", count, LOAD_MSGS, 1, FORGE_NONE, 0);
