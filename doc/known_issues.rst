@@ -28,16 +28,6 @@ Tests
 - test ``small_msg_rate_peer8`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with an ACK for every eighth packet of each QP, A sends 0.625 first packets per cycle at seed 1 against the specification's 0.9, because each ACK comes as the QP's credit of eight messages runs out, so every QP stops for a round trip per eight messages, see Targets.
 - test ``small_msg_rate_peer`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.713 first packets per cycle at seed 1, for the reasons given for the simulator.
 - test ``small_msg_rate_peer8`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.644 first packets per cycle at seed 1, for the reasons given for the simulator.
-- test ``forged_ack_after`` in simulator, failing with ``one per forged ACK``: the peer model follows one ACK in five with a forged plain ACK of the same QP and generation whose cumulative PSN is 2^20 ahead, in the next frame. At seed 1 A counts ``ACK_WINDOW`` 178 for 137 forged ACKs, and two QPs resend at a timeout, as the merge rules under Tracker event rate allow (a later plain ACK of the QP takes over the queued real one), against the Reliability rule that an ACK outside ``[una, next]`` changes nothing.
-- test ``forged_ack_after`` in verilator, failing with ``one per forged ACK``: ``ACK_WINDOW`` 195 for 149 forged ACKs and one timeout at seed 1, for the reasons given for the simulator.
-- test ``forged_ack_before`` in simulator, failing with ``one per forged ACK``: as forged_ack_after with the forged ACK in the frame before the real one. At seed 1 A counts ``ACK_WINDOW`` 255 for 123 forged ACKs and two timeouts, as the merge rules under Tracker event rate allow (the real ACK is discarded as stale behind the queued forged one).
-- test ``forged_ack_before`` in verilator, failing with ``one per forged ACK``: ``ACK_WINDOW`` 309 for 153 forged ACKs and one timeout at seed 1, for the reasons given for the simulator.
-- test ``forged_ack_after_reduced`` in simulator, failing with ``one per forged ACK``: forged_ack_after on the reduced build, ``ACK_WINDOW`` 202 for 160 forged ACKs and one timeout at seed 1.
-- test ``forged_ack_after_reduced`` in verilator, failing with ``one per forged ACK``: ``ACK_WINDOW`` 208 for 170 forged ACKs at seed 1.
-- test ``forged_ack_before_reduced`` in simulator, failing with ``one per forged ACK``: forged_ack_before on the reduced build, ``ACK_WINDOW`` 311 for 165 forged ACKs and two timeouts at seed 1.
-- test ``forged_ack_before_reduced`` in verilator, failing with ``one per forged ACK``: ``ACK_WINDOW`` 315 for 156 forged ACKs and one timeout at seed 1.
-- test ``ack_load_48`` in simulator, failing with ``DROP_NO_BUF counted``: 48 QPs of 30 one-beat Writes against a peer model that ACKs every packet at once. At seed 2 A drops 20 ACK frames ``NO_BUF`` and three QPs resend at a timeout. The loss depends on the host's random response order, and Verilator at the same seed drops none.
-- test ``ack_load_64`` in simulator, failing with ``DROP_NO_BUF counted``: as ack_load_48 with 64 QPs, 13 ACK frames dropped ``NO_BUF`` at seed 12. Verilator at the same seed drops none.
 - test ``ack_load_reduced`` in simulator, failing with ``DROP_NO_BUF counted``: all 16 QPs of the reduced build, 30 one-beat Writes each, with the host answering in order: 4 ACK frames dropped ``NO_BUF`` at seed 1.
 - test ``ack_load_reduced`` in verilator, failing with ``DROP_NO_BUF counted``: 4 ACK frames dropped ``NO_BUF`` at seed 1, as in the simulator.
 - test ``small_msg_steady`` in simulator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of 160 one-beat Writes over two shared CQs a side against the peer model send 0.744 first packets per cycle from the 10 % to the 80 % mark at seed 1, against the specification's 0.9, for the reasons given for small_msg_rate_peer.
