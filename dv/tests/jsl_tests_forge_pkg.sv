@@ -713,12 +713,255 @@ package jsl_tests_forge_pkg;
     env.finish();
   endtask
 
+  // FORGED PLAIN ACKS ON BUSY QPS
+  localparam int BUSY_QPS = 16;  // the reach table holds them all, so the peer's ACKs can merge
+  localparam int BUSY_MSGS = 40;
+  localparam int BUSY_PCT = 40;  // real ACKs that get a forged one beside them
+  localparam int BUSY_DELAY = 128;  // cycles from a first send to its ACK, so A waits on credit
+  localparam int BUSY_FAR = 1 << 20;
+  localparam int BUSY_BEHIND_MAX = 64;  // far inside the reach of 256
+  localparam int BUSY_CREDIT_NEAR = 2;
+  localparam int BUSY_CREDIT_FAR = 1 << 20;
+
+  typedef enum int {
+    B_NEAR,  // at most 8 past the highest next the sender's credit allows
+    B_FAR,  // 2^20 past the real cumulative PSN
+    B_BEHIND  // behind una, in reach, with a newer credit
+  } busy_kind_e;
+  localparam int BUSY_KINDS = 3;
+
+  // Stands in for A's peer as immediate_peer does, but answers every first send BUSY_DELAY cycles later, so
+  // A keeps eight messages open and waits on credit. A forged credit taken by A then shows as a message
+  // started beyond the credit the peer has sent. Beside a real ACK, a forged plain ACK of the same QP and
+  // generation goes in the frame before or after it, never beside two real ACKs in a row, so no two forged
+  // ACKs of a QP meet in the ACK queue.
+  class busy_peer extends jsl_tests_port_pkg::immediate_peer;
+    int first_msn[int];
+    int credit_out[int];  // newest real credit that has left the peer
+    bit forged_prev[int];
+    jsl_tb_frame out[$];
+    longint unsigned due[$];
+    int out_qpn[$];
+    int out_credit[$];  // -1 for a forged ACK
+    int turn;
+    int credit_reach;  // most messages started past the credit, 7 when A waits on it
+    int made[BUSY_KINDS][2];  // by kind and order, after the real ACK first
+    int window_exact;
+    int window_loose;
+
+    function new(jsl_tb_env env, int per_qp);
+      super.new(env, 1, per_qp);
+    endfunction
+
+    virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
+      if (sending) return;
+      if (fabric.src_side == 0 && f.opcode <= OP_READ_RESP && !f.flags[FLAG_RETX]) begin
+        f.drop = 1;
+        answer_first(f);
+      end else begin
+        super.on_frame(fabric, f);
+      end
+    endfunction
+
+    function void queue_ack(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value, bit real_ack);
+      jsl_tb_frame ack = build(f, qp_a, cum, credit_value);
+      check_format(ack, qp_a, cum, credit_value);
+      out.push_back(ack);
+      due.push_back(tb_cycle + BUSY_DELAY);
+      out_qpn.push_back(qp_a.qpn);
+      out_credit.push_back(real_ack ? credit_value : -1);
+    endfunction
+
+    // sends the ACKs that are due, called once a cycle
+    function void send_due();
+      while (due.size() > 0 && due[0] <= tb_cycle) begin
+        int qpn = out_qpn.pop_front();
+        int credit_value = out_credit.pop_front();
+        void'(due.pop_front());
+        if (credit_value >= 0) credit_out[qpn] = credit_value;
+        sending = 1;
+        env.fabric[1].accept(out.pop_front());
+        sending = 0;
+      end
+    endfunction
+
+    function void answer_first(jsl_tb_frame f);
+      jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
+      int qpn;
+      int ahead;
+      int final_credit;
+      if (qp_a == null) tb_fail("busy peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
+      qpn = qp_a.qpn;
+      if (!next_psn.exists(qpn)) begin
+        next_psn[qpn] = int'(qp_a.send_psn);
+        credit[qpn] = f.msn;
+        credit_out[qpn] = f.msn;
+        first_msn[qpn] = f.msn;
+        sends[qpn] = 0;
+        forged_prev[qpn] = 0;
+      end
+
+      // A may start message m while m < credit + 8
+      if (f.psn != next_psn[qpn])
+        fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
+      ahead = psn_add(f.msn, -credit_out[qpn]);
+      if (ahead >= 8) fault($sformatf("QP %0d started MSN %0d, the peer's credit is %0d", qpn, f.msn, credit_out[qpn]));
+      else if (ahead > credit_reach) credit_reach = ahead;
+      next_psn[qpn] = psn_add(f.psn, 1);
+      credit[qpn] = psn_add(f.msn, 1);
+      sent_t[qpn][f.msn] = tb_cycle;
+      sends[qpn]++;
+      acks++;
+      final_credit = psn_add(first_msn[qpn], per_qp);
+
+      if (forged_prev[qpn] || !chance(BUSY_PCT)) begin
+        forged_prev[qpn] = 0;
+        queue_ack(f, qp_a, next_psn[qpn], credit[qpn], 1);
+      end else begin
+        busy_kind_e kind = busy_kind_e'(turn % BUSY_KINDS);
+        bit after = (turn / BUSY_KINDS) % 2;
+        int cum;
+        int cr_forged = credit[qpn];
+        turn++;
+        forged++;
+        forged_prev[qpn] = 1;
+        made[kind][after]++;
+        case (kind)
+          // A's next cannot pass the PSN of message credit + 8 while the tracker takes this ACK
+          B_NEAR: cum = psn_add(next_psn[qpn], 9 + int'(rnd(8)));
+          B_FAR: cum = psn_add(next_psn[qpn], BUSY_FAR);
+          default: begin
+            // Two behind the real ACK is behind the una of the real ACK before it.
+            cum = psn_add(next_psn[qpn], -(2 + int'(rnd(BUSY_BEHIND_MAX - 1))));
+            cr_forged = psn_add(credit[qpn], chance(50) ? 1 + int'(rnd(BUSY_CREDIT_NEAR)) :
+                                BUSY_CREDIT_FAR + int'(rnd(256)));
+          end
+        endcase
+
+        // Only a later real ACK with a credit at or after the forged one can merge into a forged ACK behind
+        // una, and only when the forged one is queued after its own real ACK. Such a forged ACK may go
+        // uncounted, every other one counts once.
+        if (kind == B_BEHIND && after && !psn_after(cr_forged, final_credit)) window_loose++;
+        else window_exact++;
+        if (!after) queue_ack(f, qp_a, cum, cr_forged, 0);
+        queue_ack(f, qp_a, next_psn[qpn], credit[qpn], 1);
+        if (after) queue_ack(f, qp_a, cum, cr_forged, 0);
+      end
+    endfunction
+  endclass
+
+  // Ten QPs of back-to-back one-beat Writes against busy_peer, with forged plain ACKs ahead of next, near and
+  // far, and behind una with a newer credit. Every real ACK must act as it would alone: every Write completes,
+  // nothing is resent, no timer expires, no ACK_REQ, A never starts a message beyond the real credit, and
+  // ACK_WINDOW counts the forged ACKs within the bound of busy_peer.
+  task automatic test_forge_ack_busy(jsl_tb_env env);
+    string who = "forge_ack_busy";
+    jsl_tests_port_pkg::send_times hook = new();
+    busy_peer peer = new(env, BUSY_MSGS);
+    jsl_tb_qp qps[$];
+    int total = BUSY_QPS * BUSY_MSGS;
+    string faults[$];
+    string text = "";
+    longint unsigned deadline;
+    int moves;
+    int sends_ok = 0;
+    int short_qps = 0;
+    int window_lo;
+    int window_hi;
+
+    jsl_tests_port_pkg::rate_config(env);
+    start(env);
+    env.fabric[0].hooks.push_back(hook);
+    env.fabric[0].hooks.push_back(peer);
+    env.fabric[1].hooks.push_back(peer);
+    jsl_tests_port_pkg::connect_spread(env, BUSY_QPS, qps);
+    env.sw[0].snapshot_counters();
+    jsl_tests_port_pkg::pack_writes(env, qps, BUSY_MSGS, PREDICT_NONE);
+
+    // A timeout or ACK_REQ owed by a forged ACK shows within one initial timeout.
+    deadline = tb_cycle + jsl_tests_port_pkg::LOAD_LIMIT;
+    while (env.model.pending_cqes > 0 && tb_cycle < deadline) begin
+      env.cycles(1);
+      peer.send_due();
+    end
+    repeat (jsl_tests_port_pkg::LOAD_TIMEOUT_US * US_CYCLES_RESET + 2000) begin
+      env.cycles(1);
+      peer.send_due();
+    end
+
+    for (int k = 0; k < BUSY_KINDS; k++) begin
+      busy_kind_e kind = busy_kind_e'(k);
+      text = {text, $sformatf(" %s %0d before %0d after", kind.name(), peer.made[k][0], peer.made[k][1])};
+      for (int o = 0; o < 2; o++)
+        if (peer.made[k][o] == 0)
+          faults.push_back($sformatf("no %s ACK forged %s the real one", kind.name(), o ? "after" : "before"));
+    end
+    $display("%s: %0d one-beat Writes on %0d QPs, %0d first sends, %0d ACKs, %0d forged:%s", who, total, BUSY_QPS,
+             hook.t.size(), peer.acks, peer.forged, text);
+    if (hook.t.size() > 0)
+      $display("%s: first sends from cycle %0d to %0d, A started messages up to %0d past the peer's credit", who,
+               hook.t[0], hook.t[hook.t.size()-1], peer.credit_reach);
+    if (peer.credit_reach != 7)
+      faults.push_back($sformatf("A started messages at most %0d past the credit, so the credit never held it back",
+                                 peer.credit_reach));
+
+    // COUNTERS OF A
+    window_lo = peer.window_exact;
+    window_hi = peer.window_exact + peer.window_loose;
+    for (int id = 1; id <= CAUSE_LAST; id++) begin
+      env.sw[0].counter_moves(id, moves);
+      if (id == int'(DROP_ACK_WINDOW)) begin
+        $display("%s: ACK_WINDOW counted %0d, expected %0d to %0d (%0d forged behind una that may be merged into)",
+                 who, moves, window_lo, window_hi, peer.window_loose);
+        if (moves < window_lo || moves > window_hi)
+          faults.push_back($sformatf("ACK_WINDOW counted %0d, expected %0d to %0d", moves, window_lo, window_hi));
+      end else if (moves != 0) begin
+        drop_e cause = drop_e'(id);
+        faults.push_back($sformatf("%s counted %0d, expected 0", cause.name(), moves));
+      end
+    end
+    foreach (jsl_tests_port_pkg::LOAD_QUIET[i]) begin
+      env.sw[0].counter_moves(jsl_tests_port_pkg::LOAD_QUIET[i], moves);
+      if (moves != 0)
+        faults.push_back($sformatf("%s counted %0d, expected 0", jsl_tests_port_pkg::LOAD_QUIET_NAMES[i], moves));
+    end
+    env.sw[0].counter_moves(jsl_tests_port_pkg::TX_PKTS_ID, moves);
+    if (moves != total) faults.push_back($sformatf("TX_PKTS counted %0d, expected %0d", moves, total));
+
+    // TRAFFIC AND COMPLETIONS
+    if (env.fabric[0].data_retx != 0)
+      faults.push_back($sformatf("%0d packets with the retransmission flag, expected none", env.fabric[0].data_retx));
+    if (peer.answers != 0) faults.push_back($sformatf("%0d resends or ACK_REQ answered, expected none", peer.answers));
+    if (hook.t.size() != total) faults.push_back($sformatf("%0d first sends, expected %0d", hook.t.size(), total));
+    foreach (peer.faults[i]) faults.push_back({"peer: ", peer.faults[i]});
+    foreach (env.model.msgs[i]) begin
+      jsl_tb_msg m = env.model.msgs[i];
+      if (m.side == 0 && m.send_cqe_seen && m.cqe_status[0] == ST_OK) sends_ok++;
+    end
+    if (sends_ok != total) faults.push_back($sformatf("%0d send CQEs with status OK, expected %0d", sends_ok, total));
+    foreach (qps[i]) begin
+      int qpn = qps[i].qpn;
+      int last_psn = psn_add(int'(qps[i].send_psn), BUSY_MSGS);
+      if (!peer.credit.exists(qpn) || peer.credit[qpn] != qps[i].next_msn || peer.next_psn[qpn] != last_psn) short_qps++;
+    end
+    if (short_qps != 0)
+      faults.push_back($sformatf("%0d QPs short of their last PSN or message at the peer, expected none", short_qps));
+
+    foreach (faults[i]) $display("%s: %s", who, faults[i]);
+    if (faults.size() != 0) begin
+      env.dump_counters();
+      tb_fail(who, $sformatf("%0d findings, first: %s", faults.size(), faults[0]));
+    end
+    env.finish();
+  endtask
+
   // DISPATCH
   task automatic run_test(jsl_tb_env env, string name, output bit found);
     found = 1;
     case (name)
       "forge_ack_calm": test_forge(env, 1);
       "forge_ack_loss": test_forge(env, 0);
+      "forge_ack_busy": test_forge_ack_busy(env);
       default: found = 0;
     endcase
   endtask
