@@ -580,9 +580,9 @@ package jsl_tests_forge_pkg;
   // Six busy QP pairs carry Writes, Sends and Reads both ways, a seventh carries Writes from B only, so A's
   // window of it stays empty, and an eighth is idle. Beside B's frames into A, forged ACKs, NACKs of every code,
   // SACK bitmaps and echoes go to those QPs, to QPs of A in other states, to QPNs beyond the table, with old
-  // generations and from a foreign source. Only frames whose effect the specification fixes are forged: no
-  // plain ACK ahead of next goes to a busy QP, because the intake would merge a queued ACK of B into it
-  // (Tracker event rate). Then the two quiet pairs carry traffic both ways without forgery.
+  // generations and from a foreign source. Plain ACKs ahead of next on busy QPs are left to forge_ack_busy,
+  // whose peer keeps them clear of the PSNs that A may have sent. Then the two quiet pairs carry traffic both
+  // ways without forgery.
   task automatic test_forge(jsl_tb_env env, bit calm);
     string who = calm ? "forge_ack_calm" : "forge_ack_loss";
     int timeout_us = calm ? FORGE_CALM_TIMEOUT_US : FORGE_LOSS_TIMEOUT_US;
@@ -736,7 +736,6 @@ package jsl_tests_forge_pkg;
   // generation goes in the frame before or after it, never beside two real ACKs in a row, so no two forged
   // ACKs of a QP meet in the ACK queue.
   class busy_peer extends jsl_tests_port_pkg::immediate_peer;
-    int first_msn[int];
     int credit_out[int];  // newest real credit that has left the peer
     bit forged_prev[int];
     jsl_tb_frame out[$];
@@ -789,14 +788,12 @@ package jsl_tests_forge_pkg;
       jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
       int qpn;
       int ahead;
-      int final_credit;
       if (qp_a == null) tb_fail("busy peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
       qpn = qp_a.qpn;
       if (!next_psn.exists(qpn)) begin
         next_psn[qpn] = int'(qp_a.send_psn);
         credit[qpn] = f.msn;
         credit_out[qpn] = f.msn;
-        first_msn[qpn] = f.msn;
         sends[qpn] = 0;
         forged_prev[qpn] = 0;
       end
@@ -812,7 +809,6 @@ package jsl_tests_forge_pkg;
       sent_t[qpn][f.msn] = tb_cycle;
       sends[qpn]++;
       acks++;
-      final_credit = psn_add(first_msn[qpn], per_qp);
 
       if (forged_prev[qpn] || !chance(BUSY_PCT)) begin
         forged_prev[qpn] = 0;
@@ -838,10 +834,11 @@ package jsl_tests_forge_pkg;
           end
         endcase
 
-        // Only a later real ACK with a credit at or after the forged one can merge into a forged ACK behind
-        // una, and only when the forged one is queued after its own real ACK. Such a forged ACK may go
-        // uncounted, every other one counts once.
-        if (kind == B_BEHIND && after && !psn_after(cr_forged, final_credit)) window_loose++;
+        // A forged ACK behind una queued after its real ACK can still be open when the next real ACK of the
+        // QP arrives, which merges into it if its credit, one more, reaches the forged one. That forged ACK
+        // may then go uncounted. Every other forged ACK counts once.
+        if (kind == B_BEHIND && after && sends[qpn] < per_qp && !psn_after(cr_forged, psn_add(credit[qpn], 1)))
+          window_loose++;
         else window_exact++;
         if (!after) queue_ack(f, qp_a, cum, cr_forged, 0);
         queue_ack(f, qp_a, next_psn[qpn], credit[qpn], 1);
