@@ -1611,8 +1611,8 @@ No credit recovery                                     unit ``retx`` (ACK_REQ on
 No timer while a Read is unanswered                    top-level ``fail_read_unanswered``, ``fail_resp_read``
 No bypass of the write-back into a same-cycle read     unit ``qp_ctx`` (back-to-back packets)
 No hold of a follower of the same QP                   unit ``qp_ctx`` (back-to-back packets)
-Forged plain ACK merged with a true one                none yet (see below)
-Credit merged from a plain ACK behind ``una``          none yet (see below)
+Forged plain ACK merged with a true one                top-level ``forged_ack_after``, ``forged_ack_before``, ``forge_ack_busy``
+Credit merged from a plain ACK behind ``una``          top-level ``forge_ack_busy``, unit ``retx`` (ACK ahead with an older credit)
 =====================================================  ==========================================
 
 The retry model was changed to the loss decision on time, with a receiver
@@ -1642,9 +1642,9 @@ event rate), so an ACK ahead with an older credit takes an entry of its own.
 That rule gives the same outcome as the model's, because the PSN that the
 merged ACK keeps always brings the credit that came with it.
 
-A top-level test must cover both counterexamples on one QP, with each pair
-of ACKs queued in both orders while the ACK queue is busy enough to merge
-them:
+The top-level test ``forge_ack_busy`` covers both counterexamples on 16 QPs,
+with each pair of ACKs queued in both orders while the ACK queue is busy
+enough to merge them:
 
 - a plain ACK with a cumulative PSN ahead of ``next`` and a true plain ACK
   that moves ``una``, and
