@@ -304,25 +304,33 @@ then doubles the timeout up to 1 ms and counts a retry. The eighth
 consecutive timeout without progress moves the QP to ERROR.
 
 The timer wheel has 1,024 slots of 1 us. Each QP has at most one entry, kept in
-doubly linked slot lists, so a QP is moved in one step. The wheel holds a QP
-at a slot no later than its deadline. Apart from ``armed`` and the deadline
-``slot``, the window record keeps ``linked`` and ``link_slot``, the slot the
-QP was last linked at. Stage 2 pushes a link only when the QP is armed and
-either not linked or its deadline comes before ``link_slot``. Both are
-counted from the slot after the current one, so a linked slot that the clock
-has reached but the walk has not counts as late and is moved. A later
-deadline and a disarm push nothing. The compare uses ``link_slot - now``,
-``slot - now`` and the timeout, which are all at hand in stage 2, and adds
-nothing to stage 1.
+doubly linked slot lists, so a QP is moved in one step. The clock, the walk,
+deadlines and linked slots are 11-bit slot numbers, and the wheel is indexed
+by their low 10 bits. The extra bit tells a slot from the same slot a lap
+later. A slot number is ahead of another when it lies 1 to 1,024 slots after
+it, and behind it otherwise.
+
+The wheel holds a QP at a slot no later than its deadline. Apart from
+``armed`` and the deadline ``slot``, the window record keeps ``linked`` and
+``link_slot``, the slot the QP was last linked at. Stage 2 pushes a link only
+when the QP is armed and either not linked or its deadline comes before
+``link_slot``. Both are counted from the slot after the current one, so a
+linked slot that the clock has reached counts as late and is moved while its
+expiry has not been taken. This order is exact while ``link_slot`` lies at
+most 1,047 slots behind the clock (the 2,048 slot numbers less the 1,000
+that a deadline can take ahead of the clock). A later deadline and a disarm push nothing. The compare uses
+``link_slot - now``, ``slot - now`` and the timeout, which are all at hand in
+stage 2, and adds nothing to stage 1.
 
 The walk takes each entry off the wheel as it reports it, with the slot the
 entry was linked for, read from the timer's own meta RAM. An expiry of the
 linked slot clears ``linked`` and then does one of three things:
 
-* The QP is armed and its deadline has been reached (the deadline lies
-  between ``link_slot`` and the current slot). It times out as under the
-  interface specification's Timeouts, and its restart links it again.
-* The QP is armed with a later deadline. It is linked again at the deadline.
+* The QP is armed and its deadline has been reached (it is not ahead of the
+  clock). It times out as under the interface specification's Timeouts, and
+  its restart links it again.
+* The QP is armed with a deadline ahead of the clock. It is linked again at
+  the deadline.
 * The QP is disarmed. Nothing more is done.
 
 An expiry of any other slot is stale and dropped. A QP is moved later only
@@ -332,12 +340,23 @@ out, the first and the last therefore lie more than a timeout apart. The
 wheel costs each QP at most two links and two extra expiry operations in any
 timeout period, and one of each while ACKs restart its timer steadily.
 
-Every link targets a slot after the current one, but it waits in the link
+Every link targets a slot ahead of the clock, but it waits in the link
 queue, and the clock can tick and the walk take that slot before the link
-arrives. The timer therefore places a link whose slot is being walked, or
-lies at most 8 slots behind the last slot walked, at the front of the walk,
-which takes it next. Slots further behind cannot be named, because deadlines
-lie at most 1,000 slots ahead and the walk at most 16 behind.
+arrives. The timer therefore places a link at the front of the walk, which
+takes it next, when its slot is being walked or is not ahead of the last
+slot walked. Any other link lies at most 1,016 slots ahead of the walk
+(1,000 ahead of the clock, which waits while the walk is 16 slots behind),
+so the walk reaches every entry at the slot it was linked for and never a
+lap early. The front rule is exact for a link that waits fewer than 1,024
+slots in the link queue.
+
+The bounds above hold at any lag of the walk. Lazy expiries add up to one
+operation per busy QP and timeout period, which can slow the walk, and the
+clock then waits for it, so timeouts end late and never early. A deadline
+lies at most 1,000 slots ahead of the clock, so it is never taken as reached
+early. Only an expiry that the window takes 1,024 or more slots after its
+deadline (its results held for about a millisecond) finds the deadline ahead
+again, and the QP is linked for the next lap and times out a lap late.
 
 The path of a PSN is a fixed function of the PSN, a hash of the QPN and the QP's
 usable path mask, so consecutive PSNs of a QP spread evenly over its paths and
@@ -356,7 +375,8 @@ once 256 PSNs have been sent since the change.
 The send window takes one operation per cycle, and an operation can carry
 several events of one QP. Admission keeps two small counters. One counts the
 ACKs and sent runs taken since the last expiry (0 to 2) and gives expiries
-their turn. The other is the balance of ACK operations less sent packets,
+their turn, and an expiry is also taken whenever no ACK or run can be taken,
+so expiries alone go back to back. The other is the balance of ACK operations less sent packets,
 saturating at -16 and +16, which picks between a waiting ACK and a waiting
 run. The balance stops the sent queue from running ahead of the ACKs that
 come back, so ACKs do not pile up in the receive buffer. Both counters are

@@ -1350,38 +1350,49 @@ after its timer ACK draws a second ACK, so a packet can take three events and
 the ACK verdicts of one QP can wait behind one another.
 
 Commands and Read retirements are taken first. An expiry that can be taken
-is taken next once one ACK or sent run has been taken since the last expiry,
-or two while both an ACK and a sent run can be taken. Otherwise an ACK or a
-sent run goes first, and between the two the tracker keeps a balance: the
-ACK operations taken less the sent packets taken, held between -16 and +16.
-When both an ACK and a sent run can be taken, the sent run is taken while the
-balance is above zero and the ACK otherwise. When only one of them can be
-taken, it is taken whatever the balance.
+is taken next in three cases: no ACK or sent run can be taken, one ACK or
+sent run has been taken since the last expiry, or two have while both an ACK
+and a sent run can be taken. Otherwise an ACK or a sent run goes first, and
+between the two the tracker keeps a balance: the ACK operations taken less
+the sent packets taken, held between -16 and +16. When both an ACK and a
+sent run can be taken, the sent run is taken while the balance is above zero
+and the ACK otherwise. When only one of them can be taken, it is taken
+whatever the balance.
 
-While ACKs wait, the tracker therefore takes no more sent packets than ACK
-operations, beyond the 16 of the balance. A full sent queue holds the
-scheduler's sent stream, so the sender is held to the rate at which the
-tracker takes back its ACKs, and with one ACK per packet the ACK queue does
-not grow. A peer that floods ACKs still leaves a sent run one operation in
-every 18 or fewer. An operation that the tracker can take (its QP has no
-operation in the last two cycles and its results have room) is passed over
-by at most two operations of other kinds if it is an expiry, 25 if it is an
-ACK and 26 if it is a sent run. While ACKs or sent runs wait, expiries get
-at most every second operation, and every third when both wait, so a mass
-timeout slows the ACK and sent streams by at most a half and never stops
-them. The one exception is the order stated under Lost NACK against the
-timeout: an expiry goes ahead of an ACK of its own QP.
+While an ACK can be taken, the sent packets taken exceed the ACK operations
+taken by at most 23 (a balance of 16, and a run of 8 taken at a balance of
+1). Sent packets taken while no ACK can be taken also lower the balance, but
+those that would take it below -16 are not counted. A full sent queue holds
+the scheduler's sent stream, so the sender is held to the rate at which the
+tracker takes ACK operations. With one ACK entry per packet the ACK queue
+therefore does not grow. A CE-marked one-packet message draws an ECN echo
+and the ACK that retires it, two entries for one packet, so under sustained
+marking at full load the ACK queue can still fill and hold the receive
+pipeline.
+
+A peer that floods ACKs still leaves a sent run one operation in every 18 or
+fewer, or every 27 with expiries. An operation that the tracker can take (its
+QP has no operation in the last two cycles and its results have room) is
+passed over by at most two operations of other kinds if it is an expiry, 25
+if it is an ACK and 26 if it is a sent run. While ACKs or sent runs wait,
+expiries get at most every second operation, and every third when both
+wait, so a mass timeout slows the ACK and sent streams by at most a half and
+never stops them. Expiries that wait alone are taken back to back. The one
+exception is the order stated under Lost NACK against the timeout: an expiry
+goes ahead of an ACK of its own QP. That ACK counts as one that cannot be
+taken, so the two never wait for each other.
 
 The timer wheel holds a QP at a slot no later than its deadline and moves it
-only when the deadline comes earlier than that slot. An ACK or a sent run
-that moves the deadline later, and a timer that stops, leave the wheel as it
-is. When the wheel reaches the slot of a QP whose deadline has since moved
-later, the expiry is taken as an operation that places the QP at its
-deadline and does nothing else. A QP has at most two such expiries in any
-period of its timeout, and one per period while ACKs keep moving its
-deadline. The QP is placed then, when its timer starts while it is off the
-wheel, and when its deadline comes earlier (its timeout falls back to
-``T0``).
+only when the deadline comes earlier than that slot, or when the clock has
+reached that slot and the expiry of it has not yet been taken. An ACK or a
+sent run that moves the deadline later, and a timer that stops, otherwise
+leave the wheel as it is. When the wheel reaches the slot of a QP whose
+deadline has since moved later, the expiry is taken as an operation that
+places the QP at its deadline and does nothing else. A QP has at most two
+such expiries in any period of its timeout, and one per period while ACKs
+keep moving its deadline. The QP is placed then, when its timer starts while
+it is off the wheel, when its deadline comes earlier (its timeout falls back
+to ``T0``), and when a new deadline finds its slot reached but not yet taken.
 
 A packet's sent event enters the scheduler's sent stream when the packet
 leaves the scheduler, and the sent queue takes it in the next cycle unless
@@ -1460,9 +1471,13 @@ eighth expiry moves it to ERROR. That expiry comes
 ``sum(T(k), k = 0..7)`` microseconds after the last progress or answer, for
 example 5,500 us for ``T0`` = 100 and 1,020 us for ``T0`` = 4. Each interval
 may end up to 1 us early, because deadlines are kept in whole slots, and up
-to 64 cycles late while few timers expire together. Timers that expire
-together are taken in turn with ACKs and sent runs (see Tracker event
-rate), so the last of many timers due in one slot can end later than that.
+to 64 cycles late while few timers expire together. The expiries of QPs
+whose deadline has moved past their slot count among the timers that expire
+together. Expiries are taken with ACKs and sent runs as stated under Tracker
+event rate, so the last of many timers due in one slot can end later than
+that. A timeout never ends early by more than the 1 us of the slot, whatever
+the load. An expiry that the tracker cannot take for 1,024 us or more (its
+results held for that long) can end a lap of the wheel, 1,024 us, late.
 The wheel's walk and the moves of deadlines take turns, so deadlines that
 keep moving never hold back an expiry.
 
