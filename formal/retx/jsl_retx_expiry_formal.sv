@@ -9,7 +9,7 @@ module jsl_retx_expiry_formal
     input logic [PSN_W-1:0] watch_psn_in,
     input logic             room_in,           // every result queue has room
     input logic             link_room,
-    input logic [      2:0] now_in,            // wheel slot
+    input logic [      3:0] now_in,            // slot number, a lap bit over the wheel index
     // commands
     input logic             cmd_start,
     input logic [      1:0] cmd_kind,
@@ -41,7 +41,7 @@ module jsl_retx_expiry_formal
     // expiry queue head
     input logic             exp_in,
     input logic             exp_qpn,
-    input logic [      2:0] exp_slot_in
+    input logic [      3:0] exp_slot_in
 );
 
   localparam int QPS = 2;
@@ -144,7 +144,7 @@ module jsl_retx_expiry_formal
       .sweep_index    (sweep_index),
       .room           (room),
       .link_room      (link_room),
-      .now_slot       (SLOT_IDX_W'(now_in)),
+      .now_slot       (SLOT_NUM_W'(now_in)),
       .cmd_valid      (cmd_valid),
       .cmd_ready      (cmd_ready),
       .cmd_data       (cmd_data),
@@ -301,7 +301,7 @@ module jsl_retx_expiry_formal
     ack_word.sack_present = ack_sack_present;
     ack_word.sack = WIN'(ack_sack);
 
-    exp_word = '{qpn: QPN_W'(exp_qpn), slot: SLOT_IDX_W'(exp_slot_in)};
+    exp_word = '{qpn: QPN_W'(exp_qpn), slot: SLOT_NUM_W'(exp_slot_in)};
   end
 
   always_ff @(posedge clk) begin
@@ -332,7 +332,7 @@ module jsl_retx_expiry_formal
   // otherwise every PSN sent before the timer started and not SACKed.
   logic exp_take;
   logic [1:0] exp_stage;
-  logic [SLOT_IDX_W-1:0] exp_slot[2];
+  logic [SLOT_NUM_W-1:0] exp_slot[2];
   window_t rec;
   board_t board;
   logic [PSN_W-1:0] span;
@@ -367,11 +367,9 @@ module jsl_retx_expiry_formal
   assign refused_any = (board.refused != '0) || pend_in;
   assign watch_refused = in_flight && (board.refused[OFFSET_W'(offset)] ||
       (pend_in && rec.pend_psn == watch_psn));
-  // The wheel reports a slot that the clock has reached, and the deadline lies at or after the
-  // linked slot, so it has been reached when it lies between the two.
+  // A deadline has been reached when it is not ahead of the clock, counted over twice the wheel.
   assign exp_live = exp_stage[1] && rec.state == QPS_RTS && rec.armed && rec.linked &&
-      rec.link_slot == exp_slot[1] &&
-      3'(rec.slot - exp_slot[1]) <= 3'(SLOT_IDX_W'(now_in) - exp_slot[1]);
+      rec.link_slot == exp_slot[1] && 4'(SLOT_NUM_W'(now_in) - rec.slot) < 4'(SLOTS);
   assign exp_due = exp_live && (refused_any ? watch_refused :
       (rec.retries != 3'(RETRY_LIMIT)) && in_flight && offset < PSN_W'(mark_low) &&
       !board.sacked[OFFSET_W'(offset)]);

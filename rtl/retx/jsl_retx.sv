@@ -202,7 +202,7 @@ module jsl_retx
 
   logic                        room;
   logic                        link_room;
-  logic       [SLOT_IDX_W-1:0] now_slot;
+  logic       [SLOT_NUM_W-1:0] now_slot;
   logic                        exp_valid;
   logic                        exp_ready;
   expiry_t                     exp_data;

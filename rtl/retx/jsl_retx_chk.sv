@@ -104,11 +104,11 @@ module jsl_retx_chk
     input logic read_run_msg_we,
     input logic [MSN_W-1:0] top_before,
     input logic [MSN_W-1:0] top_after,
-    input logic [SLOT_IDX_W-1:0] now_slot,
+    input logic [SLOT_NUM_W-1:0] now_slot,
     input logic record_armed,
-    input logic [SLOT_IDX_W-1:0] record_slot,
+    input logic [SLOT_NUM_W-1:0] record_slot,
     input logic record_linked,
-    input logic [SLOT_IDX_W-1:0] record_link_slot,
+    input logic [SLOT_NUM_W-1:0] record_link_slot,
     input logic expiry_relink,  // an expiry of the linked slot before the deadline
     input logic link_front,  // a link placed at the front of the walk
 
@@ -505,7 +505,7 @@ module jsl_retx_chk
   a_armed_linked :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_write && record_armed |-> record_linked &&
-      SLOT_IDX_W'(record_slot - now_slot - 1'b1) >= SLOT_IDX_W'(record_link_slot - now_slot - 1'b1));
+      SLOT_NUM_W'(record_slot - now_slot - 1'b1) >= SLOT_NUM_W'(record_link_slot - now_slot - 1'b1));
   a_read_run_no_message :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_run |-> !read_run_msg_we && (top_after == top_before));

@@ -2,7 +2,7 @@
 package jsl_retx_pkg;
   import jsl_pkg::*;
 
-  localparam int SLOT_IDX_W = 10;  // timer wheel slot index
+  localparam int SLOT_NUM_W = 11;  // timer slot number, the wheel index and a lap bit
   localparam int TIMEOUT_W = 10;  // microseconds
   localparam logic [TIMEOUT_W-1:0] TIMEOUT_MAX = 10'd1000;
   localparam int OFFSET_W = 8;  // PSN offset inside the send window
@@ -100,13 +100,13 @@ package jsl_retx_pkg;
   } ack_batch_t;
 
   typedef struct packed {
-    logic [QPN_W-1:0]      qpn;
-    logic [SLOT_IDX_W-1:0] slot;
+    logic [QPN_W-1:0] qpn;
+    logic [SLOT_NUM_W-1:0] slot;
   } relink_t;
 
   typedef struct packed {
-    logic [QPN_W-1:0]      qpn;
-    logic [SLOT_IDX_W-1:0] slot;
+    logic [QPN_W-1:0] qpn;
+    logic [SLOT_NUM_W-1:0] slot;
   } expiry_t;
 
   // per-QP send window record
@@ -130,9 +130,9 @@ package jsl_retx_pkg;
     logic [PSN_W-1:0]      pend_psn;
     logic [READS_W-1:0]    reads;
     logic                  armed;
-    logic [SLOT_IDX_W-1:0] slot;          // deadline
+    logic [SLOT_NUM_W-1:0] slot;          // deadline
     logic                  linked;        // on the wheel or its expiry on the way
-    logic [SLOT_IDX_W-1:0] link_slot;     // at or before the deadline while armed
+    logic [SLOT_NUM_W-1:0] link_slot;     // at or before the deadline while armed
     logic [WIRE_QPN_W-1:0] rqpn;
     logic [GEN_W-1:0]      rgen;
     logic [PEER_W-1:0]     peer;
@@ -164,7 +164,7 @@ package jsl_retx_pkg;
     cmd_fields_t           cmd;
     ack_item_t             ack;
     sent_run_t             sent;
-    logic [SLOT_IDX_W-1:0] slot;
+    logic [SLOT_NUM_W-1:0] slot;
   } win_op_t;
 
   // sequence arithmetic done in stage 1, one stage ahead of its use

@@ -7,7 +7,8 @@ module jsl_retx_timer
     parameter int SLOTS = TIMER_SLOTS,
     parameter int EXP_DEPTH = 4,
     localparam int QW = $clog2(QPS),
-    localparam int SW = $clog2(SLOTS)
+    localparam int SW = $clog2(SLOTS),
+    localparam int SN = SW + 1
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -20,15 +21,10 @@ module jsl_retx_timer
     output logic                     exp_valid,
     input  logic                     exp_ready,
     output expiry_t                  exp_data,
-    output logic    [SLOT_IDX_W-1:0] now_slot
+    output logic    [SLOT_NUM_W-1:0] now_slot
 );
 
   localparam int LAG_MAX = (SLOTS < 32) ? SLOTS / 2 : 16;  // slots the walk may fall behind
-  // Deadlines lie at most TIMEOUT_MAX slots ahead of the clock and the clock
-  // at most LAG_MAX ahead of the walk, so a slot this close behind the walk
-  // can only be one that a queued link asked for before the walk took it.
-  localparam int BEHIND = (SLOTS > LAG_MAX + int'(TIMEOUT_MAX)) ?
-      SLOTS - LAG_MAX - int'(TIMEOUT_MAX) : 1;
   localparam int LW = QW + 1;  // link with valid bit
 
   typedef struct packed {
@@ -38,7 +34,7 @@ module jsl_retx_timer
 
   typedef struct packed {
     logic          armed;
-    logic [SW-1:0] slot;
+    logic [SN-1:0] slot;
   } meta_t;
 
   typedef enum logic [2:0] {
@@ -102,7 +98,7 @@ module jsl_retx_timer
 
   jsl_ram_1r1w #(
       .DEPTH(QPS),
-      .WIDTH(1 + SW)
+      .WIDTH(1 + SN)
   ) u_meta (
       .clk  (clk),
       .re   (meta_re),
@@ -127,19 +123,21 @@ module jsl_retx_timer
   );
 
   // WHEEL CLOCK
+  // Slots are counted with one bit more than the wheel index, so a slot and
+  // the same slot a lap later stay apart in every compare.
   logic [   9:0] prescale;
   logic [   9:0] period_m1;
-  logic [SW-1:0] now;
-  logic [SW-1:0] walked;  // last slot whose list was taken
-  logic [SW-1:0] lag;
+  logic [SN-1:0] now;
+  logic [SN-1:0] walked;  // last slot whose list was taken
+  logic [SN-1:0] lag;
   logic          tick;
 
   // The wheel clock waits while the walk is far behind, so that a new
   // deadline can never land on a slot that is still being walked.
   assign period_m1 = (us_cycles == '0) ? '0 : us_cycles - 10'd1;
   assign lag = now - walked;
-  assign tick = (prescale >= period_m1) && (lag < SW'(LAG_MAX));
-  assign now_slot = SLOT_IDX_W'(now);
+  assign tick = (prescale >= period_m1) && (lag < SN'(LAG_MAX));
+  assign now_slot = SLOT_NUM_W'(now);
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep) begin
@@ -147,7 +145,7 @@ module jsl_retx_timer
       now      <= '0;
     end else if (tick) begin
       prescale <= '0;
-      now      <= now + SW'(1);
+      now      <= now + SN'(1);
     end else if (prescale < period_m1) begin
       prescale <= prescale + 10'd1;
     end
@@ -159,7 +157,7 @@ module jsl_retx_timer
   logic walking;
   link_t walk_ptr;
   link_t walk_cur;
-  logic [SW-1:0] walk_slot;
+  logic [SN-1:0] walk_slot;
   logic walk_rd_q;
   logic walk_rd;
   logic start_link;
@@ -203,23 +201,24 @@ module jsl_retx_timer
   // An entry reports the slot it was linked for, which differs from the
   // slot walked for an entry placed at the front of the walk.
   assign exp_push = walk_rd_q;
-  assign exp_push_data = '{qpn: QPN_W'(walk_ptr.qpn), slot: SLOT_IDX_W'(meta_rdata.slot)};
+  assign exp_push_data = '{qpn: QPN_W'(walk_ptr.qpn), slot: SLOT_NUM_W'(meta_rdata.slot)};
 
   // wave 1 reads the RAM outputs directly
   meta_t m1;
   link_t p1;
   link_t n1;
-  logic  w1_head;
-  logic  w1_same;
-  logic  w1_taken;  // the walk has started the slot asked for
+  logic w1_head;
+  logic w1_same;
+  logic w1_taken;  // the slot asked for is being walked or not ahead of the walk
+  logic [SN-1:0] w1_behind;
 
   assign m1 = meta_rdata;
   assign p1 = prev_rdata;
   assign n1 = next_rdata;
   assign w1_head = walking && m1.armed && walk_ptr.valid && (walk_ptr.qpn == req.qpn[QW-1:0]);
-  assign w1_same = m1.armed && (m1.slot == SW'(req.slot));
-  assign w1_taken = (walking && (walk_slot == SW'(req.slot))) ||
-      (SW'(walked - SW'(req.slot)) < SW'(BEHIND));
+  assign w1_same = m1.armed && (m1.slot == SN'(req.slot));
+  assign w1_behind = SN'(walked - SN'(req.slot));
+  assign w1_taken = (walking && (walk_slot == SN'(req.slot))) || !w1_behind[SN-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep) begin
@@ -239,7 +238,7 @@ module jsl_retx_timer
           if (start_link) begin
             state <= TS_WAVE1;
           end else if (start_head) begin
-            walk_slot <= walked + SW'(1);
+            walk_slot <= walked + SN'(1);
             state     <= TS_HEAD;
           end else if (walking && !walk_cur.valid && !walk_rd_q) begin
             walking <= 1'b0;
@@ -344,7 +343,7 @@ module jsl_retx_timer
       end
       if (start_head) begin
         head_re    = 1'b1;
-        head_raddr = walked + SW'(1);
+        head_raddr = SW'(walked + SN'(1));
       end
 
       // expired entry leaves the wheel
@@ -357,7 +356,7 @@ module jsl_retx_timer
       case (state)
         TS_HEAD: begin
           head_we    = 1'b1;
-          head_waddr = walk_slot;
+          head_waddr = SW'(walk_slot);
           head_wdata = '0;
         end
         TS_WAVE1: begin
@@ -371,7 +370,7 @@ module jsl_retx_timer
                 next_wdata = n1;
               end else if (!w1_head) begin
                 head_we    = 1'b1;
-                head_waddr = m1.slot;
+                head_waddr = SW'(m1.slot);
                 head_wdata = n1;
               end
               if (n1.valid) begin
@@ -382,7 +381,7 @@ module jsl_retx_timer
             end
             meta_we    = 1'b1;
             meta_waddr = req.qpn[QW-1:0];
-            meta_wdata = '{armed: 1'b1, slot: SW'(req.slot)};
+            meta_wdata = '{armed: 1'b1, slot: SN'(req.slot)};
           end
         end
         TS_WAVE2: begin

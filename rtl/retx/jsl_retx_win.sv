@@ -13,7 +13,7 @@ module jsl_retx_win
     input  logic        [          15:0] sweep_index,
     input  logic                         room,             // every output queue has room
     input  logic                         link_room,        // the timer link queue has room
-    input  logic        [SLOT_IDX_W-1:0] now_slot,
+    input  logic        [SLOT_NUM_W-1:0] now_slot,
     // sources
     input  logic                         cmd_valid,
     output logic                         cmd_ready,

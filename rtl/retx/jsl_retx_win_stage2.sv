@@ -4,14 +4,14 @@ module jsl_retx_win_stage2
   import jsl_retx_pkg::*;
 #(
     parameter  int SLOTS = TIMER_SLOTS,
-    localparam int SW    = $clog2(SLOTS)
+    localparam int SN    = $clog2(SLOTS) + 1
 ) (
     input  logic                        s2_valid,
     input  win_op_t                     s2_op,
     input  window_t                     s2_win,
     input  msg_row_t                    s2_msgs,
     input  win_pre_t                    s2_pre,
-    input  logic       [SLOT_IDX_W-1:0] now_slot,
+    input  logic       [SLOT_NUM_W-1:0] now_slot,
     input  board_t                      board_rd_data,
     input  logic                        alloc_avail,
     input  logic       [ BMP_IDX_W-1:0] alloc_handle,
@@ -111,13 +111,16 @@ module jsl_retx_win_stage2
   assign c = s2_op.cmd;
   assign board_old = w.board_valid ? board_rd_data : '0;
 
-  // An expiry comes only once the clock has reached its slot, so the deadline
-  // is reached when it lies between the linked slot and the current one.
+  // A deadline lies at most TIMEOUT_MAX slots ahead of the clock, so it has
+  // been reached when it is not ahead, up to a wheel's length behind. One
+  // taken later than that waits a lap, which is late but never early.
   logic exp_linked;
   logic exp_reached;
+  logic [SN-1:0] exp_behind;
 
   assign exp_linked = w.linked && (w.link_slot == s2_op.slot);
-  assign exp_reached = SW'(w.slot - s2_op.slot) <= SW'(now_slot - s2_op.slot);
+  assign exp_behind = SN'(now_slot - w.slot);
+  assign exp_reached = !exp_behind[SN-1];
   assign doubled = {w.timeout, 1'b0};
   assign backed_off = (doubled > (TIMEOUT_W + 1)'(TIMEOUT_MAX)) ? TIMEOUT_MAX : TIMEOUT_W'(doubled);
 
@@ -522,20 +525,20 @@ module jsl_retx_win_stage2
   // ordered from the one after the current slot, so a linked slot that the
   // clock has reached before the walk counts as late and every link pushed
   // lies ahead of the clock.
-  logic [SLOT_IDX_W-1:0] deadline;
+  logic [SLOT_NUM_W-1:0] deadline;
   logic                  new_deadline;
-  logic [        SW-1:0] ahead_link;
-  logic [        SW-1:0] ahead_old;
-  logic [        SW-1:0] ahead_new;
+  logic [        SN-1:0] ahead_link;
+  logic [        SN-1:0] ahead_old;
+  logic [        SN-1:0] ahead_new;
   logic                  link_late;
 
   assign want_timer = (nw.state == QPS_RTS) && (outstanding || blocked || nw.reads != '0);
-  // A deadline wraps at the wheel's own size, which is below the slot field on a small wheel.
-  assign deadline = SLOT_IDX_W'(SW'(now_slot + SLOT_IDX_W'(nw.timeout)));
+  // A deadline wraps at the wheel's slot numbers, narrower than the field on a small wheel.
+  assign deadline = SLOT_NUM_W'(SN'(now_slot + SLOT_NUM_W'(nw.timeout)));
   assign new_deadline = restart_timer || !nw.armed;
-  assign ahead_link = SW'(w.link_slot - now_slot - SLOT_IDX_W'(1));
-  assign ahead_old = SW'(w.slot - now_slot - SLOT_IDX_W'(1));
-  assign ahead_new = SW'(nw.timeout - TIMEOUT_W'(1));
+  assign ahead_link = SN'(w.link_slot - now_slot - SLOT_NUM_W'(1));
+  assign ahead_old = SN'(w.slot - now_slot - SLOT_NUM_W'(1));
+  assign ahead_new = SN'(nw.timeout - TIMEOUT_W'(1));
   assign link_late = new_deadline ? (ahead_new < ahead_link) : (ahead_old < ahead_link);
 
   always_comb begin

@@ -13,7 +13,7 @@ module tb_retx;
   localparam int SLACK = 24;  // pipeline cycles around a deadline
   localparam longint WATCHDOG = 400000;
   localparam logic [23:0] HALF = 24'h800000;
-  localparam int BALANCE_LIMIT = 16;  // sent packets that may run ahead of the ACKs
+  localparam int BALANCE_LIMIT = 23;  // sent packets that may run ahead of the ACKs
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -2747,8 +2747,9 @@ module tb_retx;
   endtask
 
   // ACKS AGAINST SENT RUNS
-  // While an ACK can be taken in every cycle, the window takes at most 16
-  // more sent packets than ACK operations.
+  // While an ACK can be taken in every cycle, the window takes at most 23
+  // more sent packets than ACK operations, the top of the balance and a run
+  // of 8 taken at a balance of 1.
   int ack_stretch_ops = 0;
   int ack_stretch_sent = 0;
   int both_offered = 0;
@@ -2791,6 +2792,169 @@ module tb_retx;
     if (both_offered == both_before) fail("no ACK met a sent run");
     checkpoint("ACKs against sent runs");
     for (int q = 1; q <= 11; q++) close_qp(q);
+  endtask
+
+  // EXPIRIES ALONE
+  // An expiry that can be taken while no ACK or sent run can be is taken at
+  // once, so expiries that wait alone go back to back, and an expiry and an
+  // ACK of its own QP never wait for each other.
+  int exp_streak = 0;
+  int exp_streak_max = 0;
+  int exp_taken_of[QPS];
+  int ack_taken_of[QPS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_win.ok_exp && !dut.u_win.ok_ack && !dut.u_win.ok_sent &&
+        !dut.u_win.take_cmd && !dut.u_win.take_retire && !dut.u_win.take_exp) begin
+      fail("an expiry waited while no ACK or sent run could be taken");
+    end
+    exp_streak <= dut.u_win.take_exp ? exp_streak + 1 : 0;
+    if (dut.u_win.take_exp && exp_streak + 1 > exp_streak_max) exp_streak_max <= exp_streak + 1;
+    if (rst_n && dut.u_win.take_exp) exp_taken_of[dut.u_win.exp_data.qpn]++;
+    if (rst_n && dut.u_win.take_ack) ack_taken_of[dut.u_win.ack_data.qpn]++;
+  end
+
+  task automatic resync_model();
+    quiet(20);
+    for (int i = 0; i < 64; i++) exp_cnt[i] = obs_cnt[i];
+    clear_results();
+  endtask
+
+  task automatic test_expiry_alone();
+    int timeouts_before;
+    int exp_before;
+    int ack_before;
+    longint started;
+    cfg.us_cycles = 10'(64);
+    for (int q = 0; q < 12; q++) open_qp(q, 24'(q * 100 + 40), 4);
+    for (int q = 0; q < 12; q++) send_message(q, 1);
+    exp_streak_max = 0;
+    timeouts_before = obs_cnt[CNT_TIMEOUTS];
+    started = cycle;
+    while (obs_cnt[CNT_TIMEOUTS] - timeouts_before < 12 && cycle < started + 64 * 16) begin
+      @(posedge clk);
+    end
+    checkpoint("expiries alone");
+    $display("%0t: expiries alone, %0d timeouts, at most %0d expiries taken back to back", $time,
+             obs_cnt[CNT_TIMEOUTS] - timeouts_before, exp_streak_max);
+    if (obs_cnt[CNT_TIMEOUTS] - timeouts_before < 12) begin
+      fail($sformatf("%0d timeouts counted, 12 expected", obs_cnt[CNT_TIMEOUTS] - timeouts_before));
+    end
+    if (exp_streak_max < 2) fail("no two expiries were taken in successive cycles");
+    for (int q = 0; q < 12; q++) close_qp(q);
+    cfg.us_cycles = 10'(US);
+
+    // an expiry and an ACK of its own QP wait together, nothing else
+    open_qp(12, 24'h3000, 4);
+    send_message(12, 2);
+    while (dut.u_sent_q.count != 0 || dut.u_win.s2_valid) @(posedge clk);
+    model_off = 1;
+    timeouts_before = obs_cnt[CNT_TIMEOUTS];
+    exp_before = exp_taken_of[12];
+    ack_before = ack_taken_of[12];
+    hold_window = 1;
+    while (!(dut.exp_valid && dut.exp_data.qpn == 12'd12)) @(posedge clk);
+    ack(12, 24'h3001, m_top[12]);
+    while (!(dut.u_win.ack_valid && dut.u_win.ack_data.qpn == 12'd12)) @(posedge clk);
+    hold_window = 0;
+    @(negedge clk);
+    #1;
+    cmd.valid = 1'b0;
+    started = cycle;
+    while ((exp_taken_of[12] == exp_before || ack_taken_of[12] == ack_before) &&
+           cycle < started + 64) begin
+      @(posedge clk);
+    end
+    $display("%0t: expiry beside its own ACK, both taken within %0d cycles", $time,
+             cycle - started);
+    if (exp_taken_of[12] == exp_before) fail("the expiry waiting beside its own ACK was not taken");
+    if (ack_taken_of[12] == ack_before) fail("the ACK waiting behind its own expiry was not taken");
+    idle(8);
+    if (obs_cnt[CNT_TIMEOUTS] - timeouts_before != 1) begin
+      fail($sformatf("%0d timeouts counted at the expiry beside its ACK, 1 expected",
+                     obs_cnt[CNT_TIMEOUTS] - timeouts_before));
+    end
+    close_qp(12);
+    resync_model();
+    model_off = 0;
+  endtask
+
+  // A LAGGING WALK AND THE LONGEST TIMEOUT
+  // A 1,000 us deadline lies 24 slots short of a lap of the wheel. The walk
+  // is held 16 slots behind the clock while a timer starts, and later an
+  // expiry is held 30 slots past its slot while an ACK moves the deadline
+  // 1,000 us out. Neither timer may end early, nor a lap late.
+  longint timeout_at[QPS];
+
+  always @(posedge clk) begin
+    if (rst_n && loss.valid && loss.ready && loss.data.kind == RATE_TIMEOUT) begin
+      timeout_at[loss.data.qpn] <= cycle;
+    end
+  end
+
+  task automatic wait_timeout(int q, longint from, int slots, int us, string what);
+    longint earliest;
+    longint latest;
+    earliest = from + longint'(slots - 1) * longint'(us);
+    latest = from + longint'(slots + 2) * longint'(us) + 256;
+    while (timeout_at[q] == 0 && cycle < latest) @(posedge clk);
+    if (timeout_at[q] == 0) begin
+      fail($sformatf("%s: no timeout %0d cycles after the start, deadline %0d slots of %0d cycles",
+                     what, cycle - from, slots, us));
+    end else if (timeout_at[q] < earliest) begin
+      fail($sformatf("%s: timeout %0d cycles after the start, deadline %0d slots of %0d cycles",
+                     what, timeout_at[q] - from, slots, us));
+    end else begin
+      $display("%0t: %s, timeout %0d cycles after the start, %0d slots of %0d cycles", $time, what,
+               timeout_at[q] - from, slots, us);
+    end
+  endtask
+
+  task automatic test_lagging_walk();
+    localparam int SHORT_US = 4;
+    localparam int LONG = 1000;
+    longint started;
+    int lag_max;
+    cfg.us_cycles = 10'(SHORT_US);
+    model_off = 1;
+
+    // the walk held 16 slots behind while a timer starts
+    for (int q = 0; q < 6; q++) open_qp(q, 24'(q * 100 + 40), 4);
+    open_qp(8, 24'h6000, LONG);
+    timeout_at[8] = 0;
+    force dut.u_win.ok_exp = 1'b0;
+    for (int q = 0; q < 6; q++) send_message(q, 1);
+    while (dut.u_timer.lag < 16) @(posedge clk);
+    lag_max = int'(dut.u_timer.lag);
+    send_message(8, 2);
+    started = cycle;
+    idle(4 * SHORT_US);
+    release dut.u_win.ok_exp;
+    for (int q = 0; q < 6; q++) close_qp(q);
+    wait_timeout(8, started, LONG, SHORT_US, $sformatf("timer started %0d slots ahead of the walk",
+                                                       lag_max));
+    close_qp(8);
+    idle(20 * SHORT_US);
+    resync_model();
+
+    // an expiry held past its slot while an ACK moves the deadline out
+    open_qp(9, 24'h7000, LONG);
+    send_message(9, 3);
+    idle(100 * SHORT_US);
+    ack(9, 24'h7001, m_top[9]);
+    timeout_at[9] = 0;
+    force dut.u_win.ok_exp = 1'b0;
+    while (!(dut.u_timer.exp_push && dut.u_timer.exp_push_data.qpn == 12'd9)) @(posedge clk);
+    idle(30 * SHORT_US);
+    ack(9, 24'h7002, m_top[9]);
+    started = cycle;
+    idle(2 * SHORT_US);
+    release dut.u_win.ok_exp;
+    wait_timeout(9, started, LONG, SHORT_US, "expiry held 30 slots past its slot");
+    close_qp(9);
+    resync_model();
+    model_off = 0;
+    cfg.us_cycles = 10'(US);
   endtask
 
   task automatic test_head_alone();
@@ -2877,6 +3041,8 @@ module tb_retx;
     test_lazy_link();
     test_link_race();
     test_ack_balance();
+    test_expiry_alone();
+    test_lagging_walk();
     test_reset();
 
     if (errors == 0) begin
