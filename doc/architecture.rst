@@ -376,12 +376,24 @@ The send window takes one operation per cycle, and an operation can carry
 several events of one QP. Admission keeps two small counters. One counts the
 ACKs and sent runs taken since the last expiry (0 to 2) and gives expiries
 their turn, and an expiry is also taken whenever no ACK or run can be taken,
-so expiries alone go back to back. The other is the balance of ACK operations less sent packets,
-saturating at -16 and +16, which picks between a waiting ACK and a waiting
-run. The balance stops the sent queue from running ahead of the ACKs that
-come back, so ACKs do not pile up in the receive buffer. Both counters are
-flops, and the pick adds one gate level after the readiness terms. Two queues
-in front of the window merge events that wait:
+so expiries alone go back to back. The other is the balance of ACK
+operations less sent packets, saturating at -16 and +16, which picks between
+a waiting ACK and a waiting run. Both counters are flops, and the pick adds
+one gate level after the readiness terms.
+
+The balance alone does not keep the sent queue from running ahead of the
+ACKs. An ACK at the head of its queue waits for the sent runs of its QP
+queued before it, and then for the two cycles of its QP, and runs are taken
+in those cycles. In the top-level testbench at reduced sizes, with 16 QPs and
+a peer that ACKs every packet at once, ACKs took 40 % of the operations and
+runs 60 %, the balance sat at -16 and the ACK queue at its hold, and the
+receive buffer dropped frames. A flop ``sent_hold`` is therefore set while
+the balance is at -16 and 4 or more ACKs are queued, and it holds the
+scheduler's sent stream in front of the sent queue. The sender then slows to
+the rate at which ACKs are taken. The flop is set from other flops, and it
+adds one gate to the stream's ready.
+
+Two queues in front of the window merge events that wait:
 
 * The sent queue ``jsl_retx_sentq`` holds 16 runs in flops. Each entry keeps
   the QP, generation, opcode and ``last`` of its first packet, its first PSN

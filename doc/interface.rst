@@ -1276,8 +1276,9 @@ all of these hold:
 * the entry is not the head of the queue.
 
 Otherwise the packet takes a new entry. The queue takes a packet in every
-cycle in which it has a free entry or the packet merges, and holds the
-scheduler's sent stream otherwise.
+cycle in which it has a free entry or the packet merges and the stream is not
+held for the ACKs (under Tracker event rate), and holds the scheduler's sent
+stream otherwise.
 
 ACKs wait in the ACK queue of 32 entries. A plain ACK carries no NACK
 (``nack`` 0), no SACK bitmap and no ECN echo. The youngest queued ACK of a QP
@@ -1362,10 +1363,14 @@ whatever the balance.
 While an ACK can be taken, the sent packets taken exceed the ACK operations
 taken by at most 23 (a balance of 16, and a run of 8 taken at a balance of
 1). Sent packets taken while no ACK can be taken also lower the balance, but
-those that would take it below -16 are not counted. A full sent queue holds
-the scheduler's sent stream, so the sender is held to the rate at which the
-tracker takes ACK operations. With one ACK entry per packet the ACK queue
-therefore does not grow. A CE-marked one-packet message draws an ECN echo
+those that would take it below -16 are not counted. An ACK often waits for
+the run of its own packet and then for its QP's two cycles, and runs are
+taken in those cycles, so at full load the balance can sit at -16. The sent
+queue therefore holds the scheduler's sent stream while the balance is at
+-16 and 4 or more ACKs wait in the ACK queue, and a full sent queue holds
+it as well. The sender is thus held to the rate at which the tracker takes
+ACK operations, and with one ACK entry per packet the ACK queue does not
+grow. A CE-marked one-packet message draws an ECN echo
 and the ACK that retires it, two entries for one packet, so under sustained
 marking at full load the ACK queue can still fill and hold the receive
 pipeline.
@@ -1396,11 +1401,10 @@ to ``T0``), and when a new deadline finds its slot reached but not yet taken.
 
 A packet's sent event enters the scheduler's sent stream when the packet
 leaves the scheduler, and the sent queue takes it in the next cycle unless
-the queue is full. An ACK that arrives while the sent event of its PSN is in
-the sent queue waits for it (above). Only a sent event held in the stream
-by a full sent queue is not waited for, so an ACK can overtake its PSN's
-sent event only when the queue stays full for longer than the packet's round
-trip, which crosses two egress builders, the fabric twice and the peer's
+the queue holds the stream. An ACK that arrives while the sent event of its
+PSN is in the sent queue waits for it (above). Only a sent event held in the
+stream is not waited for, so an ACK can overtake its PSN's sent event only
+when the queue holds the stream for longer than the packet's round trip, which crosses two egress builders, the fabric twice and the peer's
 receive pipeline. Such an ACK has its cumulative PSN beyond ``next`` and is
 dropped as ``ACK_WINDOW``, and the messages it covers wait for a later ACK
 or the timeout.
