@@ -189,7 +189,8 @@ module jsl_retx_expiry_formal
       .drop_ack       (drop_ack),
       .drop_stale     (drop_stale),
       .timeout_seen   (timeout_seen),
-      .ack_req_sent   (ack_req_sent)
+      .ack_req_sent   (ack_req_sent),
+      .balance_low    ()
   );
 
   jsl_retx_pool #(

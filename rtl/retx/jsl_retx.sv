@@ -37,6 +37,7 @@ module jsl_retx
   localparam int CTL_DEPTH = 4;
   localparam int EVENT_DEPTH = 4;
   localparam int LINK_DEPTH = 8;
+  localparam int ACK_HOLD = 4;  // queued ACKs that hold the sent stream
   localparam int RETIRE_DEPTH = 8;
   localparam int IN_FLIGHT = 3;  // operations admitted ahead of their pushes
   localparam int PEND_W = 20;
@@ -165,13 +166,17 @@ module jsl_retx
   logic      sent_valid;
   logic      sent_ready;
   sent_run_t sent_data;
+  logic      sentq_in_ready;
+  logic      sent_hold;  // ACKs wait while sent packets have run ahead of them
+
+  assign sent.ready = sentq_in_ready && !sent_hold;
 
   jsl_retx_sentq u_sent_q (
       .clk          (clk),
       .rst_n        (rst_n),
       .sweep        (sweep),
-      .in_valid     (sent.valid),
-      .in_ready     (sent.ready),
+      .in_valid     (sent.valid && !sent_hold),
+      .in_ready     (sentq_in_ready),
       .in_data      (sent.data),
       .out_valid    (sent_valid),
       .out_ready    (sent_ready),
@@ -235,6 +240,7 @@ module jsl_retx
   logic       [   STALE_W-1:0] drop_stale;
   logic                        timeout_seen;
   logic                        ack_req_sent;
+  logic                        balance_low;
 
   jsl_retx_win #(
       .QPS  (QPS),
@@ -291,8 +297,21 @@ module jsl_retx
       .drop_ack       (drop_ack),
       .drop_stale     (drop_stale),
       .timeout_seen   (timeout_seen),
-      .ack_req_sent   (ack_req_sent)
+      .ack_req_sent   (ack_req_sent),
+      .balance_low    (balance_low)
   );
+
+  // SENT STREAM HOLD
+  // An ACK often waits for its own run and then for its QP, and runs are
+  // taken meanwhile, so at full load the balance can sit at its bottom.
+  // Holding the sender then keeps the ACK queue below its verdict hold.
+  always_ff @(posedge clk) begin
+    if (!rst_n || sweep) begin
+      sent_hold <= 1'b0;
+    end else begin
+      sent_hold <= balance_low && (32'(ack_count) >= ACK_HOLD);
+    end
+  end
 
   // SCOREBOARD POOL
   jsl_retx_pool #(

@@ -61,7 +61,8 @@ module jsl_retx_win
     output logic                         drop_ack,
     output logic        [   STALE_W-1:0] drop_stale,       // stale ACKs queued into a live ACK
     output logic                         timeout_seen,
-    output logic                         ack_req_sent
+    output logic                         ack_req_sent,
+    output logic                         balance_low       // the balance at its bottom
 );
 
   // ADMISSION
@@ -153,6 +154,7 @@ module jsl_retx_win
   assign exp_first = (since_exp == 2'd2) || ((since_exp == 2'd1) && !(ok_ack && ok_sent));
   assign sent_first = !ok_ack || (balance > BALANCE_ZERO);
   assign balance_less = balance - $signed(BALANCE_W'(cand_sent.sent.count));
+  assign balance_low = (balance == BALANCE_LOW);
 
   always_comb begin
     take_cmd    = 1'b0;
