@@ -2957,6 +2957,39 @@ module tb_retx;
     cfg.us_cycles = 10'(US);
   endtask
 
+  // SENT STREAM HOLD
+  // Sent packets taken with no ACK waiting bring the balance to -16. Five
+  // ACKs then queue behind a held window, and the sent stream must stay held
+  // until the window takes them.
+  task automatic test_sent_hold();
+    int held;
+    for (int q = 1; q <= 5; q++) open_qp(q, 24'(q * 64 + 4000), 1000);
+    for (int i = 0; i < 8; i++) begin
+      for (int q = 1; q <= 5; q++) send_message(q, 1);
+    end
+    hold_on();
+    for (int q = 1; q <= 5; q++) ack(q, m_una[q] + 24'd1, m_top[q]);
+    while (dut.ack_count < 4) @(posedge clk);
+    idle(2);
+    held = 0;
+    repeat (8) begin
+      @(negedge clk);
+      if (!sent.ready) held++;
+    end
+    hold_window = 0;
+    @(negedge clk);
+    #1;
+    cmd.valid = 1'b0;
+    while (dut.ack_count != 0) @(posedge clk);
+    idle(4);
+    $display("%0t: sent stream hold, held in %0d of 8 cycles with 40 packets and 5 ACKs queued",
+             $time, held);
+    if (held != 8) fail($sformatf("sent stream held in %0d of 8 cycles behind 5 ACKs", held));
+    if (!sent.ready) fail("sent stream still held once the ACKs were taken");
+    checkpoint("sent stream hold");
+    for (int q = 1; q <= 5; q++) close_qp(q);
+  endtask
+
   task automatic test_head_alone();
     open_qp(5, 24'h4400, 1000);
     open_qp(6, 24'h10, 1000);
@@ -3043,6 +3076,7 @@ module tb_retx;
     test_ack_balance();
     test_expiry_alone();
     test_lagging_walk();
+    test_sent_hold();
     test_reset();
 
     if (errors == 0) begin
