@@ -1370,10 +1370,10 @@ queue therefore holds the scheduler's sent stream while the balance is at
 -16 and 4 or more ACKs wait in the ACK queue, and a full sent queue holds
 it as well. The sender is thus held to the rate at which the tracker takes
 ACK operations, and with one ACK entry per packet the ACK queue does not
-grow. A CE-marked one-packet message draws an ECN echo
-and the ACK that retires it, two entries for one packet, so under sustained
-marking at full load the ACK queue can still fill and hold the receive
-pipeline.
+grow. A CE-marked one-packet message draws an ECN echo and the ACK that
+retires it, two entries for one packet. The balance then rises rather than
+falls, so under sustained marking at full load the ACK queue can still fill
+and hold the receive pipeline.
 
 A peer that floods ACKs still leaves a sent run one operation in every 18 or
 fewer, or every 27 with expiries. An operation that the tracker can take (its
