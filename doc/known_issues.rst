@@ -28,8 +28,6 @@ Tests
 - test ``small_msg_rate_peer8`` in simulator, failing with ``packets per cycle, at least 0.9 required``: with an ACK for every eighth packet of each QP, A sends 0.625 first packets per cycle at seed 1 against the specification's 0.9, because each ACK comes as the QP's credit of eight messages runs out, so every QP stops for a round trip per eight messages, see Targets.
 - test ``small_msg_rate_peer`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.713 first packets per cycle at seed 1, for the reasons given for the simulator.
 - test ``small_msg_rate_peer8`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.644 first packets per cycle at seed 1, for the reasons given for the simulator.
-- test ``ack_load_reduced`` in simulator, failing with ``DROP_NO_BUF counted``: all 16 QPs of the reduced build, 30 one-beat Writes each, with the host answering in order: 4 ACK frames dropped ``NO_BUF`` at seed 1.
-- test ``ack_load_reduced`` in verilator, failing with ``DROP_NO_BUF counted``: 4 ACK frames dropped ``NO_BUF`` at seed 1, as in the simulator.
 - test ``small_msg_steady`` in simulator, failing with ``packets per cycle, at least 0.9 required``: ten QPs of 160 one-beat Writes over two shared CQs a side against the peer model send 0.744 first packets per cycle from the 10 % to the 80 % mark at seed 1, against the specification's 0.9, for the reasons given for small_msg_rate_peer.
 - test ``small_msg_steady`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.737 first packets per cycle at seed 1.
 - test ``small_msg_steady2`` in simulator, failing with ``packets per cycle, at least 0.9 required``: as small_msg_steady with an ACK for every second packet, 0.749 first packets per cycle at seed 1.
