@@ -51,16 +51,17 @@ Targets
   where the count-based decision gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
-- Timing at 384 MHz is met before placement and missed in synthesis's own
-  estimate of the layout. ``make synth`` of b2eec54, whose RTL is this
-  revision's, measured +61.2 ps before placement with no failing endpoint of
-  566,016, and the estimate of the layout misses the clock by 141 ps on the
-  retransmission window's stage 1, from the ACK's SACK bitmap through its
-  priority encoder to the SACK check. The unit's own layout at 1,024 QPs
-  meets the clock there by 168.7 ps. Moving the encoder out of stage 1 was
-  tried twice and not kept (see the Verification notes, Synthesis runs).
-  This was the sixth attempt at the clock, so the estimate's miss stays
-  listed.
+- Timing at 384 MHz is missed before placement by one endpoint.
+  ``make synth`` of 0662c4b measured -105.3 ps on one of 567,235 endpoints,
+  the retransmission window's stage 1 from the ACK in ``s1_op`` through the
+  SACK check to ``s2_pre``, and synthesis's estimate of the layout misses by
+  321 ps there. Stage 1 is unchanged since b2eec54, whose run gave +61.2 ps
+  before placement and missed the estimate by 141 ps on the same check, so
+  the difference is synthesis's own variance around an unchanged chain of
+  about 90 cells. The unit's own layout at 1,024 QPs meets the clock there
+  by 98.5 ps. Moving the encoder out of stage 1 was tried twice and not kept
+  (see the Verification notes, Synthesis runs). After six attempts at the
+  clock the miss stays listed, and no new attempt was made on this path.
 - The packet unit (``jsl_tx_sched_pkt``) and the scheduler
   (``jsl_tx_sched``) were also synthesized alone at full size through flat
   wrappers that are not kept in the project, as the Tools notes describe,
@@ -170,6 +171,25 @@ Targets
   window, so the rate needs a change of the architecture. The completion
   lane and the study of the tracker's window were the first two attempts
   and the intake merging the third, so the figure stays a miss.
+- The fourth attempt at that rate lifted the window's own limits and
+  shortened the record loop in a copy. Links of the timer wheel are now
+  taken lazily and ACKs and sent runs are picked by a balance, so the timer
+  link queue no longer holds the window, yet ``small_msg_rate_peer`` moved
+  only from 0.712 to 0.724 in the simulator, and ``small_msg_steady`` (ten
+  QPs of 160 Writes over shared CQs, 10 % to 80 % of the first sends) gives
+  0.739, and 0.756 with an ACK every second packet (``small_msg_steady2``).
+  A scheduler that takes a send record when a message opens, with WQEs
+  fetched up to 16 ahead per QP, cut the loop from about 111 to about 95
+  cycles and gave 0.833 in ``small_msg_rate_peer`` and 0.960 to 0.967 in
+  ``tx_sched_rate``, with every scheduler and completion test passing. Its
+  review found four major faults in it (the shared burst tags held by WQEs
+  that wait for records can stall every QP's fetch and a restart, WQEs
+  fetched ahead open during a pool shortage, a second burst can open ahead
+  of the first one's last WQE, and WQEs opened after a move to ERROR carry
+  no stated generation), so it was not taken into the design. The rest of
+  the loop lies in the frame builder (19 cycles) and the receive parse and
+  context pipeline (21 to 27), so 0.9 needs that change mended and cuts
+  there. The figure stays listed as a miss.
 
 Open faults and limits
 ----------------------
@@ -185,6 +205,27 @@ Open faults and limits
   ACK of its QP merges into at the tracker's intake (a later PSN and a credit
   at or after its own). The count is a lower bound under reordering, and
   ``small_msg_mix`` checks it between bounds.
+- The reach table in front of the ACK queue holds 16 QPs. With more QPs
+  sending in turn it replaces every entry before its ACKs return, so no ACK
+  merges (``ack_load_48`` and ``ack_load_64`` send 0.500 packets per cycle).
+- The tracker's balance counts one ACK operation per sent packet. A CE-marked
+  one-packet message draws an ECN echo and its retirement ACK, so under
+  sustained marking at full load the ACK queue can still fill, hold the
+  verdict stream and let the receive buffer drop frames (``NO_BUF``). No test
+  marks that many packets.
+- The sent stream is held while the balance is at its bottom and four or more
+  ACKs wait. In ``ack_load_reduced`` the ACK queue still peaked at 17
+  entries, three past the fill at which it holds the verdict stream, so the
+  margin to a receive buffer drop is small. Holding whenever the balance is
+  below zero kept it lower but cut ``small_msg_steady`` to 0.563.
+- The lazy timer wheel costs a busy QP one extra expiry operation per timeout
+  period. With thousands of busy QPs at a 4 us timeout these expiries alone
+  exceed the tracker's share for expiries, and timeouts then end later than
+  the 64 cycles that few expiring timers give. No test runs that load.
+- The Verilator build of the tracker's unit testbench takes long, because its
+  main initial block becomes one coroutine of about 835,000 lines of C++. It
+  exceeded a 25-minute limit twice on a loaded machine, though it builds
+  within the runner's limit in ``.ci/run``.
 - The intake merges only while two events of a QP wait at once. With many
   more busy QPs than the 16 sent entries and 32 ACK entries, a QP rarely has
   two, and the tracker's bound falls toward one packet every two cycles.
