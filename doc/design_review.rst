@@ -1089,3 +1089,80 @@ and what became of them:
      - note
      - Reworded.
      - none (statements of the specification)
+
+
+Review of the reach table, the balance and the lazy wheel
+---------------------------------------------------------
+
+Three changes to the retransmission tracker were read by a reviewer who had
+no part in them, with only the interface specification, the architecture
+notes and the change in hand: the reach table that limits merging in the ACK
+queue, the balance that picks between ACKs and sent runs, and the timer wheel
+that holds a QP at a slot no later than its deadline. The reviewer worked
+forged ACKs before and after true ones, generation changes, table evictions,
+PSN wrap, full queues, floods of ACKs, stale and lazy expiries, the Lost NACK
+order and resets, and could not make an ACK outside ``[una, next]`` change
+what another ACK does. The findings and what became of them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - Two QPs time out in one slot and no ACK or sent run arrives. The text
+       took an expiry only after an ACK or run, so the second expiry waited
+       forever, and an expiry beside its own ACK deadlocked against the Lost
+       NACK order.
+     - major
+     - The admission already took an expiry at once when nothing else can be
+       taken. The text now says so.
+     - unit ``retx`` (expiries alone, an expiry beside its own ACK)
+   * - With the walk 16 slots behind, a deadline 1,000 slots ahead aliases a
+       slot just behind the walk on the 1,024-slot wheel, is placed at the
+       front of the walk and counts as reached, so the QP times out about
+       1 ms early.
+     - major
+     - Slots are counted with a lap bit over the wheel index. A deadline is
+       reached only when it is not ahead of the clock, and a link goes to
+       the front of the walk only when its slot is not ahead of the walk.
+     - unit ``retx`` (lagging walk, held expiry with a 1,000 us timeout)
+   * - The interface left the wheel alone on a later deadline where the
+       architecture moves a linked slot the clock has passed, and Timeouts
+       still took expiries in turn.
+     - minor
+     - Both texts now agree, and Timeouts counts lazy expiries among the
+       timers that expire together.
+     - text only
+   * - The stated bounds of the balance were short (23 packets beyond the ACK
+       operations, 27 operations with expiries), and a CE-marked message
+       draws two ACK entries per packet, so the ACK queue can still fill.
+     - minor
+     - The figures are corrected and the ECN limit is stated (Known issues).
+     - text only
+   * - The count rules said every ACK has its effect alone and every drop
+       is counted, against the stated exception for a plain ACK behind
+       ``una`` merged into a later one, and a fourth stale ACK had two rules.
+     - minor
+     - Reliability and Drop causes name the exception, and the fourth stale
+       ACK's entry is not open.
+     - ``forge_ack_busy`` (bounds of ``ACK_WINDOW``)
+   * - The cycle in which an ACK reads the reach table was not given, and
+       with more than 16 QPs sending in turn no ACK is ever in reach.
+     - minor
+     - Both are stated under Tracker event rate.
+     - ``ack_load_48``, ``ack_load_64`` (no merge at 48 and 64 QPs)
+
+The probe of the reduced build's ACK load after these fixes found the ACK at
+the head waiting for its own sent run while runs took the cycles, so the ACK
+queue reached its hold. The sent stream is now held while the balance is at
+its bottom and four or more ACKs wait (unit ``retx``, ``ack_load_reduced``).
+
+A scheduler that takes its send records when a message opens, with WQEs
+fetched ahead, was read in the same way. That review found four major faults
+(shared burst tags held by waiting WQEs, opens during a pool shortage, a
+second burst opening ahead of the first, and the generation of WQEs opened
+after a move to ERROR), so the change was not taken into the design (Known
+issues).
