@@ -916,6 +916,28 @@ and has a test that fails on the RTL before the mend.
        retransmission window is unchanged, so the rate is 0.451 and stays a
        miss (Known issues).
      - top-level ``small_msg_rate`` (listed as failing)
+   * - A forged plain ACK 2^20 ahead of a true one of its QP, in the frame
+       before or after it, was merged with it in the tracker's ACK queue, so
+       the true ACK was dropped with it or discarded as stale, and QPs timed
+       out with nothing lost.
+     - major
+     - Only a plain ACK in reach of a table of recently sent QPs merges, and
+       a merge needs both a PSN and a credit at or after the entry's
+       (Interface specification, Tracker event rate).
+     - top-level ``forged_ack_after``, ``forged_ack_before``, their reduced
+       forms and ``forge_ack_busy``; unit test ``retx``; checker assertion
+       ``a_ack_merged_window``; retry model ``fault_merge_unreached``
+   * - With 48 to 64 QPs of one-packet messages, runs of eight sent packets
+       took as many window operations as single ACKs, the scheduler sent
+       ahead of the ACKs the tracker took back, and ACK frames were dropped
+       for lack of receive buffer (``NO_BUF``).
+     - major
+     - ACKs and sent runs are picked by a balance of ACK operations and sent
+       packets, the sent stream is held at the balance's bottom while ACKs
+       wait, and the timer wheel links lazily so that its link queue no
+       longer holds the window.
+     - top-level ``ack_load_48``, ``ack_load_64``, ``ack_load_reduced``;
+       unit test ``retx``
 
 Review of the ACK rule, the completion lanes and the chunk grants
 -----------------------------------------------------------------
