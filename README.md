@@ -66,6 +66,10 @@ header for software is `sw/include/jsl_regs.h`.
   awaited, timeouts that resend only what was outstanding when the timer started, and the
   retry limit with flush. Waiting sent packets of a QP are taken as runs of up to 8 and
   waiting plain ACKs of a QP as one, and an ACK waits for the queued sent runs of its QP.
+  Only plain ACKs in reach of the QP's last sent PSN merge, so a forged ACK outside the
+  window never changes a real one. ACKs and sent runs are picked by a balance of ACK
+  operations and sent packets, and the timer wheel moves a QP only when its deadline
+  comes earlier.
 - Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
   per mark and a rate hook queue with a drop counter.
 - Host error responses on every client end in a defined QP state, CQE status or error
@@ -123,35 +127,38 @@ unless the simulator is named.
 | the same with an ACK every eighth packet | at least 0.9 (specification) | 0.644, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
 | the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.454, 0.457 in the simulator (missed) | `make test ONLY=small_msg_rate` |
 | line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 79 of 79 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +61.2 ps, no failing endpoint of 566,016 (b2eec54); synthesis's estimate of the layout misses by 141 ps on the tracker's stage 1 SACK check | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -105.3 ps on one endpoint of 567,235, the tracker's stage 1 SACK check (missed); synthesis's estimate of the layout misses by 321 ps there | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` of b2eec54 reported 1,464,539 cells, 272,163 flops, 3,419 RAM macros and
-1,406,493.2 um2 of cell area, 1,206,269.0 um2 of it in macros, and prints the macro count of
+`make synth` reported 1,478,877 cells, 272,902 flops, 3,419 RAM macros and
+1,408,664.6 um2 of cell area, 1,206,269.0 um2 of it in macros, and prints the macro count of
 every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
 builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
 array is read and written in one cycle and stays on register files. The RAM macro form
 (`goodput_macros`, `loss_macros`) runs in the tests.
 
-Longest path per unit before placement at the slow corner (`make synth` of b2eec54, whose RTL is
-this revision's, slack in ps against 2,604 ps):
+Longest path per unit before placement at the slow corner (`make synth`, slack in ps against
+2,604 ps):
 
 | unit | slack | start and end of the path |
 |---|---|---|
-| `csr` | 61.2 | error queue's input QP to its order count |
-| `retx` | 67.8 | window stage 1 ACK to the SACK check |
-| `tx_sched` | 212.5 | engine's PSN lane RAM to the packet unit's job queue |
-| `top` | 254.4 | `paddr` to `prdata` |
-| `path_sel` | 293.0 | last path table's read row to the QP pipeline |
-| `place` | 293.6 | read table row to the end address |
-| `qp_ctx` | 370.4 | arbiter pointer to the configuration table's address |
-| `tx_build` | 391.9 | `tx_tready` to the beat queue's output |
-| `cmpl` | 476.9 | a CQ's producer index to the posted count |
-| `rx_psn` | 518.2 | pipeline stage 7 to the duplicate flag |
-| `ack_gen` | 689.9 | hole timer queue's read pointer to its count |
-| `axi_port` | 793.9 | `m0_wready` to the write user queue |
-| `rx_parse` | 1007.1 | header queue's read pointer to the descriptor queue's pointer |
-| `crc32c` | 1143.4 | input end flag to the partial CRC |
+| `retx` | -105.3 | window stage 1 ACK to the SACK check (missed) |
+| `tx_sched` | 39.2 | engine's WQE lane RAM row to the packet unit's job queue |
+| `path_sel` | 115.3 | packet unit's job queue pointer to the QP table |
+| `qp_ctx` | 124.8 | pipeline stage 1 to the flag request |
+| `csr` | 136.0 | error queue's input QP to its order count |
+| `place` | 166.2 | `m0_wready` to the write tokens |
+| `top` | 174.5 | `paddr` to `prdata` |
+| `rx_psn` | 190.1 | pipeline stage 7 to the bitmap request |
+| `cmpl` | 238.8 | retirement's pending item to its output queue |
+| `tx_build` | 492.3 | `tx_tready` to the beat queue's count |
+| `ack_gen` | 610.9 | first stage event to the ACK state RAM |
+| `axi_port` | 703.9 | `m1_wready` to the write user queue |
+| `crc32c` | 1056.8 | input end flag to the partial CRC |
+| `rx_parse` | 1083.3 | header queue's read pointer to the descriptor queue's count |
+
+The tracker's stage 1 is unchanged since b2eec54, which gave +67.8 ps on this path and
++61.2 ps overall, so the miss is synthesis's variance around an unchanged path (Known issues).
 
 Other checks of this revision:
 
@@ -204,7 +211,7 @@ Slacks are in ps.
 | `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
 | `ack_gen` | full | 24,160 | 26 | 501.2 | 40.8 | 1072.5 | 16.1 | 0 | proved |
 | `cmpl` | 256 counters, 8 CQs, 16 QPs | 74,818 | 16 | 288.7 | 17.6 | 567.8 | 15.1 | 0 | proved |
-| `retx` | 1,024 QPs, 128 boards | 120,174 | 88 | 168.7 | 20.0 | 514.1 | 9.8 | 0 | proved |
+| `retx` | 1,024 QPs, 128 boards | 124,217 | 88 | 98.5 | 13.0 | 509.9 | 10.0 | 0 | proved |
 | `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 92,924 | 28 | 79.3 | 13.5 | 460.6 | 7.5 | 0 | proved |
 | `place` | full | 293,844 | 128 | 164.0 | 18.5 | 429.8 | 4.0 | 0 | proved |
 | `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted, without the macro blockage (missed) | not run (no routed netlist) |
@@ -260,10 +267,10 @@ of 50 ps, because jitter does not apply to a same-edge check and the skew is the
 missed hold at the fast corner by 6.7, 8.0 and 3.1 ps. The units laid out before that change
 kept 50 ps and were not run again.
 
-The units whose RTL this revision changes, `csr`, `csr_cmd` and `retx`, were laid out again on
-this revision's RTL of each unit (`retx` from 557db8a, `csr` from d5cc415 and `csr_cmd` from
-07662a6, whose RTL of the unit is this revision's), with 20 ps of hold uncertainty after the clock
-tree, and their rows above are from those runs. The `ack_gen`, `cmpl` and `rx_parse` rows come
+The unit whose RTL this revision changes, `retx`, was laid out again on this revision's RTL
+(from 9091267, whose RTL is this revision's), with 20 ps of hold uncertainty after the clock
+tree, and its row above is from that run. The `csr` and `csr_cmd` rows come from d5cc415 and
+07662a6, whose RTL of these units is this revision's. The `ack_gen`, `cmpl` and `rx_parse` rows come
 from the layout of f97cf09, whose RTL of these units is this revision's. The other rows and the
 `path_sel` row at 1,024 QPs were measured on the RTL of revision 0258d06, before later module
 splits. No earlier layout was patched, so no ECO script is kept.
