@@ -1594,6 +1594,16 @@ minutes), while other work ran on the other six cores. Every test also ran
 in the simulator alone on that revision: 138 passed and the three
 small-message rate tests failed as listed.
 
+``.ci/run`` of 0662c4b on a clean clone with an empty HOME passed on eight
+cores in 1,937 s (32.3 minutes), with ``make netlist`` running beside it for
+its first 15 minutes: 214 runs passed, 13 listed failures as listed, 145.2
+processor minutes in builds and runs. ``.ci/run`` of 6f15ac2 under
+``taskset -c 0,1``, with every other process held on the other six cores,
+took 4,014 s (66.9 minutes) and failed only on the tests that the later
+revisions mend or list (``ack_load_reduced``, ``small_msg_steady`` and
+``small_msg_steady2``). That revision lacks ``forge_ack_busy`` and the
+window's later fixes.
+
 Protocol models
 ---------------
 

@@ -106,7 +106,7 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from `.ci/run` of b2eec54, whose RTL and tests are this revision's (Verilator, seed 1),
+They come from `.ci/run` of 0662c4b, whose RTL and tests are this revision's (Verilator, seed 1),
 unless the simulator is named.
 
 | figure | requirement | measured | target |
@@ -123,10 +123,12 @@ unless the simulator is named.
 | goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.74 % of 400 Gb/s (89.95 % required) | `make test ONLY=hole_probe_load` |
 | MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 381 cycles (bound 465) | `make test ONLY=mr_write_load` |
 | scheduler alone, packets per cycle over ten QPs with acknowledgments fed directly, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
-| one instance, packets per cycle over ten QPs of one-beat Writes against a peer model that ACKs every packet at once | at least 0.9 (specification) | 0.713, 0.712 in the simulator (missed) | `make test ONLY=small_msg_rate_peer` |
+| one instance, packets per cycle over ten QPs of one-beat Writes against a peer model that ACKs every packet at once | at least 0.9 (specification) | 0.726, 0.724 in the simulator (missed) | `make test ONLY=small_msg_rate_peer` |
+| the same with 160 Writes per QP over shared CQs, 10 % to 80 % of the first sends | at least 0.9 (specification) | 0.733, 0.739 in the simulator (missed) | `make test ONLY=small_msg_steady` |
+| the same with an ACK every second packet | at least 0.9 (specification) | 0.755, 0.754 in the simulator (missed) | `make test ONLY=small_msg_steady2` |
 | the same with an ACK every eighth packet | at least 0.9 (specification) | 0.644, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
 | the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.454, 0.457 in the simulator (missed) | `make test ONLY=small_msg_rate` |
-| line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 79 of 79 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 84 of 84 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -105.3 ps on one endpoint of 567,235, the tracker's stage 1 SACK check (missed); synthesis's estimate of the layout misses by 321 ps there | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
