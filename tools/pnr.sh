@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Layout of units: gatesyn, then the stock OpenROAD flow on laypnr, then eqcheck of the routed netlist.
 # Usage: tools/pnr.sh OUT_DIR UNIT...
+# Units run side by side, PNR_JOBS at a time; each leaves its exit status in OUT_DIR/UNIT.status
+# and its messages in OUT_DIR/UNIT.log.
 set -uo pipefail
 
 out=${1:?output folder}
@@ -13,6 +15,17 @@ config=$root/syn/pnr/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}/Makefile
 cores=${NUM_CORES:-2}
 proof_budget=${PNR_PROOF_BUDGET:-1800}
+# One job needs NUM_CORES threads and up to 8 GiB (the scheduler's proof took about 5 GiB).
+if [[ -z ${PNR_JOBS:-} ]]; then
+  mem_gib=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
+  PNR_JOBS=$(( $(nproc) / cores ))
+  (( mem_gib / 8 < PNR_JOBS )) && PNR_JOBS=$(( mem_gib / 8 ))
+  (( PNR_JOBS < 1 )) && PNR_JOBS=1
+fi
+# laypnr's clock tree builder leaves the skew unbounded unless -max_skew is given; without a
+# bound the scheduler's tree spread its latencies over 412 ps and cost 160 ps of setup.
+# The other two arguments are the flow's defaults, which CTS_ARGS replaces.
+export CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 100"
 router=$(command -v laypnr) || { echo "pnr: missing tool laypnr" >&2; exit 1; }
 for tool in gatesyn eqcheck make; do
   command -v $tool >/dev/null || { echo "pnr: missing tool $tool" >&2; exit 1; }
@@ -131,8 +144,23 @@ JOB
   return $layout
 }
 
+echo "pnr: $# units, $PNR_JOBS at a time with $cores threads each"
+declare -A pid_unit=()
 status=0
+reap() {
+  local pid rc=0
+  wait -n -p pid || rc=$?
+  local unit=${pid_unit[$pid]}
+  unset "pid_unit[$pid]"
+  echo "$rc" > "$out/$unit.status"
+  if (( rc )); then status=1; echo "pnr: $unit: failed (log $out/$unit.log)" >&2
+  else echo "pnr: $unit: done"; fi
+}
 for unit in "$@"; do
-  run_unit "$unit" || status=1
+  while (( ${#pid_unit[@]} >= PNR_JOBS )); do reap; done
+  rm -f "$out/$unit.status"
+  run_unit "$unit" > "$out/$unit.log" 2>&1 &
+  pid_unit[$!]=$unit
 done
+while (( ${#pid_unit[@]} > 0 )); do reap; done
 exit $status
