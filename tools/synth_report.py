@@ -299,6 +299,11 @@ def main():
     print(f"{len(groups)} failing register groups; the worst ten:")
     for group in groups[:10]:
         print(f"{group['unit']:<10} {group['slack']:>9.1f} {group['failing']:>8}  {group['endpoint']}")
+    # The clock is a requirement before placement too.
+    if summary["worst_slack_ps"] < 0 or summary["failing_endpoints"] > 0:
+        print(f"synth_report: setup missed before placement, {summary['worst_slack_ps']:.1f} ps on "
+              f"{summary['failing_endpoints']:.0f} endpoints", file=sys.stderr)
+        return 1
     return 0
 
 
