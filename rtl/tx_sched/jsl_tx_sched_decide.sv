@@ -74,17 +74,43 @@ module jsl_tx_sched_decide
   logic [     12:0] mtu;
   logic             progress;
 
-  // bytes left after an offset, capped at the MTU
-  function automatic logic [PAYLEN_W-1:0] pay_of(logic [31:0] len, logic [31:0] moff,
-                                                 logic [12:0] mtu_bytes);
-    logic [31:0] left;
-    left = len - moff;
-    return (left > 32'(mtu_bytes)) ? PAYLEN_W'(mtu_bytes) : PAYLEN_W'(left);
+  assign una = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.una : qp_s2.psn0;
+  assign mtu = 13'd1 << qp_s2.mtu_log2;
+
+  // Payload at a byte offset that is a multiple of the MTU. Only the packet
+  // at len rounded down to the MTU carries less than a whole MTU, namely the
+  // low bits of len, which are zero for a message that ends on an MTU
+  // boundary or is empty. This equals min(len - offset, MTU) with no subtract.
+  function automatic logic [PAYLEN_W-1:0] pay_at(logic at_tail, logic [12:0] len_low,
+                                                 logic [12:0] mtu_bytes, logic [12:0] low_mask);
+    return at_tail ? PAYLEN_W'(len_low & low_mask) : PAYLEN_W'(mtu_bytes);
   endfunction
 
-  function automatic logic psn_covered(logic [PSN_W-1:0] psn, logic [PSN_W-1:0] first,
-                                       logic [PSN_W-1:0] count);
-    return PSN_W'(psn - first) < count;
+  // a + b == sum on the bits of mask, from the carries that the sum implies
+  function automatic logic sum_equals(logic [PSN_W-1:0] sum, logic [PSN_W-1:0] a,
+                                      logic [PSN_W-1:0] b, logic [PSN_W-1:0] mask);
+    logic [PSN_W-1:0] carry;
+    carry[0] = 1'b0;
+    for (int i = 1; i < PSN_W; i++) begin
+      carry[i] = a[i-1] & b[i-1] | (a[i-1] | b[i-1]) & ~sum[i-1];
+    end
+    return ((sum ^ a ^ b ^ carry) & mask) == '0;
+  endfunction
+
+  // PSN_W'(psn - first) < count, as the sign of one sum of three terms
+  function automatic logic psn_covered(logic [PSN_W:0] psn_plus, logic [PSN_W-1:0] psn,
+                                       logic [PSN_W-1:0] first, logic [PSN_W-1:0] count);
+    logic [  PSN_W:0] x;
+    logic [  PSN_W:0] y;
+    logic [  PSN_W:0] z;
+    logic [PSN_W+1:0] total;
+    // psn - first - count + 2^25, through one carry-save stage
+    x     = psn_plus;
+    y     = {1'b0, ~first};
+    z     = {1'b0, ~count};
+    total = {1'b0, x ^ y ^ z} + {x & y | x & z | y & z, 1'b1};
+    // below 2^25, or below 2^24 where the PSN wrapped past first
+    return !total[PSN_W+1] && !(psn < first && total[PSN_W]);
   endfunction
 
   // PSN at or past the end of a range of count PSNs from first
@@ -94,6 +120,114 @@ module jsl_tx_sched_decide
     gap = una_psn - first;
     return gap >= count && !gap[PSN_W-1];
   endfunction
+
+  // RESEND CANDIDATES
+  // Every lane and job is tested at once and the first hit is taken by a
+  // one-hot select, so the PSN RAM read does not pass a chain of all of them.
+  localparam int CANDS = MSN_LANES + JOB_SLOTS;
+
+  logic retx_ok;
+  logic [PSN_W:0] psn_next;
+  logic [12:0] tail_mask;  // MTU - 1, or 0 where the MTU field is out of range
+  logic [PSN_W-1:0] offset_mask;  // PSN offset bits that stay within a 32-bit byte offset
+  logic [CANDS-1:0] cand_live;
+  logic [PSN_W-1:0] cand_first[CANDS];
+  logic [PSN_W-1:0] cand_npkts[CANDS];
+  logic [31:0] cand_len[CANDS];
+  logic [CANDS-1:0] cand_read;
+  logic [CANDS-1:0] cand_hit;
+  logic [CANDS-1:0] cand_sel;
+  logic [31:0] cand_moff[CANDS];
+  logic [PAYLEN_W-1:0] cand_pay[CANDS];
+  logic [CANDS-1:0] cand_last;
+  logic [31:0] retx_moff;
+  logic [PAYLEN_W-1:0] retx_pay;
+  logic retx_last;
+  logic retx_lane_hit;
+  logic [LANE_W-1:0] retx_lane;
+  logic [2:0] retx_depth;
+  logic [23:0] retx_recv_idx;
+  logic retx_job_hit;
+  logic [RDJOB_W-1:0] retx_job;
+
+  always_comb begin
+    logic [MSN_W-1:0] sent_span;
+    logic [      2:0] depth;
+    logic [JSLOT_W:0] job_depth;
+    logic [     31:0] len_shifted;
+    logic             at_tail;
+
+    retx_ok = qp_s2.state == QPS_RTS && !stop_now && qp_s2.gen == op_gen &&
+        PSN_W'(op_psn - una) < PSN_W'(qp_s2.next_psn - una);
+    psn_next = {1'b0, op_psn} + 1'b1;
+    tail_mask = (mtu == '0) ? '0 : mtu - 1'b1;
+    offset_mask = PSN_W'(32'hffff_ffff >> qp_s2.mtu_log2);
+
+    // send records that have started
+    sent_span = qp_s2.msn_send - msn_retire;
+    for (int l = 0; l < MSN_LANES; l++) begin
+      depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
+      cand_live[l] = qp_s2.chunk_valid && (MSN_W'(depth) < sent_span ||
+          MSN_W'(depth) == sent_span && qp_s2.pkt_idx != '0);
+      cand_first[l] = lane_psn[l].first_psn;
+      cand_npkts[l] = lane_wqe[l].npkts;
+      cand_len[l] = lane_wqe[l].len;
+      cand_read[l] = lane_wqe[l].opcode == OP_READ_REQ;
+    end
+
+    // read jobs that have started
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      job_depth = {1'b0, JSLOT_W'(JSLOT_W'(s) - qp_s2.jhead)};
+      cand_live[MSN_LANES+s] = job_depth < qp_s2.jcount && (job_depth < qp_s2.jdone ||
+          job_depth == qp_s2.jdone && qp_s2.jpkt != '0);
+      cand_first[MSN_LANES+s] = qp_s2.jobs[s].first_psn;
+      cand_npkts[MSN_LANES+s] = qp_s2.jobs[s].npkts;
+      cand_len[MSN_LANES+s] = qp_s2.jobs[s].mlen;
+      cand_read[MSN_LANES+s] = 1'b0;
+    end
+
+    // packet of each candidate
+    for (int c = 0; c < CANDS; c++) begin
+      cand_hit[c] = retx_ok && cand_live[c] &&
+          psn_covered(psn_next, op_psn, cand_first[c], cand_npkts[c]);
+      cand_moff[c] = 32'(PSN_W'(op_psn - cand_first[c])) << qp_s2.mtu_log2;
+      // offset equal to len rounded down to the MTU
+      len_shifted = cand_len[c] >> qp_s2.mtu_log2;
+      at_tail = len_shifted[31:PSN_W] == '0 &&
+          sum_equals(op_psn, cand_first[c], len_shifted[PSN_W-1:0], offset_mask);
+      cand_pay[c] = cand_read[c] ? '0 : pay_at(at_tail, cand_len[c][12:0], mtu, tail_mask);
+      cand_last[c] = sum_equals(psn_next[PSN_W-1:0], cand_first[c], cand_npkts[c], '1);
+    end
+
+    // first hit in lane order, then in job order
+    for (int c = 0; c < CANDS; c++) begin
+      cand_sel[c] = cand_hit[c] && (cand_hit & CANDS'((1 << c) - 1)) == '0;
+    end
+
+    retx_moff = '0;
+    retx_pay  = '0;
+    retx_last = 1'b0;
+    for (int c = 0; c < CANDS; c++) begin
+      retx_moff = retx_moff | ({32{cand_sel[c]}} & cand_moff[c]);
+      retx_pay  = retx_pay | ({PAYLEN_W{cand_sel[c]}} & cand_pay[c]);
+      retx_last = retx_last | cand_sel[c] & cand_last[c];
+    end
+
+    retx_lane_hit = |cand_sel[MSN_LANES-1:0];
+    retx_lane = '0;
+    retx_recv_idx = '0;
+    for (int l = 0; l < MSN_LANES; l++) begin
+      retx_lane     = retx_lane | ({LANE_W{cand_sel[l]}} & LANE_W'(l));
+      retx_recv_idx = retx_recv_idx | ({24{cand_sel[l]}} & lane_psn[l].recv_idx);
+    end
+    retx_depth = 3'(retx_lane - msn_retire[LANE_W-1:0]);
+
+    retx_job_hit = |cand_sel[CANDS-1:MSN_LANES];
+    retx_job = '0;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      retx_job = retx_job | ({RDJOB_W{cand_sel[MSN_LANES+s]}} & qp_s2.jobs[s].job);
+    end
+  end
 
   always_comb begin
     logic [ LANE_W-1:0] lane;
@@ -110,12 +244,8 @@ module jsl_tx_sched_decide
     logic               job_pending;
     logic [JSLOT_W-1:0] job_slot;
     logic               msg_pending;
-    logic               found;
-    logic [  MSN_W-1:0] sent_span;
     logic [  MSN_W-1:0] credit_gap;
     logic [        2:0] depth;
-    logic [  JSLOT_W:0] job_depth;
-    logic               started;
     logic [JSLOT_W-1:0] head_slot;
     logic               head_free;
     logic               read_room;
@@ -125,14 +255,11 @@ module jsl_tx_sched_decide
     logic               next_loaded;
     logic               more_loaded;
 
-    sent_span      = '0;
     qp_new         = qp_s2;
-    una            = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.una : qp_s2.psn0;
     credit         = (ack_s2.valid && ack_s2.gen == qp_s2.gen) ? ack_s2.credit : '0;
     window_room    = PSN_W'(qp_s2.next_psn - una) < PSN_W'(WIN);
     credit_gap     = qp_s2.msn_send - credit;
     credit_ok      = credit_gap[MSN_W-1] || credit_gap < MSN_W'(MSG_WIN);
-    mtu            = 13'd1 << qp_s2.mtu_log2;
     emit           = 1'b0;
     pkt_new        = '0;
     progress       = 1'b0;
@@ -157,12 +284,9 @@ module jsl_tx_sched_decide
     pi_clear       = 1'b0;
     fetch_after    = 1'b0;
     more_loaded    = 1'b0;
-    job_depth      = '0;
     lane           = qp_s2.msn_send[LANE_W-1:0];
     head_slot      = qp_s2.jhead;
     head_free      = 1'b0;
-    found          = 1'b0;
-    started        = 1'b0;
     depth          = '0;
     job_slot       = '0;
 
@@ -316,41 +440,17 @@ module jsl_tx_sched_decide
 
       OP_RETX: begin
         // the send record or read job that holds the PSN
-        if (qp_s2.state == QPS_RTS && !stop_now && qp_s2.gen == op_gen &&
-            PSN_W'(op_psn - una) < PSN_W'(qp_s2.next_psn - una)) begin
-          sent_span = qp_s2.msn_send - msn_retire;
-          for (int l = 0; l < MSN_LANES; l++) begin
-            depth = 3'(LANE_W'(l) - msn_retire[LANE_W-1:0]);
-            started = MSN_W'(depth) < sent_span || (MSN_W'(depth) == sent_span && qp_s2.pkt_idx != '0);
-            if (!found && qp_s2.chunk_valid && started && psn_covered(
-                    op_psn, lane_psn[l].first_psn, lane_wqe[l].npkts
-                )) begin
-              found = 1'b1;
-              pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], LANE_W'(l)};
-              pkt_new.msn = msn_retire + MSN_W'(depth);
-              pkt_new.moff = 32'(PSN_W'(op_psn - lane_psn[l].first_psn)) << qp_s2.mtu_log2;
-              pkt_new.pay_len = (lane_wqe[l].opcode == OP_READ_REQ) ? '0 :
-                  pay_of(lane_wqe[l].len, pkt_new.moff, mtu);
-              pkt_new.last = PSN_W'(op_psn - lane_psn[l].first_psn) == lane_wqe[l].npkts - 1'b1;
-              pkt_new.recv_idx = lane_psn[l].recv_idx;
-            end
-          end
-          for (int s = 0; s < JOB_SLOTS; s++) begin
-            job_depth = {1'b0, JSLOT_W'(JSLOT_W'(s) - qp_s2.jhead)};
-            started   = job_depth < qp_s2.jdone || (job_depth == qp_s2.jdone && qp_s2.jpkt != '0);
-            if (!found && job_depth < qp_s2.jcount && started && psn_covered(
-                    op_psn, qp_s2.jobs[s].first_psn, qp_s2.jobs[s].npkts
-                )) begin
-              found = 1'b1;
-              pkt_new.resp = 1'b1;
-              pkt_new.job = qp_s2.jobs[s].job;
-              pkt_new.moff = 32'(PSN_W'(op_psn - qp_s2.jobs[s].first_psn)) << qp_s2.mtu_log2;
-              pkt_new.pay_len = pay_of(qp_s2.jobs[s].mlen, pkt_new.moff, mtu);
-              pkt_new.last = PSN_W'(op_psn - qp_s2.jobs[s].first_psn) == qp_s2.jobs[s].npkts - 1'b1;
-            end
-          end
+        if (retx_lane_hit) begin
+          pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], retx_lane};
+          pkt_new.msn = msn_retire + MSN_W'(retx_depth);
         end
-        if (found) begin
+        pkt_new.recv_idx = retx_recv_idx;
+        pkt_new.resp = retx_job_hit;
+        pkt_new.job = retx_job;
+        pkt_new.moff = retx_moff;
+        pkt_new.pay_len = retx_pay;
+        pkt_new.last = retx_last;
+        if (cand_hit != '0) begin
           emit         = 1'b1;
           pkt_new.psn  = op_psn;
           pkt_new.retx = 1'b1;
@@ -370,12 +470,17 @@ module jsl_tx_sched_decide
         end else if (job_pending && window_room && qp_s2.pkt_idx == '0) begin
           // A job waits for the message in progress, so every record keeps
           // consecutive PSNs for the retransmit lookup.
-          emit            = 1'b1;
-          pkt_new.resp    = 1'b1;
-          pkt_new.job     = qp_s2.jobs[job_slot].job;
-          pkt_new.moff    = 32'(qp_s2.jpkt) << qp_s2.mtu_log2;
-          pkt_new.pay_len = pay_of(qp_s2.jobs[job_slot].mlen, pkt_new.moff, mtu);
-          pkt_new.last    = qp_s2.jpkt == qp_s2.jobs[job_slot].npkts - 1'b1;
+          emit = 1'b1;
+          pkt_new.resp = 1'b1;
+          pkt_new.job = qp_s2.jobs[job_slot].job;
+          pkt_new.moff = 32'(qp_s2.jpkt) << qp_s2.mtu_log2;
+          pkt_new.pay_len = pay_at(
+            pkt_new.moff == (qp_s2.jobs[job_slot].mlen & ~32'(tail_mask)),
+            qp_s2.jobs[job_slot].mlen[12:0],
+            mtu,
+            tail_mask
+          );
+          pkt_new.last = PSN_W'(qp_s2.jpkt + 1'b1) == qp_s2.jobs[job_slot].npkts;
           qp_new.next_psn = qp_s2.next_psn + 1'b1;
           if (qp_s2.jpkt == '0) begin
             qp_new.jobs[job_slot].first_psn = qp_s2.next_psn;
@@ -399,9 +504,13 @@ module jsl_tx_sched_decide
           pkt_new.cnt_idx = {qp_s2.chunk[CW-1:0], lane};
           pkt_new.msn = qp_s2.msn_send;
           pkt_new.moff = 32'(qp_s2.pkt_idx) << qp_s2.mtu_log2;
-          pkt_new.pay_len = (lane_wqe[lane].opcode == OP_READ_REQ) ? '0 :
-              pay_of(lane_wqe[lane].len, pkt_new.moff, mtu);
-          pkt_new.last = qp_s2.pkt_idx == lane_wqe[lane].npkts - 1'b1;
+          pkt_new.pay_len = (lane_wqe[lane].opcode == OP_READ_REQ) ? '0 : pay_at(
+            pkt_new.moff == (lane_wqe[lane].len & ~32'(tail_mask)),
+            lane_wqe[lane].len[12:0],
+            mtu,
+            tail_mask
+          );
+          pkt_new.last = PSN_W'(qp_s2.pkt_idx + 1'b1) == lane_wqe[lane].npkts;
           pkt_new.recv_idx = (qp_s2.pkt_idx == '0) ? qp_s2.send_count : lane_psn[lane].recv_idx;
           qp_new.next_psn = qp_s2.next_psn + 1'b1;
           if (qp_s2.pkt_idx == '0) begin
