@@ -17,11 +17,13 @@ UNIT_PARAMS_crc32c    = BYTES=256
 
 UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
-UNIT_PARAMS_path_sel ?= QPS=256
+UNIT_PARAMS_path_sel ?=
 
-# At 40 % utilization the path selector left more nets than tracks between its table macros.
+# At 40 % utilization the path selector left more nets than tracks between its table macros,
+# and at full size a 2 um halo left channels of too few tracks between its 432 macros.
 ifeq ($(UNIT),path_sel)
   export CORE_UTILIZATION ?= 20
+  export MACRO_PLACE_HALO ?= 5 5
 endif
 
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
@@ -127,7 +129,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 UNIT_MACROS := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
