@@ -282,7 +282,6 @@ module jsl_path_sel
   logic [PSN_W-1:0] last_m;
   logic [PSN_W-1:0] last_p;
   logic [PSN_W-1:0] last_w;
-  logic [PSN_W-1:0] last_now;
   logic             first_req;
   logic             first_q;
   logic [   QW-1:0] first_qpn_q;
@@ -315,9 +314,10 @@ module jsl_path_sel
       .wdata(last_wdata)
   );
 
-  // The lookup RAM takes the new set in the write cycle, so every first
-  // transmission looked up from the read of the state until then used the old
-  // set. Those PSNs are forwarded stage by stage into the epoch.
+  // A lookup in the write cycle of its QP already takes the new set, so the
+  // first transmissions under the old set end in the cycle before the write.
+  // Those looked up from the read of the state on are forwarded stage by stage
+  // into last_w, and the epoch needs no PSN from the lookup port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_q <= 1'b0;
@@ -331,8 +331,7 @@ module jsl_path_sel
     first_psn_q <= path.req.psn;
   end
 
-  assign last_m   = (first_q && first_qpn_q == op_m.qpn) ? first_psn_q : last_rdata;
-  assign last_now = (first_req && path.req.qpn[QW-1:0] == op_w.qpn) ? path.req.psn : last_w;
+  assign last_m = (first_q && first_qpn_q == op_m.qpn) ? first_psn_q : last_rdata;
 
   always_ff @(posedge clk) begin
     last_p <= (first_req && path.req.qpn[QW-1:0] == op_m.qpn) ? path.req.psn : last_m;
@@ -340,11 +339,15 @@ module jsl_path_sel
   end
 
   // LOOKUP
-  logic                  look_valid;
-  logic [PATH_KEY_W-1:0] look_key;
-  logic                  look_resend;
-  logic [     QPN_W-1:0] look_qpn;
-  logic [    PATH_W-1:0] look_path;
+  logic                     look_valid;
+  logic    [PATH_KEY_W-1:0] look_key;
+  logic                     look_resend;
+  logic    [     QPN_W-1:0] look_qpn;
+  logic    [    PATH_W-1:0] look_path;
+  logic                     fresh_hit;  // looked up in the write cycle of its QP
+  spread_t                  fresh_spread;  // set written in that cycle
+  logic    [    PATH_W-1:0] fresh_path;
+  logic    [    PATH_W-1:0] ram_path;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,7 +365,19 @@ module jsl_path_sel
     look_qpn    <= path.req.qpn;
   end
 
-  assign look_path = pick(look_key, lookup_rdata, look_resend);
+  // write-first bypass of the lookup RAM
+  always_ff @(posedge clk) begin
+    fresh_hit <= qp_we && path.req.qpn[QW-1:0] == op_w.qpn;
+    if (qp_we) begin
+      fresh_spread <= spread_wdata;
+    end
+  end
+
+  // The bypass picks from both sets and chooses last, so the RAM read is
+  // followed by the same logic as without it.
+  assign fresh_path = pick(look_key, fresh_spread, look_resend);
+  assign ram_path   = pick(look_key, lookup_rdata, look_resend);
+  assign look_path  = fresh_hit ? fresh_path : ram_path;
 
   always_ff @(posedge clk) begin
     path.rsp.path      <= look_path;
@@ -546,10 +561,10 @@ module jsl_path_sel
       qp_wdata.older_epoch = '0;
     end else if (spread_wdata != qp_w.spread) begin
       qp_wdata.old_spread  = qp_w.spread;
-      qp_wdata.epoch       = last_now + 1'b1;
+      qp_wdata.epoch       = last_w + 1'b1;
       qp_wdata.older_epoch = qp_w.epoch;
       qp_wdata.lost_before = qp_w.lost_before || (qp_w.old_spread != qp_w.spread);
-    end else if (op_w.kind == OP_SCAN && window_past(last_now, qp_w.epoch)) begin
+    end else if (op_w.kind == OP_SCAN && window_past(last_w, qp_w.epoch)) begin
       // every PSN of the window is newer than the last change
       qp_wdata.old_spread  = qp_w.spread;
       qp_wdata.lost_before = 1'b0;
