@@ -372,6 +372,16 @@ two changes is reported on the rate hook but strikes nothing, which stops one
 wrong strike from spreading to further paths. The scan drops the older set
 once 256 PSNs have been sent since the change.
 
+The new set takes effect for lookups presented in the cycle that writes it to
+the state RAMs. The lookup RAM still returns the old word in that cycle, so
+the new set is also held in a register, and a lookup of the same QP in the
+write cycle picks from the register. The last lookup under the old set is
+therefore at least one cycle before the write, and the epoch is built from
+registered PSNs only. An earlier form gave the write-cycle lookup the old set
+and took its PSN straight from the lookup port into the state RAM's write
+data, which missed setup by 262.6 ps in the full-size layout. The scan's
+check of 256 PSNs likewise counts lookups up to the cycle before its write.
+
 The send window takes one operation per cycle, and an operation can carry
 several events of one QP. Admission keeps two small counters. One counts the
 ACKs and sent runs taken since the last expiry (0 to 2) and gives expiries
