@@ -24,17 +24,6 @@ module jsl_retx_win_stage1
     return (lead >= MSN_W'(MSG_WIN)) && (lead < HALF);
   endfunction
 
-  function automatic logic [OFFSET_W-1:0] highest(logic [WIN-1:0] vec);
-    logic [OFFSET_W-1:0] idx;
-    idx = '0;
-    for (int i = 0; i < WIN; i++) begin
-      if (vec[i]) begin
-        idx = OFFSET_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   // SEQUENCE ARITHMETIC
   // Every PSN and MSN subtraction is done here from the RAM outputs, so
   // stage 2 is left with the shift, the merge and short compares.
@@ -49,6 +38,52 @@ module jsl_retx_win_stage1
   assign a1 = s1_op.ack;
   assign t1 = s1_op.sent;
 
+  // SACK CHECK
+  // A SACK bitmap is taken only if no bit lies at or beyond next - ack_psn.
+  // The bitmap is tested in blocks of 16 against that span rather than
+  // through the offset of its highest bit, whose encoder becomes a chain of
+  // one cell per few bits.
+  localparam int BLOCK_W = 4;
+  localparam int BLOCK = 1 << BLOCK_W;
+  localparam int BLOCKS = WIN / BLOCK;
+
+  logic sack_beyond;  // a SACKed offset at or beyond the span
+
+  always_comb begin
+    logic [OFFSET_W:0] low_diff;
+    logic [PSN_W-OFFSET_W-1:0] high_next;
+    logic [PSN_W-OFFSET_W-1:0] high_ack;
+    logic span_far;
+    logic [OFFSET_W-BLOCK_W-1:0] span_block;
+    logic [BLOCK_W-1:0] span_bit;
+    logic [BLOCK-1:0] tail_mask;
+    logic [BLOCKS-1:0] block_any;
+    logic [BLOCKS-1:0] block_tail;
+    logic [BLOCKS-1:0] block_above;
+    logic [BLOCKS-1:0] block_at;
+
+    // The span's upper bits are zero when those of next equal those of
+    // ack_psn plus the borrow of the low bits, so no full subtraction waits
+    // on the window RAM.
+    low_diff   = {1'b0, w1.next[OFFSET_W-1:0]} - {1'b0, a1.ack_psn[OFFSET_W-1:0]};
+    high_next  = w1.next[PSN_W-1:OFFSET_W];
+    high_ack   = a1.ack_psn[PSN_W-1:OFFSET_W];
+    span_far   = low_diff[OFFSET_W] ? (high_next != high_ack + 1'b1) : (high_next != high_ack);
+    span_block = low_diff[OFFSET_W-1:BLOCK_W];
+    span_bit   = low_diff[BLOCK_W-1:0];
+
+    for (int k = 0; k < BLOCK; k++) begin
+      tail_mask[k] = (BLOCK_W'(k) >= span_bit);
+    end
+    for (int j = 0; j < BLOCKS; j++) begin
+      block_any[j] = |a1.sack[j*BLOCK+:BLOCK];
+      block_tail[j] = |(a1.sack[j*BLOCK+:BLOCK] & tail_mask);
+      block_above[j] = ((OFFSET_W - BLOCK_W)'(j) > span_block);
+      block_at[j] = ((OFFSET_W - BLOCK_W)'(j) == span_block);
+    end
+    sack_beyond = !span_far && ((block_any & block_above) != '0 || (block_tail & block_at) != '0);
+  end
+
   always_comb begin
     logic [PSN_W-1:0] span_old;
     logic [PSN_W-1:0] span_new;
@@ -59,9 +94,12 @@ module jsl_retx_win_stage1
     logic [PSN_W-1:0] sent_dist;
     logic [MSN_W-1:0] msn_dist;
     logic [MSN_W-1:0] credit_lead;
-    logic [OFFSET_W-1:0] sack_top;
     logic [MSG_WIN-1:0] msg_done;
     logic [MSG_WIN-1:0] msg_hold;
+    logic [MSG_WIN-1:0] msg_read;
+    logic [MSG_WIN-1:0] slot_done;
+    logic [MSG_WIN-1:0] slot_hold;
+    logic [MSG_WIN-1:0] done_run;  // every message up to this one acknowledged
     logic dist_near;
     logic msn_near;
     logic run_capped;
@@ -101,8 +139,7 @@ module jsl_retx_win_stage1
     pre.ack_adv = (OFFSET_W + 1)'(ack_adv);
     pre.ack_in_window = (ack_adv <= span_old);
     pre.ack_all = (span_new == '0);
-    sack_top = highest(a1.sack);
-    pre.sack_ok = a1.sack_present && (a1.sack != '0) && (PSN_W'(sack_top) < span_new);
+    pre.sack_ok = a1.sack_present && (a1.sack != '0) && !sack_beyond;
     pre.credit_newer = precedes(w1.credit, a1.credit);
     pre.blocked_old = over_credit(w1.top - w1.credit);
     pre.blocked_ack = over_credit(w1.top - a1.credit);
@@ -119,14 +156,23 @@ module jsl_retx_win_stage1
     pre.gap_next = a1.nack_psn + PSN_W'(1);
 
     // messages acknowledged by the new una, counted from the head
+    // Each slot is compared where it sits in the row and only the results
+    // are turned to start at the head, so the head's select does not sit in
+    // front of the 24-bit compares.
+    for (int s = 0; s < MSG_WIN; s++) begin
+      slot_done[s] = msg_rdata[s].known && precedes(msg_rdata[s].last, a1.ack_psn);
+      slot_hold[s] = !msg_rdata[s].known || !precedes(msg_rdata[s].last, a1.nack_psn);
+    end
     msg_done = '0;
     msg_hold = '0;
+    msg_read = '0;
     for (int i = 0; i < MSG_WIN; i++) begin
       logic [2:0] idx;
       idx = 3'(w1.head) + 3'(i);
       if (MSN_W'(i) < pre.open_old) begin
-        msg_done[i] = msg_rdata[idx].known && precedes(msg_rdata[idx].last, a1.ack_psn);
-        msg_hold[i] = !msg_rdata[idx].known || !precedes(msg_rdata[idx].last, a1.nack_psn);
+        msg_done[i] = slot_done[idx];
+        msg_hold[i] = slot_hold[idx];
+        msg_read[i] = msg_rdata[idx].read;
       end
     end
     for (int i = MSG_WIN - 1; i >= 0; i--) begin
@@ -136,12 +182,11 @@ module jsl_retx_win_stage1
       end
     end
     for (int i = 0; i < MSG_WIN; i++) begin
-      logic [2:0] idx;
-      idx = 3'(w1.head) + 3'(i);
-      if (msg_done[i] && (pre.done_count == 4'(i))) begin
-        pre.done_count = pre.done_count + 4'd1;
-        pre.done_reads = pre.done_reads + READS_W'(msg_rdata[idx].read);
-      end
+      done_run[i] = (~msg_done & MSG_WIN'((2 << i) - 1)) == '0;
+    end
+    for (int i = 0; i < MSG_WIN; i++) begin
+      pre.done_count = pre.done_count + 4'(done_run[i]);
+      pre.done_reads = pre.done_reads + READS_W'(done_run[i] && msg_read[i]);
     end
 
     // acknowledged Reads not yet retired, from the oldest slot that still holds its message
