@@ -74,6 +74,11 @@ package jsl_tests_port_pkg;
   localparam int LOAD_QUIET[4] = '{int'(CNT_RETX_NACK), int'(CNT_RETX_TIMEOUT), int'(CNT_TIMEOUTS), int'(CNT_ACK_REQ)};
   localparam string LOAD_QUIET_NAMES[4] = '{"RETX_NACK", "RETX_TIMEOUT", "TIMEOUTS", "ACK_REQ"};
 
+  // CE MARKS UNDER ACK LOAD
+  localparam int MARK_TIMEOUT_US = 16;
+  localparam int MARK_PCT = 20;  // one first send in five marked
+  localparam int MARK_HALF_PCT = 50;
+
   // OUTPUTS THAT MUST BE LOW IN RESET
   function automatic void add_high(ref string names[$], input string name, input logic value);
     if (value !== 1'b0) names.push_back(name);
@@ -545,6 +550,11 @@ package jsl_tests_port_pkg;
     bit sending;
     int forge_mode = FORGE_NONE;
     int forged;
+    int mark_pct;  // first sends taken as CE-marked, each answered by an echo ahead of its ACK
+    int echoes;
+    int echo_keys[longint];  // echoes by A's QPN and path
+    int probes;  // PROBEs of A passed to B, and B's PROBE_REPLYs passed back
+    int probe_replies;
 
     function new(jsl_tb_env env, int ack_every, int per_qp);
       this.env = env;
@@ -559,6 +569,17 @@ package jsl_tests_port_pkg;
 
     virtual function void on_frame(jsl_tb_fabric fabric, jsl_tb_frame f);
       if (sending) return;
+
+      // Marks strike paths, so A may exclude one and probe it. B answers the probes, because it holds the QP.
+      if (mark_pct > 0 && fabric.src_side == 0 && f.opcode == OP_PROBE) begin
+        probes++;
+        return;
+      end
+      if (mark_pct > 0 && fabric.src_side == 1 && f.opcode == OP_PROBE_REPLY) begin
+        probe_replies++;
+        return;
+      end
+
       f.drop = 1;
       if (fabric.src_side == 1) begin
         if (b_frames == 0) fault($sformatf("B sent a frame although it receives none: %s", f.describe()));
@@ -574,6 +595,7 @@ package jsl_tests_port_pkg;
     function void answer(jsl_tb_frame f);
       jsl_tb_qp qp_a = env.model.sender_of(0, f.dqpn);
       int qpn;
+      int credit_before;
       bit first;
       if (qp_a == null) tb_fail("immediate peer", $sformatf("A sent to QPN %0d, which no QP of A sends to", f.dqpn));
       qpn = qp_a.qpn;
@@ -589,9 +611,18 @@ package jsl_tests_port_pkg;
         if (f.psn != next_psn[qpn])
           fault($sformatf("QP %0d sent PSN 0x%06x first, expected 0x%06x", qpn, f.psn, next_psn[qpn]));
         next_psn[qpn] = (f.psn + 1) & 24'hFF_FFFF;
+        credit_before = credit[qpn];
         if (f.flags[FLAG_LAST]) credit[qpn] = (f.msn + 1) & 24'hFF_FFFF;
         sent_t[qpn][f.msn] = tb_cycle;
         sends[qpn]++;
+
+        // the echo of a marked packet leaves at once, before its message retires
+        if (mark_pct > 0 && chance(mark_pct)) begin
+          longint key = (longint'(qpn) << 8) | longint'(f.path);
+          echoes++;
+          echo_keys[key] = echo_keys.exists(key) ? echo_keys[key] + 1 : 1;
+          send_ack(f, qp_a, next_psn[qpn], credit_before, 1);
+        end
         if (sends[qpn] % ack_every != 0 && sends[qpn] != per_qp) return;
         acks++;
       end else begin
@@ -611,16 +642,16 @@ package jsl_tests_port_pkg;
       send_ack(f, qp_a, next_psn[qpn], credit[qpn]);
     endfunction
 
-    function void send_ack(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
-      jsl_tb_frame ack = build(f, qp_a, cum, credit_value);
-      check_format(ack, qp_a, cum, credit_value);
+    function void send_ack(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value, bit echo = 0);
+      jsl_tb_frame ack = build(f, qp_a, cum, credit_value, echo);
+      check_format(ack, qp_a, cum, credit_value, echo ? f.path : -1);
       sending = 1;
       env.fabric[1].accept(ack);
       sending = 0;
     endfunction
 
     // ACK of B's QP on the packet's path, the headers mirrored from the packet
-    function jsl_tb_frame build(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value);
+    function jsl_tb_frame build(jsl_tb_frame f, jsl_tb_qp qp_a, int cum, int credit_value, bit echo = 0);
       jsl_tb_frame r = new();
       int ip_len = f.ipv6 ? 40 : 20;
       int th = f.l3 + ip_len + 8;
@@ -665,6 +696,10 @@ package jsl_tests_port_pkg;
       r.data[th+TH_OFF_VER] = TH_VERSION;
       r.data[th+TH_OFF_OPCODE] = 8'(OP_ACK);
       r.data[th+TH_OFF_PATH] = 8'(f.path);
+      if (echo) begin
+        r.data[th+TH_OFF_FLAGS] = 8'(1 << FLAG_ECN_ECHO);
+        r.data[th+TH_OFF_ACK_ECN_PATH] = 8'(f.path);
+      end
       r.data[th+TH_OFF_DGEN] = qp_a.gen;
       for (int i = 0; i < 3; i++) begin
         r.data[th+TH_OFF_DQPN+i] = 8'(qp_a.qpn >> (16 - 8 * i));
@@ -681,11 +716,14 @@ package jsl_tests_port_pkg;
 
     // Ethernet, IP, UDP, source port, dgen and CRC are checked as the fabric takes the frame, the ACK fields
     // here at the offsets of the opcode table
-    function void check_format(jsl_tb_frame ack, jsl_tb_qp qp_a, int cum, int credit_value);
+    function void check_format(jsl_tb_frame ack, jsl_tb_qp qp_a, int cum, int credit_value, int echo_path = -1);
+      bit [7:0] want_flags = (echo_path >= 0) ? 8'(1 << FLAG_ECN_ECHO) : 8'd0;
+      int want_path = (echo_path >= 0) ? echo_path : 0;
       if (ack.opcode != OP_ACK || ack.dqpn != qp_a.qpn || ack.dgen != qp_a.gen || ack.pay_len() != 0 ||
           ack.data.size() != ack.th + ACK_BYTES + 4 || ack.get24(ack.th + ACK_OFF_CUM) != cum ||
           ack.get24(ack.th + ACK_OFF_CREDIT) != credit_value || ack.data[ack.th+ACK_OFF_NACK] != 0 ||
-          ack.data[ack.th+ACK_OFF_FLAGS] != 0 || ack.flags != 0)
+          ack.data[ack.th+ACK_OFF_FLAGS] != 0 || ack.flags != want_flags ||
+          int'(ack.data[ack.th+TH_OFF_ACK_ECN_PATH]) != want_path)
         fault($sformatf("ACK to QP %0d with cumulative PSN 0x%06x and credit %0d is not in the ACK format: %s",
                         qp_a.qpn, cum, credit_value, ack.describe()));
     endfunction
@@ -880,7 +918,8 @@ package jsl_tests_port_pkg;
   // SPREAD HOST LAYOUT
   // Every QP of a side shares two CQs, used for sends and receives alike, so the reduced tables hold them.
   // The second CQ and the send rings of odd QPs start on a page of the other manager.
-  task automatic connect_spread(jsl_tb_env env, int count, ref jsl_tb_qp qps[$]);
+  task automatic connect_spread(jsl_tb_env env, int count, ref jsl_tb_qp qps[$],
+                                input int timeout_us = LOAD_TIMEOUT_US);
     jsl_tb_qp q[2];
     int cq_index[2][2];
     for (int s = 0; s < 2; s++) begin
@@ -897,8 +936,7 @@ package jsl_tests_port_pkg;
       end
     end
     for (int i = 0; i < count; i++) begin
-      q[0] = new_pair(env, qpn_of(i), 24'h000B00 + 24'($urandom), 24'h000B00 + 24'($urandom), LOAD_TIMEOUT_US, -1,
-                      q[1]);
+      q[0] = new_pair(env, qpn_of(i), 24'h000B00 + 24'($urandom), 24'h000B00 + 24'($urandom), timeout_us, -1, q[1]);
       for (int s = 0; s < 2; s++) begin
         q[s].cq_given = 1;
         q[s].send_cq = cq_index[s][i%2];
@@ -922,9 +960,11 @@ package jsl_tests_port_pkg;
   // One-beat Writes on count QPs, per_qp each, posted at once against the immediate peer, with the host
   // layout of connect_spread. The peer ACKs every ack_every-th first send of each QP and its last, and may
   // forge an ACK beside one in five of them. Every drop counter of A stays still but ACK_WINDOW, which
-  // counts exactly the forged ACKs. Nothing is resent, no timer expires and every Write completes OK.
+  // counts exactly the forged ACKs. Nothing is resent, no timer expires and every Write completes OK. With
+  // mark_pct, that share of first sends is taken as CE-marked and echoed ahead of its ACK, and A's rate hook
+  // presents one ECN event per echo.
   task automatic peer_load(jsl_tb_env env, string name, int count, int per_qp, int ack_every, int forge_mode,
-                           bit rate_test);
+                           bit rate_test, input int mark_pct = 0, input int timeout_us = LOAD_TIMEOUT_US);
     send_times hook = new();
     immediate_peer peer = new(env, ack_every, per_qp);
     jsl_tb_qp qps[$];
@@ -940,13 +980,17 @@ package jsl_tests_port_pkg;
     int lo;
     int hi;
     real rate;
+    string drop_text = "";
+    int drops = 0;
+    int timeouts = 0;
     peer.forge_mode = forge_mode;
+    peer.mark_pct = mark_pct;
     rate_config(env);
     start(env);
     env.fabric[0].hooks.push_back(hook);
     env.fabric[0].hooks.push_back(peer);
     env.fabric[1].hooks.push_back(peer);
-    connect_spread(env, count, qps);
+    connect_spread(env, count, qps, timeout_us);
     env.sw[0].snapshot_counters();
     t_post = tb_cycle;
     pack_writes(env, qps, per_qp, PREDICT_NONE);
@@ -975,11 +1019,14 @@ package jsl_tests_port_pkg;
       end else if (moves != 0) begin
         drop_e cause = drop_e'(id);
         faults.push_back($sformatf("%s counted %0d, expected 0", cause.name(), moves));
+        drop_text = {drop_text, $sformatf(" %s %0d", cause.name().substr(5, cause.name().len() - 1), moves)};
+        drops += moves;
       end
     end
     foreach (LOAD_QUIET[i]) begin
       env.sw[0].counter_moves(LOAD_QUIET[i], moves);
       if (moves != 0) faults.push_back($sformatf("%s counted %0d, expected 0", LOAD_QUIET_NAMES[i], moves));
+      if (LOAD_QUIET[i] == int'(CNT_TIMEOUTS)) timeouts = moves;
     end
     env.sw[0].counter_moves(TX_PKTS_ID, moves);
     if (moves != total) faults.push_back($sformatf("TX_PKTS counted %0d, expected %0d", moves, total));
@@ -1000,6 +1047,7 @@ package jsl_tests_port_pkg;
     if (sends_ok != total)
       faults.push_back($sformatf("%0d send CQEs with status OK within %0d cycles, expected %0d", sends_ok, LOAD_LIMIT,
                                  total));
+    if (mark_pct > 0) check_marks(env, name, peer, t_post, drops, drop_text, timeouts, faults);
     foreach (qps[i]) begin
       int qpn = qps[i].qpn;
       int last_psn = int'((qps[i].send_psn + 24'(per_qp)) & 24'hFF_FFFF);
@@ -1017,6 +1065,55 @@ package jsl_tests_port_pkg;
     if (rate_test && rate < RATE_MIN)
       tb_fail(name, $sformatf("%0.3f packets per cycle, at least %0.1f required", rate, RATE_MIN));
     env.finish();
+  endtask
+
+  // ECN events of A against the peer's echoes, one each on the echo's QP and path, with the figures
+  task automatic check_marks(jsl_tb_env env, string name, immediate_peer peer, longint unsigned from, int drops,
+                             string drop_text, int timeouts, ref string faults[$]);
+    int seen[longint];
+    int events = 0;
+    int losses = 0;
+    int expiries = 0;
+    int missing = 0;
+    int extra = 0;
+    int rate_drop;
+    foreach (env.rate.events[0][i]) begin
+      jsl_tb_rate_event e = env.rate.events[0][i];
+      longint key = (longint'(e.qpn) << 8) | longint'(e.path);
+      if (e.t < from) continue;
+      case (e.kind)
+        RATE_ECN: begin
+          events++;
+          seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+        end
+        RATE_LOSS: losses++;
+        default: expiries++;
+      endcase
+    end
+    foreach (peer.echo_keys[key]) begin
+      int got = seen.exists(key) ? seen[key] : 0;
+      if (got < peer.echo_keys[key]) missing += peer.echo_keys[key] - got;
+    end
+    foreach (seen[key]) begin
+      int sent = peer.echo_keys.exists(key) ? peer.echo_keys[key] : 0;
+      if (seen[key] > sent) extra += seen[key] - sent;
+    end
+    env.sw[0].counter_moves(int'(CNT_RATE_DROP), rate_drop);
+
+    $display("FIGURE %s_events=%0d ECN events at A's rate hook for %0d echoes, RATE_DROP %0d, %0d LOSS and %0d %s",
+             name, events, peer.echoes, rate_drop, losses, expiries, "TIMEOUT events");
+    $display("FIGURE %s_drops=%0d frames dropped by A%s", name, drops, drops == 0 ? "" : {" by cause:", drop_text});
+    $display("FIGURE %s_timeouts=%0d retransmission timeouts at A, %0d packets resent", name, timeouts,
+             env.fabric[0].data_retx);
+    $display("%s: %0d PROBEs of A and %0d PROBE_REPLYs of B passed through the peer", name, peer.probes,
+             peer.probe_replies);
+    if (peer.echoes == 0) faults.push_back("the peer sent no echo, so the test marked nothing");
+    if (events != peer.echoes || missing != 0 || extra != 0)
+      faults.push_back($sformatf("%0d ECN events at the rate hook for %0d echoes, expected one per echo %s", events,
+                                 peer.echoes, $sformatf("(%0d echoes without an event, %0d events without an echo)",
+                                                        missing, extra)));
+    if (rate_drop != 0)
+      faults.push_back($sformatf("RATE_DROP counted %0d with rate_ready high, expected 0", rate_drop));
   endtask
 
   // Ten QPs of 80 Writes, each ACK of a first send with a chance of a forged copy in the next frame
@@ -1038,6 +1135,22 @@ package jsl_tests_port_pkg;
     if (count < 1 || count > QP_NUM_P)
       tb_fail("ack_load", $sformatf("+QPS=%0d, the build has %0d QPs", count, QP_NUM_P));
     peer_load(env, "ack_load", count, LOAD_MSGS, 1, FORGE_NONE, 0);
+  endtask
+
+  // ack_load with one first send in five CE-marked and echoed, at a 16 us timeout
+  task automatic test_ecn_ack_load(jsl_tb_env env);
+    int count = LOAD_QPS;
+    void'($value$plusargs("QPS=%d", count));
+    if ($test$plusargs("HOST_IN_ORDER")) env.cfg.host_in_order = 1;
+    if (count < 1 || count > QP_NUM_P)
+      tb_fail("ecn_ack_load", $sformatf("+QPS=%0d, the build has %0d QPs", count, QP_NUM_P));
+    peer_load(env, "ecn_ack_load", count, LOAD_MSGS, 1, FORGE_NONE, 0, MARK_PCT, MARK_TIMEOUT_US);
+  endtask
+
+  // ten QPs of 80 Writes with half of the first sends CE-marked and echoed
+  task automatic test_ecn_ack_half(jsl_tb_env env);
+    if ($test$plusargs("HOST_IN_ORDER")) env.cfg.host_in_order = 1;
+    peer_load(env, "ecn_ack_half", FORGE_QPS, FORGE_MSGS, 1, FORGE_NONE, 0, MARK_HALF_PCT, MARK_TIMEOUT_US);
   endtask
 
   // the load of small_msg_rate_peer over the spread layout, measured from the 10 % to the 80 % mark
@@ -1063,6 +1176,8 @@ package jsl_tests_port_pkg;
       "forged_ack_after": test_forged_ack_after(env);
       "forged_ack_before": test_forged_ack_before(env);
       "ack_load": test_ack_load(env);
+      "ecn_ack_load": test_ecn_ack_load(env);
+      "ecn_ack_half": test_ecn_ack_half(env);
       "small_msg_steady": test_small_msg_steady(env);
       "small_msg_steady2": test_small_msg_steady2(env);
       default: found = 0;
