@@ -31,6 +31,7 @@ bind jsl_retx jsl_retx_chk #(
     .ack_push_ready(ack_push_ready),
     .ack_push_data(ack_push_data),
     .verdict_hold(verdict.hold),
+    .room(room),
     .ack_valid(ack_valid),
     .ack_ready(ack_ready),
     .ack_data(ack_data),

@@ -37,7 +37,10 @@ module jsl_retx
   localparam int CTL_DEPTH = 4;
   localparam int EVENT_DEPTH = 4;
   localparam int LINK_DEPTH = 8;
-  localparam int ACK_HOLD = 4;  // queued ACKs that hold the sent stream
+  localparam int ACK_HOLD = 4;  // queued ACKs that hold the sent stream at the balance's bottom
+  localparam int ACK_PACE = 10;  // queued ACKs from which the sent stream is paced
+  localparam int ACK_STOP = 12;  // queued ACKs that hold the sent stream
+  localparam int PACE_OPS = 2;  // ACK operations taken for each paced first send
   localparam int RETIRE_DEPTH = 8;
   localparam int IN_FLIGHT = 3;  // operations admitted ahead of their pushes
   localparam int PEND_W = 20;
@@ -308,14 +311,41 @@ module jsl_retx
   );
 
   // SENT STREAM HOLD
-  // An ACK often waits for its own run and then for its QP, and runs are
-  // taken meanwhile, so at full load the balance can sit at its bottom.
-  // Holding the sender then keeps the ACK queue below its verdict hold.
+  // The balance sits at its bottom while ACKs wait for their own runs. When
+  // ACKs of any kind queue up beyond that, a first send passes only for every
+  // two ACK operations taken, since a packet can draw an ECN echo beside its
+  // ACK, and none passes near the verdict hold. Every hold is lifted in the
+  // cycle after the result queues lacked room, because they drain through
+  // the scheduler, whose resends wait in the sent stream.
+  logic       ack_taken;
+  logic       first_taken;
+  logic [1:0] pace_credit;  // ACK operations taken toward the next first send
+  logic [2:0] pace_sum;
+  logic [1:0] pace_next;
+
+  assign ack_taken   = ack_valid && ack_ready;
+  assign first_taken = sent.valid && sent.ready && !sent.data.resend;
+
+  always_comb begin
+    pace_sum = 3'(pace_credit) + 3'(ack_taken);
+    if (first_taken) begin
+      pace_sum = (pace_sum >= 3'(PACE_OPS)) ? pace_sum - 3'(PACE_OPS) : '0;
+    end
+    pace_next = (pace_sum >= 3'(PACE_OPS)) ? 2'(PACE_OPS) : pace_sum[1:0];
+    if (32'(ack_count) < ACK_PACE) begin
+      pace_next = 2'(PACE_OPS);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || sweep) begin
-      sent_hold <= 1'b0;
+      sent_hold   <= 1'b0;
+      pace_credit <= 2'(PACE_OPS);
     end else begin
-      sent_hold <= balance_low && (32'(ack_count) >= ACK_HOLD);
+      pace_credit <= pace_next;
+      sent_hold <= room && ((balance_low && (32'(ack_count) >= ACK_HOLD)) ||
+          (32'(ack_count) >= ACK_STOP) ||
+          ((32'(ack_count) >= ACK_PACE) && (32'(pace_next) < PACE_OPS)));
     end
   end
 

@@ -40,6 +40,7 @@ module jsl_retx_chk
     input logic ack_push_ready,
     input item_t ack_push_data,
     input logic verdict_hold,
+    input logic room,  // every result queue of the window has room
     input logic ack_valid,
     input logic ack_ready,
     input item_t ack_data,
@@ -385,6 +386,20 @@ module jsl_retx_chk
       (ack_count <= ACK_DEPTH) && (ackq_stored <= ack_count) && (ackq_stored + 1 >= ack_count));
   a_ack_hold_room :
   assert property (@(posedge clk) disable iff (!rst_n) !verdict_hold |-> ack_push_ready);
+
+  // The count grows by one a cycle at most, so the ACK queue reaches its
+  // verdict hold only with the sent stream held, unless the result queues
+  // lacked room.
+  localparam int ACK_VERDICT_LEVEL = ACK_DEPTH - VERDICT_SLACK - 2;
+
+  a_ack_full_sent_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !sweep && !$past(
+      sweep
+  ) && (ack_count >= ACK_VERDICT_LEVEL) && $past(
+      room
+  ) |-> !sent_ready);
 
   // Every ACK that is not plain leaves unchanged and in the order it came.
   localparam int ORDER_W = $clog2(ACK_DEPTH) + 1;

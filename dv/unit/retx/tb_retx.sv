@@ -3141,6 +3141,136 @@ module tb_retx;
     close_qp(MERGE_HOLDER);
   endtask
 
+  // ECHOES BESIDE PLAIN ACKS AT FULL SENT LOAD
+  // One-packet Writes are offered in every cycle over twelve QPs, and a peer
+  // answers each packet a fixed delay after it was taken, one verdict a
+  // cycle. A marked packet draws an ECN echo ahead of its plain ACK, so the
+  // tracker gets more ACK operations than sent packets. The ACK queue must
+  // never reach its verdict hold while the sent stream is open.
+  localparam int LOAD_FIRST = 0;
+  localparam int LOAD_QPS = 12;
+  localparam int VERDICT_LEVEL = 32 - VERDICT_SLACK - 2;  // ACK queue fill that holds verdicts
+
+  typedef struct {
+    longint      due;
+    int          q;
+    logic [23:0] psn;
+    logic [23:0] credit;
+    bit          echo;
+  } answer_t;
+
+  bit load_watch = 0;
+  int load_retired[QPS];  // messages acknowledged at the tracker's output
+  int load_open_full;  // cycles at the verdict hold with the sent stream open
+  int load_held;  // cycles with a packet offered and not taken
+  int load_fill_max;
+
+  always @(posedge clk) begin
+    if (rst_n && load_watch) begin
+      if (int'(dut.ack_count) >= VERDICT_LEVEL && sent.ready) load_open_full <= load_open_full + 1;
+      if (sent.valid && !sent.ready) load_held <= load_held + 1;
+      if (int'(dut.ack_count) > load_fill_max) load_fill_max <= int'(dut.ack_count);
+      if (msgack.valid && msgack.ready) load_retired[msgack.data.qpn]++;
+    end
+  end
+
+  task automatic test_echo_load(int echo_pct, int delay, int packets);
+    answer_t answers[$];
+    int echoes;
+    int offered;
+    int turn;
+    bit done;
+    longint started;
+    for (int q = LOAD_FIRST; q < LOAD_FIRST + LOAD_QPS; q++) begin
+      open_qp(q, 24'(q * 4096 + 77), 1000);
+      load_retired[q] = 0;
+    end
+    ack_early = 1;
+    load_open_full = 0;
+    load_held = 0;
+    load_fill_max = 0;
+    echoes = 0;
+    offered = 0;
+    turn = 0;
+    done = 0;
+    started = cycle;
+    load_watch = 1;
+    fork
+      // sender, round robin over the QPs with a send record free, which the
+      // scheduler gets back as the tracker acknowledges the message
+      begin
+        while (offered < packets) begin
+          sent_t t;
+          int q;
+          q = -1;
+          for (int k = 0; k < LOAD_QPS && q < 0; k++) begin
+            int c;
+            c = LOAD_FIRST + (turn + k) % LOAD_QPS;
+            if (int'(m_top[c]) - load_retired[c] < 8) q = c;
+          end
+          @(negedge clk);
+          if (q < 0) begin
+            sent.valid = 1'b0;
+            @(posedge clk);
+            continue;
+          end
+          turn = q - LOAD_FIRST + 1;
+          t = '0;
+          t.qpn = 12'(q);
+          t.gen = m_gen[q];
+          t.psn = m_next[q];
+          t.msn = m_top[q];
+          t.opcode = OP_WRITE;
+          t.last = 1'b1;
+          sent.valid = 1'b1;
+          sent.data = t;
+          #1;
+          while (!sent.ready) begin
+            @(negedge clk);
+            #1;
+          end
+          @(posedge clk);
+          m_sent(t);
+          offered++;
+          if ($urandom_range(0, 99) < echo_pct) begin
+            answers.push_back('{due: cycle + longint'(delay), q: q, psn: 24'(t.psn + 24'd1),
+                                credit: t.msn, echo: 1});
+            echoes++;
+          end
+          answers.push_back('{due: cycle + longint'(delay), q: q, psn: 24'(t.psn + 24'd1),
+                              credit: 24'(t.msn + 24'd1), echo: 0});
+        end
+        @(negedge clk);
+        sent.valid = 1'b0;
+        while (answers.size() != 0) @(posedge clk);
+        done = 1;
+      end
+      // peer, one answer a cycle in the order the packets were taken
+      begin
+        while (!done) begin
+          if (answers.size() != 0 && cycle >= answers[0].due) begin
+            answer_t a;
+            a = answers.pop_front();
+            ack(a.q, a.psn, a.credit, '0, NACK_NONE, '0, a.echo, 5'(a.q % 4));
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+    join
+    load_watch = 0;
+    ack_early = 0;
+    $display("%0t: echo load, %0d %% marked, answers after %0d cycles, %0d packets and %0d echoes in %0d cycles, sent stream held %0d cycles, ACK queue at most %0d, %0d cycles at the verdict hold with the stream open",
+             $time, echo_pct, delay, offered, echoes, cycle - started, load_held, load_fill_max,
+             load_open_full);
+    if (load_open_full != 0) begin
+      fail($sformatf("ACK queue at its verdict hold for %0d cycles while the sent stream was open",
+                     load_open_full));
+    end
+    checkpoint($sformatf("echo load, %0d %% marked", echo_pct));
+    for (int q = LOAD_FIRST; q < LOAD_FIRST + LOAD_QPS; q++) close_qp(q);
+  endtask
+
   // MAIN
   initial begin
     cfg = '0;
@@ -3211,6 +3341,8 @@ module tb_retx;
     test_expiry_alone();
     test_lagging_walk();
     test_sent_hold();
+    test_echo_load(20, 8, 600);
+    test_echo_load(50, 8, 600);
     test_reset();
 
     if (errors == 0) begin
