@@ -390,8 +390,18 @@ runs 60 %, the balance sat at -16 and the ACK queue at its hold, and the
 receive buffer dropped frames. A flop ``sent_hold`` is therefore set while
 the balance is at -16 and 4 or more ACKs are queued, and it holds the
 scheduler's sent stream in front of the sent queue. The sender then slows to
-the rate at which ACKs are taken. The flop is set from other flops, and it
-adds one gate to the stream's ready.
+the rate at which ACKs are taken.
+
+An ECN echo, a SACK ACK or a NACK takes an operation of its own, so with
+CE-marked packets the ACK operations outnumber the sent packets, the balance
+rises, and the hold above never sets. The flop is therefore also set from
+the ACK queue's fill, whatever the ACKs in it. From 10 queued ACKs a 2-bit
+credit counts the ACK operations taken, and a first send passes only when
+two have been taken since the last one. From 12 the stream is held. Every
+term is masked while the window's result queues lack room, because those
+queues drain through the scheduler, whose resends wait in the same stream.
+The credit is updated from the window's ACK pick and the stream's
+handshake, and ``sent_hold`` still adds one gate to the stream's ready.
 
 Two queues in front of the window merge events that wait:
 

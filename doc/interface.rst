@@ -1409,12 +1409,16 @@ the run of its own packet and then for its QP's two cycles, and runs are
 taken in those cycles, so at full load the balance can sit at -16. The sent
 queue therefore holds the scheduler's sent stream while the balance is at
 -16 and 4 or more ACKs wait in the ACK queue, and a full sent queue holds
-it as well. The sender is thus held to the rate at which the tracker takes
-ACK operations, and with one ACK entry per packet the ACK queue does not
-grow. A CE-marked one-packet message draws an ECN echo and the ACK that
-retires it, two entries for one packet. The balance then rises rather than
-falls, so under sustained marking at full load the ACK queue can still fill
-and hold the receive pipeline.
+it as well. The ACK queue also paces the stream, whatever the kind of the
+ACKs in it. While 10 or more ACKs wait, a first send is taken only for
+every two ACK operations the tracker takes (a credit of two operations,
+full while fewer than 10 wait), which covers an ECN echo beside every ACK.
+While 12 or more wait, no sent packet is taken. Each of these holds is
+lifted in the cycle after the tracker's result queues lacked room, because
+those queues drain through the scheduler, whose resends come back through
+the sent stream, so a hold never closes that loop. The ACK queue therefore
+reaches its verdict hold only while the sent stream is held, with the ACKs
+of packets sent before.
 
 A peer that floods ACKs still leaves a sent run one operation in every 18 or
 fewer, or every 27 with expiries. An operation that the tracker can take (its

@@ -198,9 +198,12 @@ Open faults and limits
   not for a sent event that a full sent queue holds in the scheduler's
   stream. Such an ACK has its PSN beyond ``next`` and is dropped
   (``ACK_WINDOW``), and the messages it covers wait for a later ACK or the
-  timeout. It needs the queue full for longer than a round trip, which no
-  test reached (the sent queue held at most 9 of its 16 entries in
-  ``small_msg_rate_peer``).
+  timeout. It needs the stream held for longer than a round trip. The sent
+  queue held at most 9 of its 16 entries in ``small_msg_rate_peer``, but the
+  ACK queue's hold of the stream lasted up to 55 cycles in ``ecn_ack_half``,
+  and a probe saw up to 13 ACKs arrive ahead of their packet's sent event in
+  one run. In every run the sent run was taken before its ACK, so none was
+  dropped.
 - ``ACK_WINDOW`` does not count a plain ACK behind ``una`` that a later plain
   ACK of its QP merges into at the tracker's intake (a later PSN and a credit
   at or after its own). The count is a lower bound under reordering, and
@@ -208,11 +211,14 @@ Open faults and limits
 - The reach table in front of the ACK queue holds 16 QPs. With more QPs
   sending in turn it replaces every entry before its ACKs return, so no ACK
   merges (``ack_load_48`` and ``ack_load_64`` send 0.500 packets per cycle).
-- The tracker's balance counts one ACK operation per sent packet. A CE-marked
-  one-packet message draws an ECN echo and its retirement ACK, so under
-  sustained marking at full load the ACK queue can still fill, hold the
-  verdict stream and let the receive buffer drop frames (``NO_BUF``). No test
-  marks that many packets.
+- The ACK queue paces the sent stream from 10 waiting ACKs and holds it from
+  12, but the ACKs of packets already sent still arrive. With CE marks on a
+  fifth or half of the packets (the ``ecn_ack_*`` rows) the queue peaked at 16
+  to 19 entries, past the fill of 14 at which it holds the verdict stream.
+  No frame was dropped in the simulator, but in Verilator
+  ``ecn_ack_half_reduced`` dropped one ACK frame (``NO_BUF``) and fails.
+  Pacing from 8 ACKs kept the same peaks and cut ``small_msg_steady`` to
+  0.718 in the simulator.
 - The sent stream is held while the balance is at its bottom and four or more
   ACKs wait. In ``ack_load_reduced`` the ACK queue still peaked at 17
   entries, three past the fill at which it holds the verdict stream, so the
