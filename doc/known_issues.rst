@@ -32,6 +32,7 @@ Tests
 - test ``small_msg_steady`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.737 first packets per cycle at seed 1.
 - test ``small_msg_steady2`` in simulator, failing with ``packets per cycle, at least 0.9 required``: as small_msg_steady with an ACK for every second packet, 0.749 first packets per cycle at seed 1.
 - test ``small_msg_steady2`` in verilator, failing with ``packets per cycle, at least 0.9 required``: 0.744 first packets per cycle at seed 1.
+- test ``ecn_ack_half_reduced`` in verilator, failing with ``DROP_NO_BUF counted``: at the reduced sizes, with half of the one-beat Writes of ten QPs CE-marked, the ACKs of packets sent before the ACK queue's hold of the sent stream still fill the queue past its verdict hold, and the receive buffer drops one ACK frame at seed 1 (none in the simulator), see Open faults and limits.
 - test ``reset_outputs`` in verilator, failing with ``in the access phase of the first APB read after reset``: in Verilator the test's own waits before the first APB read after a reset end early, so at the falling edge where it samples ``pready`` it still sees ``rst_n`` and ``psel`` low. This is a fault of the test, not traced further; the simulator runs the whole test in CI and it passes there.
 
 Targets
