@@ -365,9 +365,8 @@ Losses and ECN echoes strike the path, and a path at the strike limit is
 excluded until a probe on it is answered.
 
 A loss is charged to the path of the PSN's first transmission. The selector
-keeps the usable set before the last change and the first PSN looked up after
-it, and forwards the PSNs looked up while the new set is being written, so
-the boundary is exact. A third set is not kept, and a loss of a PSN sent before
+keeps the usable set before the last change and the PSN after the newest
+first transmission looked up under it, so the boundary is exact. A third set is not kept, and a loss of a PSN sent before
 two changes is reported on the rate hook but strikes nothing, which stops one
 wrong strike from spreading to further paths. The scan drops the older set
 once 256 PSNs have been sent since the change.
@@ -377,10 +376,9 @@ the state RAMs. The lookup RAM still returns the old word in that cycle, so
 the new set is also held in a register, and a lookup of the same QP in the
 write cycle picks from the register. The last lookup under the old set is
 therefore at least one cycle before the write, and the epoch is built from
-registered PSNs only. An earlier form gave the write-cycle lookup the old set
-and took its PSN straight from the lookup port into the state RAM's write
-data, which missed setup by 262.6 ps in the full-size layout. The scan's
-check of 256 PSNs likewise counts lookups up to the cycle before its write.
+registered PSNs of first transmissions only, so no port reaches the state
+RAM's write data. Resend lookups are not counted. The scan's check of 256
+PSNs likewise counts first transmissions up to the cycle before its write.
 
 The send window takes one operation per cycle, and an operation can carry
 several events of one QP. Admission keeps two small counters. One counts the
@@ -408,8 +406,11 @@ rises, and the hold above never sets. The flop is therefore also set from
 the ACK queue's fill, whatever the ACKs in it. From 10 queued ACKs a 2-bit
 credit counts the ACK operations taken, and a first send passes only when
 two have been taken since the last one. From 12 the stream is held. Every
-term is masked while the window's result queues lack room, because those
-queues drain through the scheduler, whose resends wait in the same stream.
+term is masked in the cycle after any of the window's result queues lacked
+room, because the resend queue drains through the scheduler, whose resends
+wait in the same stream. The mask covers the other result queues too, so
+while one of them is full the ACK queue can reach its verdict hold with the
+stream open.
 The credit is updated from the window's ACK pick and the stream's
 handshake, and ``sent_hold`` still adds one gate to the stream's ready.
 

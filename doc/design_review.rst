@@ -1188,3 +1188,69 @@ fetched ahead, was read in the same way. That review found four major faults
 second burst opening ahead of the first, and the generation of WQEs opened
 after a move to ERROR), so the change was not taken into the design (Known
 issues).
+
+Review of the ACK queue's pacing and the path selector's set write
+------------------------------------------------------------------
+
+Two changes were read by a reviewer with only the specification and the
+change: the pacing of the sent stream by the ACK queue's fill, and the
+path selector's new set taking effect in its write cycle. Every row below is
+open unless its fix says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 36 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The completion tracker holds the batch queue, so no ACK operation is
+       taken. The hold is lifted the cycle after, first sends go on, and
+       their ACKs take the ACK queue to its verdict hold with the stream
+       open.
+     - major
+     - Not fixed in the RTL. The Tracker event rate text now says that any
+       full result queue lifts the holds (Known issues).
+     - none yet (a unit case with the batch output held)
+   * - One peer QP floods SACK ACKs or echoes. The ACK queue stays at 12 or
+       more and the result queues have room, so no first send of any QP is
+       taken while the flood lasts.
+     - major
+     - Not fixed. The flood bound of Tracker event rate now applies only
+       while fewer than 12 ACKs wait (Known issues).
+     - none yet (a top-level flood of SACK ACKs on one QP)
+   * - The ACK queue's fill moves between 9 and 10, so the credit refills
+       and a first send passes after one ACK operation.
+     - minor
+     - The text states that the credit refills whenever fewer than 10 wait.
+     - ``ecn_ack_load_48``, ``ecn_ack_half`` (no drop at full size)
+   * - ACKs of packets already sent, GAP NACKs and the answers to resends
+       take ACK entries without credit, so the queue still reaches its
+       verdict hold.
+     - minor
+     - Stated under Tracker event rate. ``ecn_ack_half_reduced`` drops one
+       ACK frame in Verilator (Known issues).
+     - ``ecn_ack_half_reduced``
+   * - Which holds the result queues lift, and whether a resend at the head
+       waits, was not stated.
+     - minor
+     - Every hold is lifted, as stated. Resends are held with the stream.
+     - unit ``retx`` (``test_echo_load``)
+   * - The architecture's older paragraph still described the forward of
+       lookups in the write cycle.
+     - minor
+     - Rewritten to the epoch of the newest first transmission.
+     - document only
+   * - A resend looked up just before the set write would build the epoch.
+     - minor
+     - None needed. Only first transmissions build the epoch and count
+       toward the scan's 256, now stated in the Architecture notes.
+     - unit ``path_sel``
+   * - The order of the set write and the excluding event on the rate hook
+       is not given.
+     - minor
+     - Not changed. The set is written no later than the event is
+       presented, and the text does not say so yet.
+     - ``path_exclude``
+

@@ -1410,18 +1410,19 @@ taken in those cycles, so at full load the balance can sit at -16. The sent
 queue therefore holds the scheduler's sent stream while the balance is at
 -16 and 4 or more ACKs wait in the ACK queue, and a full sent queue holds
 it as well. The ACK queue also paces the stream, whatever the kind of the
-ACKs in it. While 10 or more ACKs wait, a first send is taken only for
-every two ACK operations the tracker takes (a credit of two operations,
-full while fewer than 10 wait), which covers an ECN echo beside every ACK.
-While 12 or more wait, no sent packet is taken. Each of these holds is
-lifted in the cycle after the tracker's result queues lacked room, because
-those queues drain through the scheduler, whose resends come back through
-the sent stream, so a hold never closes that loop. The ACK queue therefore
-reaches its verdict hold only while the sent stream is held, with the ACKs
-of packets sent before.
+ACKs in it. While 10 or more ACKs wait, a first send is taken only after two
+ACK operations since the last one (a credit of two operations, refilled
+whenever fewer than 10 wait), so a packet can draw an ECN echo beside its
+ACK. While 12 or more wait, no sent packet is taken. Every one of these
+holds is lifted in the cycle after any result queue of the tracker lacked
+room, because the resend queue drains through the scheduler, whose resends
+come back through the sent stream. The pacing acts only on new sends, so
+the ACKs of packets already sent, GAP NACKs and the answers to resends can
+still take the ACK queue to its verdict hold, and so can ACKs that wait
+while a result queue other than the resend queue is full.
 
-A peer that floods ACKs still leaves a sent run one operation in every 18 or
-fewer, or every 27 with expiries. An operation that the tracker can take (its
+While fewer than 12 ACKs wait, a peer that floods ACKs still leaves a sent
+run one operation in every 18 or fewer, or every 27 with expiries. An operation that the tracker can take (its
 QP has no operation in the last two cycles and its results have room) is
 passed over by at most two operations of other kinds if it is an expiry, 25
 if it is an ACK and 26 if it is a sent run. While ACKs or sent runs wait,

@@ -212,6 +212,15 @@ Open faults and limits
 - The reach table in front of the ACK queue holds 16 QPs. With more QPs
   sending in turn it replaces every entry before its ACKs return, so no ACK
   merges (``ack_load_48`` and ``ack_load_64`` send 0.500 packets per cycle).
+- Any full result queue of the tracker lifts the sent stream's holds in the
+  next cycle, not only the resend queue that drains through the scheduler.
+  While the completion tracker holds the batch queue, first sends go on and
+  their ACKs can take the ACK queue to its verdict hold with the stream open.
+  This was found by review and not tested.
+- A peer QP that floods SACK ACKs or ECN echoes keeps 12 or more ACKs
+  waiting, and the sent stream is then held for every QP while the flood
+  lasts, where before the receive pipeline was held instead. This was found
+  by review and not tested.
 - The ACK queue paces the sent stream from 10 waiting ACKs and holds it from
   12, but the ACKs of packets already sent still arrive. With CE marks on a
   fifth or half of the packets (the ``ecn_ack_*`` rows) the queue peaked at 16
