@@ -78,6 +78,7 @@ elab: check-tools
 	$(ELAB_RUN) 2>&1 | tee $(OUT)/elab/elab.log; test $${PIPESTATUS[0]} -eq 0
 
 # SYNTHESIS AND TIMING AT FULL SIZE, outside CI
+# Fails when the clock is missed before placement.
 synth: check-tools
 	$(SYNTH_RUN)
 
@@ -90,9 +91,10 @@ netlist: check-tools
 # LAYOUT UNIT BY UNIT, outside CI
 # Each unit is synthesized and taken through the stock OpenROAD flow by the router at the slow
 # and fast corners, and its routed netlist is proved equal to its RTL. The sizes of each unit
-# are set in syn/pnr/config.mk. The summary fails on a unit that misses or left no figures.
+# are set in syn/pnr/config.mk. Units run side by side, the largest first, as many at a time
+# as the cores and memory allow. The summary fails on a unit that misses or left no figures.
 # The netlist simulation of the reduced top runs after the units.
-PNR_UNITS ?= rx_psn crc32c path_sel ack_gen csr csr_cmd csr_err axi_port rx_parse tx_build cmpl retx place qp_ctx tx_sched_engine tx_sched
+PNR_UNITS ?= tx_sched place tx_build retx rx_parse path_sel tx_sched_engine cmpl qp_ctx axi_port csr csr_cmd crc32c ack_gen csr_err rx_psn
 pnr: check-tools
 	@mkdir -p $(OUT)/pnr; status=0; \
 	$(PNR_RUN) $(PNR_UNITS) || status=1; \
