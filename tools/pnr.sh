@@ -26,6 +26,10 @@ fi
 # bound the scheduler's tree spread its latencies over 412 ps and cost 160 ps of setup.
 # The other two arguments are the flow's defaults, which CTS_ARGS replaces.
 export CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 100"
+# Synthesis leaves out the rewrites that are hardest to prove for these units. Without it the
+# scheduler's proof stayed open on the next states of its FIFO counts and pointers until the
+# budget ran out, for the synthesized netlist as for the routed one.
+provable_units=" tx_sched "
 router=$(command -v laypnr) || { echo "pnr: missing tool laypnr" >&2; exit 1; }
 for tool in gatesyn eqcheck make; do
   command -v $tool >/dev/null || { echo "pnr: missing tool $tool" >&2; exit 1; }
@@ -58,7 +62,8 @@ run_unit() {
   libs=$(flow_var WC_NLDM_LIB_FILES)
   macro_libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/fake{ram,regfile}*.lib)
   [[ -n $top && -n $files && -n $libs ]] || { echo "pnr: $unit: flow settings not read" >&2; return 1; }
-  local lib_args=() param_args=()
+  local lib_args=() param_args=() synth_args=()
+  [[ $provable_units == *" $unit "* ]] && synth_args+=(--provable)
   for lib in $libs $macro_libs; do
     lib_args+=(--lib "$lib")
   done
@@ -77,7 +82,7 @@ run_unit() {
     echo "pnr: $unit: synthesis of $top ${params:-at full size}"
     gatesyn --top "$top" -D JSL_RAM_MACROS "${param_args[@]}" "${lib_args[@]}" \
       --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-      --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --keep-macros --threads "$cores" \
+      --sdc "$root/syn/pnr/jsl_unit.sdc" --same-polarity --keep-macros "${synth_args[@]}" --threads "$cores" \
       --stages "$dir/eq/in/stages" --stat "$dir/synth/stat.txt" -o "$dir/synth/$unit.v" $files \
       > "$dir/synth/synth.log" 2>&1 || {
         tail -20 "$dir/synth/synth.log" >&2; echo "pnr: $unit: synthesis failed" >&2; return 1; }
