@@ -90,6 +90,12 @@ UNIT_TOP_tx_sched         = jsl_tx_sched_flat
 UNIT_DIRS_tx_sched        = tx_sched
 UNIT_PARAMS_tx_sched      = QPS=16 RDJOBS=16
 
+# With a 2 um halo the scheduler's WQE store macros sat beside the die edge where its
+# thousands of port pins come in, and the router left shorts there or could not route it.
+ifeq ($(UNIT),tx_sched)
+  export MACRO_PLACE_HALO ?= 5 5
+endif
+
 UNIT_TOP_tx_sched_engine    = jsl_tx_sched_engine_flat
 UNIT_DIRS_tx_sched_engine   = tx_sched
 UNIT_PARAMS_tx_sched_engine = QPS=256
