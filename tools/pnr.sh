@@ -15,11 +15,11 @@ config=$root/syn/pnr/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}/Makefile
 cores=${NUM_CORES:-2}
 proof_budget=${PNR_PROOF_BUDGET:-1800}
-# One job needs NUM_CORES threads and up to 8 GiB (the scheduler's proof took about 5 GiB).
+# A job needs NUM_CORES threads and up to 5 GiB, and the scheduler's proof up to 10 GiB.
 if [[ -z ${PNR_JOBS:-} ]]; then
   mem_gib=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
   PNR_JOBS=$(( $(nproc) / cores ))
-  (( mem_gib / 8 < PNR_JOBS )) && PNR_JOBS=$(( mem_gib / 8 ))
+  (( 1 + (mem_gib - 10) / 5 < PNR_JOBS )) && PNR_JOBS=$(( 1 + (mem_gib - 10) / 5 ))
   (( PNR_JOBS < 1 )) && PNR_JOBS=1
 fi
 # laypnr's clock tree builder leaves the skew unbounded unless -max_skew is given; without a
