@@ -14,7 +14,7 @@ out=$(cd "$out" && pwd -P)
 config=$root/syn/pnr/config.mk
 flow=${FLOW_HOME:?FLOW_HOME is not set}/Makefile
 cores=${NUM_CORES:-2}
-proof_budget=${PNR_PROOF_BUDGET:-1800}
+proof_budget=${PNR_PROOF_BUDGET:-3600}
 # A job needs NUM_CORES threads and up to 5 GiB, and the scheduler's proof up to 10 GiB.
 if [[ -z ${PNR_JOBS:-} ]]; then
   mem_gib=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
