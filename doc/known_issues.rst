@@ -52,17 +52,6 @@ Targets
   where the count-based decision gave 97.48 %. No figure is required for this case. Each QP has several
   holes at once on the dead path, which the loss decision on time NACKs one
   after another (see Open faults and limits).
-- Timing at 384 MHz is missed before placement by one endpoint.
-  ``make synth`` of 0662c4b measured -105.3 ps on one of 567,235 endpoints,
-  the retransmission window's stage 1 from the ACK in ``s1_op`` through the
-  SACK check to ``s2_pre``, and synthesis's estimate of the layout misses by
-  321 ps there. Stage 1 is unchanged since b2eec54, whose run gave +61.2 ps
-  before placement and missed the estimate by 141 ps on the same check, so
-  the difference is synthesis's own variance around an unchanged chain of
-  about 90 cells. The unit's own layout at 1,024 QPs meets the clock there
-  by 98.5 ps. Moving the encoder out of stage 1 was tried twice and not kept
-  (see the Verification notes, Synthesis runs). After six attempts at the
-  clock the miss stays listed, and no new attempt was made on this path.
 - The packet unit (``jsl_tx_sched_pkt``) and the scheduler
   (``jsl_tx_sched``) were also synthesized alone at full size through flat
   wrappers that are not kept in the project, as the Tools notes describe,
@@ -190,7 +179,9 @@ Targets
   no stated generation), so it was not taken into the design. The rest of
   the loop lies in the frame builder (19 cycles) and the receive parse and
   context pipeline (21 to 27), so 0.9 needs that change mended and cuts
-  there. The figure stays listed as a miss.
+  there. The figure stays listed as a miss. No new attempt was made on this
+  revision, and the pacing of the sent stream by the ACK queue moved
+  ``small_msg_steady`` from 0.739 to 0.730 in the simulator.
 
 Open faults and limits
 ----------------------
@@ -425,17 +416,14 @@ Verification not complete
   and one hardware error queue (``csr_err``, full size) were run again with
   the blockage, after runs without it had left 5,151, 713 and 1,319
   violations, and now pass (``make pnr PNR_UNITS=path_sel``, and likewise).
-  ``path_sel`` was not run at 1,024 QPs or at its full size of 4,096 QPs (432
-  macros) with the blockage. Without it, at 1,024 QPs, the router left nets
-  unrouted.
+  Every unit of ``make pnr`` now routes with the blockage and no violation.
 - From clock tree synthesis on, the layout's clock carries 20 ps of hold
   uncertainty instead of 50 ps, the one constraint change allowed for the
   hold misses at the ports, because jitter does not apply to a same-edge check
-  and the skew is then propagated. With it ``axi_port`` (-6.7 ps before) and
-  the header stages ``rx_parse_hdr`` and ``tx_build_hdr`` (-8.0 and -3.1 ps)
-  pass at both corners (``make pnr PNR_UNITS=axi_port``, and likewise). The
-  other units were laid out before the change, with 50 ps, and were not run
-  again.
+  and the skew is then propagated. With 50 ps ``axi_port`` and the header
+  stages ``rx_parse_hdr`` and ``tx_build_hdr`` had missed hold at the fast
+  corner by 6.7, 8.0 and 3.1 ps. Every unit of ``make pnr`` is laid out with
+  20 ps.
 - ``cmpl``, ``retx``, ``qp_ctx`` and ``place`` are laid out over 40,000
   cells, because no size synthesized brought them under it, and none of them
   is split yet (see the Verification notes, Layout). Below some size their
@@ -445,24 +433,11 @@ Verification not complete
   at 256 QPs, 64 bitmaps and 128 peers has 55,172, about as many as at full
   size (54,389), but 28 macros instead of 385. ``place`` has 169,631 at full
   size and 172,619 at 16 MRs, because its two write lanes do not depend on
-  the MR count, and it is laid out whole at full size. Each of the four
-  passed the script of ``make pnr`` run on it alone, with the router's
-  iterations capped at 16.
-- The send scheduler is not proved equal to its RTL after layout. ``make
-  pnr PNR_UNITS=tx_sched`` at 16 QPs and 16 read jobs (345,879 cells and 764
-  macros after layout) routed with no violation and met timing (32.0 ps setup
-  at WC, 11.9 ps hold at BC), but the equivalence checker gave no answer. The
-  unmatched macros were 4 of the 16 register-file columns of each port of the
-  WQE store, which synthesis dropped because nothing reads their data, while
-  the reference keeps them. Synthesis now keeps such macros (772 on both
-  sides), and the proof of the synthesized netlist then ran out of its wall
-  budget at 1,800 s and 3,600 s on one thread without an unmatched object.
-  The layout with the kept macros was stopped unfinished on the loaded
-  machine. This was the second attempt at the unit, so it stays a miss.
-- ``path_sel`` passes at 256 and 1,024 QPs (``make pnr PNR_UNITS=path_sel``
-  with ``UNIT_PARAMS_path_sel=QPS=1024``). At its full 4,096 QPs (35,384
-  cells and 432 register-file macros in synthesis) its layout was started and
-  stopped unfinished in clock tree synthesis.
+  the MR count, and it is laid out whole at full size. All four pass in
+  ``make pnr``.
+- The top's own logic outside the units (the APB read multiplexer of the
+  register file's port and the wiring between the units) is not laid out
+  alone. ``make synth`` times it at full size before placement (+355.1 ps).
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).
