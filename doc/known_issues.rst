@@ -438,6 +438,17 @@ Verification not complete
 - The top's own logic outside the units (the APB read multiplexer of the
   register file's port and the wiring between the units) is not laid out
   alone. ``make synth`` times it at full size before placement (+355.1 ps).
+- The send scheduler is not proved equal to its RTL after layout, so
+  ``make pnr`` fails. At 16 QPs and 16 read jobs it routes with no violation
+  and meets timing (47.0 ps setup at WC, 14.7 ps hold at BC), and its
+  synthesized netlist was proved in about 25 minutes, but the proof of the
+  routed netlist in ``make pnr`` ended without an answer after 33 minutes
+  ("no relation between the registers was found"). The disk was full during
+  that run, and this was not traced further.
+- Plain ``make pnr`` of this revision stopped six small units
+  (``csr``, ``csr_cmd``, ``crc32c``, ``ack_gen``, ``csr_err``, ``rx_psn``)
+  for lack of disk space; they passed with the same script and settings on
+  the revision before.
 - The review of the architecture changes before this revision was made by
   reading the RTL, and its findings marked open stay open (see the Design review
   document).

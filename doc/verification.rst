@@ -1027,7 +1027,7 @@ Layout
 ------
 
 ``make pnr`` takes the units through synthesis and the stock OpenROAD flow
-for ASAP7 one at a time, outside CI. One flow configuration
+for ASAP7 side by side, outside CI. One flow configuration
 (``syn/pnr/config.mk``) and one constraint file (``syn/pnr/jsl_unit.sdc``)
 serve every unit. ``UNIT`` chooses the top, the sources and the sizes, and
 units with interface ports are laid out through a flat wrapper in
@@ -1042,7 +1042,9 @@ because jitter does not apply to a same-edge check and the skew is then
 propagated. The reset is left out of timing until the floorplan is
 done and is timed from placement on, once its tree is built. The macros that
 the netlist uses are read as ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
-with a 2 um halo. Before global routing, a hook
+with a 2 um halo, and 5 um for the path selector and the scheduler, whose
+macros otherwise left too few tracks to the die edge. The clock tree's skew
+is bounded at 100 ps. Before global routing, a hook
 (``syn/pnr/macro_pin_access.tcl``) gives the register-file macros an M4
 blockage over their whole area, as the platform's RAM views have. Their own
 views block M4 only from 100 nm inside the pin edge, and the router then took
@@ -1238,11 +1240,72 @@ QPs came to 120,174 cells after layout, against 141,589 in its layout on
 0258d06, which had 50 ps of hold uncertainty after the clock tree. Where
 the difference lies was not traced.
 
-``make pnr`` with its default unit list does not pass. The figures are in
-the README.
+Layout runs of this revision
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units were first laid out with the flow settings of the revision before,
+except that the clock tree's skew was bounded. Without the bound the router's
+tree builder had spread the scheduler's clock latencies from 804 to 1,216 ps
+(412 ps of skew), and the unit missed setup by 160.2 ps on 557 writes of the
+fetch serializer into the engine's lane RAMs, on its job queue entries and on
+port paths. With ``-max_skew 100`` the same netlist's tree spans 773 to 862 ps
+and the unit meets setup by 62.7 ps (hold 15.0 ps). The twelve units whose
+RTL this revision does not change then passed on the first run.
+
+- ``tx_sched_engine`` at 256 QPs still missed setup by 13.6 ps at the slow
+  corner on ``pkt[67]`` to ``pkt[79]``, from a lane PSN RAM read through the
+  resend decision's subtract, shift, payload subtract and priority chain. The
+  decision now evaluates the lanes and jobs in parallel with a one-hot pick and
+  gets the payload and the last-packet test from compares of sums. The
+  equivalence checker proved the new decision equal to the old one at 16 and
+  256 QPs in both directions, and found a planted fault in a control run. The
+  engine then met setup by 63.9 ps.
+- ``path_sel`` at its full 4,096 QPs failed global routing with the 2 um
+  halo (2,781 nets across an edge of 2,176 tracks between macros and the die
+  edge). With 5 um it routed clean and missed setup by 262.6 ps, and at 35 %
+  utilization by 283.6 ps, on the path from the lookup port through the
+  same-cycle forward of the newest PSN into the QP RAM's write data at all 32
+  macro rows. The lookup now takes the new set in its write cycle through a
+  register beside the lookup RAM, so the epoch comes from registered PSNs,
+  and the unit met setup by 129.6 ps.
+- ``tx_sched`` with the new decision left 25 shorts on M6 beside a WQE store
+  macro at the die edge, and a second detailed route kept 25. The proof of the
+  scheduler stayed open: 1,800 s with four threads on the routed netlist,
+  2,700 s with four threads on the synthesized netlist, where the log showed
+  4,724 open goals in one step of the synthesis stages (FIFO counts, read
+  pointers and entries of the packet unit, the chunk queue and the ready
+  queue, and the lane stores' write data), and ``eqcheck open`` listed 3,359
+  open points. Synthesis with the rewrites that are hardest to prove left out
+  gave a netlist that was proved in about 25 minutes with three threads. With
+  that netlist and the 2 um halo global routing overflowed, and with 5 um the
+  unit routed clean and met setup by 47.0 ps (hold 20.3 ps at WC, 14.7 ps at
+  BC).
+- ``retx`` with the new stage 1 and the ACK queue's pacing met setup by 172.2
+  ps at 1,024 QPs.
+
+Plain ``make pnr`` on a clean clone of 6f4410c took 98 minutes with three
+units at a time beside ``.ci/run``. Ten units passed with the figures of the
+README, and ``make netlist`` passed. The disk filled late in the run, so
+``csr``, ``csr_cmd``, ``crc32c``, ``ack_gen``, ``csr_err`` and ``rx_psn``
+stopped for lack of space; each had passed with the same script and settings
+on a2e8148. The scheduler's proof of its routed netlist ended with exit 2 after
+33 minutes of its 3,600 s budget (no relation found between the registers),
+where the proof of its synthesized netlist had passed in about 25 minutes, so
+the target fails. Whether the full disk played a part was not traced.
 
 Synthesis runs
 --------------
+
+``make synth`` of 1a8c026, whose RTL is this revision's, met the clock before
+placement by 142.5 ps over 567,463 endpoints, and synthesis's estimate of the
+layout met it by 1 ps. Before the change of the tracker's stage 1, ``make synth``
+of 9e2b596 gave -105.3 ps on the SACK check, whose 43 cells in a row of the
+highest-bit encoder sat between the ACK's bitmap and ``s2_pre``. The check now
+compares the bitmap by blocks of 16 against the span, and the tracker
+synthesized alone gives it 1,104 ps of slack (185.6 ps before). The equivalence
+checker proved the new stage 1 equal to the old one at its ports at full size,
+and a planted one-character fault was found. ``make synth`` now fails on a
+negative worst slack or a failing endpoint.
 
 ``make synth`` of b2eec54 took 4 minutes for synthesis with six threads
 and half a minute for timing, on a machine running little else. It

@@ -68,8 +68,9 @@ header for software is `sw/include/jsl_regs.h`.
   waiting plain ACKs of a QP as one, and an ACK waits for the queued sent runs of its QP.
   Only plain ACKs in reach of the QP's last sent PSN merge, so a forged ACK outside the
   window never changes a real one. ACKs and sent runs are picked by a balance of ACK
-  operations and sent packets, and the timer wheel moves a QP only when its deadline
-  comes earlier.
+  operations and sent packets, the sent stream is paced by the fill of the ACK queue whatever
+  the kind of the ACKs in it, and the timer wheel moves a QP only when its deadline comes
+  earlier.
 - Path selection over a 32-path mask per QP with a QPN hash that spreads any stride, ECN echo
   per mark and a rate hook queue with a drop counter.
 - Host error responses on every client end in a defined QP state, CQE status or error
@@ -106,34 +107,36 @@ The test command is `make ci`; `.ci/run` installs packages and calls it.
 ## Measured results
 
 Figures are printed by the tests as `FIGURE` lines; each names the make target that measured it.
-They come from `.ci/run` of 0662c4b, whose RTL and tests are this revision's (Verilator, seed 1),
+They come from `.ci/run` of b986f04, whose RTL and tests are this revision's (Verilator, seed 1),
 unless the simulator is named.
 
 | figure | requirement | measured | target |
 |---|---|---|---|
-| goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.48 % | `make test ONLY=goodput` |
+| goodput, 64 KB Writes on 64 QPs over 16 paths, reordering up to 128 deep, 1 us host latency | at least 93 % of 400 Gb/s | 97.49 % | `make test ONLY=goodput` |
 | the same with every QP starting at the same PSN | at least 93 % | 97.48 % | `make test ONLY=goodput_same_psn` |
 | CQE latency from the last write response | at most 48 cycles | 27 cycles, 28 in the simulator | `make test ONLY=cqe_latency` |
-| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles, 26 in the simulator | `make test ONLY=cqe_latency_storm` |
-| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (50 lost, 50 resent, 46 on a GAP NACK and 4 by timeout) | `make test ONLY=loss_figure` |
+| CQE latency beside a storm of one-beat Writes | at most 48 cycles | 28 cycles, 30 in the simulator | `make test ONLY=cqe_latency_storm` |
+| retransmitted data packets per lost one under 1 % loss | at most 1.2 | 1.000 (50 lost, 50 resent, 48 on a GAP NACK and 2 by timeout) | `make test ONLY=loss_figure` |
 | goodput under 1 % loss, share of the loss-free round | at least 85 % | 99.99 % | `make test ONLY=loss_figure` |
-| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.05 % of frames over 28 classes, no stray write, every cause matched (10.98 % over 31 classes in the simulator) | `make test ONLY=corrupt_ingress` |
-| goodput with one of 16 paths black-holed | none stated | 92.05 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
-| context pipeline probes per waiting hole, 256 holes at a reorder time of 16 us | one per hole (specification) | 0.99 on average, at most 1 | `make test ONLY=hole_probe_load` |
-| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.74 % of 400 Gb/s (89.95 % required) | `make test ONLY=hole_probe_load` |
-| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 381 cycles (bound 465) | `make test ONLY=mr_write_load` |
+| 10 % corrupted ingress over ten defect classes | no stray write, every drop counted | 11.10 % of frames over 29 classes, no stray write, every cause matched (11.03 % over 30 classes in the simulator) | `make test ONLY=corrupt_ingress` |
+| goodput with one of 16 paths black-holed | none stated | 93.19 % of 400 Gb/s | `make test ONLY=goodput_black_hole` |
+| context pipeline probes per waiting hole, 256 holes at a reorder time of 16 us | one per hole (specification) | 0.98 on average, at most 1 | `make test ONLY=hole_probe_load` |
+| goodput of 64 QPs beside those 256 holes | 93 % of the line the hole QPs leave | 92.18 % of 400 Gb/s (90.00 % required) | `make test ONLY=hole_probe_load` |
+| MR_WRITE from its command to done under receive bursts | within the specification's waits | at most 372 cycles (bound 465) | `make test ONLY=mr_write_load` |
 | scheduler alone, packets per cycle over ten QPs with acknowledgments fed directly, seeds 1 to 6 | at least 0.9 (specification) | 0.895, 0.920, 0.931, 0.923, 0.929, 0.892 (missed at seeds 1 and 6), 0.908 to 0.930 in the simulator | `make test ONLY=tx_sched_rate` |
 | one instance, packets per cycle over ten QPs of one-beat Writes against a peer model that ACKs every packet at once | at least 0.9 (specification) | 0.726, 0.724 in the simulator (missed) | `make test ONLY=small_msg_rate_peer` |
-| the same with 160 Writes per QP over shared CQs, 10 % to 80 % of the first sends | at least 0.9 (specification) | 0.733, 0.739 in the simulator (missed) | `make test ONLY=small_msg_steady` |
+| the same with 160 Writes per QP over shared CQs, 10 % to 80 % of the first sends | at least 0.9 (specification) | 0.733, 0.730 in the simulator (missed) | `make test ONLY=small_msg_steady` |
 | the same with an ACK every second packet | at least 0.9 (specification) | 0.755, 0.754 in the simulator (missed) | `make test ONLY=small_msg_steady2` |
-| the same with an ACK every eighth packet | at least 0.9 (specification) | 0.644, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
-| the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.454, 0.457 in the simulator (missed) | `make test ONLY=small_msg_rate` |
+| the same with an ACK every eighth packet | at least 0.9 (specification) | 0.645, 0.625 in the simulator (missed) | `make test ONLY=small_msg_rate_peer8` |
+| the same with instance B as the peer, the ACK after B's placement and retirement | at least 0.9 (specification) | 0.449, 0.447 in the simulator (missed) | `make test ONLY=small_msg_rate` |
+| 48 QPs of one-beat Writes, one packet in five CE-marked, the peer answering a marked packet with an ECN echo beside its ACK | no frame dropped, no resend, one ECN event per echo (specification) | 286 events for 286 echoes, no drop, no timeout | `make test ONLY=ecn_ack_load_48` |
+| ten QPs of 80 such Writes with half of the packets marked | as above | 399 events for 399 echoes, no drop, no timeout; at the reduced sizes one ACK frame dropped in Verilator (missed) | `make test ONLY=ecn_ack_half` |
 | line and branch coverage | at least 90 % each | 99.0 % lines, 98.0 % branches, 84 of 84 cover points, over the tests that passed in Verilator | `make coverage` after `make test COVERAGE=1` |
-| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | -105.3 ps on one endpoint of 567,235, the tracker's stage 1 SACK check (missed); synthesis's estimate of the layout misses by 321 ps there | `make synth` |
+| worst setup slack at 384 MHz, slow corner, before placement | at least 0 | +142.5 ps, no failing endpoint of 567,463; synthesis's estimate of the layout meets the clock by 1 ps | `make synth` |
 
 The goodput ceiling for 4 KB payloads on IPv4 is 4096 / 4202 bytes on the wire, 97.48 %.
-`make synth` reported 1,478,877 cells, 272,902 flops, 3,419 RAM macros and
-1,408,664.6 um2 of cell area, 1,206,269.0 um2 of it in macros, and prints the macro count of
+`make synth` reported 1,482,428 cells, 273,130 flops, 3,419 RAM macros and
+1,408,450.4 um2 of cell area, 1,206,269.0 um2 of it in macros, and prints the macro count of
 every array. The context pipeline's configuration, reorder and peer tables, the MR table, the
 builder's peer table and the large RAM-backed FIFOs are on single-port RAMs, and every other
 array is read and written in one cycle and stays on register files. The RAM macro form
@@ -144,141 +147,107 @@ Longest path per unit before placement at the slow corner (`make synth`, slack i
 
 | unit | slack | start and end of the path |
 |---|---|---|
-| `retx` | -105.3 | window stage 1 ACK to the SACK check (missed) |
-| `tx_sched` | 39.2 | engine's WQE lane RAM row to the packet unit's job queue |
-| `path_sel` | 115.3 | packet unit's job queue pointer to the QP table |
-| `qp_ctx` | 124.8 | pipeline stage 1 to the flag request |
-| `csr` | 136.0 | error queue's input QP to its order count |
-| `place` | 166.2 | `m0_wready` to the write tokens |
-| `top` | 174.5 | `paddr` to `prdata` |
-| `rx_psn` | 190.1 | pipeline stage 7 to the bitmap request |
-| `cmpl` | 238.8 | retirement's pending item to its output queue |
-| `tx_build` | 492.3 | `tx_tready` to the beat queue's count |
-| `ack_gen` | 610.9 | first stage event to the ACK state RAM |
-| `axi_port` | 703.9 | `m1_wready` to the write user queue |
-| `crc32c` | 1056.8 | input end flag to the partial CRC |
-| `rx_parse` | 1083.3 | header queue's read pointer to the descriptor queue's count |
-
-The tracker's stage 1 is unchanged since b2eec54, which gave +67.8 ps on this path and
-+61.2 ps overall, so the miss is synthesis's variance around an unchanged path (Known issues).
+| `csr` | 142.5 | error queue's input QP to its order count |
+| `retx` | 301.1 | retransmit queue's pending mask to its run entries |
+| `tx_sched` | 332.1 | packet unit's released slot to the release order |
+| `place` | 333.9 | protection's read table row to the end check |
+| `top` | 355.1 | `paddr` to `prdata` |
+| `qp_ctx` | 415.9 | scheduler's job operation count to the configuration RAM |
+| `cmpl` | 430.7 | CQ producer index to the window RAM |
+| `path_sel` | 479.3 | lookup RAM to the path response |
+| `rx_psn` | 568.8 | pipeline stage 7 to the bitmap request |
+| `tx_build` | 636.3 | `tx_tready` to the beat queue's count |
+| `ack_gen` | 782.6 | hole timer queue's read pointer to its count |
+| `axi_port` | 907.2 | `m0_wready` to the write order count |
+| `crc32c` | 1072.9 | input end flag to the partial CRC |
+| `rx_parse` | 1100.5 | header queue's read pointer to the descriptor queue's count |
 
 Other checks of this revision:
 
-- `make test`: 141 tests in Verilator and 62 of them in the simulator (the unit tests, the proof
-  checkers, the top-level tests marked `@both` and those listed as failing in Verilator). In
-  `.ci/run` of b2eec54 194 runs passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs`
-  (Verilator), `small_msg_rate`, `small_msg_rate_peer` and `small_msg_rate_peer8` (both
-  simulators) failed as listed in the Known issues document, each with the failure text its line
-  names. Every test also ran in the simulator alone on this revision (141 runs, 138 passed and the
-  three small-message rate tests failed as listed).
-- `make netlist` passes on b2eec54: `write_single` on the RTL, on the netlist from drawn start
-  values, and on the netlist from x with every control output known after reset (3,691 cycles
-  of each instance).
-- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of b2eec54 29 were killed and row
+- `make test`: in `.ci/run` of b986f04, 159 runs in Verilator and 78 in the simulator (the unit
+  tests, the proof checkers, the top-level tests marked `@both` and those listed as failing in
+  Verilator). 223 passed, and `tx_sched_rate`, `tx_sched_rate_6`, `reset_outputs` and
+  `ecn_ack_half_reduced` (Verilator), and `small_msg_rate`, `small_msg_rate_peer`,
+  `small_msg_rate_peer8`, `small_msg_steady` and `small_msg_steady2` (both simulators) failed as
+  listed in the Known issues document, each with the failure text its line names.
+- `make netlist` runs as the last step of `make pnr` (see Layout of the units).
+- `make mutants`: 30 rows, run in the simulator. In `.ci/run` of b986f04 29 were killed and row
   32 survived, which the beat queue proof shows to be equivalent (see the Verification notes).
-- `make formal`: seven jobs pass in `.ci/run` of b2eec54, the protection check (bounded, 12 cycles), the PSN tracker
+- `make formal`: seven jobs pass in `.ci/run` of b986f04, the protection check (bounded, 12 cycles), the PSN tracker
   (bounded, 28 cycles), the completion tracker (bounded, 38 cycles), the retransmission tracker's
   resend path with sent runs of 1 to 8 packets (bounded, 5 and 12 cycles), the context pipeline
   against a serial copy (bounded, 30 cycles, three operations), the arbiter's wait bounds
   (unbounded, PDR) and the egress beat queue's room (unbounded, k-induction). What each leaves
   out is in the Verification notes.
-- `make model`: all ten configurations pass with two threads, among them four with the ACK
-  merge and the late record of sent runs at the sender (see the Verification notes).
-- `make synth` of b2eec54 meets the clock before placement (+61.2 ps). Two variants of the tracker
-  that found the highest SACKed offset outside its stage 1 were synthesized too and not kept (see
-  the Verification notes).
-- `.ci/run` on a clean clone of b2eec54 with an empty HOME took 19.0 minutes on eight cores,
-  beside `make netlist`. On two cores (`taskset -c 0,1`) `.ci/run` of d6f1e00, whose RTL and
-  tests are this revision's, passed in 61.8 minutes.
+- `make model`: all ten configurations passed with two threads on an earlier revision, among
+  them four with the ACK merge and the late record of sent runs at the sender (see the
+  Verification notes). The retry protocol is unchanged since, and the models were not run on
+  this revision.
+- `make synth` of 1a8c026, whose RTL is this revision's, passes: the clock is met before
+  placement by 142.5 ps (synthesis took 11 minutes with three threads beside layouts, timing
+  1.5 minutes). The tracker's stage 1 now checks the SACK bitmap by blocks against the span, with
+  no encoder chain, and the check has 1,104 ps of slack when the tracker is synthesized alone.
+- `.ci/run` on a clean clone of b986f04 with an empty HOME passed in 36 minutes on eight cores,
+  beside three layouts of `make pnr`. The two-core time was not measured on this revision, which
+  adds five top-level tests; `.ci/run` of d6f1e00 took 61.8 minutes on two cores.
 
 ### Layout of the units
 
 `make pnr` synthesizes each unit and takes it through the stock OpenROAD flow on ASAP7 at the
-slow (WC) and fast (BC) corners, then proves the routed netlist equal to the unit's RTL. One
-configuration and one constraint file in `syn/pnr/` serve every unit, and the unit's sizes are
-set there. A unit is taken whole while synthesis gives it under 40,000 cells. `cmpl`, `retx`,
-`qp_ctx` and `place` are over that at every size synthesized, so the first three are taken at
-the sizes that gave the fewest cells and `place` whole at full size (the sizes tried are in the
-Verification notes). Each row below was measured by the script of `make pnr` run on that unit
-alone (`make pnr PNR_UNITS=<unit>`), with the router's iterations capped at 16 (at 8 for
-`path_sel`, and at the flow's own limit for `crc32c`, `ack_gen`, `cmpl`, `csr`, `csr_cmd` and
-`rx_parse`).
-Cells are counted after layout, with the hold and port buffers, and without fill and tap cells.
-Slacks are in ps.
+slow (WC) and fast (BC) corners at 384 MHz, then proves the routed netlist equal to the unit's
+RTL, and finally runs `make netlist`. One configuration and one constraint file in `syn/pnr/`
+serve every unit, and the unit's sizes are set there. Units run side by side, and the target
+fails when any unit misses setup or hold at either corner, leaves a router DRC violation or an
+open net, or is not proved. Every unit of `jsl_top` is laid out:
+
+- Whole at full size, where synthesis gives it under 40,000 cells: `path_sel`, `ack_gen`,
+  `axi_port`, `rx_psn` and one hardware error queue of the register file (`csr_err`).
+- Whole at full size although over 40,000 cells: `place`, and `rx_parse` and `tx_build`, whose
+  2,048-bit beat and CRC-32C do not shrink with any size. The CRC-32C over 256 bytes is also
+  laid out alone (`crc32c`).
+- At reduced sizes, because they are over 40,000 cells at full size: `cmpl`, `retx` and `qp_ctx`
+  (with the PSN tracker) at the sizes that gave the fewest cells, the register file (`csr`) at
+  32 QPs with its command engine and error queues alone at 1,024 QPs (`csr_cmd`), and the send
+  scheduler (`tx_sched`) at 16 QPs and 16 read jobs with its engine alone at 256 QPs
+  (`tx_sched_engine`).
+
+The top's own logic outside the units (the APB read multiplexer and the wiring) is not laid out
+alone. The rows below were measured by the script of `make pnr` on the RTL and configuration of
+this revision, from the clock tree on with the skew bounded at 100 ps and 20 ps of hold
+uncertainty (the reasons are in the SDC and the Tools notes). Cells are counted after layout,
+without fill and tap cells. Slacks are in ps.
 
 | unit | sizes | cells | macros | setup WC | hold WC | setup BC | hold BC | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|---|
-| `crc32c` | 256 bytes | 37,462 | 0 | 1216.6 | 70.1 | 1468.3 | 14.0 | 0 | proved |
-| `axi_port` | full | 46,129 | 0 | 601.9 | 34.3 | 717.7 | 16.5 | 0 | proved |
-| `rx_psn` | full | 14,619 | 17 | 200.0 | 71.4 | 962.0 | 16.6 | 0 | proved |
-| `ack_gen` | full | 24,160 | 26 | 501.2 | 40.8 | 1072.5 | 16.1 | 0 | proved |
-| `cmpl` | 256 counters, 8 CQs, 16 QPs | 74,818 | 16 | 288.7 | 17.6 | 567.8 | 15.1 | 0 | proved |
-| `retx` | 1,024 QPs, 128 boards | 124,217 | 88 | 98.5 | 13.0 | 509.9 | 10.0 | 0 | proved |
-| `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 92,924 | 28 | 79.3 | 13.5 | 460.6 | 7.5 | 0 | proved |
-| `place` | full | 293,844 | 128 | 164.0 | 18.5 | 429.8 | 4.0 | 0 | proved |
-| `path_sel` | 1,024 QPs | 50,739 after global routing | 108 | 32.1 after global routing | not read | not read | 20.0 after global routing | 10,844 after 8 iterations, nets left unrouted, without the macro blockage (missed) | not run (no routed netlist) |
-| `path_sel` | 256 QPs | 36,378 after global routing | 27 | 22.8 after global routing | not read | not read | 20.0 after global routing | 3,453 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
-| `path_sel` | 256 QPs, core at 20 % | 35,786 | 27 | 54.9 after global routing | not read | not read | 20.0 after global routing | 5,151 after 8 iterations, every net routed (missed), without the macro blockage | proved |
-| `path_sel` | 256 QPs, core at 20 %, with the macro blockage | 35,792 | 27 | 89.6 | 43.9 | 533.9 | 16.9 | 0 | proved |
-| `path_sel` | 1,024 QPs, core at 20 %, with the macro blockage | 41,649 | 108 | 123.9 | 38.5 | 535.8 | 14.6 | 0 | proved |
-| `csr` | 32 QPs | 46,670 | 0 | 176.2 | 46.2 | 508.8 | 18.8 | 0 | proved |
-| `csr_cmd` | 1,024 QPs | 32,538 | 22 | 400.1 | 25.2 | 715.6 | 12.1 | 0 | proved |
-| `csr_err` | full | 26,470 | 14 | 928.6 | 86.1 | 1288.6 | 19.5 | 0 | proved |
-| `rx_parse` | full | 120,350 | 72 | 915.8 | 17.5 | 1284.4 | 11.9 | 0 | proved |
-| `rx_parse_hdr` | full | 17,214 | 0 | 1186.7 | 44.5 | 1474.0 | 17.6 | 0 | proved |
-| `tx_build_hdr` | full | 14,967 | 0 | 741.2 | 45.7 | 1233.1 | 18.3 | 0 | proved |
-| `tx_build` | full | 226,069 | 49 | 453.0 | 7.4 | 636.6 | 1.7 | 0 | proved |
-| `tx_sched_engine` | 256 QPs | 105,007 after global routing | 102 | -18.7 after global routing (missed), without the macro blockage | not read | not read | 20.0 after global routing | 14,999 after 8 iterations, nets left unrouted (missed), without the macro blockage | not run (no routed netlist) |
-| `tx_sched_engine` | 256 QPs, with the macro blockage | 105,115 | 102 | 10.4 | 37.7 | 441.9 | 9.5 | 0 | proved |
-| `tx_sched` | 16 QPs, 16 read jobs | 345,879 | 764 | 32.0 | 24.4 | 402.2 | 11.9 | 0 | undecided (missed) |
+| `tx_sched` | 16 QPs, 16 read jobs | 292,405 | 772 | 47.0 | 20.3 | 416.6 | 14.7 | 0 | undecided (missed) |
+| `place` | full | 215,644 | 128 | 403.2 | 16.7 | 617.6 | 7.8 | 0 | proved |
+| `tx_build` | full | 160,974 | 49 | 458.9 | 15.0 | 639.4 | 7.2 | 0 | proved |
+| `retx` | 1,024 QPs, 128 boards | 122,186 | 88 | 172.2 | 16.8 | 517.5 | 15.9 | 0 | proved |
+| `rx_parse` | full | 122,130 | 72 | 925.3 | 15.1 | 1292.1 | 10.6 | 0 | proved |
+| `path_sel` | full | 93,446 | 432 | 129.6 | 53.6 | 492.0 | 16.2 | 0 | proved |
+| `tx_sched_engine` | 256 QPs | 84,959 | 102 | 63.9 | 52.3 | 443.5 | 17.7 | 0 | proved |
+| `cmpl` | 256 counters, 8 CQs, 16 QPs | 71,498 | 16 | 298.2 | 31.7 | 575.2 | 14.4 | 0 | proved |
+| `qp_ctx` | 256 QPs, 64 bitmaps, 128 peers | 71,032 | 28 | 82.4 | 23.1 | 463.6 | 8.1 | 0 | proved |
+| `axi_port` | full | 47,250 | 0 | 587.8 | 41.6 | 711.8 | 19.3 | 0 | proved |
+| `csr` * | 32 QPs | 46,670 | 0 | 176.2 | 46.2 | 508.8 | 18.8 | 0 | proved |
+| `csr_cmd` * | 1,024 QPs | 32,573 | 22 | 409.2 | 41.0 | 717.4 | 16.2 | 0 | proved |
+| `crc32c` * | 256 bytes | 30,362 | 0 | 1269.6 | 41.4 | 1496.7 | 18.5 | 0 | proved |
+| `ack_gen` * | full | 21,403 | 26 | 624.1 | 38.6 | 1134.7 | 12.6 | 0 | proved |
+| `csr_err` * | full | 22,177 | 14 | 1023.2 | 32.5 | 1338.1 | 15.0 | 0 | proved |
+| `rx_psn` * | full | 13,015 | 17 | 244.2 | 32.1 | 982.9 | 16.5 | 0 | proved |
 
-Three units are over 40,000 cells at full size and were taken in parts first:
-
-- The register file (`csr`, 97,779 cells at full size) is taken whole at 32 QPs, where its
-  tables are flops (39,555 cells in synthesis). At 64 QPs it is 55,522 cells and at 1,024 QPs
-  49,784. Its command engine with the four error queues (`csr_cmd`, 26,279 cells at 1,024 QPs)
-  and one error queue at full size (`csr_err`, 20,306 cells) are taken alone, with their
-  tables in macros.
-- The receive parser (`rx_parse`, 80,985 cells in synthesis) and the frame builder (`tx_build`,
-  121,066) carry the 2,048-bit MAC beat through a CRC-32C over 256 bytes, and the builder also
-  through a 256-byte rotator. The beat width is a package constant, so no size brings them
-  under 40,000 cells. Their header stages (`rx_parse_hdr`, 12,884 cells, and `tx_build_hdr`,
-  10,771) were laid out alone first, beside the `crc32c` unit. Both units were then laid out
-  whole at full size, where they pass, although each header stage alone misses hold at the fast
-  corner by a few ps.
-- The send scheduler (`tx_sched`) came to 241,877 cells and 934 macros at 1,024 QPs. Its
-  payload buffer is 512 byte-wide RAMs, which are macros at 64 slots and banks of flops at 32
-  slots and fewer. Its engine alone (`tx_sched_engine`) came to 71,097 cells and 102 macros at
-  256 QPs, 75,644 and 218 at 1,024 QPs, and 126,597 at 16 QPs and 32 chunks, where its tables
-  are flops. The engine was laid out at 256 QPs, over the 40,000 cells, and passes with the
-  macro blockage. The whole scheduler at 16 QPs and 16 read jobs routes clean and meets timing
-  at both corners, but the equivalence checker gave no answer, because synthesis had dropped
-  register-file macros of the WQE fetch's store whose data nothing reads. Synthesis now keeps
-  them, and the proof of the synthesized netlist then ran out of its time budget; the layout
-  with the kept macros was not finished, so after two attempts the unit misses.
-
-The register-file macros get an M4 blockage over their whole area before global routing, as the
-platform's RAM views have. With it `rx_psn`, `ack_gen`, `cmpl`, `retx`, `qp_ctx` and `place`
-route with no violation, and so do `path_sel` at 256 QPs, `csr_cmd`, `csr_err` and
-`tx_sched_engine`, which were run again with it. The other `path_sel` rows and the first
-`tx_sched_engine` row were run before the blockage was added and keep the violations at the
-macros' pin edges, so their final report stops at extraction and their slacks are those after
-global routing. From clock tree synthesis on, the clock carries 20 ps of hold uncertainty instead
-of 50 ps, because jitter does not apply to a same-edge check and the skew is then propagated
-(the reason is in the SDC). With it `axi_port` and the two header stages pass, where they had
-missed hold at the fast corner by 6.7, 8.0 and 3.1 ps. The units laid out before that change
-kept 50 ps and were not run again.
-
-The unit whose RTL this revision changes, `retx`, was laid out again on this revision's RTL
-(from 9091267, whose RTL is this revision's), with 20 ps of hold uncertainty after the clock
-tree, and its row above is from that run. The `csr` and `csr_cmd` rows come from d5cc415 and
-07662a6, whose RTL of these units is this revision's. The `ack_gen`, `cmpl` and `rx_parse` rows come
-from the layout of f97cf09, whose RTL of these units is this revision's. The other rows and the
-`path_sel` row at 1,024 QPs were measured on the RTL of revision 0258d06, before later module
-splits. No earlier layout was patched, so no ECO script is kept.
-
-`make pnr` therefore does not pass on this revision (see the Known issues document). The
-tool steps are described in the Tools notes in `tools/`.
+The scheduler is synthesized for the proof with the rewrites that are hardest to prove left out
+(see the Tools notes), and the scheduler and the path selector place their macros with a 5 um
+halo, because with 2 um the router found too few tracks between the macros and the die edge.
+The rows come from plain `make pnr` on a clean clone of 6f4410c, whose RTL and layout settings
+are this revision's (98 minutes on eight cores, three units at a time, beside `.ci/run`). The
+disk filled during that run, and the six units marked * failed there for lack of space; their
+rows come from the same script on a2e8148, whose RTL of these units and whose settings for them
+are this revision's. `make netlist` passed in the same run (3,691 cycles out of reset of each
+instance checked, none with an unknown control output). The scheduler routes clean and meets
+timing, but its proof of the routed netlist ended without an answer after 33 minutes ("no
+relation between the registers was found"), while the same synthesis's netlist was proved before
+layout, so `make pnr` still fails (Known issues). No layout was patched, so no ECO script is kept.
 
 Known issues, missed targets and features not yet built are listed in the Known issues
 document in `doc/`.
