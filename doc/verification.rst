@@ -1248,7 +1248,7 @@ except that the clock tree's skew was bounded. Without the bound the router's
 tree builder had spread the scheduler's clock latencies from 804 to 1,216 ps
 (412 ps of skew), and the unit missed setup by 160.2 ps on 557 writes of the
 fetch serializer into the engine's lane RAMs, on its job queue entries and on
-port paths. With ``-max_skew 100`` the same netlist's tree spans 773 to 862 ps
+port paths. With the skew bounded at 100 ps the same netlist's tree spans 773 to 862 ps
 and the unit meets setup by 62.7 ps (hold 15.0 ps). The twelve units whose
 RTL this revision does not change then passed on the first run.
 
@@ -1274,7 +1274,7 @@ RTL this revision does not change then passed on the first run.
   2,700 s with four threads on the synthesized netlist, where the log showed
   4,724 open goals in one step of the synthesis stages (FIFO counts, read
   pointers and entries of the packet unit, the chunk queue and the ready
-  queue, and the lane stores' write data), and ``eqcheck open`` listed 3,359
+  queue, and the lane stores' write data), and the checker listed 3,359
   open points. Synthesis with the rewrites that are hardest to prove left out
   gave a netlist that was proved in about 25 minutes with three threads. With
   that netlist and the 2 um halo global routing overflowed, and with 5 um the
