@@ -19,11 +19,9 @@ UNIT_TOP_path_sel     = jsl_path_sel_flat
 UNIT_DIRS_path_sel    = path_sel
 UNIT_PARAMS_path_sel ?=
 
-# At 40 % utilization the path selector left more nets than tracks between its table macros,
-# and at full size a 2 um halo left channels of too few tracks between its 432 macros.
+# At 40 % utilization the path selector left more nets than tracks between its table macros.
 ifeq ($(UNIT),path_sel)
   export CORE_UTILIZATION ?= 20
-  export MACRO_PLACE_HALO ?= 5 5
 endif
 
 UNIT_TOP_ack_gen      = jsl_ack_gen_flat
@@ -90,12 +88,6 @@ UNIT_TOP_tx_sched         = jsl_tx_sched_flat
 UNIT_DIRS_tx_sched        = tx_sched
 UNIT_PARAMS_tx_sched      = QPS=16 RDJOBS=16
 
-# With a 2 um halo the scheduler's WQE store macros sat beside the die edge where its
-# thousands of port pins come in, and the router left shorts there or could not route it.
-ifeq ($(UNIT),tx_sched)
-  export MACRO_PLACE_HALO ?= 5 5
-endif
-
 UNIT_TOP_tx_sched_engine    = jsl_tx_sched_engine_flat
 UNIT_DIRS_tx_sched_engine   = tx_sched
 UNIT_PARAMS_tx_sched_engine = QPS=256
@@ -135,6 +127,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 UNIT_MACROS := $(sort $(shell grep -ohE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# With a 2 um halo the path selector's 432 macros at full size left channels of too few
+# tracks, and the scheduler's WQE store macros sat beside the die edge where its thousands of
+# port pins come in, so the router left shorts there or could not route it.
+WIDE_HALO_UNITS = path_sel tx_sched
+ifneq ($(filter $(UNIT),$(WIDE_HALO_UNITS)),)
+  export MACRO_PLACE_HALO ?= 5 5
+endif
 export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
