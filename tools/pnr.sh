@@ -18,8 +18,9 @@ proof_budget=${PNR_PROOF_BUDGET:-3600}
 # A job needs NUM_CORES threads and up to 5 GiB, and the scheduler's proof up to 10 GiB.
 if [[ -z ${PNR_JOBS:-} ]]; then
   mem_gib=$(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo)
+  mem_jobs=$(( 1 + (mem_gib - 10) / 5 ))
   PNR_JOBS=$(( $(nproc) / cores ))
-  (( 1 + (mem_gib - 10) / 5 < PNR_JOBS )) && PNR_JOBS=$(( 1 + (mem_gib - 10) / 5 ))
+  (( mem_jobs < PNR_JOBS )) && PNR_JOBS=$mem_jobs
   (( PNR_JOBS < 1 )) && PNR_JOBS=1
 fi
 # laypnr's clock tree builder leaves the skew unbounded unless -max_skew is given; without a
